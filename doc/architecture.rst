@@ -1,0 +1,176 @@
+Enna-EC architecture
+====================
+
+Enna-EC runs on one clock and one reset. en_top holds the reset synchronizer and the units below,
+connected by name. Every unit-to-unit stream is a valid/ready handshake: a transfer happens in a
+cycle where both are high, and a producer holds its payload stable while valid is high and ready
+low. Streams named "pulse" below have no ready and must be taken in the cycle they are valid.
+Widths and codes come from ``rtl/include/en_defs.vh``.
+
+Units
+-----
+
+========= ================================================================================
+Unit      Job
+========= ================================================================================
+en_host   AXI4-Lite registers, 64 ring pairs, WRR queue arbiter, SQ fetch and decode, the
+          16-entry job table, in-order completion per queue, coalescing and MSI
+en_dma    the only AXI4 manager: client arbitration, burst splitting, 64 reads and 64 writes
+          in flight over 16 IDs, byte packing of read streams, the SGL walker, per-job
+          accounting and error attribution
+en_tier   64-bit clock, 64 policies, admission, 16 pools with prefetched free rings
+en_split  cuts the source into 64 KiB blocks and feeds the four compressors
+en_lzc    LZ4 block compressor, 8 input bytes per cycle (four instances)
+en_merge  takes blocks in dispatch order, writes block headers, emits the object stream
+en_stripe stripes the object stream over k data shards, shard CRCs, shard and record writes
+en_rs     GF(2^8) encode (and later rebuild and check) datapath and coefficient RAM
+en_get    GET, MIGRATE and SCRUB (not built yet)
+en_lzd    LZ4 block decompressor (two instances, not built yet)
+========= ================================================================================
+
+PUT flow
+--------
+
+en_host fetches an SQ entry, checks its fields, takes a job slot, announces the job to en_dma
+(``job_start``) and passes it to en_tier (``adm``). en_tier evaluates the policy and either
+completes the job at once (``tcpl``) or takes k + m buffers and sends a source plan to en_split
+(``splan``) and a write plan and the buffer handles to en_stripe (``wplan``, ``whdl``). en_split
+walks the source list through en_dma (``sgl_cmd``, ``sgl_seg``), gives each 64 KiB block to a free
+compressor (``blk``) and issues that block's reads on the compressor's source stream. It pushes a
+dispatch entry for every block to en_merge (``disp``). en_merge takes the blocks in dispatch order
+from the named compressor (``binfo``, ``bdat``) and emits the object stream (``obj``). en_stripe writes
+the data units through en_dma, sends them to en_rs (``enc_dat``), writes the parity units that
+en_rs returns (``enc_par``), writes the placement record and reports to en_host (``scpl``). en_host
+waits until en_dma has no burst of the job outstanding, tells en_tier that the job's buffers are
+released or returned (``jrel``) and writes the CQ entry.
+
+A DMA error does not shorten any stream. en_dma marks the job failed (``job_err``), stops issuing
+its bursts, delivers the remaining data of its read commands as zero beats flagged with ``err`` and
+reports its write commands done with ``err`` without writing. Every unit therefore passes the job's
+end through unchanged, and the job completes DMA_ERROR.
+
+Unit interfaces
+---------------
+
+Control (en_host, en_tier, en_stripe, en_dma)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== ============= =================================================================
+Stream          From -> to    Fields
+=============== ============= =================================================================
+adm             host -> tier  job, queue[5:0], len[31:0], ctime[63:0], policy[5:0], sgl[63:0],
+                              sglcnt[15:0], rec[63:0]
+tcpl            tier -> host  job, status[7:0]; only for jobs that take no buffers
+splan           tier -> split job, len[31:0], sgl[63:0], sglcnt[15:0]
+wplan           tier -> stripe job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
+                              tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0]
+whdl            tier -> stripe handle[63:0], last; k + m handles after each wplan, data
+                              shards first
+scpl            stripe -> host job, tier, profile, unit, pool, k, m, clen[31:0]; after the
+                              record write command is accepted
+jrel (pulse)    host -> tier  job, abort; once per job that took buffers, when en_dma reports
+                              it idle: abort = 0 releases the buffers to software, abort = 1
+                              returns them to the pool
+job_start       host -> dma   job; pulse when a job slot is taken, clears the job's error
+(pulse)
+job_busy        dma -> host   16-bit vector: the job has a command queued or a burst
+                              outstanding
+job_err         dma -> all    16-bit vector: the job had SLVERR, DECERR or a short list
+prof_busy       tier -> rs    8-bit vector: a job in flight uses the profile
+prof_cfg        rs -> tier    per profile k[4:0], m[2:0], valid
+=============== ============= =================================================================
+
+Register access
+~~~~~~~~~~~~~~~
+
+en_host decodes the AXI4-Lite port. It forwards accesses to 0x0010 - 0x001B, 0x2000 - 0x2FFF and
+0x3000 - 0x33FF to en_tier (``treg``) and to 0x4000 - 0x47FF to en_rs (``creg``). A forwarded
+access is a request pulse (valid, write, addr[15:0], wdata[31:0]) with at most one outstanding, and
+a response pulse (done, rdata[31:0], err) one or more cycles later.
+
+DMA clients
+~~~~~~~~~~~
+
+en_dma serves six read clients and three write clients. Each client has a fixed AXI ID.
+
+====== ===== ========= ================================================
+Client Kind  AXI ID    User
+====== ===== ========= ================================================
+0      read  0         en_host SQ fetch
+1      read  1         en_tier free-ring refill
+2-5    read  3-6       en_split source stream of compressor 0-3
+sgl    read  2         SGL walker inside en_dma
+0      write 0         en_host CQ entries and MSI
+1      write 1         en_stripe data shards and placement record
+2      write 2         en_stripe parity shards
+====== ===== ========= ================================================
+
+A read client issues commands (``rd_cmd``: addr[63:0], len[23:0] in bytes, job, tagged, eop). The
+bytes of consecutive commands are packed into one stream of 64-byte beats (``rd_dat``, pulse:
+data[511:0], bytes[6:0], eop, err). Every beat is full except the last beat of a command with eop
+set, which carries the remaining bytes in its low lanes. A client returns one credit
+(``rd_credit``, pulse) for every beat it frees. en_dma starts each client with a credit count given
+by a parameter and issues a burst only when the client has credit for every beat the burst can
+produce.
+
+A write client issues commands (``wr_cmd``: addr[63:0], len[12:0] in bytes up to 4096, job,
+tagged) and their data (``wr_dat``: data[255:0], last) in 32-byte words, low bytes first. A command
+of more than 32 bytes starts 64-byte aligned. A command of up to 32 bytes may start anywhere that
+keeps it inside one 64-byte line. en_dma reports every command's completion in command order
+(``wr_done``, pulse: err) once all of its bursts have their B response.
+
+The SGL walker takes (``sgl_cmd``: addr, cnt[15:0], job) and returns the list's segments
+(``sgl_seg``: addr[63:0], len[31:0], last, err) in list order.
+
+Compressor path
+~~~~~~~~~~~~~~~
+
+=============== =============== ===============================================================
+Stream          From -> to      Fields
+=============== =============== ===============================================================
+blk[i]          split -> lzc i  job, tag[2:0], len[16:0]; the block's bytes then arrive on
+                                source stream i, ending with eop
+src[i]          dma -> lzc i    read client 2 + i data and credit (see DMA clients)
+disp            split -> merge  eng[1:0], job, tag[2:0], last; one entry per block, in dispatch
+                                order
+taken (pulse)   merge -> split  a block has been taken by en_merge
+binfo[i]        lzc i -> merge  job, tag, slen[16:0], raw, crc[31:0]; a finished block
+bdat[i]         lzc i -> merge  data[255:0], last; ceil(slen / 32) words of the payload
+obj             merge -> stripe data[255:0], bytes[5:0] (1 to 32), last, job, clen[31:0] (valid
+                                with last); headers and payloads packed without gaps
+=============== =============== ===============================================================
+
+Encoder
+~~~~~~~
+
+=============== =============== ===============================================================
+Stream          From -> to      Fields
+=============== =============== ===============================================================
+enc_dat         stripe -> rs    data[255:0], col[3:0] (data shard), word[8:0] (32-byte word
+                                in the unit), profile[2:0], m[2:0], last, words[9:0]; last
+                                marks the stripe's final data word and carries the parity
+                                length in words
+enc_par         rs -> stripe    data[255:0], row[1:0], last; m rows of ``words`` words after
+                                each stripe, rows in order
+=============== =============== ===============================================================
+
+en_rs writes the products of column 0 into its accumulator bank and adds later columns to it, so
+unit 0, which is the longest unit of every stripe, clears the bank. A stripe's data enters one bank
+while the previous stripe's parity drains from the other.
+
+Memories
+--------
+
+Every array over 4,096 bits is an ASAP7 macro behind ``en_ram_sp`` (fakeram7_256x256, single port)
+or ``en_ram_1r1w`` (fakeregfile, one read and one write port). Smaller arrays are flops.
+
+========= ================= =========================================================
+Unit      Memory            Organisation
+========= ================= =========================================================
+en_lzc    history           64 KiB, 8 x fakeram7_256x256, row-interleaved
+en_lzc    position table    16 banks of 256 x 48 bits, 1R1W
+en_lzc    output buffer     64 KiB, 8 x fakeram7_256x256
+en_rs     parity banks      2 x 4 x 16 KiB, 16 x fakeram7_256x256 in pairs
+en_tier   pool store        16 x 64 x 64 bits
+en_tier   return store      320 x 64 bits
+========= ================= =========================================================

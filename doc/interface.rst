@@ -1,0 +1,430 @@
+Enna-EC interface
+=================
+
+Enna-EC is controlled through a 32-bit AXI4-Lite subordinate port and reaches host memory through a
+512-bit AXI4 manager port. Both ports run on ``clk``. Software places 64-byte commands in submission
+rings (SQ) in host memory, announces them with doorbell writes, and collects 32-byte completions from
+completion rings (CQ). Every byte the block reads or writes in host memory, including rings, lists,
+object data, shards, records, free rings and MSI messages, passes through ``m_axi``.
+
+All multi-byte fields in memory and in registers are little-endian. Requirements are numbered
+``REQ-IF-nnn``.
+
+Ports
+-----
+
+============== ===== ====== ================================================
+Port           Dir   Width  Description
+============== ===== ====== ================================================
+clk            in    1      block clock, 480 MHz
+rst_n          in    1      asynchronous reset, active low
+s_axil_awaddr  in    16     write address (byte address, bits 1:0 ignored)
+s_axil_awprot  in    3      ignored
+s_axil_awvalid in    1
+s_axil_awready out   1
+s_axil_wdata   in    32
+s_axil_wstrb   in    4      must be 4'hF, else the write is refused (SLVERR)
+s_axil_wvalid  in    1
+s_axil_wready  out   1
+s_axil_bresp   out   2      OKAY or SLVERR
+s_axil_bvalid  out   1
+s_axil_bready  in    1
+s_axil_araddr  in    16
+s_axil_arprot  in    3      ignored
+s_axil_arvalid in    1
+s_axil_arready out   1
+s_axil_rdata   out   32
+s_axil_rresp   out   2      OKAY or SLVERR
+s_axil_rvalid  out   1
+s_axil_rready  in    1
+m_axi_awid     out   4
+m_axi_awaddr   out   64
+m_axi_awlen    out   8      0 to 15
+m_axi_awsize   out   3      always 6 (64 bytes)
+m_axi_awburst  out   2      always INCR
+m_axi_awlock   out   1      always 0
+m_axi_awcache  out   4      always 4'b0011
+m_axi_awprot   out   3      always 3'b000
+m_axi_awvalid  out   1
+m_axi_awready  in    1
+m_axi_wdata    out   512
+m_axi_wstrb    out   64
+m_axi_wlast    out   1
+m_axi_wvalid   out   1
+m_axi_wready   in    1
+m_axi_bid      in    4
+m_axi_bresp    in    2
+m_axi_bvalid   in    1
+m_axi_bready   out   1
+m_axi_arid     out   4
+m_axi_araddr   out   64
+m_axi_arlen    out   8      0 to 15
+m_axi_arsize   out   3      always 6
+m_axi_arburst  out   2      always INCR
+m_axi_arlock   out   1      always 0
+m_axi_arcache  out   4      always 4'b0011
+m_axi_arprot   out   3      always 3'b000
+m_axi_arvalid  out   1
+m_axi_arready  in    1
+m_axi_rid      in    4
+m_axi_rdata    in    512
+m_axi_rresp    in    2
+m_axi_rlast    in    1
+m_axi_rvalid   in    1
+m_axi_rready   out   1
+============== ===== ====== ================================================
+
+- REQ-IF-001: every AXI4 burst is INCR with at most 16 beats of 64 bytes and never crosses a 4 KiB
+  address boundary.
+- REQ-IF-002: ``m_axi_bready`` and ``m_axi_rready`` are high whenever the block is out of reset. A read
+  burst is issued only when its destination has room for all of its beats, and the W beats of a
+  write burst follow its AW without gaps caused by the block.
+- REQ-IF-003: responses of one AXI ID are accepted in order. Responses of different IDs may arrive
+  in any order, with their beats interleaved.
+- REQ-IF-004: at most 64 read bursts and 64 write bursts are outstanding.
+- REQ-IF-005: the AXI4-Lite port serves one write and one read at a time. AW and W may arrive in
+  either order or together. A write and a read that complete decoding in the same cycle are applied
+  write first.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a two-stage synchronizer. The reset of the
+memory fabric behind ``m_axi`` is asserted with it, so no response to a burst issued before the
+reset arrives after it.
+
+- REQ-IF-010: while the synchronized reset is asserted, every valid and ready output of both ports is
+  low.
+- REQ-IF-011: after reset every register holds its reset value from the tables below, every queue is
+  disabled with all ring indices zero, the job table is empty, every pool store is empty and no pool
+  is failed, every profile is invalid (k = 0), every policy is invalid, the clock and its increment
+  are zero, and no interrupt is pending.
+- REQ-IF-012: a register access or a doorbell in the first cycle after the synchronized reset is
+  released is served normally.
+
+Register map
+------------
+
+The 16-bit address space holds a global page, 64 queue pages, 64 policy pages, 16 pool pages and 8
+coefficient profile pages. Every register is 32 bits wide. Unmapped addresses read as zero with
+SLVERR, and writes to them or to read-only registers are refused with SLVERR and change nothing.
+
+================= =================================
+Range             Contents
+================= =================================
+0x0000 - 0x00FF   global page
+0x1000 - 0x1FFF   queue q at 0x1000 + 0x40 * q
+0x2000 - 0x2FFF   policy p at 0x2000 + 0x40 * p
+0x3000 - 0x33FF   pool f at 0x3000 + 0x40 * f
+0x4000 - 0x47FF   profile c at 0x4000 + 0x100 * c
+================= =================================
+
+Global page
+~~~~~~~~~~~
+
+====== ========= ==== ======== ==================================================================
+Offset Name      Acc  Reset    Description
+====== ========= ==== ======== ==================================================================
+0x000  VERSION   RO   0x10000  block version
+0x004  CTRL      RW   0        bit 0 ENABLE: queues are fetched only while set
+0x008  STATUS    RW1C 0        bit 0 MSI_ERROR (write 1 to clear), bit 1 IDLE (read only)
+0x00C  JOBS      RO   0        bits 4:0 jobs in flight
+0x010  CLK_LO    RW   0        clock bits 31:0; a write stages them, a read returns the live value
+                               and captures bits 63:32 for the next CLK_HI read
+0x014  CLK_HI    RW   0        clock bits 63:32; a write loads both staged halves at once, a read
+                               returns the value captured by the last CLK_LO read
+0x018  CLK_INC   RW   0        clock increment per cycle in 2^-16 ns (16.16 fixed point)
+====== ========= ==== ======== ==================================================================
+
+The clock counts nanoseconds. It holds a 16-bit fraction below bit 0 that software cannot see and
+that a clock write clears. Every cycle the 48.16 sum of the clock and CLK_INC becomes the new clock.
+At 480 MHz CLK_INC is 136533.
+
+- REQ-IF-020: a CLK_HI write loads the staged low half and the written high half in one cycle, so an
+  evaluation sees either the old or the new 64-bit value. An evaluation in the same cycle as the
+  load sees the old value.
+- REQ-IF-021: the clock advances by CLK_INC every cycle, with the fraction carried.
+- REQ-IF-022: STATUS.IDLE is set when no job is in flight and no queue has unfetched entries while
+  enabled.
+
+Queue pages
+~~~~~~~~~~~
+
+====== ========= ==== ===== ======================================================================
+Offset Name      Acc  Reset Description
+====== ========= ==== ===== ======================================================================
+0x00   SQ_LO     RW   0     SQ base bits 31:0 (64-byte aligned, bits 5:0 ignored)
+0x04   SQ_HI     RW   0     SQ base bits 63:32
+0x08   CQ_LO     RW   0     CQ base bits 31:0 (32-byte aligned, bits 4:0 ignored)
+0x0C   CQ_HI     RW   0     CQ base bits 63:32
+0x10   SIZE      RW   0     bits 3:0 log2 of the ring size in entries (2 to 12), for SQ and CQ
+0x14   CTRL      RW   0     bit 0 ENABLE, bit 1 DRAIN, bits 15:8 WEIGHT (0 counts as 1)
+0x18   SQ_TAIL   RW   0     SQ tail doorbell (entry index)
+0x1C   SQ_HEAD   RO   0     next SQ entry to fetch
+0x20   CQ_HEAD   RW   0     CQ head doorbell: software has consumed entries up to this index
+0x24   CQ_TAIL   RO   0     next CQ entry to write
+0x28   MSI_LO    RW   0     MSI address bits 31:0 (4-byte aligned)
+0x2C   MSI_HI    RW   0     MSI address bits 63:32
+0x30   MSI_DATA  RW   0     MSI data word
+0x34   COAL      RW   0     bits 7:0 count (0 disables MSI), bits 31:8 time in cycles
+0x38   STATUS    RW1C 0     bit 0 RING_ERROR (write 1 to clear), bit 1 IDLE, bit 2 DRAINED,
+                            bits 12:8 jobs in flight, bits 31:16 SQ index of the first lost
+                            completion
+====== ========= ==== ===== ======================================================================
+
+A ring of 2^SIZE entries is empty when head equals tail, and software keeps one entry free, so it
+holds at most 2^SIZE - 1 commands. The block writes CQ entries with the phase bit, which starts at 1
+and flips each time CQ_TAIL wraps to 0.
+
+- REQ-IF-030: a queue is fetched only while CTRL.ENABLE and the global ENABLE are set, DRAIN is
+  clear, RING_ERROR is clear, SQ_HEAD differs from SQ_TAIL, a job slot is free, and its CQ has a free
+  entry beyond the entries reserved for its jobs in flight.
+- REQ-IF-031: queues with pending entries are served by weighted round robin: a queue takes up to
+  WEIGHT entries in a row, then the next queue in index order with pending entries takes its turn.
+- REQ-IF-032: CQ entries of one queue are written in SQ order, each only after every write of its
+  job has its B response.
+- REQ-IF-033: writing SQ_LO, SQ_HI, CQ_LO, CQ_HI or SIZE while the queue is enabled or has a job in
+  flight is refused with SLVERR.
+- REQ-IF-034: a doorbell value that is not below 2^SIZE is refused with SLVERR.
+- REQ-IF-035: with DRAIN set, or ENABLE cleared, the queue fetches no more entries, its fetched jobs
+  run to their end and complete, and STATUS.DRAINED is set once none is in flight.
+- REQ-IF-036: an MSI write of MSI_DATA to MSI_LO/HI is sent when COAL.count CQ entries have been
+  written since the last MSI, or COAL.time cycles after the oldest of them, whichever is first, and
+  only after the B response of the last CQ entry it covers.
+
+Policy pages
+~~~~~~~~~~~~
+
+======= ========= ==== ===== ====================================================================
+Offset  Name      Acc  Reset Description
+======= ========= ==== ===== ====================================================================
+0x00    THR0_LO   RW   0     age threshold 0, bits 31:0 (ns)
+0x04    THR0_HI   RW   0     age threshold 0, bits 63:32; thresholds 1 to 3 follow at 0x08 to 0x1C
+0x20    TIER0     RW   0     bits 3:0 pool, bits 6:4 profile, bits 9:8 unit code; TIER1 to TIER3
+                             follow at 0x24 to 0x2C
+0x30    SMALL     RW   0     objects with len below this many bytes use the replication profile
+0x34    REPL      RW   0     bits 2:0 replication profile (its k must be 1)
+0x38    CTRL      RW   0     bit 0 VALID
+======= ========= ==== ===== ====================================================================
+
+Unit codes 0, 1 and 2 select stripe units of 4, 8 and 16 KiB. The tier of an object is the highest
+i with age >= threshold i, and 0 when age is below threshold 0. Age is the clock minus ctime, and 0
+when ctime is later than the clock.
+
+- REQ-IF-040: policy fields are sampled when a PUT or MIGRATE is admitted. A later write changes only
+  later admissions. A write in the same cycle as an admission is seen by later admissions only.
+
+Pool pages
+~~~~~~~~~~
+
+====== ========= ==== ===== ======================================================================
+Offset Name      Acc  Reset Description
+====== ========= ==== ===== ======================================================================
+0x00   RING_LO   RW   0     free-ring base bits 31:0 (64-byte aligned)
+0x04   RING_HI   RW   0     free-ring base bits 63:32
+0x08   SIZE      RW   0     bits 4:0 log2 of the free-ring size in entries (3 to 16)
+0x0C   PROD      RW   0     producer doorbell: software has placed entries up to this index
+0x10   CONS      RO   0     next entry the block reads
+0x14   BUFSIZE   RW   0     buffer size in bytes (multiple of 4096)
+0x18   STATUS    RO   0     bit 0 FAILED, bits 14:8 buffers in the store, bits 22:16 buffers held
+0x1C   CTRL      RW   0     bit 0 ENABLE, bit 1 CLEAR (write 1 clears FAILED and empties the store)
+====== ========= ==== ===== ======================================================================
+
+A free-ring entry is an 8-byte buffer handle: the buffer's address, 4 KiB aligned. The block reads
+entries from CONS up to PROD into the pool's store and never writes the ring.
+
+- REQ-IF-050: writing RING_LO, RING_HI or SIZE while the pool is enabled is refused with SLVERR.
+- REQ-IF-051: a PROD doorbell in the same cycle as a refill read issue is seen by the next refill.
+
+Profile pages
+~~~~~~~~~~~~~
+
+====== ========= ==== ===== =====================================================================
+Offset Name      Acc  Reset Description
+====== ========= ==== ===== =====================================================================
+0x00   CFG       RW   0     bits 4:0 k (1 to 16), bits 10:8 m (0 to 4); valid when both are in range
+0x40   COEF      RW   0     coefficient c(r, j) is byte j % 4 of the word at 0x40 + 16 * r + 4 *
+                            (j / 4), for parity row r (0 to 3) and data shard j (0 to 15)
+====== ========= ==== ===== =====================================================================
+
+Parity shard k + r of a stripe holds, in every byte column, the sum over j of c(r, j) times data
+byte j in GF(2^8) with the polynomial 0x11D. Software loads a Cauchy matrix, so every square
+submatrix of the generator is invertible.
+
+- REQ-IF-060: a write to a profile page while any job using the profile is in flight is refused with
+  SLVERR and changes nothing.
+
+Commands
+--------
+
+SQ entry (64 bytes)
+~~~~~~~~~~~~~~~~~~~
+
+======= ====== ===========================================================================
+Bytes   Field  Use
+======= ====== ===========================================================================
+0       opcode 1 PUT, 2 GET, 3 MIGRATE, 4 SCRUB
+1       policy bits 5:0, PUT only
+2-3     cmd_id returned in the CQ entry
+4-7     erase  GET: bits 19:0 shards to treat as lost
+8-15    len    PUT: object length in bytes, 1 to 2^32 - 1
+16-23   ctime  PUT: creation time in ns
+24-31   sgl    PUT source or GET destination list (16-byte aligned)
+32-35   sglcnt number of list entries, 1 to 65535
+40-47   record PUT: where the record is written; other calls: the record to read (64-byte
+               aligned)
+48-55   aux    MIGRATE: where the new record is written; SCRUB: report buffer
+56-59   auxlen SCRUB: report buffer capacity in entries
+======= ====== ===========================================================================
+
+Bytes 36-39 and 60-63 are reserved. An SGL entry is 16 bytes: address (bytes 0-7), length in bytes
+(8-11, at least 1) and reserved bytes 12-15. A PUT reads exactly len bytes from the list and ignores the rest. A list that holds fewer than len
+bytes completes DMA_ERROR, like a list that cannot be read.
+
+- REQ-IF-070: an entry with an unknown opcode, len of 0 or above 2^32 - 1, sglcnt of 0, an invalid
+  policy, a tier entry with unit code 3 or an invalid profile, or a misaligned record address
+  completes INVALID without a memory access beyond the SQ fetch.
+
+CQ entry (32 bytes)
+~~~~~~~~~~~~~~~~~~~
+
+======= ======== =====================================================================
+Bytes   Field    Use
+======= ======== =====================================================================
+0-1     cmd_id   from the SQ entry
+2       status   completion status
+3       phase    bit 0
+4-5     sq_index SQ index of the command
+6       queue    queue number
+8       tier     PUT, MIGRATE: chosen tier
+9       profile  PUT, MIGRATE: profile
+10      unit     PUT, MIGRATE: unit code
+11      pool     PUT, MIGRATE: pool
+12-15   clen     compressed length (headers included)
+16-23   result   PUT: k (byte 16) and m (byte 17); GET: erasures used (bits 19:0);
+                 SCRUB: failing stripes (bits 15:0), overflow (bit 16), shards whose CRC
+                 does not match (bits 51:32)
+24-27   len      object length
+======= ======== =====================================================================
+
+Completion status
+~~~~~~~~~~~~~~~~~
+
+==== ============= ==================================================================
+Code Name          Meaning
+==== ============= ==================================================================
+0    OK            done
+1    INVALID       malformed command, nothing done
+2    TOO_LARGE     the worst-case stored size does not fit k buffers, nothing done
+3    NO_BUFFER     store and free ring together hold fewer than k + m buffers
+4    POOL_ERROR    the pool is failed or disabled
+5    DMA_ERROR     a burst of the job had SLVERR or DECERR
+6    UNRECOVERABLE more than m shards lost, nothing written
+7    DATA_CORRUPT  a block or rebuilt shard did not check
+8    UNCHANGED     MIGRATE: the tier did not change, nothing moved
+==== ============= ==================================================================
+
+Stored object
+-------------
+
+Block header (8 bytes)
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each 64 KiB block of an object is stored as an 8-byte header followed by its payload. The last block
+holds len modulo 65536 bytes, or 65536 when that is zero.
+
+====== ========================================================================
+Bits   Field
+====== ========================================================================
+16:0   stored length: payload bytes after the header
+30:17  zero
+31     raw: the payload is the block itself
+63:32  CRC32C of the uncompressed block
+====== ========================================================================
+
+The payload is an LZ4 block (the LZ4 block format, no frame) unless the LZ4 block would be as long
+as the block or longer, in which case the payload is the block and raw is set. The compressed
+object is the concatenation of headers and payloads of all blocks in order; its length is clen.
+CRC32C is the Castagnoli CRC (polynomial 0x1EDC6F41 reflected, initial value and final XOR
+0xFFFFFFFF).
+
+Shards
+~~~~~~
+
+A policy tier entry names a profile with k data and m parity shards and a stripe unit U. The
+compressed object is laid out in stripes of k * U bytes. Byte x of it belongs to stripe s = x / (kU)
+and, with y = x mod kU, to data shard j = y / U at shard offset s * U + (y mod U). The unit that
+holds the last byte is zero-padded to a multiple of 64 bytes. Units beyond the last byte are neither
+written nor read, and count as zero in the parity. Parity shard k + r holds, for every stripe, as
+many bytes as data unit 0 of that stripe.
+
+With S = clen / (kU) full stripes and r = clen mod kU, data shard j has length
+S * U + min(U, ceil64(r - jU)) where r > jU, and S * U otherwise. Parity shards have the length of
+data shard 0. ceil64 rounds up to a multiple of 64.
+
+- REQ-IF-080: every shard is written at its buffer's address, and its CRC32C covers exactly its
+  length including the zero padding.
+- REQ-IF-081: a PUT is TOO_LARGE when the worst-case stored size W = len + 8 * blocks exceeds
+  (BUFSIZE / U) * k * U + floor64(BUFSIZE mod U), which is the largest clen whose shards fit.
+
+Placement record (320 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======== ========== =================================================================
+Bytes    Field      Use
+======== ========== =================================================================
+0        version    1
+1        profile
+2        k
+3        m
+4        tier
+5        pool
+6        unit       unit code
+7        policy
+8-15     len        object length
+16-23    clen       compressed length
+24-31    ctime
+32-63    reserved   zero
+64-223   handle[20] buffer handle of shard i at 64 + 8 * i, data shards first; unused zero
+224-303  crc[20]    CRC32C of shard i at 224 + 4 * i; unused zero
+304-319  reserved   zero
+======== ========== =================================================================
+
+Scrub report entry (16 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====== ====================================================
+Bytes  Field
+====== ====================================================
+0-3    stripe index
+4-7    bits 3:0 parity rows that do not match
+8-15   reserved, zero
+====== ====================================================
+
+Where requests meet
+-------------------
+
+============================================ ====================================================
+Case                                         Outcome
+============================================ ====================================================
+SQ doorbell while the queue is being fetched the fetch in progress reads up to the tail it
+                                             sampled; the new entries follow in order
+CQ doorbell in the cycle a CQ entry is       both take effect; the freed entries count from the
+written                                      next cycle
+register write to a policy during an         the admission sees the old value (REQ-IF-040)
+admission
+queue base or size write while in use        SLVERR (REQ-IF-033)
+two queues admitting to one pool             admissions are served one at a time in job order;
+                                             the order between queues is free
+coefficient write to a profile in use        SLVERR, nothing changes (REQ-IF-060)
+clock write during an evaluation             the evaluation sees the old or new value, never a
+                                             mix (REQ-IF-020)
+CQ full                                      the queue is not fetched; a completion never waits
+                                             for CQ space (REQ-IF-030)
+job table full                               no queue is fetched until a job ends
+abort return and allocation on one pool in   both take effect; the order is free
+one cycle
+PROD doorbell during a refill read           the next refill sees it (REQ-IF-051)
+queue disabled with its jobs' bursts in      fetching stops; the jobs run to their end
+flight                                       (REQ-IF-035)
+============================================ ====================================================
