@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+"""Mutation flow: draw one-line RTL faults into a table, then run each against its unit's tests.
+
+draw: lists the candidate lines of rtl/ (a line that holds an operator of OPERATORS, outside
+comments and declarations), splits them into control and data lines, draws half of the rows from
+each with shuf on a fixed seed, and appends them to dv/mutants/table.tsv. Rows already in the table
+are kept, so later draws only add rows. run: applies every row whose unit is listed in
+dv/mutants/units.txt to a copy of the tree and runs that unit's tests there. A row is killed when a
+test fails through a check, an assertion or the cycle watchdog. A row whose copy does not parse is
+reported as not building, and a wall-clock time-out is no kill. Survivors fail the run unless
+dv/mutants/waivers.txt names them with a reason (at most two).
+"""
+import argparse
+import concurrent.futures
+import csv
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+UNITS = os.path.join(ROOT, "dv", "mutants", "units.txt")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "tests"]
+
+# fixed operator list, tried in this order; the first that applies to a line is used
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" + 1", " - 1"),
+    (" - 1", " + 1"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " | "),
+    ("!", ""),
+]
+CONTROL = re.compile(r"valid|ready|state|count|cnt|ptr|busy|err|last|grant|req|full|empty|"
+                     r"credit|stall|done|start|pending|abort|_en\b|enable")
+SKIP = re.compile(r"^\s*(//|input|output|inout|localparam|parameter|`|wire\s|reg\s|integer\s|"
+                  r"module|endmodule|\.\w+\s*\()")
+
+
+def unit_of(path):
+    parts = os.path.relpath(path, ROOT).split(os.sep)
+    return parts[1] if len(parts) > 2 else os.path.splitext(parts[1])[0]
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for old, new in OPERATORS:
+        if old in code:
+            if old == "!" and ("!=" in code or "!" not in code.replace("!=", "")):
+                continue
+            index = code.index(old) if old != "!" else code.replace("!=", "  ").index("!")
+            return old, new, text[:index] + new + text[index + len(old):]
+    return None
+
+
+def candidates():
+    rows = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.v"), recursive=True)):
+        if "/include/" in path:
+            continue
+        for number, text in enumerate(open(path), 1):
+            if SKIP.match(text) or not text.strip() or mutate(text) is None:
+                continue
+            kind = "control" if CONTROL.search(text.split("//")[0]) else "data"
+            rows.append((os.path.relpath(path, ROOT), number, kind))
+    return rows
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def shuf(lines, count, seed):
+    source = os.path.join(ROOT, "build", "mutants", "seed")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(options):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    added = []
+    for kind in ("control", "data"):
+        lines = [f"{f}:{n}" for f, n, k in pool if k == kind]
+        for picked in shuf(lines, options.count // 2, options.seed):
+            path, number = picked.rsplit(":", 1)
+            text = open(os.path.join(ROOT, path)).read().splitlines()[int(number) - 1]
+            old, new, _ = mutate(text)
+            added.append({"file": path, "line": number, "kind": kind, "old": text.strip(),
+                          "new": mutate(text)[2].strip(), "unit": unit_of(path),
+                          "tests": unit_of(path)})
+    for index, row in enumerate(added, len(rows) + 1):
+        row["id"] = f"M{index:02d}"
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows + added)
+    print(f"mutants: {len(added)} rows added, {len(rows) + len(added)} in the table")
+
+
+def apply(row, work):
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    if not os.path.exists(path):
+        return "line gone"
+    lines = open(path).read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "line gone"
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    parse = subprocess.run(["slang", "--parse-only", "-q", path], capture_output=True)
+    return None if parse.returncode == 0 else "does not build"
+
+
+def run_row(row):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    problem = apply(row, work)
+    if problem:
+        return row, problem
+    result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2",
+                             "--timeout", "900", row["tests"]],
+                            cwd=work, capture_output=True, text=True)
+    failed = [l for l in result.stdout.splitlines() if l.startswith("FAIL")]
+    if not failed:
+        return row, "survived"
+    if all("wall-clock time-out" in l for l in failed):
+        return row, "time-out (no kill)"
+    return row, "killed by " + failed[0].split()[1].rstrip(":")
+
+
+def run(options):
+    units = set(open(UNITS).read().split()) if os.path.exists(UNITS) else set()
+    rows = [r for r in read_table() if r["unit"] in units]
+    if not rows:
+        sys.exit("mutants: no rows for the units in dv/mutants/units.txt")
+    waived = {}
+    if os.path.exists(WAIVERS):
+        for line in open(WAIVERS):
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.split(None, 1)
+                waived[ident] = reason.strip()
+    if len(waived) > 2:
+        sys.exit("mutants: more than two waivers")
+    killed = survived = 0
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        for row, outcome in pool.map(run_row, rows):
+            note = ""
+            if outcome.startswith("killed"):
+                killed += 1
+            elif outcome in ("does not build", "line gone"):
+                note = " (leaves the table)"
+            elif row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            else:
+                survived += 1
+            print(f"{row['id']} {row['file']}:{row['line']} {outcome}{note}")
+    print(f"{killed} passed, {survived} failed")
+    sys.exit(1 if survived else 0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("-j", "--jobs", type=int, default=4)
+    options = parser.parse_args()
+    draw(options) if options.command == "draw" else run(options)
+
+
+if __name__ == "__main__":
+    main()
