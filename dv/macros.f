@@ -1,0 +1,3 @@
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
