@@ -1,0 +1,302 @@
+en_lzc, LZ4 block compressor
+============================
+
+en_lzc compresses one block of up to 64 KiB at a time into an LZ4 block (the LZ4 block format, no
+frame). It takes 8 input bytes per cycle, looks up 8 positions per cycle in a 4,096-entry position
+table, reads the block's own history once per cycle and parses matches that run across windows
+without stalling. The result is a deterministic function of the block. Input bubbles, output
+backpressure, memory conflicts and stalls of the write buffer may delay the output but never change
+a byte of it. Four instances sit between en_split and en_merge. Requirements are numbered
+``REQ-LZC-nnn``.
+
+Algorithm
+---------
+
+This section defines the output exactly. A reference model built from it alone must produce the
+same bytes as the RTL for every block.
+
+Positions and windows
+~~~~~~~~~~~~~~~~~~~~~
+
+A block B holds N bytes, 1 <= N <= 65536, at positions 0 to N - 1. Window w holds positions 8w to
+8w + 7, for w = 0 to ceil(N / 8) - 1, and windows are processed in increasing order. Positions at
+or beyond N in the last window take part in nothing.
+
+The key of position p is the little-endian 32-bit word of its next four bytes,
+K(p) = B[p] + 256 B[p+1] + 65536 B[p+2] + 16777216 B[p+3]. A position is hashable when p + 4 <= N.
+The last three positions of a block are never hashable, so they never look up or insert.
+
+Hash
+~~~~
+
+The 12-bit hash of a hashable position is an XOR mix of its key. With all values 32 bits wide and
+``<<`` discarding bits above bit 31::
+
+    X    = K ^ (K >> 13) ^ (K << 7)
+    H    = (X ^ (X >> 12) ^ (X >> 24)) & 0xFFF
+    bank = H[3:0]
+    slot = H[11:4]
+
+Every bit of H is the XOR of at most nine key bits, which fits one pipeline stage.
+
+Position table
+~~~~~~~~~~~~~~
+
+The table has 4,096 entries in 16 banks of 256. An entry holds a valid bit, a position pos[15:0]
+and the four bytes found there as key[31:0]. Every valid bit is cleared when a block starts, so no
+entry written by an earlier block is ever a candidate.
+
+Each bank serves one lookup and one insert per window. Of the hashable positions of window w whose
+hash selects the same bank, the lowest position is the bank's winner. The other positions lose and
+neither look up nor insert. Each winner p reads entry H(p) as it stands after every insert of
+windows 0 to w - 1 and before any insert of window w. Then every winner writes
+{valid = 1, pos = p, key = K(p)} into entry H(p). Two winners never share an entry, because their
+banks differ.
+
+A winner p has an accepted candidate when the entry it read is valid, the entry's key equals K(p),
+and p < N - 12. The candidate's offset is O(p) = p - pos, which lies in 1 to 65535.
+
+Chain offset
+~~~~~~~~~~~~
+
+Every window carries one chain offset C(w), decided from table results alone. C(-1) = 0, and 0
+means "no offset". For window w:
+
+1. If window w has no accepted candidate, C(w) = C(w - 1).
+2. Otherwise, if the offset of any accepted candidate of window w equals C(w - 1),
+   C(w) = C(w - 1).
+3. Otherwise C(w) is the offset of the accepted candidate at the lowest position of window w.
+
+A chain offset therefore survives as long as the table keeps confirming it, and a running match at
+that offset continues into the next window without waiting for its compare result.
+
+Compare set
+~~~~~~~~~~~
+
+Window w compares the 24 positions x = 8w - 8 to 8w + 15 against the bytes C(w) earlier. Its
+compare bit E(w, x) is true exactly when C(w) != 0, 0 <= x - C(w), x < N and
+B[x] = B[x - C(w)]. For any other x, E(w, x) is false. The hardware gets these bytes with one
+history read of the 24 contiguous bytes at positions 8w - 8 - C(w) to 8w + 15 - C(w). Bytes of
+that range at positions 8w - 8 or later are taken from the window pipeline instead of the history,
+which makes offsets below 24, offset 1 included, behave like any other.
+
+Parse
+~~~~~
+
+The parse walks the positions x = 0 to N - 1 in order. Its state is whether it is in a match, the
+match start S, the match offset D and the literal start L, which is 0 at the start of the block. At
+each position x of window w:
+
+1. In a match, the match continues at x when x < N - 5 and either C(w) = D and E(w, x), or
+   w >= 1, C(w - 1) = D and E(w - 1, x). Otherwise the match ends at x. The sequence with
+   literals L to S - 1, offset D and match length x - S is emitted, and L becomes x.
+2. Not in a match, including right after a match ended at x, a match starts at x when x < N - 12
+   and E(w, x), E(w, x + 1), E(w, x + 2) and E(w, x + 3) are all true. Its offset D is C(w). Its
+   start S is then extended backwards: S is the lowest s with s >= L and s >= 8w - 8 such that
+   E(w, t) holds for every t from s to x - 1.
+
+After the last position, the final sequence holds the literals L to N - 1 and no match. A match
+always ends by x = N - 5, so the last five bytes are literals and no match starts within the last
+12 bytes. Every match is at least 4 bytes long. A block shorter than 13 bytes is all literals.
+
+Sequence encoding
+~~~~~~~~~~~~~~~~~
+
+Each sequence is written in the LZ4 block format. With LL the literal count and ML the match
+length, it consists of
+
+1. a token whose high nibble is min(LL, 15) and whose low nibble is min(ML - 4, 15),
+2. when LL >= 15, the value LL - 15 as bytes of 255 followed by one byte below 255,
+3. the LL literal bytes,
+4. the offset as two bytes, low byte first,
+5. when ML >= 19, the value ML - 19 as bytes of 255 followed by one byte below 255.
+
+The final sequence has a low nibble of 0 and ends after its literals.
+
+Raw blocks and CRC
+~~~~~~~~~~~~~~~~~~
+
+When the LZ4 block is N bytes long or longer, the block is stored raw, with the block itself as
+payload and slen = N. Otherwise the payload is the LZ4 block and slen is its length. Note that every
+block shorter than 15 bytes is raw. The CRC32C of the block (polynomial 0x1EDC6F41 reflected,
+initial value and final XOR 0xFFFFFFFF) is reported with every block, raw or not.
+
+Compression ratio
+~~~~~~~~~~~~~~~~~
+
+Over 24 blocks of 64 KiB (four each of text logs, JSON records, columnar little-endian integers,
+zeros, random bytes and 2:1 compressible data), the payloads total 818,483 bytes against 767,562
+bytes for the lz4 library's default block compression, which is 106.6%. Without the random blocks
+the figure is 110.3%. JSON and columnar data lose most, because a window compares at one offset
+only.
+
+Interfaces
+----------
+
+The streams are those of the architecture document. blk, binfo and bdat are valid/ready streams.
+src is a pulse stream with a credit return.
+
+=============== ===== ===== ======================================================================
+Port            Dir   Width Description
+=============== ===== ===== ======================================================================
+clk             in    1     clock
+rst_n           in    1     asynchronous reset, active low
+blk_valid       in    1     a block is dispatched to this engine
+blk_ready       out   1     the engine takes a block
+blk_job         in    4     job
+blk_tag         in    3     tag
+blk_len         in    17    block length N, 1 to 65536
+src_valid       in    1     source beat (pulse)
+src_data        in    512   beat data, byte 0 in bits 7:0
+src_bytes       in    7     valid bytes in the beat, 1 to 64
+src_eop         in    1     last beat of the block
+src_err         in    1     the beat holds no source data and is compressed like any other
+src_credit      out   1     one beat freed from the input FIFO (pulse)
+binfo_valid     out   1     a finished block
+binfo_ready     in    1
+binfo_job       out   4     job of the block
+binfo_tag       out   3     tag of the block
+binfo_slen      out   17    payload length
+binfo_raw       out   1     the payload is the block itself
+binfo_crc       out   32    CRC32C of the block
+bdat_valid      out   1     payload word
+bdat_ready      in    1
+bdat_data       out   256   payload bytes, low bytes first
+bdat_last       out   1     last word of the payload
+=============== ===== ===== ======================================================================
+
+============ ======= =============================================================================
+Parameter    Default Meaning
+============ ======= =============================================================================
+IN_BEATS     32      depth of the input FIFO in 64-byte beats, which en_top also gives en_dma as
+                     the source stream's initial credit
+============ ======= =============================================================================
+
+A block starts with a blk transfer. Its bytes then arrive on the source stream in beats of 64 bytes,
+every beat full except the one with src_eop. The windows are cut from blk_len, and src_bytes and
+src_eop are only checked against it. When the block is finished, binfo is offered. After binfo is
+taken, the payload follows on bdat as ceil(slen / 32) words with bdat_last on the final one, and the
+unused high bytes of the final word are zero. The next binfo is offered only after the previous
+payload's last word has been taken.
+
+Design
+------
+
+The engine is a window pipeline (feed and stages s1 to s9), a sequence FIFO, a sequence encoder and
+an output stage. The window pipeline takes one window per cycle. All of its stages advance together
+and stop together when the pipeline stalls, so a stall delays windows without reordering anything.
+
+Window pipeline
+~~~~~~~~~~~~~~~
+
+================ =========================================================================
+Stage            Work
+================ =========================================================================
+feed             Holds the current beat and takes the next one from the input FIFO. Emits
+                 window w with its 24 target bytes (windows w - 1, w and w + 1), which for
+                 lane 7 needs the next beat at the FIFO head, writes window w into the
+                 history write buffer and updates the CRC.
+s1               Computes the 8 keys and hashes, and which positions are hashable and may
+                 be accepted.
+s2               Picks the bank winners, issues the 16 table reads and writes in the same
+                 cycle, and reads and sets the valid bit of every bank's winner.
+s3               Takes the table data, compares the keys and computes the offsets.
+s4               Decides C(w) and the history read address 8w - 8 - C(w).
+s5               Issues the history read of the two rows that hold the 24 source bytes and
+                 captures the write buffer rows among them.
+s6               Takes the two rows from the macros or the buffer copy and selects the 24
+                 source bytes.
+s7               Takes source bytes at or after position 8w - 8 from the target bytes and
+                 forms the 24 compare bits E(w, x).
+s8               Parses the window with the state of the previous one and finds up to two
+                 finished sequences.
+s9               Computes their literal counts and match lengths and pushes them, together
+                 with the final literal count on the last window, into the sequence FIFO.
+================ =========================================================================
+
+A window's lookups and inserts are issued in the same cycle. Because the table returns the old data
+on a read and write of one entry, and a write is visible to a read one cycle later, a lookup sees
+every insert of earlier windows and none of its own window, and no further forwarding is needed. The
+valid vector is 4,096 flops, cleared in one cycle when a block starts, while the table data is left
+in place.
+
+The pipeline stalls in two cases: no write buffer row is free, or the sequence FIFO (16 entries) has
+fewer than two free entries. When a stalled window has its history data in the macro outputs, a copy
+is kept in s6, so the encoder may use the macros during the stall.
+
+History and write buffer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The history holds the current block in 8 single-port macros of 256 x 256 bits. Row r (bytes 32r to
+32r + 31) is placed in macro r mod 8 at address r / 8, so the two rows of one read are in different
+macros. A read touches its second row only when its bytes cross the end of the first. Window bytes
+reach the macros through a write buffer of three 32-byte rows, one filling and up to two pending.
+Every macro serves one access per cycle, in this order of priority:
+
+1. the window read of s5,
+2. the pending rows, each written when its macro is free,
+3. a copy read for the encoder, or for the output stage while a raw block is sent.
+
+Reads of a row that is filling or pending are served from the buffer and take no macro. A copy read
+of a row that the window read fetches in the same cycle shares that access. When the filling row is
+full and both pending rows are still blocked by window reads, no row is free. The window pipeline
+then stalls for a cycle, no window read is issued, and the pending rows are written. No row is ever
+dropped or overwritten. Such stalls occur when the history reads hit the macros of both pending rows
+for several windows in a row, for example when every window reads from a different record of a key
+table. The last row of a block stays in the buffer until the next block starts.
+
+Sequence encoder
+~~~~~~~~~~~~~~~~
+
+The encoder takes one sequence at a time from the sequence FIFO and cuts it into pieces of at most
+53 bytes: up to 10 bytes of token and literal length, up to 32 literal bytes, and up to 11 bytes of
+offset and match length. Length bytes are produced at up to eight bytes of 255 per piece. A sequence
+of up to 32 literals without length bytes takes one piece. The literals of a piece are read from the
+history as two adjacent rows, so any 32 contiguous bytes take one read. A packer joins the pieces
+into 32-byte words, which are written to the output buffer.
+
+The encoder produces at most one piece per cycle. Data whose sequences are on average shorter than
+a window therefore fill the sequence FIFO and stall the window pipeline. Literals are copied only
+after their sequence has ended, because the token in front of them holds the match length, so a
+block with a long literal run before its last match finishes some cycles after its last window.
+
+The encoder counts the bytes of the pieces it has produced. Once that count reaches N, or the final
+sequence would bring it to N or more, the block is known to be raw, and the rest of its sequences
+are dropped without reading literals. The packer writes no word that starts at or beyond byte N.
+
+Output buffer and raw blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output buffer is 64 KiB in 8 single-port macros of 256 x 256, used as a ring of 2,048 rows.
+Every block starts on a new row. A read for bdat takes priority over a packer write to the same
+macro. The next block may be compressed while en_merge still reads an earlier compressed block, and
+the packer waits while the ring has no free row. A raw block gives its rows back to the ring at once
+and is sent from the history. The engine takes no new block while a raw block's bytes are still to
+be sent, or while the FIFO of finished blocks (4 entries) is full.
+
+Requirements
+------------
+
+- REQ-LZC-001: the payload of every non-raw block equals, byte for byte, the LZ4 block defined in
+  the Algorithm section, and decodes with the LZ4 block format to the input block.
+- REQ-LZC-002: a block whose LZ4 block is not shorter than the block is sent raw, with binfo_raw set
+  and slen = N, and its payload is the block.
+- REQ-LZC-003: binfo_crc is the CRC32C of the block.
+- REQ-LZC-004: binfo_job and binfo_tag are those of the block's blk transfer, and blocks leave in
+  the order they were dispatched.
+- REQ-LZC-005: bdat carries exactly ceil(slen / 32) words after each binfo, with bdat_last on the
+  final one only, and the bytes past slen in the final word are zero.
+- REQ-LZC-006: input bubbles, beats flagged with src_err, and bdat or binfo backpressure never
+  change the output.
+- REQ-LZC-007: src_credit pulses once for every beat taken from the input FIFO, and no beat arrives
+  at a full FIFO when en_dma sends no more beats than its credit allows.
+- REQ-LZC-008: blocks of 1 to 13 bytes are sent raw.
+- REQ-LZC-009: no entry written by an earlier block is a candidate in a later block.
+- REQ-LZC-010: the write buffer never drops or overwrites a row. When no buffer row is free, the
+  window pipeline takes no window and every pending row is written in that cycle.
+- REQ-LZC-011: a 64 KiB block of records repeating every 288 bytes is compressed without write
+  buffer stalls, at no less than 7.9 input bytes per cycle from the blk transfer to binfo.
+- REQ-LZC-012: valid is held until ready, and the payload of binfo and bdat is stable while valid is
+  high and ready low.
+- REQ-LZC-013: binfo of a block is offered only after the last bdat word of the previous block has
+  been taken.

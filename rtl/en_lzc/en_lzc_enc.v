@@ -1,0 +1,432 @@
+module en_lzc_enc (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         lzc_start,
+    input  wire [ 16:0] lzc_len,
+    input  wire         lzc_seq_valid,
+    input  wire [119:0] lzc_seq_data,
+    output wire         lzc_seq_ready,
+    output wire         lzc_copy_req,
+    output wire [ 10:0] lzc_copy_row,
+    output wire         lzc_copy_two,
+    input  wire         lzc_copy_grant,
+    input  wire [511:0] lzc_copy_data,
+    output wire         lzc_row_valid,
+    output wire [255:0] lzc_row_data,
+    input  wire         lzc_row_ready,
+    output reg          lzc_enc_done,
+    output reg  [ 16:0] lzc_enc_total
+);
+
+  localparam integer LEN_W = 17;
+  localparam integer POS_W = 16;
+  localparam integer HEAD_BYTES = 10;
+  localparam integer TAIL_BYTES = 11;
+  localparam integer LIT_BYTES = 32;
+  localparam integer CHUNK_BYTES = HEAD_BYTES + LIT_BYTES + TAIL_BYTES;
+  localparam integer PIECE_W = HEAD_BYTES * 8 + 4 + 5 + 6 + TAIL_BYTES * 8 + 4 + 1;
+  localparam integer PF_DEPTH = 4;
+  localparam [1:0] PH_HEAD = 2'd0;
+  localparam [1:0] PH_LEXT = 2'd1;
+  localparam [1:0] PH_LIT = 2'd2;
+  localparam [1:0] PH_MEXT = 2'd3;
+  localparam [16:0] LEN_LONG = 17'd15;
+  localparam [16:0] MATCH_LONG = 17'd19;
+  localparam [16:0] LIT_MAX = 17'd32;
+  localparam [3:0] PF_LIMIT = 4'd4;
+  localparam integer ENTRY_SEQ0 = 2;
+  localparam integer ENTRY_SEQ1 = 52;
+  localparam integer ENTRY_LAST = 102;
+  localparam integer ENTRY_FINAL = 103;
+  localparam integer SEQ_W = 50;
+  localparam integer SEQ_OFFSET = 17;
+  localparam integer SEQ_MATCH = 33;
+
+  integer i;
+
+  // length bytes, up to eight 255s per cycle
+  function automatic [76:0] enc_extra_step;
+    input [LEN_W-1:0] value;
+    reg [3:0] full;
+    reg [LEN_W-1:0] limit;
+    reg [7:0] rest;
+    integer j;
+    begin
+      full  = 4'd0;
+      limit = 17'd0;
+      for (j = 1; j <= 8; j = j + 1) begin
+        limit = limit + 17'd255;
+        if (value >= limit) begin
+          full = j[3:0];
+        end
+      end
+      // 255 * full is -full modulo 256
+      rest = value[7:0] + {4'd0, full};
+      enc_extra_step[71:0] = 72'd0;
+      for (j = 0; j < 8; j = j + 1) begin
+        if (j < full) begin
+          enc_extra_step[j*8+:8] = 8'hFF;
+        end
+      end
+      if (full == 4'd8) begin
+        enc_extra_step[75:72] = 4'd8;
+        enc_extra_step[76]    = 1'b0;
+      end else begin
+        enc_extra_step[full*8+:8] = rest;
+        enc_extra_step[75:72]     = full + 4'd1;
+        enc_extra_step[76]        = 1'b1;
+      end
+    end
+  endfunction
+
+  // current part of the entry at the fifo head
+  wire [1:0] enc_ends = lzc_seq_data[1:0];
+  wire enc_last = lzc_seq_data[ENTRY_LAST];
+  reg [1:0] enc_parts;
+  wire enc_final_part = (enc_parts >= enc_ends);
+  wire [SEQ_W-1:0] enc_seq = enc_parts[0] ? lzc_seq_data[ENTRY_SEQ1+:SEQ_W] :
+      lzc_seq_data[ENTRY_SEQ0+:SEQ_W];
+  wire [LEN_W-1:0] enc_lit_len = enc_final_part ? lzc_seq_data[ENTRY_FINAL+:LEN_W] :
+      enc_seq[LEN_W-1:0];
+  wire [POS_W-1:0] enc_offset = enc_seq[SEQ_OFFSET+:POS_W];
+  wire [LEN_W-1:0] enc_match_len = enc_final_part ? {LEN_W{1'b0}} : enc_seq[SEQ_MATCH+:LEN_W];
+  wire [1:0] enc_parts_all = enc_ends + {1'b0, enc_last};
+
+  reg [1:0] enc_phase;
+  reg [LEN_W-1:0] enc_extra;
+  reg [LEN_W-1:0] enc_lit_left;
+  reg [POS_W-1:0] enc_lit_pos;
+  reg [POS_W-1:0] enc_pos;
+  reg [LEN_W-1:0] enc_bytes;
+  reg enc_skip;
+  wire [LEN_W-1:0] enc_final_size = enc_bytes + enc_lit_len + 17'd1;
+
+  // once the payload cannot be shorter than the block, the rest is dropped and the block goes raw
+  wire enc_skip_now = enc_skip || (enc_bytes >= lzc_len) ||
+      (enc_final_part && (enc_phase == PH_HEAD) && (enc_final_size >= lzc_len));
+
+  // piece builder
+  reg [7:0] enc_token;
+  reg [76:0] enc_head_step;
+  reg [76:0] enc_tail_step;
+  reg [HEAD_BYTES*8-1:0] enc_head;
+  reg [3:0] enc_head_count;
+  reg [TAIL_BYTES*8-1:0] enc_tail;
+  reg [3:0] enc_tail_count;
+  reg enc_lit_go;
+  reg [LEN_W-1:0] enc_lit_left_in;
+  reg [POS_W-1:0] enc_lit_pos_in;
+  reg [5:0] enc_lit_count;
+  reg enc_seq_done;
+  reg [1:0] enc_phase_next;
+  reg [LEN_W-1:0] enc_extra_next;
+
+  always @(*) begin
+    enc_token = {
+      (enc_lit_len >= LEN_LONG) ? 4'd15 : enc_lit_len[3:0],
+      enc_final_part ? 4'd0 : ((enc_match_len >= MATCH_LONG) ? 4'd15 : enc_match_len[3:0] - 4'd4)
+    };
+    enc_head = {HEAD_BYTES * 8{1'b0}};
+    enc_head_count = 4'd0;
+    enc_tail = {TAIL_BYTES * 8{1'b0}};
+    enc_tail_count = 4'd0;
+    enc_lit_go = 1'b0;
+    enc_lit_count = 6'd0;
+    enc_seq_done = 1'b0;
+    enc_phase_next = enc_phase;
+    enc_extra_next = enc_extra;
+    enc_lit_left_in = enc_lit_left;
+    enc_lit_pos_in = enc_lit_pos;
+    enc_head_step = enc_extra_step(enc_phase == PH_HEAD ? enc_lit_len - LEN_LONG : enc_extra);
+    enc_tail_step = enc_extra_step(enc_match_len - MATCH_LONG);
+
+    case (enc_phase)
+      PH_HEAD: begin
+        enc_head[7:0]   = enc_token;
+        enc_head_count  = 4'd1;
+        enc_lit_left_in = enc_lit_len;
+        enc_lit_pos_in  = enc_pos;
+        if (enc_lit_len >= LEN_LONG) begin
+          enc_head[8+:72] = enc_head_step[71:0];
+          enc_head_count  = 4'd1 + enc_head_step[75:72];
+          if (enc_head_step[76]) begin
+            enc_lit_go = 1'b1;
+          end else begin
+            enc_phase_next = PH_LEXT;
+            enc_extra_next = enc_lit_len - LEN_LONG - 17'd2040;
+          end
+        end else begin
+          enc_lit_go = 1'b1;
+        end
+      end
+      PH_LEXT, PH_MEXT: begin
+        enc_head[71:0] = enc_head_step[71:0];
+        enc_head_count = enc_head_step[75:72];
+        if (!enc_head_step[76]) begin
+          enc_extra_next = enc_extra - 17'd2040;
+        end else if (enc_phase == PH_LEXT) begin
+          enc_lit_go = 1'b1;
+        end else begin
+          enc_seq_done = 1'b1;
+        end
+      end
+      default: begin
+        enc_lit_go = 1'b1;
+      end
+    endcase
+
+    // literals, then the offset and match length bytes once the literals are out
+    if (enc_lit_go) begin
+      enc_lit_count = (enc_lit_left_in > LIT_MAX) ? 6'd32 : enc_lit_left_in[5:0];
+      if (enc_lit_left_in > LIT_MAX) begin
+        enc_phase_next = PH_LIT;
+      end else if (enc_final_part) begin
+        enc_seq_done = 1'b1;
+      end else begin
+        enc_tail[15:0] = enc_offset;
+        enc_tail_count = 4'd2;
+        if (enc_match_len >= MATCH_LONG) begin
+          enc_tail[16+:72] = enc_tail_step[71:0];
+          enc_tail_count   = 4'd2 + enc_tail_step[75:72];
+          if (enc_tail_step[76]) begin
+            enc_seq_done = 1'b1;
+          end else begin
+            enc_phase_next = PH_MEXT;
+            enc_extra_next = enc_match_len - MATCH_LONG - 17'd2040;
+          end
+        end else begin
+          enc_seq_done = 1'b1;
+        end
+      end
+    end
+    if (enc_skip_now) begin
+      enc_head_count = 4'd0;
+      enc_tail_count = 4'd0;
+      enc_lit_go = 1'b0;
+      enc_lit_count = 6'd0;
+      enc_seq_done = 1'b1;
+    end
+    if (enc_seq_done) begin
+      enc_phase_next = PH_HEAD;
+    end
+  end
+
+  // s1, piece waiting for its literal read
+  reg enc_valid_s1;
+  reg [PIECE_W-1:0] enc_piece_s1;
+  reg [10:0] enc_lit_row_s1;
+  reg enc_lit_two_s1;
+  wire [5:0] enc_lit_count_s1 = enc_piece_s1[HEAD_BYTES*8+4+5+:6];
+  reg enc_valid_s2;
+  reg [PIECE_W-1:0] enc_piece_s2;
+  wire [2:0] piece_count;
+  wire piece_room = ({1'b0, piece_count} + {3'd0, enc_valid_s2}) < PF_LIMIT;
+  wire enc_move_s1 = enc_valid_s1 && piece_room && ((enc_lit_count_s1 == 6'd0) || lzc_copy_grant);
+  wire enc_fire = lzc_seq_valid && (!enc_valid_s1 || enc_move_s1);
+  wire enc_entry_done = enc_seq_done && ({1'b0, enc_parts} + 3'd1 == {1'b0, enc_parts_all});
+
+  assign lzc_copy_req  = enc_valid_s1 && piece_room && (enc_lit_count_s1 != 6'd0);
+  assign lzc_copy_row  = enc_lit_row_s1;
+  assign lzc_copy_two  = enc_lit_two_s1;
+  assign lzc_seq_ready = enc_fire && enc_entry_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_parts    <= 2'd0;
+      enc_phase    <= PH_HEAD;
+      enc_pos      <= {POS_W{1'b0}};
+      enc_extra    <= {LEN_W{1'b0}};
+      enc_lit_left <= {LEN_W{1'b0}};
+      enc_lit_pos  <= {POS_W{1'b0}};
+      enc_bytes    <= {LEN_W{1'b0}};
+      enc_skip     <= 1'b0;
+      enc_valid_s1 <= 1'b0;
+      enc_valid_s2 <= 1'b0;
+    end else if (lzc_start) begin
+      enc_parts <= 2'd0;
+      enc_phase <= PH_HEAD;
+      enc_pos <= {POS_W{1'b0}};
+      enc_bytes <= {LEN_W{1'b0}};
+      enc_skip <= 1'b0;
+      enc_valid_s1 <= 1'b0;
+      enc_valid_s2 <= 1'b0;
+    end else begin
+      if (enc_fire) begin
+        enc_phase <= enc_phase_next;
+        enc_extra <= enc_extra_next;
+        enc_skip <= enc_skip_now;
+        enc_bytes <= enc_bytes + {13'd0, enc_head_count} + {11'd0, enc_lit_count} +
+            {13'd0, enc_tail_count};
+        if (enc_lit_go) begin
+          enc_lit_left <= enc_lit_left_in - {11'd0, enc_lit_count};
+          enc_lit_pos  <= enc_lit_pos_in + {10'd0, enc_lit_count};
+        end else if (enc_phase == PH_HEAD) begin
+          enc_lit_left <= enc_lit_len;
+          enc_lit_pos  <= enc_pos;
+        end
+        if (enc_seq_done) begin
+          enc_pos   <= enc_pos + enc_lit_len[POS_W-1:0] + enc_match_len[POS_W-1:0];
+          enc_parts <= enc_entry_done ? 2'd0 : enc_parts + 2'd1;
+        end
+      end
+      if (enc_fire) begin
+        enc_valid_s1 <= 1'b1;
+      end else if (enc_move_s1) begin
+        enc_valid_s1 <= 1'b0;
+      end
+      enc_valid_s2 <= enc_move_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enc_fire) begin
+      enc_piece_s1 <= {
+        enc_entry_done && enc_final_part,
+        enc_tail_count,
+        enc_tail,
+        enc_lit_count,
+        enc_lit_pos_in[4:0],
+        enc_head_count,
+        enc_head
+      };
+      enc_lit_row_s1 <= enc_lit_pos_in[15:5];
+      enc_lit_two_s1 <= ({1'b0, enc_lit_pos_in[4:0]} + enc_lit_count) > 6'd32;
+    end
+    if (enc_move_s1) begin
+      enc_piece_s2 <= enc_piece_s1;
+    end
+  end
+
+  // s2, read data arrives and the piece is queued with it
+  wire                 piece_out_valid;
+  wire                 piece_out_ready;
+  wire [PIECE_W+511:0] piece_out_data;
+
+  // a read is issued only with room for its piece
+  // verilator lint_off PINCONNECTEMPTY
+  en_fifo #(
+      .WIDTH(PIECE_W + 512),
+      .DEPTH(PF_DEPTH)
+  ) u_piece_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (enc_valid_s2),
+      .in_ready (),
+      .in_data  ({lzc_copy_data, enc_piece_s2}),
+      .out_valid(piece_out_valid),
+      .out_ready(piece_out_ready),
+      .out_data (piece_out_data),
+      .count    (piece_count)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // s3, chunk assembly
+  wire [HEAD_BYTES*8-1:0] enc_head_s3 = piece_out_data[0+:HEAD_BYTES*8];
+  wire [3:0] enc_head_count_s3 = piece_out_data[HEAD_BYTES*8+:4];
+  wire [4:0] enc_lit_shift_s3 = piece_out_data[HEAD_BYTES*8+4+:5];
+  wire [5:0] enc_lit_count_s3 = piece_out_data[HEAD_BYTES*8+9+:6];
+  wire [TAIL_BYTES*8-1:0] enc_tail_s3 = piece_out_data[HEAD_BYTES*8+15+:TAIL_BYTES*8];
+  wire [3:0] enc_tail_count_s3 = piece_out_data[HEAD_BYTES*8+15+TAIL_BYTES*8+:4];
+  wire enc_end_s3 = piece_out_data[PIECE_W-1];
+  wire [511:0] enc_rows_s3 = piece_out_data[PIECE_W+:512];
+  wire [511:0] enc_lit_all_s3 = enc_rows_s3 >> {enc_lit_shift_s3, 3'b000};
+  reg [LIT_BYTES*8-1:0] enc_lit_s3;
+  reg [CHUNK_BYTES*8-1:0] enc_chunk_s3;
+  wire [5:0] enc_count_s3 = {2'd0, enc_head_count_s3} + enc_lit_count_s3 +
+      {2'd0, enc_tail_count_s3};
+
+  always @(*) begin
+    for (i = 0; i < LIT_BYTES; i = i + 1) begin
+      enc_lit_s3[i*8+:8] = (i < enc_lit_count_s3) ? enc_lit_all_s3[i*8+:8] : 8'd0;
+    end
+    enc_chunk_s3 = {{(CHUNK_BYTES - HEAD_BYTES) * 8{1'b0}}, enc_head_s3} |
+        ({{(CHUNK_BYTES - LIT_BYTES) * 8{1'b0}}, enc_lit_s3} << {enc_head_count_s3, 3'b000}) |
+        ({{(CHUNK_BYTES - TAIL_BYTES) * 8{1'b0}}, enc_tail_s3} <<
+         {({3'd0, enc_head_count_s3} + {1'b0, enc_lit_count_s3}), 3'b000});
+  end
+
+  reg enc_valid_s4;
+  reg [CHUNK_BYTES*8-1:0] enc_chunk_s4;
+  reg [5:0] enc_count_s4;
+  reg enc_end_s4;
+
+  // packer, one packet per block
+  wire pack_in_ready;
+  wire pack_out_valid;
+  wire pack_out_ready;
+  wire [255:0] pack_out_data;
+  wire [5:0] pack_out_bytes;
+  wire pack_out_last;
+  reg [11:0] pack_rows;
+  reg [16:0] pack_total;
+
+  en_pack #(
+      .IN_BYTES (CHUNK_BYTES),
+      .OUT_BYTES(32)
+  ) u_pack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (enc_valid_s4),
+      .in_ready (pack_in_ready),
+      .in_data  (enc_chunk_s4),
+      .in_bytes (enc_count_s4),
+      .in_last  (enc_end_s4),
+      .out_valid(pack_out_valid),
+      .out_ready(pack_out_ready),
+      .out_data (pack_out_data),
+      .out_bytes(pack_out_bytes),
+      .out_last (pack_out_last)
+  );
+
+  // words from byte N on, and an empty closing word, are not written
+  wire pack_take = enc_valid_s4 && pack_in_ready;
+  wire pack_empty = (pack_out_bytes == 6'd0);
+  wire pack_drop = ({pack_rows, 5'd0} >= lzc_len) || pack_empty;
+  wire pack_word_done = pack_out_valid && pack_out_ready;
+
+  assign piece_out_ready = !enc_valid_s4 || pack_take;
+  assign pack_out_ready  = pack_drop || lzc_row_ready;
+  assign lzc_row_valid   = pack_out_valid && !pack_drop;
+  assign lzc_row_data    = pack_out_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_valid_s4  <= 1'b0;
+      pack_rows     <= 12'd0;
+      pack_total    <= 17'd0;
+      lzc_enc_done  <= 1'b0;
+      lzc_enc_total <= 17'd0;
+    end else if (lzc_start) begin
+      enc_valid_s4 <= 1'b0;
+      pack_rows    <= 12'd0;
+      pack_total   <= 17'd0;
+      lzc_enc_done <= 1'b0;
+    end else begin
+      lzc_enc_done <= 1'b0;
+      if (piece_out_valid && piece_out_ready) begin
+        enc_valid_s4 <= 1'b1;
+      end else if (pack_take) begin
+        enc_valid_s4 <= 1'b0;
+      end
+      if (pack_take) begin
+        pack_total <= pack_total + {11'd0, enc_count_s4};
+      end
+      if (pack_word_done && !pack_empty) begin
+        pack_rows <= pack_rows + 12'd1;
+      end
+      if (pack_word_done && pack_out_last) begin
+        lzc_enc_done  <= 1'b1;
+        lzc_enc_total <= enc_skip ? lzc_len : pack_total;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (piece_out_valid && piece_out_ready) begin
+      enc_chunk_s4 <= enc_chunk_s3;
+      enc_count_s4 <= enc_count_s3;
+      enc_end_s4   <= enc_end_s3;
+    end
+  end
+
+endmodule

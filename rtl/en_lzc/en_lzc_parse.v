@@ -1,0 +1,324 @@
+module en_lzc_parse (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         lzc_stall,
+    input  wire         lzc_start,
+    input  wire [ 16:0] lzc_len,
+    input  wire         lzc_valid_s5,
+    input  wire [ 12:0] lzc_index_s5,
+    input  wire [ 16:0] lzc_rem_s5,
+    input  wire [191:0] lzc_bytes_s5,
+    input  wire         lzc_last_s5,
+    input  wire [ 15:0] lzc_chain_s5,
+    input  wire [  4:0] lzc_shift_s5,
+    input  wire [511:0] lzc_rd_data_s6,
+    output reg          lzc_seq_valid_s9,
+    output reg  [119:0] lzc_seq_data_s9
+);
+
+  localparam integer SPAN = 24;
+  localparam integer POSITIONS = 8;
+  localparam integer POS_W = 16;
+  localparam integer LEN_W = 17;
+  localparam integer SEQ_W = 50;
+
+  integer         i;
+  integer         k;
+  integer         t;
+
+  // s6, pick the 24 source bytes
+  reg             parse_valid_s6;
+  reg     [ 12:0] parse_index_s6;
+  reg     [ 16:0] parse_rem_s6;
+  reg     [191:0] parse_bytes_s6;
+  reg             parse_last_s6;
+  reg     [ 15:0] parse_chain_s6;
+  reg     [  4:0] parse_shift_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_valid_s6 <= 1'b0;
+    end else if (lzc_start) begin
+      parse_valid_s6 <= 1'b0;
+    end else if (!lzc_stall) begin
+      parse_valid_s6 <= lzc_valid_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!lzc_stall) begin
+      parse_index_s6 <= lzc_index_s5;
+      parse_rem_s6   <= lzc_rem_s5;
+      parse_bytes_s6 <= lzc_bytes_s5;
+      parse_last_s6  <= lzc_last_s5;
+      parse_chain_s6 <= lzc_chain_s5;
+      parse_shift_s6 <= lzc_shift_s5;
+    end
+  end
+
+  reg [191:0] parse_pick_s6;
+  reg [  5:0] parse_at_s6;
+
+  always @(*) begin
+    for (i = 0; i < SPAN; i = i + 1) begin
+      parse_at_s6 = {1'b0, parse_shift_s6} + i[5:0];
+      parse_pick_s6[i*8+:8] = lzc_rd_data_s6[{parse_at_s6, 3'b000}+:8];
+    end
+  end
+
+  reg         parse_valid_s7;
+  reg [ 12:0] parse_index_s7;
+  reg [ 16:0] parse_rem_s7;
+  reg [191:0] parse_bytes_s7;
+  reg         parse_last_s7;
+  reg [ 15:0] parse_chain_s7;
+  reg [191:0] parse_src_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_valid_s7 <= 1'b0;
+    end else if (lzc_start) begin
+      parse_valid_s7 <= 1'b0;
+    end else if (!lzc_stall) begin
+      parse_valid_s7 <= parse_valid_s6;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!lzc_stall) begin
+      parse_index_s7 <= parse_index_s6;
+      parse_rem_s7   <= parse_rem_s6;
+      parse_bytes_s7 <= parse_bytes_s6;
+      parse_last_s7  <= parse_last_s6;
+      parse_chain_s7 <= parse_chain_s6;
+      parse_src_s7   <= parse_pick_s6;
+    end
+  end
+
+  // s7, compare bits, with sources inside the target span taken from the window bytes
+  reg [SPAN-1:0] parse_cmp_s7;
+  reg [     7:0] parse_src_byte_s7;
+  reg [    16:0] parse_pos_s7;
+
+  always @(*) begin
+    for (i = 0; i < SPAN; i = i + 1) begin
+      parse_src_byte_s7 = parse_src_s7[i*8+:8];
+      for (t = 1; t <= i; t = t + 1) begin
+        if (parse_chain_s7 == t[15:0]) begin
+          parse_src_byte_s7 = parse_bytes_s7[(i-t)*8+:8];
+        end
+      end
+      parse_pos_s7 = {1'b0, parse_index_s7, 3'b000} + i[16:0];
+      parse_cmp_s7[i] = (parse_chain_s7 != 16'd0) &&
+          (parse_pos_s7 >= ({1'b0, parse_chain_s7} + 17'd8)) &&
+          (i[16:0] < (parse_rem_s7 + 17'd8)) &&
+          (parse_bytes_s7[i*8+:8] == parse_src_byte_s7);
+    end
+  end
+
+  reg            parse_valid_s8;
+  reg [    12:0] parse_index_s8;
+  reg [    16:0] parse_rem_s8;
+  reg            parse_last_s8;
+  reg [    15:0] parse_chain_s8;
+  reg [SPAN-1:0] parse_cmp_s8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_valid_s8 <= 1'b0;
+    end else if (lzc_start) begin
+      parse_valid_s8 <= 1'b0;
+    end else if (!lzc_stall) begin
+      parse_valid_s8 <= parse_valid_s7;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!lzc_stall) begin
+      parse_index_s8 <= parse_index_s7;
+      parse_rem_s8   <= parse_rem_s7;
+      parse_last_s8  <= parse_last_s7;
+      parse_chain_s8 <= parse_chain_s7;
+      parse_cmp_s8   <= parse_cmp_s7;
+    end
+  end
+
+  // s8, parse state
+  reg parse_in_match;
+  reg [POS_W-1:0] parse_start;
+  reg [POS_W-1:0] parse_offset;
+  reg [POS_W-1:0] parse_lit;
+  reg [POS_W-1:0] parse_prev_chain;
+  reg [7:0] parse_prev_ahead;
+  // literal start counted from the window's first compare position, 0 when it lies before
+  reg [4:0] parse_lit_from;
+
+  wire [POS_W-1:0] parse_base_s8 = {parse_index_s8, 3'b000} - 16'd8;
+  wire parse_eq_cur_s8 = (parse_chain_s8 == parse_offset);
+  wire parse_eq_prev_s8 = (parse_prev_chain == parse_offset);
+  wire parse_prev_cur_s8 = (parse_prev_chain == parse_chain_s8);
+
+  reg parse_match_s8;
+  reg [POS_W-1:0] parse_start_s8;
+  reg [POS_W-1:0] parse_offset_s8;
+  reg [POS_W-1:0] parse_lit_s8;
+  reg [4:0] parse_lit_from_s8;
+  reg parse_cur_ok_s8;
+  reg parse_prev_ok_s8;
+  reg parse_cont_s8;
+  reg parse_run_s8;
+  reg [4:0] parse_back_s8;
+  reg [1:0] parse_ends_s8;
+  reg [POS_W-1:0] parse_end_lit_s8[0:1];
+  reg [POS_W-1:0] parse_end_st_s8[0:1];
+  reg [POS_W-1:0] parse_end_x_s8[0:1];
+  reg [POS_W-1:0] parse_end_off_s8[0:1];
+  reg [POS_W-1:0] parse_pos_s8;
+
+  always @(*) begin
+    parse_match_s8    = parse_in_match;
+    parse_start_s8   = parse_start;
+    parse_offset_s8  = parse_offset;
+    parse_lit_s8    = parse_lit;
+    parse_lit_from_s8 = parse_lit_from;
+    parse_cur_ok_s8  = parse_eq_cur_s8;
+    parse_prev_ok_s8 = parse_eq_prev_s8 && (parse_index_s8 != 13'd0);
+    parse_ends_s8 = 2'd0;
+    parse_cont_s8 = 1'b0;
+    parse_run_s8  = 1'b0;
+    parse_back_s8 = 5'd0;
+    parse_pos_s8    = {POS_W{1'b0}};
+    for (t = 0; t < 2; t = t + 1) begin
+      parse_end_lit_s8[t] = {POS_W{1'b0}};
+      parse_end_st_s8[t]  = {POS_W{1'b0}};
+      parse_end_x_s8[t]   = {POS_W{1'b0}};
+      parse_end_off_s8[t] = {POS_W{1'b0}};
+    end
+    for (k = 0; k < POSITIONS; k = k + 1) begin
+      parse_pos_s8 = {parse_index_s8, k[2:0]};
+      if (parse_rem_s8 > k[16:0]) begin
+        // continue or end the running match
+        if (parse_match_s8) begin
+          parse_cont_s8 = (parse_rem_s8 > (k[16:0] + 17'd5)) &&
+              ((parse_cur_ok_s8 && parse_cmp_s8[8+k]) || (parse_prev_ok_s8 && parse_prev_ahead[k]));
+          if (!parse_cont_s8) begin
+            parse_end_lit_s8[parse_ends_s8[0]] = parse_lit_s8;
+            parse_end_st_s8[parse_ends_s8[0]]  = parse_start_s8;
+            parse_end_x_s8[parse_ends_s8[0]]   = parse_pos_s8;
+            parse_end_off_s8[parse_ends_s8[0]] = parse_offset_s8;
+            parse_ends_s8                      = parse_ends_s8 + 2'd1;
+            parse_lit_s8                       = parse_pos_s8;
+            parse_lit_from_s8                  = 5'd8 + k[4:0];
+            parse_match_s8                     = 1'b0;
+          end
+        end
+        // start a match, then extend it backwards over the literals
+        if (!parse_match_s8 && (parse_rem_s8 > (k[16:0] + 17'd12)) &&
+            (parse_cmp_s8[8+k+:4] == 4'hF)) begin
+          parse_match_s8    = 1'b1;
+          parse_offset_s8  = parse_chain_s8;
+          parse_cur_ok_s8  = 1'b1;
+          parse_prev_ok_s8 = parse_prev_cur_s8 && (parse_index_s8 != 13'd0);
+          parse_run_s8  = 1'b1;
+          parse_back_s8 = 5'd8 + k[4:0];
+          for (t = 8 + k - 1; t >= 0; t = t - 1) begin
+            if (parse_run_s8 && parse_cmp_s8[t] && (t >= parse_lit_from_s8)) begin
+              parse_back_s8 = t[4:0];
+            end else begin
+              parse_run_s8 = 1'b0;
+            end
+          end
+          parse_start_s8 = parse_base_s8 + {11'd0, parse_back_s8};
+        end
+      end
+    end
+  end
+
+  wire parse_take_s8 = parse_valid_s8 && !lzc_stall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_in_match   <= 1'b0;
+      parse_start      <= {POS_W{1'b0}};
+      parse_offset     <= {POS_W{1'b0}};
+      parse_lit        <= {POS_W{1'b0}};
+      parse_prev_chain <= {POS_W{1'b0}};
+      parse_prev_ahead <= 8'd0;
+      parse_lit_from   <= 5'd0;
+    end else if (lzc_start) begin
+      parse_in_match   <= 1'b0;
+      parse_start      <= {POS_W{1'b0}};
+      parse_offset     <= {POS_W{1'b0}};
+      parse_lit        <= {POS_W{1'b0}};
+      parse_prev_chain <= {POS_W{1'b0}};
+      parse_prev_ahead <= 8'd0;
+      parse_lit_from   <= 5'd0;
+    end else if (parse_take_s8) begin
+      parse_in_match   <= parse_match_s8;
+      parse_start      <= parse_start_s8;
+      parse_offset     <= parse_offset_s8;
+      parse_lit        <= parse_lit_s8;
+      parse_prev_chain <= parse_chain_s8;
+      parse_prev_ahead <= parse_cmp_s8[23:16];
+      parse_lit_from   <= (parse_lit_from_s8 > 5'd8) ? parse_lit_from_s8 - 5'd8 : 5'd0;
+    end
+  end
+
+  // s9, lengths of finished sequences
+  // entry: ends[1:0], two sequences {match length, offset, literal count}, last and the final
+  // literal count
+  reg             parse_valid_s9;
+  reg [      1:0] parse_ends_s9;
+  reg             parse_last_s9;
+  reg [POS_W-1:0] parse_end_lit_s9   [0:1];
+  reg [POS_W-1:0] parse_end_st_s9    [0:1];
+  reg [POS_W-1:0] parse_end_x_s9     [0:1];
+  reg [POS_W-1:0] parse_end_off_s9   [0:1];
+  reg [POS_W-1:0] parse_final_lit_s9;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_valid_s9 <= 1'b0;
+    end else if (lzc_start) begin
+      parse_valid_s9 <= 1'b0;
+    end else if (!lzc_stall) begin
+      parse_valid_s9 <= parse_valid_s8 && ((parse_ends_s8 != 2'd0) || parse_last_s8);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!lzc_stall) begin
+      parse_ends_s9      <= parse_ends_s8;
+      parse_last_s9      <= parse_last_s8;
+      parse_final_lit_s9 <= parse_lit_s8;
+      for (t = 0; t < 2; t = t + 1) begin
+        parse_end_lit_s9[t] <= parse_end_lit_s8[t];
+        parse_end_st_s9[t]  <= parse_end_st_s8[t];
+        parse_end_x_s9[t]   <= parse_end_x_s8[t];
+        parse_end_off_s9[t] <= parse_end_off_s8[t];
+      end
+    end
+  end
+
+  reg [SEQ_W-1:0] parse_seq_s9[0:1];
+  reg [LEN_W-1:0] parse_final_len_s9;
+
+  always @(*) begin
+    for (t = 0; t < 2; t = t + 1) begin
+      parse_seq_s9[t] = {
+        {1'b0, parse_end_x_s9[t] - parse_end_st_s9[t]},
+        parse_end_off_s9[t],
+        {1'b0, parse_end_st_s9[t] - parse_end_lit_s9[t]}
+      };
+    end
+    parse_final_len_s9 = lzc_len - {1'b0, parse_final_lit_s9};
+  end
+
+  always @(*) begin
+    lzc_seq_valid_s9 = parse_valid_s9 && !lzc_stall;
+    lzc_seq_data_s9 = {
+      parse_final_len_s9, parse_last_s9, parse_seq_s9[1], parse_seq_s9[0], parse_ends_s9
+    };
+  end
+
+endmodule
