@@ -1,0 +1,13 @@
++incdir+rtl/include
+-f dv/macros.f
+-f rtl/en_stripe.f
+rtl/common/en_ram_sp.v
+rtl/common/en_gf_mul.v
+rtl/en_rs/en_rs.v
+dv/checkers/en_ram_sp_chk.sv
+dv/checkers/en_ram_1r1w_chk.sv
+dv/checkers/en_fifo_chk.sv
+dv/checkers/en_rs_chk.sv
+dv/checkers/en_stripe_wr_chk.sv
+dv/checkers/en_stripe_chk.sv
+dv/unit/en_stripe/en_stripe_tb.sv

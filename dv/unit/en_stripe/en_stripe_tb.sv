@@ -1,0 +1,405 @@
+// covers: REQ-STRIPE-001 REQ-STRIPE-002 REQ-STRIPE-003 REQ-STRIPE-004 REQ-STRIPE-005 REQ-STRIPE-006 REQ-STRIPE-007 REQ-STRIPE-010 REQ-STRIPE-011 REQ-STRIPE-012 REQ-STRIPE-013 REQ-STRIPE-020 REQ-STRIPE-021 REQ-STRIPE-022 REQ-RS-001 REQ-RS-002 REQ-IF-080
+module en_stripe_tb;
+
+  localparam int MAX_REGS = 256;
+  localparam int MAX_PLANS = 64;
+  localparam int MAX_HDL = 1280;
+  localparam int MAX_OBJ = 100000;
+  localparam int MAX_EXP = 200000;
+  localparam int WATCHDOG = 3000000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  // stimulus and expectations
+  logic [47:0] reg_mem[MAX_REGS];
+  logic [191:0] plan_mem[MAX_PLANS];
+  logic [67:0] hdl_mem[MAX_HDL];
+  logic [299:0] obj_mem[MAX_OBJ];
+  logic [319:0] exp_mem[MAX_EXP];
+  logic [55:0] cpl_mem[MAX_PLANS];
+  logic [63:0] pbytes_mem[MAX_PLANS];
+  logic [31:0] count_mem[5];
+  int n_regs, n_plans, n_hdl, n_obj, n_exp;
+  int            errors = 0;
+  int            cycles = 0;
+  int            rate = 80;
+  string         build;
+
+  // dut ports
+  logic          wplan_valid;
+  logic          wplan_ready;
+  logic  [191:0] plan_bus;
+  logic          whdl_valid;
+  logic          whdl_ready;
+  logic  [ 67:0] hdl_bus;
+  logic          obj_valid;
+  logic          obj_ready;
+  logic  [299:0] obj_bus;
+  logic          wr_cmd_valid    [1:2];
+  logic          wr_cmd_ready    [1:2];
+  logic  [ 63:0] wr_cmd_addr     [1:2];
+  logic  [ 12:0] wr_cmd_len      [1:2];
+  logic  [  3:0] wr_cmd_job      [1:2];
+  logic          wr_cmd_tagged   [1:2];
+  logic          wr_dat_valid    [1:2];
+  logic          wr_dat_ready    [1:2];
+  logic  [255:0] wr_dat_data     [1:2];
+  logic          wr_dat_last     [1:2];
+  logic          enc_dat_valid;
+  logic          enc_dat_ready;
+  logic  [255:0] enc_dat_data;
+  logic  [  3:0] enc_dat_col;
+  logic  [  8:0] enc_dat_word;
+  logic  [  2:0] enc_dat_profile;
+  logic  [  2:0] enc_dat_m;
+  logic          enc_dat_last;
+  logic  [  9:0] enc_dat_words;
+  logic          enc_par_valid;
+  logic          enc_par_ready;
+  logic  [255:0] enc_par_data;
+  logic  [  1:0] enc_par_row;
+  logic          enc_par_last;
+  logic          scpl_valid;
+  logic          scpl_ready;
+  logic  [ 54:0] scpl_bus;
+  logic          creg_valid;
+  logic          creg_write;
+  logic  [ 15:0] creg_addr;
+  logic  [ 31:0] creg_wdata;
+  logic          creg_done;
+  logic  [ 31:0] creg_rdata;
+  logic          creg_err;
+
+  en_stripe dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wplan_valid    (wplan_valid),
+      .wplan_ready    (wplan_ready),
+      .wplan_job      (plan_bus[3:0]),
+      .wplan_k        (plan_bus[8:4]),
+      .wplan_m        (plan_bus[11:9]),
+      .wplan_profile  (plan_bus[14:12]),
+      .wplan_unit     (plan_bus[16:15]),
+      .wplan_pool     (plan_bus[20:17]),
+      .wplan_tier     (plan_bus[22:21]),
+      .wplan_policy   (plan_bus[28:23]),
+      .wplan_len      (plan_bus[60:29]),
+      .wplan_ctime    (plan_bus[124:61]),
+      .wplan_rec      (plan_bus[188:125]),
+      .whdl_valid     (whdl_valid),
+      .whdl_ready     (whdl_ready),
+      .whdl_handle    (hdl_bus[63:0]),
+      .whdl_last      (hdl_bus[64]),
+      .obj_valid      (obj_valid),
+      .obj_ready      (obj_ready),
+      .obj_data       (obj_bus[255:0]),
+      .obj_bytes      (obj_bus[261:256]),
+      .obj_last       (obj_bus[262]),
+      .obj_job        (obj_bus[298:295]),
+      .obj_clen       (obj_bus[294:263]),
+      .wr1_cmd_valid  (wr_cmd_valid[1]),
+      .wr1_cmd_ready  (wr_cmd_ready[1]),
+      .wr1_cmd_addr   (wr_cmd_addr[1]),
+      .wr1_cmd_len    (wr_cmd_len[1]),
+      .wr1_cmd_job    (wr_cmd_job[1]),
+      .wr1_cmd_tagged (wr_cmd_tagged[1]),
+      .wr1_dat_valid  (wr_dat_valid[1]),
+      .wr1_dat_ready  (wr_dat_ready[1]),
+      .wr1_dat_data   (wr_dat_data[1]),
+      .wr1_dat_last   (wr_dat_last[1]),
+      .wr2_cmd_valid  (wr_cmd_valid[2]),
+      .wr2_cmd_ready  (wr_cmd_ready[2]),
+      .wr2_cmd_addr   (wr_cmd_addr[2]),
+      .wr2_cmd_len    (wr_cmd_len[2]),
+      .wr2_cmd_job    (wr_cmd_job[2]),
+      .wr2_cmd_tagged (wr_cmd_tagged[2]),
+      .wr2_dat_valid  (wr_dat_valid[2]),
+      .wr2_dat_ready  (wr_dat_ready[2]),
+      .wr2_dat_data   (wr_dat_data[2]),
+      .wr2_dat_last   (wr_dat_last[2]),
+      .enc_dat_valid  (enc_dat_valid),
+      .enc_dat_ready  (enc_dat_ready),
+      .enc_dat_data   (enc_dat_data),
+      .enc_dat_col    (enc_dat_col),
+      .enc_dat_word   (enc_dat_word),
+      .enc_dat_profile(enc_dat_profile),
+      .enc_dat_m      (enc_dat_m),
+      .enc_dat_last   (enc_dat_last),
+      .enc_dat_words  (enc_dat_words),
+      .enc_par_valid  (enc_par_valid),
+      .enc_par_ready  (enc_par_ready),
+      .enc_par_data   (enc_par_data),
+      .enc_par_row    (enc_par_row),
+      .enc_par_last   (enc_par_last),
+      .scpl_valid     (scpl_valid),
+      .scpl_ready     (scpl_ready),
+      .scpl_job       (scpl_bus[3:0]),
+      .scpl_tier      (scpl_bus[5:4]),
+      .scpl_profile   (scpl_bus[8:6]),
+      .scpl_unit      (scpl_bus[10:9]),
+      .scpl_pool      (scpl_bus[14:11]),
+      .scpl_k         (scpl_bus[19:15]),
+      .scpl_m         (scpl_bus[22:20]),
+      .scpl_clen      (scpl_bus[54:23])
+  );
+
+  en_rs rs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .creg_valid     (creg_valid),
+      .creg_write     (creg_write),
+      .creg_addr      (creg_addr),
+      .creg_wdata     (creg_wdata),
+      .creg_done      (creg_done),
+      .creg_rdata     (creg_rdata),
+      .creg_err       (creg_err),
+      .prof_busy      (8'd0),
+      .prof_cfg_k     (),
+      .prof_cfg_m     (),
+      .prof_cfg_valid (),
+      .dec_busy       (1'b0),
+      .enc_borrow     (),
+      .enc_dat_valid  (enc_dat_valid),
+      .enc_dat_ready  (enc_dat_ready),
+      .enc_dat_data   (enc_dat_data),
+      .enc_dat_col    (enc_dat_col),
+      .enc_dat_word   (enc_dat_word),
+      .enc_dat_profile(enc_dat_profile),
+      .enc_dat_m      (enc_dat_m),
+      .enc_dat_last   (enc_dat_last),
+      .enc_dat_words  (enc_dat_words),
+      .enc_par_valid  (enc_par_valid),
+      .enc_par_ready  (enc_par_ready),
+      .enc_par_data   (enc_par_data),
+      .enc_par_row    (enc_par_row),
+      .enc_par_last   (enc_par_last)
+  );
+
+  // watchdog
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycles);
+  end
+
+  // plan, handle and object sources
+  logic feed = 1'b0;
+  int plan_index, hdl_index, obj_index;
+
+  assign plan_bus = plan_mem[plan_index];
+  assign hdl_bus  = hdl_mem[hdl_index];
+  assign obj_bus  = obj_mem[obj_index];
+
+  always @(posedge clk) begin
+    if (!rst_n || !feed) begin
+      wplan_valid <= 1'b0;
+      whdl_valid  <= 1'b0;
+      obj_valid   <= 1'b0;
+      plan_index  <= 0;
+      hdl_index   <= 0;
+      obj_index   <= 0;
+    end else begin
+      if (wplan_valid && wplan_ready) begin
+        plan_index  <= plan_index + 1;
+        wplan_valid <= (plan_index + 1 < n_plans) && ($urandom % 100 < rate);
+      end else if (!wplan_valid) begin
+        wplan_valid <= (plan_index < n_plans) && ($urandom % 100 < rate);
+      end
+      if (whdl_valid && whdl_ready) begin
+        hdl_index  <= hdl_index + 1;
+        whdl_valid <= (hdl_index + 1 < n_hdl) && ($urandom % 100 < rate);
+      end else if (!whdl_valid) begin
+        whdl_valid <= (hdl_index < n_hdl) && ($urandom % 100 < rate);
+      end
+      if (obj_valid && obj_ready) begin
+        obj_index <= obj_index + 1;
+        obj_valid <= (obj_index + 1 < n_obj) && ($urandom % 100 < rate);
+      end else if (!obj_valid) begin
+        obj_valid <= (obj_index < n_obj) && ($urandom % 100 < rate);
+      end
+    end
+  end
+
+  // dma write clients: commands first, then their words
+  logic   [255:0] mem         [longint];
+  longint         written = 0;
+  int             cur_job;
+
+  typedef struct {
+    longint addr;
+    int     len;
+    int     job;
+  } cmd_t;
+
+  cmd_t   cmd_queue[1:2] [$];
+  longint dat_addr [1:2];
+  int     dat_left [1:2];
+
+  for (genvar c = 1; c <= 2; c++) begin : g_client
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        wr_cmd_ready[c] <= 1'b0;
+        wr_dat_ready[c] <= 1'b0;
+        dat_left[c] = 0;
+      end else begin
+        if (wr_cmd_valid[c] && wr_cmd_ready[c]) begin
+          if (wr_cmd_len[c] == 0 || wr_cmd_len[c] > 1024 || wr_cmd_len[c] % 64 != 0 ||
+              wr_cmd_addr[c] % 64 != 0 || !wr_cmd_tagged[c]) begin
+            $error("client %0d: bad command addr %h len %0d tagged %0d", c, wr_cmd_addr[c],
+                   wr_cmd_len[c], wr_cmd_tagged[c]);
+            errors++;
+          end
+          cmd_queue[c].push_back('{wr_cmd_addr[c], wr_cmd_len[c], wr_cmd_job[c]});
+        end
+        if (wr_dat_valid[c] && wr_dat_ready[c]) begin
+          if (dat_left[c] == 0) begin
+            dat_addr[c] = cmd_queue[c][0].addr;
+            dat_left[c] = cmd_queue[c][0].len / 32;
+          end
+          if (mem.exists(dat_addr[c] >> 5)) begin
+            $error("client %0d: %h written twice", c, dat_addr[c]);
+            errors++;
+          end
+          mem[dat_addr[c]>>5] = wr_dat_data[c];
+          written++;
+          dat_addr[c] += 32;
+          dat_left[c]--;
+          if (wr_dat_last[c] != (dat_left[c] == 0)) begin
+            $error("client %0d: last %0d with %0d words left", c, wr_dat_last[c], dat_left[c]);
+            errors++;
+          end
+          if (dat_left[c] == 0) void'(cmd_queue[c].pop_front());
+        end
+        wr_cmd_ready[c] <= $urandom % 100 < rate;
+        wr_dat_ready[c] <= cmd_queue[c].size() > 0 && $urandom % 100 < rate;
+      end
+    end
+  end
+
+  // completions
+  int cpl_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scpl_ready <= 1'b0;
+      cpl_index  <= 0;
+    end else begin
+      scpl_ready <= $urandom % 100 < rate;
+      if (scpl_valid && scpl_ready) begin
+        if (scpl_bus !== cpl_mem[cpl_index]) begin
+          $error("completion %0d: got %h, expected %h", cpl_index, scpl_bus, cpl_mem[cpl_index]);
+          errors++;
+        end
+        cpl_index <= cpl_index + 1;
+      end
+    end
+  end
+
+  // data commands of one object carry its job
+  always @(posedge clk) begin
+    for (int c = 1; c <= 2; c++) begin
+      if (rst_n && wr_cmd_valid[c] && wr_cmd_ready[c] && wr_cmd_job[c] !== dut.plan_job) begin
+        $error("client %0d command for job %0d during job %0d", c, wr_cmd_job[c], dut.plan_job);
+        errors++;
+      end
+    end
+  end
+
+  // every parity command of an object is accepted before its record command
+  longint parity_accepted = 0;
+  int     record_index = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && wr_cmd_valid[2] && wr_cmd_ready[2]) parity_accepted += wr_cmd_len[2];
+    if (rst_n && wr_cmd_valid[1] && wr_cmd_ready[1] &&
+        wr_cmd_addr[1] == plan_mem[record_index][188:125]) begin
+      if (parity_accepted != pbytes_mem[record_index]) begin
+        $error("record %0d: %0d parity bytes commanded, %0d expected", record_index,
+               parity_accepted, pbytes_mem[record_index]);
+        errors++;
+      end
+      record_index++;
+    end
+  end
+
+  task automatic creg_write_word(input logic [15:0] addr, input logic [31:0] wdata);
+    @(negedge clk);
+    creg_valid = 1'b1;
+    creg_write = 1'b1;
+    creg_addr  = addr;
+    creg_wdata = wdata;
+    @(negedge clk);
+    creg_valid = 1'b0;
+    while (!creg_done) @(negedge clk);
+    if (creg_err) begin
+      $error("profile write %h refused", addr);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("build=%s", build)) $fatal(1, "missing +build=");
+    void'($value$plusargs("rate=%d", rate));
+    $readmemh({build, "/st_count.hex"}, count_mem);
+    n_regs  = count_mem[0];
+    n_plans = count_mem[1];
+    n_hdl   = count_mem[2];
+    n_obj   = count_mem[3];
+    n_exp   = count_mem[4];
+    $readmemh({build, "/st_regs.hex"}, reg_mem);
+    $readmemh({build, "/st_plan.hex"}, plan_mem);
+    $readmemh({build, "/st_hdl.hex"}, hdl_mem);
+    $readmemh({build, "/st_obj.hex"}, obj_mem);
+    $readmemh({build, "/st_exp.hex"}, exp_mem);
+    $readmemh({build, "/st_cpl.hex"}, cpl_mem);
+    $readmemh({build, "/st_pbytes.hex"}, pbytes_mem);
+
+    rst_n      = 1'b0;
+    creg_valid = 1'b0;
+    creg_write = 1'b0;
+    creg_addr  = 16'd0;
+    creg_wdata = 32'd0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (int i = 0; i < n_regs; i++) creg_write_word(reg_mem[i][47:32], reg_mem[i][31:0]);
+
+    @(posedge clk);
+    feed <= 1'b1;
+    while (cpl_index < n_plans) @(posedge clk);
+    while (cmd_queue[1].size() != 0 || cmd_queue[2].size() != 0 || wr_cmd_valid[1] ||
+           wr_cmd_valid[2])
+    @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    // every expected word written, nothing else
+    for (int i = 0; i < n_exp; i++) begin
+      automatic longint addr = exp_mem[i][63:0];
+      if (!mem.exists(addr >> 5)) begin
+        $error("%h not written", addr);
+        errors++;
+      end else if (mem[addr>>5] !== exp_mem[i][319:64]) begin
+        $error("%h: got %h, expected %h", addr, mem[addr>>5], exp_mem[i][319:64]);
+        errors++;
+      end
+      if (errors > 20) break;
+    end
+    if (record_index != n_plans) begin
+      $error("%0d record commands seen, %0d expected", record_index, n_plans);
+      errors++;
+    end
+    if (written != n_exp) begin
+      $error("%0d words written, %0d expected", written, n_exp);
+      errors++;
+    end
+    $display("%0d objects, %0d words written in %0d cycles", n_plans, written, cycles);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("%0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/common/en_ram_sp.v
+rtl/common/en_fifo.v
+rtl/common/en_ram_1r1w.v
+rtl/common/en_gf_mul.v
+rtl/en_rs/en_rs.v
