@@ -11,8 +11,8 @@ JOBS     ?= $(shell nproc)
 all: lint test elab
 
 lint:
-	verilator --lint-only -Wall -Wno-DECLFILENAME +incdir+rtl/include -f $(TOP_F) --top-module $(TOP)
-	slang -q +incdir+rtl/include -f $(TOP_F) --top $(TOP)
+	verilator --lint-only -Wall -Wno-DECLFILENAME -f dv/macros.f -f $(TOP_F) --top-module $(TOP)
+	slang -q -f dv/macros.f -f $(TOP_F) --top $(TOP)
 
 test: matrix
 	$(CC) -fsyntax-only -Wall -Wextra -Isw dv/sw/regs_check.c

@@ -4,7 +4,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # io budget: 40% of the cycle outside the block, at least 20 ps hold margin
-set io_ports_in [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set io_ports_in [all_inputs -no_clocks]
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $io_ports_in
 set_input_delay -clock clk -min 20 $io_ports_in
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [all_outputs]
