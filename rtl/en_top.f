@@ -1,0 +1,43 @@
++incdir+rtl/include
+rtl/common/en_ram_sp.v
+rtl/common/en_ram_1r1w.v
+rtl/common/en_fifo.v
+rtl/common/en_rst_sync.v
+rtl/common/en_crc32c_fold.v
+rtl/common/en_crc32c_adv.v
+rtl/common/en_crc32c_8.v
+rtl/common/en_crc32c_32.v
+rtl/common/en_crc32c_32p.v
+rtl/common/en_gf_mul.v
+rtl/common/en_arb_rr.v
+rtl/common/en_arb_wrr.v
+rtl/common/en_pack.v
+rtl/common/en_realign.v
+rtl/en_host/en_host_regs.v
+rtl/en_host/en_host_fetch.v
+rtl/en_host/en_host_cpl.v
+rtl/en_host/en_host.v
+rtl/en_dma/en_dma_split.v
+rtl/en_dma/en_dma_tagq.v
+rtl/en_dma/en_dma_rd_issue.v
+rtl/en_dma/en_dma_rd_pack.v
+rtl/en_dma/en_dma_sgl.v
+rtl/en_dma/en_dma_wr.v
+rtl/en_dma/en_dma_job.v
+rtl/en_dma/en_dma.v
+rtl/en_tier/en_tier_adm.v
+rtl/en_tier/en_tier_refill.v
+rtl/en_tier/en_tier_pool.v
+rtl/en_tier/en_tier.v
+rtl/en_split/en_split.v
+rtl/en_lzc/en_lzc_table.v
+rtl/en_lzc/en_lzc_hist.v
+rtl/en_lzc/en_lzc_parse.v
+rtl/en_lzc/en_lzc_enc.v
+rtl/en_lzc/en_lzc_out.v
+rtl/en_lzc/en_lzc.v
+rtl/en_merge/en_merge.v
+rtl/en_stripe/en_stripe_wr.v
+rtl/en_stripe/en_stripe.v
+rtl/en_rs/en_rs.v
+rtl/top/en_top.v
