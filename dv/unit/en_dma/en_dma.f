@@ -1,0 +1,9 @@
++incdir+rtl/include
+-f dv/macros.f
+-f rtl/en_dma.f
+dv/checkers/en_fifo_chk.sv
+dv/checkers/en_ram_1r1w_chk.sv
+dv/checkers/en_dma_tagq_chk.sv
+dv/checkers/en_dma_chk.sv
+dv/unit/en_dma/en_dma_axi_mem.sv
+dv/unit/en_dma/tb_en_dma.sv

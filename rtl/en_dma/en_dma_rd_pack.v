@@ -1,0 +1,341 @@
+module en_dma_rd_pack #(
+    parameter integer CLIENTS = 7,
+    parameter integer TQ_W    = 25 + $clog2(CLIENTS)
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [            3:0] m_axi_rid,
+    input  wire [          511:0] m_axi_rdata,
+    input  wire [            1:0] m_axi_rresp,
+    input  wire                   m_axi_rvalid,
+    output reg                    m_axi_rready,
+    input  wire                   inj_valid,
+    input  wire [            3:0] inj_id,
+    output wire                   inj_take,
+    output wire [            3:0] tq_look_id,
+    input  wire [       TQ_W-1:0] tq_look_data,
+    output wire                   tq_pop,
+    output reg  [    CLIENTS-1:0] dat_valid,
+    output reg  [CLIENTS*512-1:0] dat_data,
+    output reg  [  CLIENTS*7-1:0] dat_bytes,
+    output reg  [    CLIENTS-1:0] dat_eop,
+    output reg  [    CLIENTS-1:0] dat_err,
+    output reg                    err_valid,
+    output reg  [            3:0] err_job,
+    output reg                    done_valid,
+    output reg  [            3:0] done_job,
+    output wire                   skid_overrun
+);
+
+  localparam integer CL_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
+
+  // tag fields
+  localparam integer TQ_LOCAL = 0;
+  localparam integer TQ_TAGGED = 1;
+  localparam integer TQ_JOB = 2;
+  localparam integer TQ_LAST = 6;
+  localparam integer TQ_EOP = 7;
+  localparam integer TQ_COUNT = 8;
+  localparam integer TQ_HI = 12;
+  localparam integer TQ_LO = 19;
+  localparam integer TQ_CLIENT = 25;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_rready <= 1'b0;
+    end else begin
+      m_axi_rready <= 1'b1;
+    end
+  end
+
+  // s1: capture r or a local beat
+  wire         r_take = m_axi_rvalid && m_axi_rready;
+  wire         rresp_low_unused = m_axi_rresp[0];
+  reg          s1_valid;
+  reg  [  3:0] s1_id;
+  reg          s1_err;
+  reg  [511:0] s1_data;
+
+  assign inj_take = inj_valid && !r_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= r_take || inj_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_id   <= r_take ? m_axi_rid : inj_id;
+    s1_err  <= r_take ? m_axi_rresp[1] : 1'b1;
+    s1_data <= m_axi_rdata;
+  end
+
+  // s2: burst tag of the beat
+  reg  [     3:0] beat_index                                 [0:15];
+  wire [     3:0] s1_index = beat_index[s1_id];
+  wire [     3:0] tag_count = tq_look_data[TQ_COUNT+:4];
+  wire            tag_local = tq_look_data[TQ_LOCAL];
+  wire            tag_tagged = tq_look_data[TQ_TAGGED];
+  wire [     3:0] tag_job = tq_look_data[TQ_JOB+:4];
+  wire [     6:0] tag_hi = tq_look_data[TQ_HI+:7];
+  wire [     5:0] tag_lo = tq_look_data[TQ_LO+:6];
+  wire [CL_W-1:0] tag_client = tq_look_data[TQ_CLIENT+:CL_W];
+  wire            s1_final = (s1_index == tag_count);
+  wire            s1_bad = s1_err || tag_local;
+  wire [     5:0] s1_lo = (s1_index == 4'd0) ? tag_lo : 6'd0;
+  wire [     6:0] s1_hi = s1_final ? tag_hi : 7'd64;
+
+  assign tq_look_id = s1_id;
+  assign tq_pop     = s1_valid && s1_final;
+
+  reg                s2_valid;
+  reg     [CL_W-1:0] s2_client;
+  reg     [     5:0] s2_lo;
+  reg     [     6:0] s2_bytes;
+  reg                s2_eop;
+  reg                s2_err;
+  reg     [   511:0] s2_data;
+  reg                s2_done;
+  reg     [     3:0] s2_job;
+
+  integer            i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid  <= 1'b0;
+      err_valid <= 1'b0;
+      s2_done   <= 1'b0;
+      for (i = 0; i < 16; i = i + 1) begin
+        beat_index[i] <= 4'd0;
+      end
+    end else begin
+      s2_valid  <= s1_valid;
+      err_valid <= s1_valid && s1_err && tag_tagged && !tag_local;
+      s2_done   <= s1_valid && s1_final && tag_tagged && tq_look_data[TQ_LAST];
+      if (s1_valid) begin
+        beat_index[s1_id] <= s1_final ? 4'd0 : (s1_index + 4'd1);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_client <= tag_client;
+    s2_lo     <= s1_lo;
+    s2_bytes  <= s1_hi - {1'b0, s1_lo};
+    s2_eop    <= s1_final && tq_look_data[TQ_EOP];
+    s2_err    <= s1_bad;
+    s2_data   <= s1_bad ? 512'd0 : s1_data;
+    err_job   <= tag_job;
+    s2_job    <= tag_job;
+  end
+
+  // s3: packing position of the client
+  reg     [CLIENTS*6-1:0] pack_pos;
+  reg     [          5:0] s2_pos;
+  integer                 source;
+  always @* begin
+    s2_pos = 6'd0;
+    for (source = 0; source < CLIENTS; source = source + 1) begin
+      if (s2_client == source[CL_W-1:0]) s2_pos = pack_pos[source*6+:6];
+    end
+  end
+  wire [     6:0] s2_sum = {1'b0, s2_pos} + s2_bytes;
+
+  reg             s3_valid;
+  reg  [CL_W-1:0] s3_client;
+  reg  [     5:0] s3_shift;
+  reg  [    63:0] s3_keep;
+  reg  [     6:0] s3_sum;
+  reg             s3_eop;
+  reg             s3_err;
+  reg  [   511:0] s3_data;
+  reg             s3_done;
+  reg  [     3:0] s3_job;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+      s3_done  <= 1'b0;
+      pack_pos <= {(CLIENTS * 6) {1'b0}};
+    end else begin
+      s3_valid <= s2_valid;
+      s3_done  <= s2_done;
+      if (s2_valid) begin
+        pack_pos[s2_client*6+:6] <= s2_eop ? 6'd0 : s2_sum[5:0];
+      end
+    end
+  end
+
+  integer lane;
+  always @(posedge clk) begin
+    s3_client <= s2_client;
+    s3_shift  <= s2_pos - s2_lo;
+    for (lane = 0; lane < 64; lane = lane + 1) begin
+      s3_keep[lane] <= (lane[5:0] < s2_pos);
+    end
+    s3_sum  <= s2_sum;
+    s3_eop  <= s2_eop;
+    s3_err  <= s2_err;
+    s3_data <= s2_data;
+    s3_job  <= s2_job;
+  end
+
+  // s4: rotate the beat to its lanes
+  reg [511:0] rotate;
+  always @* begin
+    rotate = s3_data;
+    if (s3_shift[0]) rotate = {rotate[503:0], rotate[511:504]};
+    if (s3_shift[1]) rotate = {rotate[495:0], rotate[511:496]};
+    if (s3_shift[2]) rotate = {rotate[479:0], rotate[511:480]};
+    if (s3_shift[3]) rotate = {rotate[447:0], rotate[511:448]};
+    if (s3_shift[4]) rotate = {rotate[383:0], rotate[511:384]};
+    if (s3_shift[5]) rotate = {rotate[255:0], rotate[511:256]};
+  end
+
+  reg            s4_valid;
+  reg [CL_W-1:0] s4_client;
+  reg [    63:0] s4_keep;
+  reg [     6:0] s4_sum;
+  reg            s4_eop;
+  reg            s4_err;
+  reg [   511:0] s4_data;
+  reg            s4_done;
+  reg [     3:0] s4_job;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+      s4_done  <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+      s4_done  <= s3_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_client <= s3_client;
+    s4_keep   <= s3_keep;
+    s4_sum    <= s3_sum;
+    s4_eop    <= s3_eop;
+    s4_err    <= s3_err;
+    s4_data   <= rotate;
+    s4_job    <= s3_job;
+  end
+
+  // s5: merge with the residue and emit up to two beats
+  reg     [CLIENTS*512-1:0] residue;
+  reg     [    CLIENTS-1:0] residue_err;
+  reg     [          511:0] s4_residue;
+  reg                       s4_residue_err;
+  integer                   owner;
+  always @* begin
+    s4_residue     = 512'd0;
+    s4_residue_err = 1'b0;
+    for (owner = 0; owner < CLIENTS; owner = owner + 1) begin
+      if (s4_client == owner[CL_W-1:0]) begin
+        s4_residue     = residue[owner*512+:512];
+        s4_residue_err = residue_err[owner];
+      end
+    end
+  end
+  reg     [511:0] merged;
+  integer         column;
+  always @* begin
+    for (column = 0; column < 64; column = column + 1) begin
+      merged[column*8+:8] = s4_keep[column] ? s4_residue[column*8+:8] : s4_data[column*8+:8];
+    end
+  end
+
+  wire       s4_wrap = s4_sum[6];
+  wire       s4_spill = s4_eop && s4_wrap && (s4_sum[5:0] != 6'd0);
+  wire       first_valid = s4_valid && (s4_wrap || s4_eop);
+  wire [6:0] first_bytes = s4_wrap ? 7'd64 : s4_sum;
+  wire       first_eop = s4_eop && !s4_spill;
+  wire       first_err = s4_residue_err || s4_err;
+  wire       second_valid = s4_valid && s4_spill;
+  wire [6:0] second_bytes = {1'b0, s4_sum[5:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residue_err <= {CLIENTS{1'b0}};
+    end else if (s4_valid) begin
+      if (s4_eop) begin
+        residue_err[s4_client] <= 1'b0;
+      end else if (s4_wrap) begin
+        residue_err[s4_client] <= s4_err && (s4_sum[5:0] != 6'd0);
+      end else begin
+        residue_err[s4_client] <= s4_residue_err || s4_err;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_valid) begin
+      residue[s4_client*512+:512] <= s4_wrap ? s4_data : merged;
+    end
+  end
+
+  // the command counts as finished once its last beat leaves
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+      done_job   <= 4'd0;
+    end else begin
+      done_valid <= s4_done;
+      done_job   <= s4_job;
+    end
+  end
+
+  // client outputs with one spare beat each
+  wire [CLIENTS-1:0] overrun;
+  assign skid_overrun = |overrun;
+
+  genvar c;
+  generate
+    for (c = 0; c < CLIENTS; c = c + 1) begin : g_out
+      wire         mine_first = first_valid && (s4_client == c);
+      wire         mine_second = second_valid && (s4_client == c);
+      reg          skid_valid;
+      reg  [511:0] skid_data;
+      reg  [  6:0] skid_bytes;
+      reg          skid_eop;
+      reg          skid_err;
+
+      assign overrun[c] = skid_valid && mine_second;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dat_valid[c] <= 1'b0;
+          skid_valid   <= 1'b0;
+        end else begin
+          dat_valid[c] <= skid_valid || mine_first;
+          skid_valid   <= skid_valid ? mine_first : mine_second;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (skid_valid) begin
+          dat_data[c*512+:512] <= skid_data;
+          dat_bytes[c*7+:7]    <= skid_bytes;
+          dat_eop[c]           <= skid_eop;
+          dat_err[c]           <= skid_err;
+          skid_data            <= merged;
+          skid_bytes           <= first_bytes;
+          skid_eop             <= first_eop;
+          skid_err             <= first_err;
+        end else begin
+          dat_data[c*512+:512] <= merged;
+          dat_bytes[c*7+:7]    <= first_bytes;
+          dat_eop[c]           <= first_eop;
+          dat_err[c]           <= first_err;
+          skid_data            <= s4_data;
+          skid_bytes           <= second_bytes;
+          skid_eop             <= 1'b1;
+          skid_err             <= s4_err;
+        end
+      end
+    end
+  endgenerate
+
+endmodule
