@@ -144,8 +144,8 @@ At 480 MHz CLK_INC is 136533.
   evaluation sees either the old or the new 64-bit value. An evaluation in the same cycle as the
   load sees the old value.
 - REQ-IF-021: the clock advances by CLK_INC every cycle, with the fraction carried.
-- REQ-IF-022: STATUS.IDLE is set when no job is in flight and no queue has unfetched entries while
-  enabled.
+- REQ-IF-022: STATUS.IDLE is set when no job is in flight and no queue that could be fetched has
+  unfetched entries (a queue stopped by RING_ERROR counts as idle).
 
 Queue pages
 ~~~~~~~~~~~
@@ -183,6 +183,8 @@ and flips each time CQ_TAIL wraps to 0.
   WEIGHT entries in a row, then the next queue in index order with pending entries takes its turn.
 - REQ-IF-032: CQ entries of one queue are written in SQ order, each only after every write of its
   job has its B response.
+- REQ-IF-037: a write to SIZE sets SQ_HEAD, SQ_TAIL, CQ_HEAD and CQ_TAIL to zero and the phase
+  back to 1.
 - REQ-IF-033: writing SQ_LO, SQ_HI, CQ_LO, CQ_HI or SIZE while the queue is enabled or has a job in
   flight is refused with SLVERR.
 - REQ-IF-034: a doorbell value that is not below 2^SIZE is refused with SLVERR.
@@ -207,7 +209,8 @@ Offset  Name      Acc  Reset Description
 0x38    CTRL      RW   0     bit 0 VALID
 ======= ========= ==== ===== ====================================================================
 
-Unit codes 0, 1 and 2 select stripe units of 4, 8 and 16 KiB. The tier of an object is the highest
+Unit codes 0, 1 and 2 select stripe units of 4, 8 and 16 KiB. Note that the thresholds reset to
+zero, so an object goes to tier 3 until software programs them. The tier of an object is the highest
 i with age >= threshold i, and 0 when age is below threshold 0. Age is the clock minus ctime, and 0
 when ctime is later than the clock.
 
@@ -233,7 +236,8 @@ Offset Name      Acc  Reset Description
 A free-ring entry is an 8-byte buffer handle: the buffer's address, 4 KiB aligned. The block reads
 entries from CONS up to PROD into the pool's store and never writes the ring.
 
-- REQ-IF-050: writing RING_LO, RING_HI or SIZE while the pool is enabled is refused with SLVERR.
+- REQ-IF-050: writing RING_LO, RING_HI or SIZE while the pool is enabled is refused with SLVERR. A
+  SIZE write sets PROD and CONS to zero.
 - REQ-IF-051: a PROD doorbell in the same cycle as a refill read issue is seen by the next refill.
 
 Profile pages
@@ -277,13 +281,19 @@ Bytes   Field  Use
 56-59   auxlen SCRUB: report buffer capacity in entries
 ======= ====== ===========================================================================
 
-Bytes 36-39 and 60-63 are reserved. An SGL entry is 16 bytes: address (bytes 0-7), length in bytes
+Bytes 36-39 and 60-63 are reserved. The walker reads every entry of the list, so an error on an
+entry beyond those that len needs still fails the job. An SGL entry is 16 bytes: address (bytes 0-7), length in bytes
 (8-11, at least 1) and reserved bytes 12-15. A PUT reads exactly len bytes from the list and ignores the rest. A list that holds fewer than len
 bytes completes DMA_ERROR, like a list that cannot be read.
 
 - REQ-IF-070: an entry with an unknown opcode, len of 0 or above 2^32 - 1, sglcnt of 0, an invalid
-  policy, a tier entry with unit code 3 or an invalid profile, or a misaligned record address
+  policy, a unit code of 3 or an invalid profile in the tier entry chosen for the object (or a
+  replication profile whose k is not 1, for a small object), or a misaligned record address
   completes INVALID without a memory access beyond the SQ fetch.
+- REQ-IF-071: when several admission checks fail, the status is the first of INVALID, TOO_LARGE,
+  POOL_ERROR and NO_BUFFER. For INVALID and these admission failures, the CQ bytes 8 to 23 are zero.
+  For DMA_ERROR, clen is not defined. After a PUT that does not complete OK, the record address
+  holds no defined contents, so software must read a record only after an OK completion.
 
 CQ entry (32 bytes)
 ~~~~~~~~~~~~~~~~~~~

@@ -124,11 +124,10 @@ initial value and final XOR 0xFFFFFFFF) is reported with every block, raw or not
 Compression ratio
 ~~~~~~~~~~~~~~~~~
 
-Over 24 blocks of 64 KiB (four each of text logs, JSON records, columnar little-endian integers,
-zeros, random bytes and 2:1 compressible data), the payloads total 818,483 bytes against 767,562
-bytes for the lz4 library's default block compression, which is 106.6%. Without the random blocks
-the figure is 110.3%. JSON and columnar data lose most, because a window compares at one offset
-only.
+``make ratio`` compresses every 64 KiB block of the corpus of the test data specification with
+this algorithm and with the lz4 library's default block compression, and reports the ratio of the
+sums. The figure is in the README. JSON records and columnar integers lose most against the lz4
+library, because a window compares at one offset only.
 
 Interfaces
 ----------

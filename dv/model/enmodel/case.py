@@ -1,0 +1,286 @@
+"""Builds a PUT scenario on the device model and writes its files."""
+
+import os
+import struct
+
+from .device import CQE_BYTES, REC_BYTES, SQE_BYTES, Command, Device
+from .memory import Memory
+from .stripe import cauchy
+from .tier import STATUS_NAMES, TierEntry
+
+SQ_REGION = 0x0000_0000_1000_0000
+FREE_REGION = 0x0000_0000_2000_0000
+SGL_REGION = 0x0000_0000_3000_0000
+DATA_REGION = 0x0000_0000_4000_0000
+RECORD_REGION = 0x0000_0000_5000_0000
+BUFFER_REGION = 0x0000_0001_0000_0000
+POOL_SPAN = 0x0000_0000_1000_0000
+
+CLOCK = 1_000_000_000_000
+CLK_INC = 136533
+NEVER = (1 << 63) - 1
+RECORD_FILL = 0xA5
+
+RESP_OKAY = 0
+
+
+class Case:
+    def __init__(self, name, text=""):
+        self.name = name
+        self.text = text
+        self.dev = Device(Memory())
+        self.image = None
+        self.regs = []
+        self.steps = []
+        self.next = {SQ_REGION: SQ_REGION, FREE_REGION: FREE_REGION, SGL_REGION: SGL_REGION,
+                     DATA_REGION: DATA_REGION, RECORD_REGION: RECORD_REGION}
+        self.count = [0] * 64
+        self.cmd_id = 1
+        self.sources = {}
+        self.reg(0x010, CLOCK & 0xFFFFFFFF)
+        self.reg(0x014, CLOCK >> 32)
+        self.reg(0x018, CLK_INC)
+
+    # memory setup
+    def alloc(self, region, size, align=64):
+        address = (self.next[region] + align - 1) // align * align
+        self.next[region] = address + size
+        return address
+
+    def poke(self, address, data):
+        assert self.image is None, "memory is set up before the first doorbell"
+        self.dev.mem.write(address, data)
+
+    # register program
+    def reg(self, address, value, resp=RESP_OKAY):
+        got = self.dev.write_reg(address, value)
+        assert got == resp, f"register {address:#06x} answered {got}, expected {resp}"
+        if self.image is None:
+            self.regs.append(("wr", address, value & 0xFFFFFFFF, resp))
+        else:
+            self.steps.append(("wr", address, value & 0xFFFFFFFF, resp))
+            self.dev.run()
+
+    def profile(self, index, k, m, coef=None):
+        if coef is None:
+            coef = cauchy(k, m)
+        self.reg(0x4000 + 0x100 * index, k | (m << 8))
+        for r in range(m):
+            row = list(coef[r]) + [0] * (16 - len(coef[r]))
+            for word in range(4):
+                value = int.from_bytes(bytes(row[4 * word:4 * word + 4]), "little")
+                if value:
+                    self.reg(0x4000 + 0x100 * index + 0x40 + 16 * r + 4 * word, value)
+
+    def pool(self, index, buffers, bufsize=1 << 20, size=None, enable=True, base=None):
+        """A free ring holding `buffers` handles of bufsize bytes."""
+        if size is None:
+            size = max(3, (buffers + 1).bit_length())
+        ring = self.alloc(FREE_REGION, 8 << size, 64)
+        if base is None:
+            base = BUFFER_REGION + POOL_SPAN * index
+        handles = [base + i * ((bufsize + 4095) // 4096 * 4096) for i in range(buffers)]
+        self.poke(ring, b"".join(struct.pack("<Q", h) for h in handles))
+        page = 0x3000 + 0x40 * index
+        self.reg(page + 0x00, ring & 0xFFFFFFFF)
+        self.reg(page + 0x04, ring >> 32)
+        self.reg(page + 0x08, size)
+        self.reg(page + 0x14, bufsize)
+        self.reg(page + 0x0C, buffers % (1 << size))
+        if enable:
+            self.reg(page + 0x1C, 1)
+        return handles
+
+    def policy(self, index, tiers, thresholds=(0, NEVER, NEVER, NEVER), small=0, repl=0):
+        """tiers: one (pool, profile, unit) or four of them."""
+        if isinstance(tiers[0], int):
+            tiers = [tiers] * 4
+        page = 0x2000 + 0x40 * index
+        for number, threshold in enumerate(thresholds):
+            self.reg(page + 8 * number, threshold & 0xFFFFFFFF)
+            self.reg(page + 8 * number + 4, threshold >> 32)
+        for number, (pool, profile, unit) in enumerate(tiers):
+            self.reg(page + 0x20 + 4 * number, TierEntry(pool, profile, unit).encode())
+        self.reg(page + 0x30, small)
+        self.reg(page + 0x34, repl)
+        self.reg(page + 0x38, 1)
+
+    def queue(self, index, size=6, weight=1, enable=True):
+        sq = self.alloc(SQ_REGION, SQE_BYTES << size, 4096)
+        cq = self.alloc(SQ_REGION, CQE_BYTES << size, 4096)
+        page = 0x1000 + 0x40 * index
+        self.reg(page + 0x00, sq & 0xFFFFFFFF)
+        self.reg(page + 0x04, sq >> 32)
+        self.reg(page + 0x08, cq & 0xFFFFFFFF)
+        self.reg(page + 0x0C, cq >> 32)
+        self.reg(page + 0x10, size)
+        if enable:
+            self.reg(page + 0x14, 1 | (weight << 8))
+
+    def start(self):
+        self.reg(0x004, 1)
+
+    # commands
+    def source(self, data, segments=None, spare=0):
+        """Writes data and its list; segments are (gap, length) pairs, the last one repeats."""
+        data = bytes(data)
+        address = self.alloc(DATA_REGION, len(data) + 8 * 4096 + 64 * len(segments or []), 4096)
+        entries = []
+        if segments is None:
+            segments = [(0, len(data))]
+        offset = 0
+        cursor = address
+        index = 0
+        while offset < len(data):
+            gap, length = segments[min(index, len(segments) - 1)]
+            length = min(length, len(data) - offset)
+            cursor += gap
+            self.poke(cursor, data[offset:offset + length])
+            entries.append((cursor, length))
+            cursor += length
+            offset += length
+            index += 1
+        for _ in range(spare):
+            entries.append((cursor + 4096, 4096))
+        self.next[DATA_REGION] = max(self.next[DATA_REGION], cursor + 64)
+        sgl = self.alloc(SGL_REGION, 16 * len(entries), 64)
+        self.poke(sgl, b"".join(struct.pack("<QII", a, n, 0) for a, n in entries))
+        return sgl, len(entries)
+
+    def record(self):
+        address = self.alloc(RECORD_REGION, 512, 64)
+        self.poke(address, bytes([RECORD_FILL]) * REC_BYTES)
+        return address
+
+    def put(self, queue, data, policy=0, ctime=None, segments=None, spare=0, record=None,
+            length=None, opcode=1, sglcnt=None):
+        sgl, count = self.source(data, segments, spare) if data else (self.alloc(SGL_REGION, 16), 0)
+        if record is None:
+            record = self.record()
+        command = Command(opcode, policy, self.cmd_id & 0xFFFF, 0,
+                          len(data) if length is None else length,
+                          CLOCK - 1_000_000 if ctime is None else ctime, sgl,
+                          count if sglcnt is None else sglcnt, record, 0, 0)
+        self.cmd_id += 1
+        return self.command(queue, command)
+
+    def command(self, queue, command):
+        q = self.dev.queues[queue]
+        slot = self.count[queue] % q.entries
+        self.poke(q.sq + SQE_BYTES * slot, command.pack())
+        self.count[queue] += 1
+        return slot
+
+    def error(self, low, high, kind, resp=2):
+        self.dev.mem.add_error(low // 64 * 64, (high + 63) // 64 * 64, kind, resp)
+
+    def doorbell(self, queue, upto=None):
+        """Rings the SQ tail doorbell up to `upto` commands written so far, and runs the model."""
+        if self.image is None:
+            self.image = self.dev.mem.copy()
+        q = self.dev.queues[queue]
+        count = self.count[queue] if upto is None else upto
+        self.reg(0x1000 + 0x40 * queue + 0x18, count % q.entries)
+
+    def run(self):
+        if self.image is None:
+            self.image = self.dev.mem.copy()
+        self.dev.run()
+
+    def wait(self, address, mask, value):
+        self.steps.append(("wait", address, mask, value))
+
+    def wait_cq(self, queue):
+        """Waits until every completion so far of the queue is written."""
+        self.run()
+        q = self.dev.queues[queue]
+        self.wait(0x1000 + 0x40 * queue + 0x24, 0xFFFF, q.cq_tail)
+
+    def cq_consume(self, queue):
+        q = self.dev.queues[queue]
+        self.reg(0x1000 + 0x40 * queue + 0x20, q.cq_tail)
+
+    def finish(self):
+        self.run()
+        if not self.steps or self.steps[-1] != ("wait", 0x00C, 0x1F, 0):
+            self.wait(0x00C, 0x1F, 0)
+
+    # output
+    def expected_regs(self):
+        checks = [(0x000, 0xFFFFFFFF, 0x10000), (0x00C, 0x1F, 0), (0x008, 0x3, 0x2)]
+        for index, queue in enumerate(self.dev.queues):
+            if not self.count[index]:
+                continue
+            page = 0x1000 + 0x40 * index
+            checks.append((page + 0x38, 0xFFFF1F07, self.dev.read_reg(page + 0x38)))
+            checks.append((page + 0x1C, 0xFFFF, queue.sq_head))
+            checks.append((page + 0x24, 0xFFFF, queue.cq_tail))
+        used = {c.tried for c in self.dev.completions if c.tried is not None}
+        for index in sorted(used):
+            pool = self.dev.pools[index]
+            page = 0x3000 + 0x40 * index
+            if index in self.dev.returned:
+                checks.append((page + 0x18, 0x7F0001, int(pool.failed)))
+                continue
+            pool.refill(self.dev.mem)
+            checks.append((page + 0x18, 0x7F7F01, int(pool.failed) | len(pool.store) << 8))
+            checks.append((page + 0x10, 0xFFFF, pool.cons))
+        return checks
+
+    def write(self, directory):
+        self.finish()
+        os.makedirs(directory, exist_ok=True)
+        image = self.image
+        with open(os.path.join(directory, "mem.txt"), "w") as out:
+            for number in sorted(image.pages):
+                page = image.pages[number]
+                for line in range(0, 4096, 64):
+                    chunk = page[line:line + 64]
+                    if any(chunk):
+                        write_line(out, number * 4096 + line, (1 << 64) - 1, chunk)
+        with open(os.path.join(directory, "regs.txt"), "w") as out:
+            for _, address, value, resp in self.regs:
+                out.write(f"wr {address:04x} {value:08x} {resp}\n")
+        with open(os.path.join(directory, "steps.txt"), "w") as out:
+            for step in self.steps:
+                if step[0] == "wr":
+                    out.write(f"wr {step[1]:04x} {step[2]:08x} {step[3]}\n")
+                else:
+                    out.write(f"wait {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
+        with open(os.path.join(directory, "errors.txt"), "w") as out:
+            for low, high, kind, resp in self.dev.mem.errors:
+                out.write(f"err {kind} {low:016x} {high:016x} {resp}\n")
+        with open(os.path.join(directory, "expect_mem.txt"), "w") as out:
+            for line in sorted(self.dev.checked):
+                mask = self.dev.checked[line]
+                if mask:
+                    write_line(out, line, mask, self.dev.mem.read(line, 64))
+        with open(os.path.join(directory, "expect_cq.txt"), "w") as out:
+            for done in self.dev.completions:
+                if done.written:
+                    data = int.from_bytes(done.entry, "little")
+                    out.write(f"cq {done.queue:02x} {done.slot:04x} {done.address:016x} "
+                              f"{done.mask:08x} {data:064x}\n")
+        with open(os.path.join(directory, "expect_regs.txt"), "w") as out:
+            for address, mask, value in self.expected_regs():
+                out.write(f"rd {address:04x} {mask:08x} {value:08x}\n")
+        with open(os.path.join(directory, "jobs.txt"), "w") as out:
+            out.write(f"# {self.name}: {self.text}\n")
+            for done in self.dev.completions:
+                out.write(f"job {done.queue} {done.sq_index} {STATUS_NAMES[done.status]}")
+                if done.placement:
+                    p = done.placement
+                    out.write(f" tier={p.tier} profile={p.profile} k={p.k} m={p.m} "
+                              f"unit={p.unit} pool={p.pool}")
+                out.write(f" clen={done.clen}" + (f" ({done.note})" if done.note else "") + "\n")
+                if done.status == 0:
+                    for index, (handle, crc) in enumerate(zip(done.handles, done.crcs)):
+                        out.write(f"  shard {index} {handle:016x} {crc:08x}\n")
+            for queue, slot in self.dev.fetch_order:
+                out.write(f"fetch {queue} {slot}\n")
+        return self.dev.completions
+
+
+def write_line(out, address, mask, data):
+    value = int.from_bytes(bytes(data).ljust(64, b"\0"), "little")
+    out.write(f"{address:016x} {mask:016x} {value:0128x}\n")

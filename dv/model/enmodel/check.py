@@ -1,0 +1,73 @@
+"""Independent checks with the lz4, galois and crc32c packages."""
+
+import crc32c as crc32c_package
+import galois
+import lz4.block
+import numpy as np
+
+from .block import BLOCK_BYTES, parse_object
+
+_tables = {}
+
+
+def galois_table():
+    """Products of every byte pair from the galois package, built once."""
+    if "mul" not in _tables:
+        field = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
+        left = np.repeat(np.arange(256), 256)
+        right = np.tile(np.arange(256), 256)
+        product = field(left) * field(right)
+        _tables["mul"] = np.array(product, dtype=np.uint8).reshape(256, 256)
+    return _tables["mul"]
+
+
+def check_object(obj, data):
+    """Every block of a compressed object decodes to its source block and carries its CRC32C."""
+    blocks = parse_object(obj)
+    expected_count = (len(data) + BLOCK_BYTES - 1) // BLOCK_BYTES
+    if len(blocks) != expected_count:
+        raise AssertionError(f"{len(blocks)} blocks, expected {expected_count}")
+    for index, header in enumerate(blocks):
+        source = data[index * BLOCK_BYTES:(index + 1) * BLOCK_BYTES]
+        if header["zero"]:
+            raise AssertionError(f"block {index}: reserved header bits set")
+        if header["raw"]:
+            decoded = header["payload"]
+        else:
+            if header["slen"] >= len(source):
+                raise AssertionError(f"block {index}: compressed payload not shorter than block")
+            decoded = lz4.block.decompress(header["payload"], uncompressed_size=len(source))
+        if decoded != source:
+            raise AssertionError(f"block {index}: payload does not decode to the source")
+        if header["crc"] != crc32c_package.crc32c(source):
+            raise AssertionError(f"block {index}: header CRC32C mismatch")
+
+
+def check_stripes(obj, shards, crcs, k, m, unit, coef):
+    """Data shards hold the layout, parity rows satisfy the code, CRCs match."""
+    clen = len(obj)
+    stripe = k * unit
+    stripes = (clen + stripe - 1) // stripe
+    table = galois_table()
+    for s in range(stripes):
+        base = s * stripe
+        units = []
+        for j in range(k):
+            chunk = obj[base + j * unit:base + (j + 1) * unit]
+            stored = shards[j][s * unit:s * unit + unit]
+            if stored[:len(chunk)] != chunk or any(stored[len(chunk):]):
+                raise AssertionError(f"stripe {s}: data shard {j} does not hold the layout")
+            units.append(np.frombuffer(chunk.ljust(unit, b"\0"), dtype=np.uint8))
+        width = len(shards[0][s * unit:s * unit + unit])
+        for r in range(m):
+            parity = np.zeros(width, dtype=np.uint8)
+            for j in range(k):
+                parity ^= table[coef[r][j]][units[j][:width]]
+            stored = np.frombuffer(shards[k + r][s * unit:s * unit + width], dtype=np.uint8)
+            if not np.array_equal(parity, stored):
+                raise AssertionError(f"stripe {s}: parity row {r} does not match")
+    for index, shard in enumerate(shards):
+        if len(shard) % 64:
+            raise AssertionError(f"shard {index}: length {len(shard)} not a multiple of 64")
+        if crcs[index] != crc32c_package.crc32c(shard):
+            raise AssertionError(f"shard {index}: CRC32C mismatch")

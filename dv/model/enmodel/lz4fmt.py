@@ -1,0 +1,78 @@
+"""LZ4 block format: sequence encoding and a plain decoder."""
+
+MIN_MATCH = 4
+LAST_LITERALS = 5
+MF_LIMIT = 12
+MAX_OFFSET = 65535
+
+
+def _length_bytes(out, value):
+    while value >= 255:
+        out.append(255)
+        value -= 255
+    out.append(value)
+
+
+def encode_sequences(block, sequences):
+    """Block bytes from (literal_start, literal_length, offset, match_length) tuples.
+
+    The final literals run from the end of the last match to the end of the block.
+    """
+    out = bytearray()
+    position = 0
+    for start, literals, offset, match in sequences:
+        assert start == position and match >= MIN_MATCH and 1 <= offset <= MAX_OFFSET
+        token_literals = min(literals, 15)
+        token_match = min(match - MIN_MATCH, 15)
+        out.append(token_literals << 4 | token_match)
+        if literals >= 15:
+            _length_bytes(out, literals - 15)
+        out += block[start:start + literals]
+        out += bytes((offset & 0xFF, offset >> 8))
+        if match - MIN_MATCH >= 15:
+            _length_bytes(out, match - MIN_MATCH - 15)
+        position = start + literals + match
+    literals = len(block) - position
+    out.append(min(literals, 15) << 4)
+    if literals >= 15:
+        _length_bytes(out, literals - 15)
+    out += block[position:]
+    return bytes(out)
+
+
+def decode(payload, size_hint=None):
+    out = bytearray()
+    src = bytes(payload)
+    index = 0
+    while True:
+        token = src[index]
+        index += 1
+        literals = token >> 4
+        if literals == 15:
+            while True:
+                extra = src[index]
+                index += 1
+                literals += extra
+                if extra != 255:
+                    break
+        out += src[index:index + literals]
+        index += literals
+        if index >= len(src):
+            break
+        offset = src[index] | src[index + 1] << 8
+        index += 2
+        match = token & 15
+        if match == 15:
+            while True:
+                extra = src[index]
+                index += 1
+                match += extra
+                if extra != 255:
+                    break
+        match += MIN_MATCH
+        if offset == 0 or offset > len(out):
+            raise ValueError("bad offset")
+        start = len(out) - offset
+        for step in range(match):
+            out.append(out[start + step])
+    return bytes(out)

@@ -1,0 +1,374 @@
+#!/usr/bin/env python3
+"""Self-test of the reference model against its rules and the lz4, galois and crc32c packages."""
+# covers: REQ-CALL-007
+
+import os
+import struct
+import sys
+import traceback
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import crc32c as crc32c_package  # noqa: E402
+import galois  # noqa: E402
+import lz4.block  # noqa: E402
+import numpy as np  # noqa: E402
+
+from enmodel import block, gen, lz4fmt, lzc, stripe, tier  # noqa: E402
+from enmodel.case import Case  # noqa: E402
+from enmodel.check import check_object, check_stripes, galois_table  # noqa: E402
+from enmodel.device import Device  # noqa: E402
+
+
+def plain_keys(block):
+    """Key and 12-bit hash of every hashable position."""
+    count = len(block) - 3
+    if count <= 0:
+        return [], []
+    raw = np.frombuffer(block, dtype=np.uint8).astype(np.uint32)
+    key = raw[:count] | raw[1:count + 1] << 8 | raw[2:count + 2] << 16 | raw[3:count + 3] << 24
+    mixed = key ^ (key >> 13) ^ ((key << 7) & 0xFFFFFFFF)
+    hashed = (mixed ^ (mixed >> 12) ^ (mixed >> 24)) & 0xFFF
+    return key.tolist(), hashed.tolist()
+
+
+def plain_chain(block):
+    """C(w) of every window from the position table."""
+    size = len(block)
+    keys, hashes = plain_keys(block)
+    hashable = len(keys)
+    valid = [False] * 4096
+    table_pos = [0] * 4096
+    table_key = [0] * 4096
+    windows = (size + 8 - 1) // 8
+    chain = [0] * windows
+    previous = 0
+    accept_limit = size - 12
+    for w in range(windows):
+        base = w * 8
+        seen = 0
+        winners = []
+        for p in range(base, min(base + 8, hashable)):
+            bank_bit = 1 << (hashes[p] & 0xF)
+            if not seen & bank_bit:
+                seen |= bank_bit
+                winners.append(p)
+        candidates = []
+        for p in winners:
+            entry = hashes[p]
+            if valid[entry] and table_key[entry] == keys[p] and p < accept_limit:
+                candidates.append(p - table_pos[entry])
+        for p in winners:
+            entry = hashes[p]
+            valid[entry] = True
+            table_pos[entry] = p
+            table_key[entry] = keys[p]
+        if candidates and previous not in candidates:
+            previous = candidates[0]
+        chain[w] = previous
+    return chain
+
+
+def plain_parse(block, chain):
+    """Sequences (literal start, literal count, offset, match length) of the block."""
+    size = len(block)
+    data = block
+
+    def equal(w, x):
+        offset = chain[w]
+        return offset != 0 and x >= offset and x < size and data[x] == data[x - offset]
+
+    sequences = []
+    in_match = False
+    start = offset = literal = 0
+    end_limit = size - 5
+    start_limit = size - 12
+    for x in range(size):
+        w = x >> 3
+        if in_match:
+            if x < end_limit and ((chain[w] == offset and equal(w, x)) or
+                                  (w >= 1 and chain[w - 1] == offset and equal(w - 1, x))):
+                continue
+            sequences.append((literal, start - literal, offset, x - start))
+            literal = x
+            in_match = False
+        if x < start_limit and chain[w] and equal(w, x) and equal(w, x + 1) \
+                and equal(w, x + 2) and equal(w, x + 3):
+            offset = chain[w]
+            low = max(literal, 8 * w - 8)
+            start = x
+            while start - 1 >= low and equal(w, start - 1):
+                start -= 1
+            in_match = True
+    return sequences
+
+
+def plain_compress(block):
+    """Position by position from the algorithm text, to check the vectorized compressor."""
+    block = bytes(block)
+    if len(block) < 13:
+        return lz4fmt.encode_sequences(block, [])
+    return lz4fmt.encode_sequences(block, plain_parse(block, plain_chain(block)))
+
+
+TESTS = []
+
+
+def test(function):
+    TESTS.append(function)
+    return function
+
+
+@test
+def crc32c_matches_package():
+    assert block.crc32c(b"123456789") == 0xE3069283
+    rng = gen.Rng(1)
+    for length in list(range(0, 70)) + [4095, 4096, 65536]:
+        data = rng.bytes(length)
+        assert block.crc32c(data) == crc32c_package.crc32c(data), length
+    data = rng.bytes(1000)
+    assert block.crc32c(data[600:], block.crc32c(data[:600])) == crc32c_package.crc32c(data)
+
+
+@test
+def header_fields():
+    header = block.pack_header(65536, True, 0xDEADBEEF)
+    assert struct.unpack("<Q", header)[0] == 0xDEADBEEF_80010000
+    fields = block.unpack_header(header)
+    assert fields["slen"] == 65536 and fields["raw"] and fields["crc"] == 0xDEADBEEF
+
+
+@test
+def raw_rule():
+    random = gen.Rng(2).bytes(65536)
+    encoded = block.encode_block(random, lzc.compress)
+    fields = block.unpack_header(encoded)
+    assert fields["raw"] and fields["slen"] == 65536 and encoded[8:] == random
+    for length in range(1, 15):
+        fields = block.unpack_header(block.encode_block(bytes(length), lzc.compress))
+        assert fields["raw"] and fields["slen"] == length, length
+    fields = block.unpack_header(block.encode_block(bytes(15), lzc.compress))
+    assert fields["raw"]
+    zeros = block.encode_block(bytes(65536), lzc.compress)
+    fields = block.unpack_header(zeros)
+    assert not fields["raw"] and fields["slen"] == len(zeros) - 8 < 1000
+
+
+@test
+def object_layout():
+    data = gen.gen_2to1(200000, 3)
+    obj = block.compress_object(data)
+    blocks = block.parse_object(obj)
+    assert len(blocks) == 4
+    assert block.worst_case_clen(200000) == 200032
+    check_object(obj, data)
+
+
+@test
+def lzc_golden():
+    assert lzc.compress(b"abc") == bytes.fromhex("30616263")
+    expected = bytes.fromhex("8f" + "00" * 8 + "0800" + "20" + "50" + "00" * 5)
+    assert lzc.compress(bytes(64)) == expected
+
+
+@test
+def lzc_decodes_everywhere():
+    rng = gen.Rng(4)
+    samples = [bytes(length) for length in (1, 12, 13, 14, 20, 100)]
+    samples += [rng.bytes(length) for length in (1, 13, 64, 1000)]
+    samples += [gen.gen_2to1(length, 5 + length) for length in (13, 17, 100, 4096, 65536)]
+    samples += [gen.gen_logs(65536, 6), gen.gen_json(40000, 7), gen.gen_sorted_column(65536, 8)]
+    samples += [b"ab" * 5000, b"abc" * 7 + rng.bytes(9) + b"abc" * 30, b"\x01" * 65536]
+    for data in samples:
+        payload = lzc.compress(data)
+        assert lz4.block.decompress(payload, uncompressed_size=len(data)) == data, len(data)
+        assert lz4fmt.decode(payload) == data
+
+
+@test
+def lzc_matches_plain_reading():
+    rng = gen.Rng(12)
+    samples = [part[offset:offset + 65536] for _, part in gen.corpus_parts()
+               for offset in (0, 131072) if offset < len(part)]
+    for seed in range(60):
+        length = rng.between(1, 3000)
+        samples.append(gen.gen_2to1(length, seed) if seed % 2 else gen.gen_logs(length, seed))
+    samples += [bytes(n) for n in range(1, 30)] + [b"ab" * n for n in range(1, 30)]
+    for data in samples:
+        assert lzc.compress(data) == plain_compress(data), len(data)
+
+
+@test
+def case_statuses():
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests",
+                                    "cases"))
+    from put_cases import CASES
+    for name, expected in (("no_buffer", [3, 3, 0, 3, 4, 0]), ("invalid", [1] * 12 + [0]),
+                           ("err_record", [5, 0])):
+        case = CASES[name]()
+        case.finish()
+        assert [done.status for done in case.dev.completions] == expected, name
+
+
+@test
+def lzc_sequence_rules():
+    data = gen.gen_2to1(65536, 9)
+    chain = lzc.chain_offsets(data)
+    sequences = lzc.parse(data, chain)
+    position = 0
+    for start, literals, offset, match in sequences:
+        assert start == position and match >= 4 and 1 <= offset <= 65535
+        assert start + literals + match <= len(data) - 5
+        assert start + literals < len(data) - 12 + 8
+        position = start + literals + match
+
+
+@test
+def gf_matches_galois():
+    field = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
+    values = np.arange(256)
+    for b in range(256):
+        assert np.array_equal(stripe.MUL[b], np.array(field(values) * field(b))), b
+    assert np.array_equal(stripe.MUL, galois_table())
+    for a in range(1, 256):
+        assert stripe.gf_mul(a, stripe.gf_inv(a)) == 1
+
+
+@test
+def cauchy_is_mds():
+    field = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
+    for k, m in ((4, 2), (8, 3), (16, 4), (3, 1)):
+        generator = np.vstack([np.eye(k, dtype=np.uint8),
+                               np.array(stripe.cauchy(k, m), dtype=np.uint8)])
+        rng = gen.Rng(10 + k)
+        for _ in range(20):
+            rows = sorted(set(rng.below(k + m) for _ in range(3 * k)))
+            while len(rows) < k:
+                rows = sorted(set(rows) | {rng.below(k + m)})
+            rows = rows[:k]
+            assert np.linalg.det(field(generator[rows])) != 0, (k, m, rows)
+
+
+@test
+def shard_lengths():
+    assert stripe.shard_lengths(4 * 4096, 4, 4096) == [4096] * 4
+    assert stripe.shard_lengths(4 * 4096 + 1, 4, 4096) == [4160, 4096, 4096, 4096]
+    assert stripe.shard_lengths(4 * 4096 + 257, 4, 4096) == [4096 + 320, 4096, 4096, 4096]
+    assert stripe.shard_lengths(4096 + 1, 4, 4096) == [4096, 64, 0, 0]
+    assert stripe.shard_lengths(1, 8, 16384) == [64] + [0] * 7
+    assert stripe.shard_lengths(10 * 4096 + 100, 4, 4096) == [12288, 12288, 8192 + 128, 8192]
+
+
+@test
+def stripes_and_parity():
+    for k, m, unit, length in ((4, 2, 4096, 100000), (8, 3, 16384, 300001), (1, 2, 4096, 5000),
+                               (16, 4, 4096, 70001), (6, 0, 8192, 50000)):
+        obj = block.compress_object(gen.gen_2to1(length, k + length))
+        coef = stripe.replication(m) if k == 1 else stripe.cauchy(k, m)
+        shards, crcs = stripe.encode(obj, k, m, unit, coef)
+        check_stripes(obj, shards, crcs, k, m, unit, coef)
+        if k == 1:
+            assert all(shard == shards[0] for shard in shards)
+
+
+@test
+def buffer_fit():
+    assert stripe.max_clen(8192, 4, 4096) == 32768
+    assert stripe.max_clen(12288, 4, 8192) == 36864
+    assert stripe.max_clen(4096, 4, 16384) == 4096
+    for bufsize, k, unit in ((8192, 4, 4096), (12288, 4, 8192), (20480, 8, 4096),
+                             (4096, 4, 16384)):
+        limit = stripe.max_clen(bufsize, k, unit)
+        assert stripe.shard_lengths(limit, k, unit)[0] <= bufsize
+        assert stripe.shard_lengths(limit + 1, k, unit)[0] > bufsize
+
+
+@test
+def tier_rule():
+    thresholds = [0, 100, 200, 300]
+    assert [tier.tier_of(a, thresholds) for a in (0, 99, 100, 250, 300, 10**12)] == [0, 0, 1, 2,
+                                                                                   3, 3]
+    assert tier.tier_of(5, [10, 20, 30, 40]) == 0
+    assert tier.age(100, 200) == 0 and tier.age(300, 100) == 200
+
+
+@test
+def device_put_round_trip():
+    case = Case("selftest")
+    case.profile(0, 4, 2)
+    case.pool(0, 16)
+    case.policy(0, (0, 0, 1))
+    case.queue(0)
+    case.start()
+    data = gen.gen_logs(70000, 20)
+    case.put(0, data, segments=[(3, 1000), (5, 30000)])
+    case.doorbell(0)
+    done = case.dev.completions[0]
+    assert done.status == 0 and done.written
+    entry = done.entry
+    assert entry[2] == 0 and entry[3] == 1 and entry[16] == 4 and entry[17] == 2
+    assert struct.unpack_from("<I", entry, 24)[0] == 70000
+    record = case.dev.mem.read(done.record, 320)
+    assert record[0] == 1 and record[2] == 4 and record[3] == 2 and record[6] == 1
+    assert struct.unpack_from("<QQ", record, 8) == (70000, done.clen)
+    check_object(done.obj, data)
+
+
+@test
+def generators_are_fixed():
+    assert crc32c_package.crc32c(gen.gen_2to1(65536, 1)) == GOLDEN["sequence"]
+    for name, data in gen.corpus_parts():
+        assert crc32c_package.crc32c(data) == GOLDEN[name], name
+
+
+@test
+def two_to_one_ratio():
+    data = gen.gen_2to1(1 << 20, 1)
+    compressed = sum(len(lz4.block.compress(data[i:i + 65536], store_size=False))
+                     for i in range(0, len(data), 65536))
+    assert 1.9 <= len(data) / compressed <= 2.1, len(data) / compressed
+
+
+@test
+def corpus_ratio():
+    import ratio
+    assert ratio.main() == 0
+
+
+@test
+def register_refusals():
+    device = Device()
+    assert device.write_reg(0x1014, 1) == 0
+    assert device.write_reg(0x1000, 0x1000) == 2
+    assert device.write_reg(0x1010, 3) == 2
+    device.write_reg(0x1014, 0)
+    assert device.write_reg(0x1010, 3) == 0
+    assert device.write_reg(0x1018, 8) == 2 and device.write_reg(0x1018, 7) == 0
+    assert device.write_reg(0x0100, 0) == 2
+
+
+GOLDEN = {}
+
+
+def main():
+    golden_path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "golden.txt")
+    with open(golden_path) as handle:
+        for line in handle:
+            name, value = line.split()
+            GOLDEN[name] = int(value, 16)
+    passed = failed = 0
+    for function in TESTS:
+        try:
+            function()
+            passed += 1
+            print(f"pass  {function.__name__}")
+        except Exception:
+            failed += 1
+            print(f"FAIL  {function.__name__}")
+            traceback.print_exc()
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

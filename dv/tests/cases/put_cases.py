@@ -1,0 +1,445 @@
+"""PUT scenarios for the top-level testbench, built on the device model."""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from enmodel import gen  # noqa: E402
+from enmodel.block import compress_object, encode_block, split_blocks  # noqa: E402
+from enmodel.case import CLOCK, Case  # noqa: E402
+from enmodel.lzc import compress  # noqa: E402
+from enmodel.stripe import UNIT_BYTES, replication  # noqa: E402
+
+SECOND = 1_000_000_000
+KINDS = {
+    "2to1": gen.gen_2to1,
+    "logs": gen.gen_logs,
+    "json": gen.gen_json,
+    "sorted": gen.gen_sorted_column,
+    "column": gen.gen_random_column,
+    "random": gen.gen_random,
+    "zeros": gen.gen_zeros,
+}
+MIX = ["2to1", "logs", "random", "json", "sorted", "zeros", "column"]
+
+
+def data(kind, length, seed):
+    return KINDS[kind](length, seed)
+
+
+def mixed(length, seed):
+    return data(MIX[seed % len(MIX)], length, seed)
+
+
+def basic(case, k, m, unit, buffers=80, bufsize=1 << 20, size=6):
+    case.profile(0, k, m)
+    case.pool(0, buffers, bufsize)
+    case.policy(0, (0, 0, unit))
+    case.queue(0, size=size)
+    case.start()
+
+
+def clen_of(source):
+    return len(compress_object(source))
+
+
+def search_length(target, seed, kind="2to1", steps=200):
+    """Generated data whose compressed object is exactly target bytes, found with the model."""
+    for attempt in range(8):
+        longest = 2 * target + 4 * 65536
+        source = data(kind, longest, seed + 1000 * attempt)
+        prefix = {}
+
+        def clen(length):
+            blocks = split_blocks(source[:length])
+            full = len(blocks) - 1
+            if full not in prefix:
+                prefix[full] = sum(len(encode_block(b, compress)) for b in blocks[:full])
+            return prefix[full] + len(encode_block(blocks[-1], compress))
+
+        length = max(1, target)
+        seen = set()
+        for _ in range(steps):
+            got = clen(length)
+            if got == target:
+                return source[:length]
+            seen.add(length)
+            if got < target:
+                step = max(1, (target - got) * 3 // 2)
+            else:
+                step = -max(1, (got - target) * 2)
+            length = max(1, min(longest, length + step))
+            while length in seen:
+                length += 1
+    raise ValueError(f"no length of seed {seed} compresses to {target}")
+
+
+# cases
+def code_case(k, m, unit):
+    def build():
+        case = Case(f"rs{k}{m}_u{UNIT_BYTES[unit] // 1024}k",
+                    f"RS({k},{m}) at {UNIT_BYTES[unit] // 1024} KiB units, mixed objects")
+        basic(case, k, m, unit)
+        for index, length in enumerate([1, 100, 4097, 65536, 70001, 200000]):
+            case.put(0, mixed(length, 100 * k + 10 * unit + index))
+        case.doorbell(0)
+        return case
+    return build
+
+
+def sizes():
+    case = Case("sizes", "objects from 1 byte to 3 MiB, RS(8,3) at 16 KiB")
+    basic(case, 8, 3, 2, buffers=200)
+    lengths = [1, 2, 7, 63, 64, 65, 4095, 4096, 65535, 65536, 65537, 131072, 1 << 20,
+               (3 << 20) + 17]
+    for index, length in enumerate(lengths):
+        case.put(0, mixed(length, 300 + index))
+    case.doorbell(0)
+    return case
+
+
+def sgl():
+    case = Case("sgl", "lists with unaligned, short and surplus segments")
+    basic(case, 4, 2, 0)
+    layouts = [
+        [(1, 1), (3, 3), (0, 17), (5, 64), (7, 4095), (0, 1), (61, 8191), (13, 100000)],
+        [(5, 1)],
+        [(0, 63), (1, 65), (2, 4033), (3, 4159)],
+        [(4095, 2), (4094, 3), (1, 4096)],
+    ]
+    lengths = [30000, 37, 50000, 20000]
+    for index, (layout, length) in enumerate(zip(layouts, lengths)):
+        case.put(0, mixed(length, 400 + index), segments=layout, spare=index % 2 * 3)
+    case.put(0, mixed(9000, 410), segments=[(0, 3000), (17, 10000)])
+    case.doorbell(0)
+    return case
+
+
+def wrr():
+    case = Case("wrr", "four queues under weighted round robin, one pool each")
+    case.profile(0, 4, 2)
+    weights = [1, 2, 3, 0]
+    for queue, weight in enumerate(weights):
+        case.pool(queue, 48)
+        case.policy(queue, (queue, 0, 1))
+        case.queue(queue, size=4, weight=weight)
+    for queue in range(4):
+        for index in range(6):
+            case.put(queue, mixed(3000 + 5000 * index + queue, 500 + 10 * queue + index),
+                     policy=queue)
+    for queue in range(4):
+        case.doorbell(queue)
+    case.start()
+    return case
+
+
+def back_to_back():
+    case = Case("back_to_back", "twelve objects behind one doorbell, RS(4,2) at 8 KiB")
+    basic(case, 4, 2, 1, buffers=100, size=5)
+    for index in range(12):
+        case.put(0, mixed(20000 + 7919 * index, 600 + index))
+    case.doorbell(0)
+    return case
+
+
+def stripe_edges():
+    case = Case("stripe_edges", "compressed lengths on, one byte past and 64 k + 1 past a stripe")
+    case.profile(0, 4, 2)
+    case.profile(1, 8, 3)
+    case.pool(0, 80)
+    case.pool(1, 80)
+    case.policy(0, (0, 0, 0))
+    case.policy(1, (1, 1, 2))
+    case.queue(0)
+    case.start()
+    seed = 700
+    for policy, k, unit in ((0, 4, 4096), (1, 8, 16384)):
+        stripe = k * unit
+        for target in (2 * stripe, 2 * stripe + 1, 2 * stripe + 64 * k + 1, 2 * stripe + 65,
+                       stripe - 1, 3 * stripe + unit):
+            case.put(0, search_length(target, seed), policy=policy)
+            seed += 1
+    case.doorbell(0)
+    return case
+
+
+def replication_case():
+    case = Case("replication", "small objects under the replication profile")
+    case.profile(0, 4, 2)
+    case.profile(1, 1, 2, replication(2))
+    case.profile(2, 1, 0)
+    case.pool(0, 64)
+    case.policy(0, (0, 0, 0), small=4096, repl=1)
+    case.policy(1, (0, 0, 1), small=70000, repl=2)
+    case.queue(0)
+    case.start()
+    for index, length in enumerate([1, 100, 4095, 4096, 10000]):
+        case.put(0, mixed(length, 800 + index))
+    for index, length in enumerate([5000, 69999, 70000]):
+        case.put(0, mixed(length, 810 + index), policy=1)
+    case.doorbell(0)
+    return case
+
+
+def too_large():
+    case = Case("too_large", "worst-case size against k buffers, each side of the limit")
+    case.profile(0, 4, 2)
+    case.profile(1, 8, 2)
+    case.pool(0, 32, bufsize=8192)
+    case.pool(1, 32, bufsize=12288)
+    case.pool(2, 40, bufsize=20480)
+    case.policy(0, (0, 0, 0))
+    case.policy(1, (1, 0, 1))
+    case.policy(2, (2, 1, 0))
+    case.queue(0)
+    case.start()
+    for policy, limit, blocks in ((0, 32768, 1), (1, 36864, 1), (2, 163840, 3)):
+        fit = limit - 8 * blocks
+        case.put(0, data("random", fit, 900 + policy), policy=policy)
+        case.put(0, data("random", fit + 1, 910 + policy), policy=policy)
+        case.put(0, data("2to1", fit + 1, 920 + policy), policy=policy)
+    case.doorbell(0)
+    return case
+
+
+def no_buffer():
+    case = Case("no_buffer", "empty free ring, one buffer short, exact fit, disabled pool")
+    case.profile(0, 4, 2)
+    case.pool(0, 64)
+    case.pool(1, 0)
+    case.pool(2, 5)
+    case.pool(3, 6)
+    case.pool(4, 16, enable=False)
+    for pool in range(5):
+        case.policy(pool, (pool, 0, 0))
+    case.queue(0)
+    case.start()
+    for policy in (1, 2, 3, 3, 4, 0):
+        case.put(0, mixed(5000, 1000 + policy), policy=policy)
+    case.doorbell(0)
+    return case
+
+
+def one_pool():
+    case = Case("one_pool", "six PUTs to one pool, the last ones past the store depth")
+    case.profile(0, 8, 3)
+    case.pool(0, 70, bufsize=1 << 18)
+    case.policy(0, (0, 0, 1))
+    case.queue(0)
+    case.start()
+    for index in range(6):
+        case.put(0, mixed(40000 + 3000 * index, 1100 + index))
+    case.doorbell(0)
+    return case
+
+
+def dr2():
+    case = Case("dr2", "single-block objects back to back, RS(8,3) at 16 KiB")
+    basic(case, 8, 3, 2, buffers=300, bufsize=1 << 16, size=5)
+    for index in range(24):
+        length = 65536 if index % 3 == 0 else 65536 - 997 * index
+        case.put(0, data("2to1", length, 1200 + index))
+    case.doorbell(0)
+    return case
+
+
+def invalid():
+    case = Case("invalid", "malformed commands complete INVALID")
+    case.profile(0, 4, 2)
+    case.pool(0, 32)
+    case.policy(0, (0, 0, 0))
+    case.policy(2, (0, 0, 3))
+    case.policy(3, (0, 7, 0))
+    case.policy(4, (0, 0, 0), small=100000, repl=0)
+    case.queue(0)
+    case.start()
+    source = mixed(3000, 1300)
+    case.put(0, source, opcode=0)
+    case.put(0, source, opcode=5)
+    case.put(0, source, opcode=2)
+    case.put(0, source, sglcnt=70000)
+    case.put(0, source, policy=4)
+    case.put(0, source, length=0)
+    case.put(0, source, length=1 << 32)
+    case.put(0, source, sglcnt=0)
+    case.put(0, source, policy=1)
+    case.put(0, source, policy=2)
+    case.put(0, source, policy=3)
+    case.put(0, source, record=case.record() + 32)
+    case.put(0, source)
+    case.doorbell(0)
+    return case
+
+
+def ring_wrap():
+    case = Case("ring_wrap", "four-entry rings reused over ten commands, phase flips")
+    basic(case, 4, 2, 0, size=2)
+    for index in range(4):
+        case.put(0, mixed(2000 + 1000 * index, 1400 + index))
+    case.doorbell(0, 3)
+    case.wait_cq(0)
+    case.cq_consume(0)
+    for upto in (4, 7, 8, 10):
+        case.doorbell(0, upto)
+        case.wait_cq(0)
+        case.cq_consume(0)
+    case.count[0] = 10
+    return case
+
+
+def tiers():
+    case = Case("tiers", "age selects the tier, pool, profile and unit")
+    case.profile(0, 4, 2)
+    case.profile(1, 8, 3)
+    case.profile(2, 16, 4)
+    case.profile(3, 6, 0)
+    case.profile(4, 3, 1)
+    for pool in range(4):
+        case.pool(pool, 64)
+    case.policy(0, [(0, 0, 0), (1, 1, 1), (2, 2, 2), (3, 3, 0)],
+                thresholds=(0, SECOND, 10 * SECOND, 100 * SECOND))
+    case.policy(1, [(3, 4, 2), (2, 0, 1), (1, 1, 0), (0, 2, 2)],
+                thresholds=(5 * SECOND, 6 * SECOND, 7 * SECOND, 300 * SECOND))
+    case.queue(0)
+    case.start()
+    ages = [SECOND // 2, 5 * SECOND, 50 * SECOND, 500 * SECOND, -SECOND, 0, 5_500_000_000,
+            6_500_000_000, 7_500_000_000, 400 * SECOND]
+    for index, age in enumerate(ages):
+        case.put(0, mixed(30000 + 11111 * index, 1500 + index), policy=index // 5 * 1,
+                 ctime=CLOCK - age)
+    case.doorbell(0)
+    return case
+
+
+def error_case(name, text, inject):
+    def build():
+        case = Case(name, text)
+        case.profile(0, 4, 2)
+        case.pool(0, 32)
+        case.pool(1, 32)
+        case.policy(0, (0, 0, 0))
+        case.policy(1, (1, 0, 0))
+        case.queue(0)
+        case.queue(1)
+        case.start()
+        inject(case)
+        return case
+    return build
+
+
+def err_source(resp):
+    def inject(case):
+        source = mixed(100000, 1600 + resp)
+        case.put(0, source, policy=1, segments=[(0, 40000), (64, 60000)])
+        case.put(0, mixed(30000, 1610 + resp))
+        entry = case.dev.mem.read_u64(case.dev.mem.read_u64(case.dev.queues[0].sq + 24) + 16)
+        case.error(entry + 4096, entry + 4160, "r", resp)
+        case.doorbell(0)
+    return inject
+
+
+def err_list(case):
+    case.put(0, mixed(50000, 1700), policy=1, segments=[(0, 5000)])
+    case.put(0, mixed(30000, 1701))
+    sgl = case.dev.mem.read_u64(case.dev.queues[0].sq + 24)
+    case.error(sgl + 64, sgl + 128, "r", 2)
+    case.doorbell(0)
+
+
+def err_short(case):
+    case.put(0, mixed(5000, 1750), policy=1, segments=[(0, 1000)], sglcnt=3)
+    case.put(0, mixed(30000, 1751))
+    case.doorbell(0)
+
+
+def err_shard(case):
+    case.put(0, mixed(60000, 1800), policy=1)
+    case.put(0, mixed(30000, 1801))
+    second = case.dev.mem.read_u64(case.dev.pools[1].ring + 8)
+    case.error(second + 4096, second + 4160, "w", 2)
+    case.doorbell(0)
+
+
+def err_record(case):
+    case.put(0, mixed(60000, 1900), policy=1)
+    case.put(0, mixed(30000, 1901))
+    record = case.dev.mem.read_u64(case.dev.queues[0].sq + 40)
+    case.error(record + 256, record + 320, "w", 3)
+    case.doorbell(0)
+
+
+def err_cq(case):
+    case.put(1, mixed(20000, 2000), policy=1)
+    case.put(1, mixed(20000, 2001), policy=1)
+    case.put(0, mixed(30000, 2002))
+    cq = case.dev.queues[1].cq
+    case.error(cq, cq + 32, "w", 2)
+    case.doorbell(1, 1)
+    case.run()
+    case.wait(0x1000 + 0x40 + 0x38, 1, 1)
+    case.wait(0x00C, 0x1F, 0)
+    case.doorbell(1, 2)
+    case.doorbell(0)
+
+
+def err_sq(case):
+    case.put(1, mixed(20000, 2100), policy=1)
+    case.put(1, mixed(20000, 2101), policy=1)
+    case.put(1, mixed(20000, 2102), policy=1)
+    case.put(0, mixed(30000, 2103))
+    sq = case.dev.queues[1].sq
+    case.error(sq + 64, sq + 128, "r", 3)
+    case.doorbell(1, 1)
+    case.wait_cq(1)
+    case.doorbell(1, 2)
+    case.run()
+    case.wait(0x1000 + 0x40 + 0x38, 1, 1)
+    case.wait(0x00C, 0x1F, 0)
+    case.doorbell(1, 3)
+    case.doorbell(0)
+
+
+def perf():
+    case = Case("perf", "16 back-to-back 1 MiB objects of 2:1 data, RS(8,3) at 16 KiB")
+    basic(case, 8, 3, 2, buffers=176, bufsize=147456, size=5)
+    for index in range(16):
+        case.put(0, gen.gen_2to1(1 << 20, 5000 + index))
+    case.doorbell(0)
+    return case
+
+
+CASES = {
+    "rs42_u4k": code_case(4, 2, 0),
+    "rs42_u8k": code_case(4, 2, 1),
+    "rs42_u16k": code_case(4, 2, 2),
+    "rs83_u4k": code_case(8, 3, 0),
+    "rs83_u8k": code_case(8, 3, 1),
+    "rs83_u16k": code_case(8, 3, 2),
+    "sizes": sizes,
+    "sgl": sgl,
+    "wrr": wrr,
+    "back_to_back": back_to_back,
+    "stripe_edges": stripe_edges,
+    "replication": replication_case,
+    "too_large": too_large,
+    "no_buffer": no_buffer,
+    "one_pool": one_pool,
+    "dr2": dr2,
+    "invalid": invalid,
+    "ring_wrap": ring_wrap,
+    "tiers": tiers,
+    "err_source_slverr": error_case("err_source_slverr", "SLVERR on a source read",
+                                    err_source(2)),
+    "err_source_decerr": error_case("err_source_decerr", "DECERR on a source read",
+                                    err_source(3)),
+    "err_list": error_case("err_list", "SLVERR on a list fetch", err_list),
+    "err_short": error_case("err_short", "a list shorter than len", err_short),
+    "err_shard": error_case("err_shard", "SLVERR on a shard write", err_shard),
+    "err_record": error_case("err_record", "DECERR on the record write", err_record),
+    "err_cq": error_case("err_cq", "SLVERR on a CQ write stops the queue", err_cq),
+    "err_sq": error_case("err_sq", "DECERR on an SQ fetch stops the queue", err_sq),
+    "perf": perf,
+}
+
+LARGE = {"sizes", "perf", "dr2"}
