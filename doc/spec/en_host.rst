@@ -1,0 +1,350 @@
+en_host
+=======
+
+en_host is the block's face to software. It decodes the AXI4-Lite port, holds the global and queue
+registers, forwards the policy, pool, clock and profile pages to their owners, fetches commands
+from 64 submission rings, runs the 16-entry job table and writes completions and MSI messages. Its
+memory traffic goes through DMA read client 0 (SQ entries) and write client 0 (CQ entries and MSI
+writes). Requirements are numbered ``REQ-HOST-nnn``. The register map, the SQ and CQ entry layouts
+and the ``REQ-IF`` rules are in the interface document.
+
+The unit is split into three modules under ``rtl/en_host``:
+
+============== ===================================================================
+Module         Contents
+============== ===================================================================
+en_host_regs   AXI4-Lite capture, access sequencer, global and queue registers,
+               forwarding, register read path
+en_host_fetch  queue eligibility, weighted round robin, SQ fetch commands, entry
+               decode and checks, admission queue, read credits
+en_host_cpl    job table, job ends and buffer release, CQ entry writer, MSI
+               coalescing, ring errors, per-queue counters
+en_host        wiring of the three
+============== ===================================================================
+
+Parameters
+----------
+
+========= ======= ==================================================================
+Name      Default Meaning
+========= ======= ==================================================================
+QUEUES    64      number of ring pairs, a multiple of 8, with queue pages above it
+                  unmapped
+CREDITS   4       read credits of client 0 and depth of the admission queue, which
+                  en_dma must use as the start count of client 0
+SLOTS     16      usable job slots, lower values are for proofs only
+========= ======= ==================================================================
+
+Ports
+-----
+
+Every stream follows the valid/ready rules of the architecture document. Pulses have no ready.
+
+AXI4-Lite
+~~~~~~~~~
+
+The ``s_axil_*`` ports are those of the interface document. ``awprot``, ``arprot`` and address bits
+1:0 are ignored.
+
+Register forwarding
+~~~~~~~~~~~~~~~~~~~
+
+=============== ===== ====== =====================================================
+Port            Dir   Width  Description
+=============== ===== ====== =====================================================
+treg_valid      out   1      request pulse to en_tier (0x0010 - 0x001B, 0x2000 -
+                             0x33FF)
+treg_write      out   1      the request is a write
+treg_addr       out   16     byte address, bits 1:0 zero
+treg_wdata      out   32     write data
+treg_done       in    1      response pulse
+treg_rdata      in    32     read data, valid with done
+treg_err        in    1      the owner refuses the access (SLVERR)
+creg_*          ...   ...    the same toward en_rs (0x4000 - 0x47FF)
+=============== ===== ====== =====================================================
+
+Job streams
+~~~~~~~~~~~
+
+=============== ===== ====== =====================================================
+Port            Dir   Width  Description
+=============== ===== ====== =====================================================
+job_start_valid out   1      pulse when a job slot is taken
+job_start_job   out   4      the slot
+adm_*           out          ``adm`` stream to en_tier: valid, ready (in), job,
+                             queue, len, ctime, policy, sgl, sglcnt, rec
+tcpl_*          in           ``tcpl`` stream from en_tier: valid, ready (out), job,
+                             status
+scpl_*          in           ``scpl`` stream from en_stripe: valid, ready (out),
+                             job, tier, profile, unit, pool, k, m, clen
+job_busy        in    16     en_dma has a command or burst of the job in flight
+job_err         in    16     the job had a DMA error
+jrel_valid      out   1      release pulse to en_tier
+jrel_job        out   4      the released job
+jrel_abort      out   1      return the buffers to the pool instead of releasing
+=============== ===== ====== =====================================================
+
+DMA clients
+~~~~~~~~~~~
+
+=============== ===== ====== =====================================================
+Port            Dir   Width  Description
+=============== ===== ====== =====================================================
+rd_cmd_valid    out   1      SQ fetch command
+rd_cmd_ready    in    1
+rd_cmd_addr     out   64     address of one SQ entry
+rd_cmd_len      out   24     always 64
+rd_cmd_job      out   4      always 0
+rd_cmd_tagged   out   1      always 0, ring traffic belongs to no job
+rd_cmd_eop      out   1      always 1
+rd_dat_valid    in    1      beat pulse, one per command
+rd_dat_data     in    512    the SQ entry
+rd_dat_bytes    in    7      ignored
+rd_dat_eop      in    1      ignored
+rd_dat_err      in    1      the entry could not be read
+rd_credit       out   1      one beat freed
+wr_cmd_valid    out   1      CQ entry or MSI write command
+wr_cmd_ready    in    1
+wr_cmd_addr     out   64     CQ slot address or MSI address
+wr_cmd_len      out   13     32 for a CQ entry, 4 for an MSI
+wr_cmd_job      out   4      always 0
+wr_cmd_tagged   out   1      always 0
+wr_dat_valid    out   1      the one data word of the command
+wr_dat_ready    in    1
+wr_dat_data     out   256    CQ entry, or MSI_DATA in bits 31:0
+wr_dat_last     out   1      always 1
+wr_done_valid   in    1      completion pulse, in command order
+wr_done_err     in    1      the write failed
+=============== ===== ====== =====================================================
+
+Register access
+---------------
+
+AW and W are captured in holding registers in either order and AR in a third. An access sequencer
+takes one access at a time, a complete write before a pending read, so a write and a read that
+arrive together are applied write first. A local access takes four cycles from capture to response.
+The first cycle after capture decodes the address. The second selects the addressed queue's
+registers and status into a staging register, which is the first stage of the read multiplexer. The
+third selects the register within the page, checks the write and applies it, and the response is
+registered at its end. A new write is not captured until the previous B response has been taken,
+and the same holds for reads.
+
+The ready outputs are gated with the synchronized reset, so they are low during reset and high in
+the first cycle after it.
+
+Accesses to the clock registers and the policy and pool pages are forwarded to en_tier, and the
+profile pages to en_rs. The request pulse leaves one cycle after decode and the AXI4-Lite response
+is given in the cycle after the done pulse, with SLVERR when the owner reports an error. A write
+with a strobe other than 4'hF is refused locally and never forwarded.
+
+A write to SIZE resets SQ_TAIL, SQ_HEAD, CQ_HEAD and CQ_TAIL to zero and the phase to 1, so a
+queue can be reprogrammed after a ring error.
+
+- REQ-HOST-001: after reset every global and queue register reads its reset value, and every
+  writable field reads back what was written, with the low address bits of SQ_LO (5:0), CQ_LO (4:0)
+  and MSI_LO (1:0) reading as zero.
+- REQ-HOST-002: the following are refused with SLVERR and change nothing: a read or write of an
+  unmapped address (reads return zero), a write to VERSION, JOBS, SQ_HEAD or CQ_TAIL, a write with a
+  strobe other than 4'hF, a write that REQ-IF-033 or REQ-IF-034 refuses, and a SIZE value outside 2
+  to 12.
+- REQ-HOST-003: an access to a forwarded range produces exactly one request pulse with the access's
+  address, direction and data, no second request is issued before the done pulse, and the response
+  carries the owner's read data and error.
+- REQ-HOST-004: a write to SIZE that is accepted sets SQ_TAIL, SQ_HEAD, CQ_HEAD and CQ_TAIL to zero,
+  and the next CQ entry of the queue is written at index 0 with phase 1.
+- REQ-HOST-005: a write and a read presented in the same cycle are both served, and the read returns
+  the written value when both name the same register. An access presented in the first cycle after
+  reset is accepted in that cycle.
+
+Status
+~~~~~~
+
+A queue is pending when the global ENABLE and its own ENABLE are set, DRAIN and RING_ERROR are clear
+and SQ_HEAD differs from SQ_TAIL.
+
+======================== ===================================================================
+Field                    Value
+======================== ===================================================================
+global STATUS.IDLE       no job in flight and no queue pending
+global JOBS              number of occupied job slots
+queue STATUS.IDLE        no job of the queue in flight and the queue not pending
+queue STATUS.DRAINED     DRAIN set or ENABLE clear, and no job of the queue in flight
+queue STATUS jobs        jobs of the queue from slot allocation until the slot is freed
+queue STATUS lost index  SQ index of the first lost completion, kept until the next error
+======================== ===================================================================
+
+Fetch
+-----
+
+Every cycle a pending queue whose CQ has room requests service. CQ room means that the entries
+written and not yet consumed, plus the entries reserved for the queue's jobs whose CQ entry is not
+yet issued, leave at least one more entry below 2^SIZE - 1. The room flag is two register stages
+behind the ring indices.
+
+The arbiter runs in two stages. The first finds, in each group of eight queues, the lowest
+requester and the lowest requester above the current queue. The second keeps the current queue
+while it requests and has taken fewer than WEIGHT entries in a row (0 counts as 1), and otherwise
+grants the first requester after it in index order, wrapping at the end. A grant is made only when a
+job slot is free and the command FIFO is empty. The granted queue's base, indices and flags are then
+registered, and the commit stage checks the queue again, takes the lowest free slot, advances
+SQ_HEAD and pushes a read command for one entry. Because the arbiter sees its own commit only after
+the room flag has been recomputed, a grant is followed by six idle arbitration cycles, so one entry
+is fetched every seven cycles at most.
+
+The returned beat is registered, checked and either pushed into the admission queue or dropped, and
+a credit is returned for every beat that does not enter the queue and for every admission that
+leaves it. Entries come back in command order, so an order FIFO gives the slot and queue of each
+beat.
+
+An entry completes INVALID when the opcode is not PUT, len is 0 or above 2^32 - 1, sglcnt is 0 or
+above 65535, or the record address is not 64-byte aligned. GET, MIGRATE and SCRUB are not built yet
+and complete INVALID. Policy checks need the policy registers and are made by en_tier, which
+completes such entries through ``tcpl``. Other entries are passed to en_tier on ``adm``.
+
+- REQ-HOST-006: every fetch is one read command of 64 bytes at SQ base + 64 * SQ_HEAD, untagged with
+  eop set, and the unit returns exactly one credit for every beat, never more beats outstanding than
+  CREDITS.
+- REQ-HOST-007: with all queues enabled at once, the sequence of fetched queues equals that of the
+  reference arbiter: the current queue keeps its turn for up to WEIGHT consecutive entries while it
+  has entries, then the next queue in index order with entries takes its turn.
+- REQ-HOST-008: ``job_start`` pulses once for every taken slot, never for a slot in use, and every
+  admission carries the entry's len (bits 31:0), ctime, policy, sgl, sglcnt and record address, the
+  slot and the queue.
+- REQ-HOST-009: an entry that is malformed as above, or is a GET, MIGRATE or SCRUB, completes
+  INVALID with its cmd_id, sq_index, queue and len, and produces no admission and no memory access
+  other than its own fetch.
+
+Jobs and completions
+--------------------
+
+A slot goes through the states below. Its CQ entry is reserved from allocation until it is
+issued, so a completion never waits for CQ space.
+
+========= ===========================================================================
+State     Left when
+========= ===========================================================================
+FREE      the commit stage takes the slot
+FETCH     the entry returns: INVALID and fetch errors go to READY, a PUT to RUN
+RUN       ``tcpl`` (status from en_tier) goes to READY, ``scpl`` to IDLEWAIT
+IDLEWAIT  ``job_busy`` of the job is low, when ``jrel`` is pulsed with abort =
+          ``job_err`` and the status becomes OK or DMA_ERROR
+READY     the writer issues the CQ entry (ISSUED) or drops it (FREE)
+ISSUED    ``wr_done`` of the entry arrives, which frees the slot
+========= ===========================================================================
+
+Each slot holds a 16-bit vector of the older slots of its queue that have not issued their CQ
+entry. A READY slot with an empty vector is the oldest of its queue and may be written. A
+round-robin arbiter picks one such slot. The writer loads the slot's fields, then the queue's CQ
+base, CQ_TAIL and phase, forms the address and the entry, and presents the command and the data
+word together. When both are taken, CQ_TAIL advances, the phase flips on a wrap to 0 and the slot's
+bit is cleared in the other vectors, so the next entry of the queue can follow before the first
+has its B response. A CQ entry costs five cycles of the writer.
+
+The tier, profile, unit, pool, k, m and clen fields are those of ``scpl``, and zero for jobs that
+end through ``tcpl`` or are INVALID. Byte 16 holds k and byte 17 holds m.
+
+- REQ-HOST-010: the CQ entries of a queue are written in SQ order at CQ base + 32 * CQ_TAIL, with
+  the fields of the interface document and the phase starting at 1 and flipping when CQ_TAIL wraps
+  to 0, whatever the order in which the jobs end.
+- REQ-HOST-011: a job that ends through ``scpl`` produces exactly one ``jrel``, when ``job_busy`` of
+  the job is low, with abort equal to ``job_err``, and completes OK or DMA_ERROR accordingly. A job
+  that ends through ``tcpl`` produces no ``jrel`` and completes with the status of ``tcpl``.
+- REQ-HOST-012: a queue is not fetched while its CQ has no room for one more entry beyond its
+  reserved ones, and no queue is fetched while all job slots are taken. Both resume when room or a
+  slot appears.
+- REQ-HOST-013: with DRAIN set or ENABLE cleared, a queue fetches no more entries, its jobs in
+  flight complete, and DRAINED is set once its job count is zero.
+
+Coalescing and MSI
+~~~~~~~~~~~~~~~~~~
+
+Each queue counts the CQ entries whose B response arrived without error since its last MSI, and
+records a deadline COAL.time cycles after the first of them. An MSI is requested when the count
+reaches COAL.count or the deadline passes. A scan visits one group of eight queues per cycle and
+offers the first requesting queue to the writer, which sends MSI_DATA to MSI_LO/HI as a 4-byte write.
+The count is cleared when the MSI command is issued, with the done pipeline taken into account, so
+every entry whose B response arrived before the MSI was issued is covered by it. COAL.count of 0
+disables the queue's MSIs. An MSI write error sets the global MSI_ERROR and touches no job.
+
+- REQ-HOST-014: an MSI is written only after at least one new CQ entry has its B response, and only
+  when COAL.count entries have their B response since the last MSI or COAL.time cycles have passed
+  since the first of them. Every such entry is eventually covered by an MSI, and a queue with
+  COAL.count of 0 sends none.
+- REQ-HOST-015: an MSI write error sets STATUS.MSI_ERROR, which a write of 1 clears, and every job
+  completes as without it.
+
+Ring errors
+~~~~~~~~~~~
+
+An SQ fetch error or a CQ write error sets the queue's RING_ERROR, which stops its fetch, and marks
+every job of the queue lost. Lost jobs run to their end, including ``jrel``, and the writer drops
+their CQ entries in SQ order and frees their slots. A CQ entry that the writer had already
+presented when the error arrived is still written. The lost index is the failing entry's SQ index
+for a CQ write error, and for an SQ fetch error the SQ index of the queue's oldest job whose entry
+had not reached the writer's send stage. Other queues are not affected.
+
+- REQ-HOST-016: after a CQ write error, RING_ERROR is set, the lost index equals the SQ index of the
+  failed entry, the queue fetches nothing more until RING_ERROR is cleared, every slot of the queue
+  is freed and other queues complete normally.
+- REQ-HOST-017: after an SQ fetch error, RING_ERROR is set, the lost index equals the number of CQ
+  entries of the queue written since the ring was set up (for a ring that has not wrapped), and the
+  jobs of the queue free their slots without further CQ writes.
+
+Drain bound
+~~~~~~~~~~~
+
+- REQ-HOST-018: when the DMA and the units answer at once, a queue with DRAIN set or ENABLE clear
+  has no job in flight 28 cycles later. This is proved by bounded model checking to a depth of 64
+  cycles from reset for QUEUES = 8 and SLOTS = 2, which covers every drain that starts by cycle 36,
+  and checked in simulation with a bound of 20000 cycles.
+
+Timing
+------
+
+Every path is registered at both ends and the wide selections are split across stages. The
+register read path selects the queue in one stage and the register in the next. The arbiter
+works on registered requests in two stages. Queue fields are selected by a registered index before
+any addition, and the 58-bit and 59-bit ring address additions each have a stage of their own. The
+CQ room compare is split into a subtraction stage and a compare stage. MSI deadlines are compared
+for equality only, against a 24-bit cycle counter.
+
+Storage
+-------
+
+The queue registers, ring indices, counters and the job table are flops, about 29,000 in all, of
+which 18,000 hold the queue registers. No array is a RAM, because the fields of one queue are read
+by the register path, the fetch commit and the writer in the same cycle.
+
+Verification
+------------
+
+The testbench ``dv/unit/en_host/tb_en_host.sv`` drives the AXI4-Lite port with tasks, models host
+memory, the DMA read and write clients with random ready and latency, en_tier and en_stripe with
+scripted job ends, and checks every CQ entry against an expected entry built from the command. The
+cases are:
+
+=========== =====================================================================
+Case        Checks
+=========== =====================================================================
+regs        reset values, read-back, refusals, strobes, forwarding, write and
+            read together, first cycle after reset
+basic       three queues of different sizes, out-of-order ends, phase on wrap,
+            tcpl and scpl ends, DMA errors, jrel
+wrr         fetch order against a reference arbiter with five weights
+full        CQ full back-pressure and job table full
+drain       drain and disable with jobs in flight
+msi         coalescing by count and by time, COAL.count 0, MSI errors
+ring_error  CQ write error with jobs in flight beside a running queue, SQ fetch
+            error, restart of the queue
+invalid     every malformed entry and the three unbuilt opcodes
+=========== =====================================================================
+
+The bound checkers ``en_host_chk``, ``en_host_fetch_chk`` and ``en_host_cpl_chk`` hold the
+handshake, overflow and job state assertions and the drain bound.
+
+The proof in ``formal/en_host`` places en_host with QUEUES = 8 and SLOTS = 2 in an environment that
+accepts every command at once, returns arbitrary SQ entries and errors one cycle later, completes
+every admitted job in the next cycle through ``tcpl`` or ``scpl`` at random and answers forwarded
+accesses at once. The AXI4-Lite inputs are free, so software may program, ring, drain, disable
+and reprogram any queue. The property counts the cycles in which queue 0 has DRAIN set or ENABLE
+clear with jobs in flight, and the bound is checked with the bit-level BMC engine to a depth of 64.

@@ -1,0 +1,101 @@
+module en_host_cpl_chk #(
+    parameter int QUEUES = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] job_state[16],
+    input logic alloc_valid,
+    input logic [3:0] alloc_job,
+    input logic dec_valid,
+    input logic [3:0] dec_job,
+    input logic tcpl_valid,
+    input logic [3:0] tcpl_job,
+    input logic scpl_valid,
+    input logic [3:0] scpl_job,
+    input logic jrel_valid,
+    input logic [3:0] jrel_job,
+    input logic [15:0] job_busy_r,
+    input logic wr_done_valid,
+    input logic track_out_valid,
+    input logic wr_cmd_fire,
+    input logic track_in_ready,
+    input logic [QUEUES*5-1:0] sts_q_inflight,
+    input logic [4:0] q_unissued[QUEUES]
+);
+
+  localparam logic [2:0] JobFree = 3'd0;
+  localparam logic [2:0] JobFetch = 3'd1;
+  localparam logic [2:0] JobRun = 3'd2;
+  localparam logic [2:0] JobIssued = 3'd5;
+
+  for (genvar j = 0; j < 16; j++) begin : g_job
+    a_state_code :
+    assert property (@(posedge clk) disable iff (!rst_n) job_state[j] <= JobIssued)
+    else $error("en_host_cpl: job %0d in state %0d", j, job_state[j]);
+  end
+
+  // events only reach jobs in the matching state
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> job_state[alloc_job] == JobFree)
+  else $error("en_host_cpl: slot %0d taken twice", alloc_job);
+
+  a_dec_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> job_state[dec_job] == JobFetch)
+  else $error("en_host_cpl: entry for job %0d that is not fetching", dec_job);
+
+  a_tcpl_run :
+  assert property (@(posedge clk) disable iff (!rst_n) tcpl_valid |-> job_state[tcpl_job] == JobRun)
+  else $error("en_host_cpl: tcpl for job %0d that is not running", tcpl_job);
+
+  a_scpl_run :
+  assert property (@(posedge clk) disable iff (!rst_n) scpl_valid |-> job_state[scpl_job] == JobRun)
+  else $error("en_host_cpl: scpl for job %0d that is not running", scpl_job);
+
+  a_jrel_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) jrel_valid |-> !job_busy_r[jrel_job])
+  else $error("en_host_cpl: jrel of job %0d while busy", jrel_job);
+
+  // write tracking never overflows or underflows
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done_valid |-> track_out_valid)
+  else $error("en_host_cpl: write done with no write outstanding");
+
+  a_track_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cmd_fire |-> track_in_ready)
+  else $error("en_host_cpl: write issued with the tracking queue full");
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    a_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        q_unissued[q] <= sts_q_inflight[q*5+:5] && sts_q_inflight[q*5+:5] <= 5'd16)
+    else
+      $error("en_host_cpl: queue %0d counts %0d of %0d", q, q_unissued[q], sts_q_inflight[q*5+:5]);
+  end
+
+endmodule
+
+bind en_host_cpl en_host_cpl_chk #(
+    .QUEUES(QUEUES)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_state      (job_state),
+    .alloc_valid    (alloc_valid),
+    .alloc_job      (alloc_job),
+    .dec_valid      (dec_valid),
+    .dec_job        (dec_job),
+    .tcpl_valid     (tcpl_valid),
+    .tcpl_job       (tcpl_job),
+    .scpl_valid     (scpl_valid),
+    .scpl_job       (scpl_job),
+    .jrel_valid     (jrel_valid),
+    .jrel_job       (jrel_job),
+    .job_busy_r     (job_busy_r),
+    .wr_done_valid  (wr_done_valid),
+    .track_out_valid(track_out_valid),
+    .wr_cmd_fire    (wr_cmd_fire),
+    .track_in_ready (track_in_ready),
+    .sts_q_inflight (sts_q_inflight),
+    .q_unissued     (q_unissued)
+);

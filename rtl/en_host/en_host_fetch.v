@@ -1,0 +1,478 @@
+module en_host_fetch #(
+    parameter integer QUEUES  = 64,
+    parameter integer CREDITS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // configuration
+    input wire                 cfg_enable,
+    input wire [   QUEUES-1:0] cfg_q_enable,
+    input wire [   QUEUES-1:0] cfg_q_drain,
+    input wire [ QUEUES*8-1:0] cfg_q_weight,
+    input wire [ QUEUES*4-1:0] cfg_q_size,
+    input wire [QUEUES*58-1:0] cfg_q_sq_base,
+    input wire [QUEUES*12-1:0] cfg_q_sq_tail,
+    input wire [   QUEUES-1:0] cfg_q_reset,
+
+    // completion side state
+    input wire [QUEUES-1:0] cpl_q_rerr,
+    input wire [QUEUES-1:0] cpl_q_room,
+    input wire [      15:0] cpl_slot_free,
+
+    // status
+    output wire [QUEUES*12-1:0] sts_q_sq_head,
+    output reg  [   QUEUES-1:0] sts_q_pending,
+
+    // job allocation
+    output reg         alloc_valid,
+    output reg  [ 3:0] alloc_job,
+    output reg  [ 5:0] alloc_queue,
+    output reg  [11:0] alloc_index,
+    output wire        job_start_valid,
+    output wire [ 3:0] job_start_job,
+
+    // dma read client 0
+    output wire         rd_cmd_valid,
+    input  wire         rd_cmd_ready,
+    output wire [ 63:0] rd_cmd_addr,
+    output wire [ 23:0] rd_cmd_len,
+    output wire [  3:0] rd_cmd_job,
+    output wire         rd_cmd_tagged,
+    output wire         rd_cmd_eop,
+    input  wire         rd_dat_valid,
+    input  wire [511:0] rd_dat_data,
+    // verilator lint_off UNUSEDSIGNAL
+    // every beat is one whole entry
+    input  wire [  6:0] rd_dat_bytes,
+    input  wire         rd_dat_eop,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire         rd_dat_err,
+    output reg          rd_credit,
+
+    // decoded entries
+    output reg        dec_valid,
+    output reg [ 3:0] dec_job,
+    output reg        dec_err,
+    output reg        dec_invalid,
+    output reg [15:0] dec_cmd_id,
+    output reg [31:0] dec_len,
+
+    // admission stream
+    output wire        adm_valid,
+    input  wire        adm_ready,
+    output wire [ 3:0] adm_job,
+    output wire [ 5:0] adm_queue,
+    output wire [31:0] adm_len,
+    output wire [63:0] adm_ctime,
+    output wire [ 5:0] adm_policy,
+    output wire [63:0] adm_sgl,
+    output wire [15:0] adm_sglcnt,
+    output wire [63:0] adm_rec
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // the shared constants file defines far more names than one unit uses
+  `include "en_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer GROUP = 8;
+  localparam integer GROUPS = QUEUES / GROUP;
+  // cycles from a grant until the state it changed is seen again by the arbiter
+  localparam [2:0] GRANT_GAP = 3'd6;
+  localparam integer ADM_W = 256;
+  localparam integer CREDIT_W = $clog2(CREDITS + 1);
+
+  integer                i;
+  integer                b;
+
+  // ring state
+  reg     [        11:0] sq_head         [0:QUEUES-1];
+
+  // eligibility
+  reg     [  QUEUES-1:0] req_s1;
+
+  // arbiter stage one
+  reg     [  GROUPS-1:0] grp_any;
+  reg     [  GROUPS-1:0] grp_any_hi;
+  reg     [         2:0] grp_first       [0:GROUPS-1];
+  reg     [         2:0] grp_first_hi    [0:GROUPS-1];
+  reg     [  GROUPS-1:0] grp_any_s2;
+  reg     [  GROUPS-1:0] grp_any_hi_s2;
+  reg     [         2:0] grp_first_s2    [0:GROUPS-1];
+  reg     [         2:0] grp_first_hi_s2 [0:GROUPS-1];
+  reg                    cur_req_s2;
+  reg     [         7:0] cur_weight_s2;
+  reg     [         5:0] ptr_s2;
+  reg     [         7:0] count_s2;
+
+  // arbiter stage two
+  reg     [         5:0] ptr;
+  reg     [         7:0] count;
+  reg     [         2:0] gap;
+  reg                    grant_valid_s3;
+  reg     [         5:0] grant_queue_s3;
+  reg                    pick_valid;
+  reg                    pick_hold;
+  reg                    grant_hold_s3;
+  reg                    hold_s4;
+  reg     [         5:0] pick_queue;
+  reg     [  GROUPS-1:0] hi_vec;
+  reg                    hi_found;
+  reg                    any_found;
+  wire                   can_fetch;
+
+  // commit
+  reg                    valid_s4;
+  reg     [         5:0] queue_s4;
+  reg     [        57:0] base_s4;
+  reg     [        11:0] head_s4;
+  reg     [        11:0] tail_s4;
+  reg     [        11:0] mask_s4;
+  reg                    open_s4;
+  reg                    slot_ok_s4;
+  reg     [         3:0] slot_s4;
+  reg                    slot_found;
+  reg     [         3:0] slot_pick;
+  wire                   commit;
+  wire    [        11:0] head_next;
+
+  // command and order fifos
+  wire                   cmd_in_ready;
+  wire    [        57:0] cmd_out_data;
+  wire    [         1:0] cmd_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // beats follow the commands, the fill levels are only checked
+  wire                   order_in_ready;
+  wire                   order_out_valid;
+  wire    [         9:0] order_out_data;
+  wire    [         4:0] order_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // returned entries
+  reg                    beat_valid_s1;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved and other commands' fields
+  reg     [       511:0] beat_data_s1;
+  // verilator lint_on UNUSEDSIGNAL
+  reg                    beat_err_s1;
+  reg     [         3:0] beat_job_s1;
+  reg     [         5:0] beat_queue_s1;
+  wire    [         7:0] beat_opcode;
+  wire    [        63:0] beat_len;
+  wire    [        31:0] beat_sglcnt;
+  wire    [        63:0] beat_rec;
+  wire                   beat_invalid;
+  wire                   beat_put;
+  // verilator lint_off UNUSEDSIGNAL
+  // credits keep the admission queue from overflow
+  wire                   adm_in_ready;
+  wire    [CREDIT_W-1:0] adm_count;
+  // verilator lint_on UNUSEDSIGNAL
+  wire    [   ADM_W-1:0] adm_in_data;
+  wire    [   ADM_W-1:0] adm_out_data;
+  reg     [CREDIT_W-1:0] credit_owed;
+  wire    [CREDIT_W-1:0] credit_freed;
+
+  // eligibility per queue
+  genvar q;
+  generate
+    for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
+      wire pending = cfg_enable && cfg_q_enable[q] && !cfg_q_drain[q] && !cpl_q_rerr[q] &&
+          sq_head[q] != cfg_q_sq_tail[q*12+:12];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          req_s1[q]        <= 1'b0;
+          sts_q_pending[q] <= 1'b0;
+        end else begin
+          req_s1[q]        <= pending && cpl_q_room[q];
+          sts_q_pending[q] <= pending;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) sq_head[q] <= 12'd0;
+        else if (cfg_q_reset[q]) sq_head[q] <= 12'd0;
+        else if (commit && queue_s4 == q) sq_head[q] <= head_next;
+      end
+
+      assign sts_q_sq_head[q*12+:12] = sq_head[q];
+    end
+  endgenerate
+
+  // arbiter stage one, per group
+  always @(*) begin
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      grp_any[i]      = 1'b0;
+      grp_any_hi[i]   = 1'b0;
+      grp_first[i]    = 3'd0;
+      grp_first_hi[i] = 3'd0;
+      for (b = GROUP - 1; b >= 0; b = b - 1) begin
+        if (req_s1[i*GROUP+b]) begin
+          grp_any[i]   = 1'b1;
+          grp_first[i] = b[2:0];
+          if (i * GROUP + b > ptr) begin
+            grp_any_hi[i]   = 1'b1;
+            grp_first_hi[i] = b[2:0];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_any_s2    <= {GROUPS{1'b0}};
+      grp_any_hi_s2 <= {GROUPS{1'b0}};
+      cur_req_s2    <= 1'b0;
+      cur_weight_s2 <= 8'd1;
+      ptr_s2        <= 6'd0;
+      count_s2      <= 8'd0;
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        grp_first_s2[i]    <= 3'd0;
+        grp_first_hi_s2[i] <= 3'd0;
+      end
+    end else begin
+      grp_any_s2    <= grp_any;
+      grp_any_hi_s2 <= grp_any_hi;
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        grp_first_s2[i]    <= grp_first[i];
+        grp_first_hi_s2[i] <= grp_first_hi[i];
+      end
+      cur_req_s2    <= req_s1[ptr];
+      cur_weight_s2 <= cfg_q_weight[ptr*8+:8] == 8'd0 ? 8'd1 : cfg_q_weight[ptr*8+:8];
+      ptr_s2        <= ptr;
+      count_s2      <= count;
+    end
+  end
+
+  // arbiter stage two, weighted round robin in index order
+  assign can_fetch = cpl_slot_free != 16'd0 && cmd_count == 2'd0 && gap == 3'd0;
+
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick_hold  = 1'b0;
+    pick_queue = ptr_s2;
+    hi_found   = 1'b0;
+    any_found  = 1'b0;
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      if (i > {29'd0, ptr_s2[5:3]}) hi_vec[i] = grp_any_s2[i];
+      else if (i == {29'd0, ptr_s2[5:3]}) hi_vec[i] = grp_any_hi_s2[i];
+      else hi_vec[i] = 1'b0;
+    end
+    for (i = GROUPS - 1; i >= 0; i = i - 1) begin
+      if (grp_any_s2[i]) begin
+        any_found  = 1'b1;
+        pick_queue = {i[2:0], grp_first_s2[i]};
+      end
+    end
+    for (i = GROUPS - 1; i >= 0; i = i - 1) begin
+      if (hi_vec[i]) begin
+        hi_found   = 1'b1;
+        pick_queue = {i[2:0], i[2:0] == ptr_s2[5:3] ? grp_first_hi_s2[i] : grp_first_s2[i]};
+      end
+    end
+    pick_hold = cur_req_s2 && count_s2 < cur_weight_s2;
+    if (pick_hold) begin
+      pick_valid = 1'b1;
+      pick_queue = ptr_s2;
+    end else begin
+      pick_valid = hi_found || any_found;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_s3 <= 1'b0;
+      grant_queue_s3 <= 6'd0;
+      grant_hold_s3  <= 1'b0;
+      gap            <= 3'd0;
+    end else begin
+      grant_valid_s3 <= pick_valid && can_fetch;
+      grant_queue_s3 <= pick_queue;
+      grant_hold_s3  <= pick_hold;
+      if (pick_valid && can_fetch) gap <= GRANT_GAP;
+      else if (gap != 3'd0) gap <= gap - 3'd1;
+    end
+  end
+
+  // commit stage one, queue fields and a free slot
+  always @(*) begin
+    slot_found = 1'b0;
+    slot_pick  = 4'd0;
+    for (i = 15; i >= 0; i = i - 1) begin
+      if (cpl_slot_free[i]) begin
+        slot_found = 1'b1;
+        slot_pick  = i[3:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s4 <= 1'b0;
+    else valid_s4 <= grant_valid_s3;
+  end
+
+  always @(posedge clk) begin
+    queue_s4 <= grant_queue_s3;
+    hold_s4 <= grant_hold_s3;
+    base_s4 <= cfg_q_sq_base[grant_queue_s3*58+:58];
+    head_s4 <= sq_head[grant_queue_s3];
+    tail_s4 <= cfg_q_sq_tail[grant_queue_s3*12+:12];
+    mask_s4 <= ~(12'hFFF << cfg_q_size[grant_queue_s3*4+:4]);
+    open_s4    <= cfg_enable && cfg_q_enable[grant_queue_s3] && !cfg_q_drain[grant_queue_s3] &&
+        !cpl_q_rerr[grant_queue_s3] && cpl_q_room[grant_queue_s3] && !cfg_q_reset[grant_queue_s3];
+    slot_ok_s4 <= slot_found;
+    slot_s4 <= slot_pick;
+  end
+
+  // commit stage two
+  assign commit = valid_s4 && open_s4 && slot_ok_s4 && head_s4 != tail_s4 && cmd_in_ready &&
+      order_in_ready;
+  assign head_next = (head_s4 + 12'd1) & mask_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptr   <= 6'd0;
+      count <= 8'd0;
+    end else if (commit) begin
+      ptr   <= queue_s4;
+      count <= hold_s4 ? count + 8'd1 : 8'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_valid <= 1'b0;
+    else alloc_valid <= commit;
+  end
+
+  always @(posedge clk) begin
+    alloc_job   <= slot_s4;
+    alloc_queue <= queue_s4;
+    alloc_index <= head_s4;
+  end
+
+  assign job_start_valid = alloc_valid;
+  assign job_start_job   = alloc_job;
+
+  en_fifo #(
+      .WIDTH(58),
+      .DEPTH(2)
+  ) u_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (commit),
+      .in_ready (cmd_in_ready),
+      .in_data  (base_s4 + {46'd0, head_s4}),
+      .out_valid(rd_cmd_valid),
+      .out_ready(rd_cmd_ready),
+      .out_data (cmd_out_data),
+      .count    (cmd_count)
+  );
+
+  assign rd_cmd_addr   = {cmd_out_data, 6'd0};
+  assign rd_cmd_len    = EN_SQE_BYTES[23:0];
+  assign rd_cmd_job    = 4'd0;
+  assign rd_cmd_tagged = 1'b0;
+  assign rd_cmd_eop    = 1'b1;
+
+  en_fifo #(
+      .WIDTH(10),
+      .DEPTH(16)
+  ) u_order_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (commit),
+      .in_ready (order_in_ready),
+      .in_data  ({queue_s4, slot_s4}),
+      .out_valid(order_out_valid),
+      .out_ready(rd_dat_valid),
+      .out_data (order_out_data),
+      .count    (order_count)
+  );
+
+  // returned entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_valid_s1 <= 1'b0;
+    else beat_valid_s1 <= rd_dat_valid;
+  end
+
+  always @(posedge clk) begin
+    if (rd_dat_valid) begin
+      beat_data_s1  <= rd_dat_data;
+      beat_err_s1   <= rd_dat_err;
+      beat_job_s1   <= order_out_data[3:0];
+      beat_queue_s1 <= order_out_data[9:4];
+    end
+  end
+
+  // entry checks
+  assign beat_opcode = beat_data_s1[EN_SQE_OPCODE+:8];
+  assign beat_len = beat_data_s1[EN_SQE_LEN+:64];
+  assign beat_sglcnt = beat_data_s1[EN_SQE_SGLCNT+:32];
+  assign beat_rec = beat_data_s1[EN_SQE_REC+:64];
+  assign beat_invalid = beat_opcode != EN_OP_PUT || beat_len == 64'd0 ||
+      beat_len[63:32] != 32'd0 || beat_sglcnt == 32'd0 || beat_sglcnt[31:16] != 16'd0 ||
+      beat_rec[5:0] != 6'd0;
+  assign beat_put = beat_valid_s1 && !beat_err_s1 && !beat_invalid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dec_valid <= 1'b0;
+    else dec_valid <= beat_valid_s1;
+  end
+
+  always @(posedge clk) begin
+    dec_job     <= beat_job_s1;
+    dec_err     <= beat_err_s1;
+    dec_invalid <= beat_invalid;
+    dec_cmd_id  <= beat_data_s1[EN_SQE_CMDID+:16];
+    dec_len     <= beat_len[31:0];
+  end
+
+  // admission queue, one entry per credit
+  assign adm_in_data = {
+    beat_job_s1,
+    beat_queue_s1,
+    beat_len[31:0],
+    beat_data_s1[EN_SQE_CTIME+:64],
+    beat_data_s1[EN_SQE_POLICY+:6],
+    beat_data_s1[EN_SQE_SGL+:64],
+    beat_sglcnt[15:0],
+    beat_rec
+  };
+
+  en_fifo #(
+      .WIDTH(ADM_W),
+      .DEPTH(CREDITS)
+  ) u_adm_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_put),
+      .in_ready (adm_in_ready),
+      .in_data  (adm_in_data),
+      .out_valid(adm_valid),
+      .out_ready(adm_ready),
+      .out_data (adm_out_data),
+      .count    (adm_count)
+  );
+
+  assign {adm_job, adm_queue, adm_len, adm_ctime, adm_policy, adm_sgl, adm_sglcnt, adm_rec} =
+      adm_out_data;
+
+  // credit return, one pulse per freed entry
+  assign credit_freed = {{(CREDIT_W - 1) {1'b0}}, beat_valid_s1 && !beat_put} +
+      {{(CREDIT_W - 1) {1'b0}}, adm_valid && adm_ready};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_owed <= {CREDIT_W{1'b0}};
+      rd_credit   <= 1'b0;
+    end else begin
+      credit_owed <= credit_owed + credit_freed -
+          {{(CREDIT_W - 1) {1'b0}}, credit_owed != {CREDIT_W{1'b0}}};
+      rd_credit <= credit_owed != {CREDIT_W{1'b0}};
+    end
+  end
+
+endmodule
