@@ -1,0 +1,305 @@
+en_tier
+=======
+
+en_tier keeps the block's nanosecond clock, the 64 placement policies and the 16 buffer pools. It
+admits every PUT that en_host passes on: it picks the tier from the object's age, checks that the
+object fits, takes k + m buffers from the chosen pool and sends the plans to en_split and
+en_stripe. A job that cannot be placed is completed at once on ``tcpl`` and takes nothing. The
+pools' free rings are read ahead through DMA read client 1 into an on-chip store, so that an
+admission finds its buffers on chip.
+
+The unit is built from four modules:
+
+============== =====================================================================
+Module         Contents
+============== =====================================================================
+en_tier        register decode for ``treg``, the clock, response merge
+en_tier_adm    policy table, admission sequence, plans and ``tcpl``
+en_tier_pool   pool registers and counts, pool store, return store, job and set tables
+en_tier_refill refill scan, read commands, beat buffer and the writes of ring entries
+============== =====================================================================
+
+Register and memory layouts, status codes and the REQ-IF requirements are in the interface
+document. This manual adds what is particular to en_tier. Requirements are numbered
+``REQ-TIER-nnn``.
+
+Ports
+-----
+
+All streams follow the handshake rules of the architecture document. ``treg``, ``jrel``,
+``rd_dat`` and ``rd_credit`` are pulses.
+
+=============== ===== ========================================================================
+Port            Dir   Fields
+=============== ===== ========================================================================
+treg            in    valid, write, addr[15:0], wdata[31:0], and the response done, rdata[31:0], err
+adm             in    valid/ready, job[3:0], queue[5:0], len[31:0], ctime[63:0], policy[5:0],
+                      sgl[63:0], sglcnt[15:0], rec[63:0]
+tcpl            out   valid/ready, job[3:0], status[7:0]
+splan           out   valid/ready, job, len, sgl, sglcnt
+wplan           out   valid/ready, job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
+                      tier[1:0], policy[5:0], len, ctime, rec
+whdl            out   valid/ready, handle[63:0], last
+jrel            in    valid, job[3:0], abort
+prof_busy       out   [7:0], one bit per coefficient profile
+prof_cfg        in    k[39:0], m[23:0], valid[7:0], five and three bits per profile
+rd_cmd          out   valid/ready, addr[63:0], len[23:0], job (0), tagged (0), eop (1)
+rd_dat          in    valid, data[511:0], bytes[6:0], eop, err
+rd_credit       out   one pulse per beat freed
+=============== ===== ========================================================================
+
+The module parameters are POOLS (16), STORE_DEPTH (64), SETS (16), SLOTS (20) and BEATS (4). Only
+the formal proof uses other values. en_dma must start read client 1 with at most BEATS credits,
+because refill beats are buffered without back-pressure.
+
+Clock
+-----
+
+The clock is a 64-bit nanosecond count with a 16-bit fraction below it. Every cycle the 48.16 sum
+of the clock and CLK_INC becomes the new value. The low 32 bits of the sum are added in one step
+and the carry selects between the upper 48 bits and their increment, which is formed in parallel.
+
+A CLK_LO write is held in a staging register and does not change the clock. A CLK_HI write loads
+the staging register, the written high half and a zero fraction in one cycle, and the clock does
+not advance in that cycle. An admission samples the clock in the cycle its ``adm`` transfer
+happens, so an admission in the cycle of a load sees the old value.
+
+- REQ-TIER-001: a CLK_LO write changes no value that a register read or an admission can observe
+  until the next CLK_HI write.
+- REQ-TIER-002: a CLK_HI write sets the clock to the written high half and the staged low half
+  with a zero fraction in one cycle. An admission accepted in the cycle the write takes effect
+  uses the value before the write.
+- REQ-TIER-003: n cycles after a load of V, with CLK_INC constant at I, the clock is
+  V + floor(n * I / 65536), including carries into bits 63:32.
+- REQ-TIER-004: a CLK_LO read returns bits 31:0 of the clock and captures bits 63:32. A CLK_HI read
+  returns the half captured by the last CLK_LO read.
+
+Admission
+---------
+
+Admissions are served one at a time in arrival order. ``adm_ready`` is high only while no
+admission is in progress. An accepted admission runs a fixed sequence of 20 cycles:
+
+======= ==================================================================================
+Cycles  Step
+======= ==================================================================================
+0 - 8   read the eight policy rows, form age = now - ctime in two 32-bit halves
+9 - 10  compare the age with the four thresholds in 32-bit halves, choose the tier
+11      select the tier entry, and the profile REPL instead for a small object
+12 - 14 count the blocks, form the worst-case size, sample k, m and the pool state
+15 - 18 form the largest clen that fits, compare
+19      decide: complete on ``tcpl``, take buffers, or wait for the store
+======= ==================================================================================
+
+The policy table holds eight rows of two 32-bit words per policy in two en_ram_1r1w instances of
+512 x 32 bits, even words in one and odd words in the other. A register write goes straight to
+its word, so no read-modify-write is needed. The table's read port serves the admission first,
+and a register read waits for a free cycle. A policy register write waits while an admission is
+being accepted or reads its rows, so the admission sees the fields as they were when it was
+accepted. Unused field bits are not stored and read as zero. The macros are not cleared at
+reset, so a bit per word in flops records whether the word has been written since reset, and an
+unwritten word reads as zero both for the admission and on ``treg``.
+
+The profile of a small object is chosen from REPL, while its pool and unit still come from the
+tier entry. ``prof_busy`` is set for the chosen profile from the cycle after the choice, and k,
+m and valid are sampled from ``prof_cfg`` two cycles later, so a profile write accepted by en_rs
+after ``prof_busy`` rose cannot change k and m under the admission.
+
+The checks, in order of priority:
+
+============ ===============================================================================
+Status       Condition
+============ ===============================================================================
+INVALID      VALID clear, unit code 3, the profile's k or m out of range (``prof_cfg`` valid
+             clear), or a small object whose profile has k other than 1
+TOO_LARGE    W > L, where W = len + 8 * ceil(len / 65536), U = 4096 << unit and
+             L = (BUFSIZE / U) * k * U + floor64(BUFSIZE mod U)
+POOL_ERROR   the pool is FAILED or its ENABLE is clear
+NO_BUFFER    fewer than k + m buffers in the pool's store, its refill reads in flight, its
+             waiting returns and its ring (PROD - CONS modulo the ring size) together
+============ ===============================================================================
+
+U is a power of two, so the quotient and remainder are bit fields, and k is at most 16, so the
+product is a 32 x 5 multiply in its own cycle. With no failure, the admission takes k + m buffers
+when the store holds that many and a return set is free. Otherwise it waits and repeats the
+POOL_ERROR check every cycle. The count behind the NO_BUFFER check cannot fall while the pool
+stays enabled and not failed, because a CLEAR of the pool waits for the admission, so it is not
+repeated. The wait ends when a refill read or a move from the return store has brought the
+buffers, which is bounded by the read latency, unless every set is in use (see Return sets). ``splan`` and ``wplan`` are offered together, and the handles follow on
+``whdl`` in store order, data shards first, ``last`` on the final one. The next admission is
+accepted once both plans are taken and every handle is queued for ``whdl``.
+
+- REQ-TIER-010: age is now - ctime when ctime is not later than now and 0 otherwise, where now is
+  the clock in the cycle the admission is accepted.
+- REQ-TIER-011: the tier is the highest i with age >= THRi, in 64-bit unsigned comparison,
+  whatever the order of the thresholds, and 0 when no threshold is reached.
+- REQ-TIER-012: pool and unit come from TIERi of the chosen tier, and the profile too unless len
+  is below SMALL, in which case the profile is REPL.
+- REQ-TIER-013: an admission completes INVALID, TOO_LARGE, POOL_ERROR or NO_BUFFER under the
+  conditions of the table above, checked in that order, and then sends no plan and takes no
+  buffer.
+- REQ-TIER-014: TOO_LARGE holds exactly when W > L for every unit code 0 to 2 and every k from 1
+  to 16, so len at the limit is admitted and one byte more is not.
+- REQ-TIER-015: a NO_BUFFER admission changes no pool count, no CONS and issues no read.
+- REQ-TIER-016: an admitted job gets one ``splan``, one ``wplan`` with the tier, profile, unit,
+  pool, k and m of REQ-TIER-010 to 012 and the fields of its ``adm`` request, and exactly k + m
+  distinct handles of the chosen pool on ``whdl``, the last with ``last`` set.
+- REQ-TIER-017: a policy write issued during an admission is seen by later admissions only.
+- REQ-TIER-018: ``prof_busy`` has the bit of a job's profile set from before k and m are sampled
+  until the job's ``jrel``, and of a failed admission until its ``tcpl`` is taken.
+
+Pools
+-----
+
+Every pool has its registers in flops and a window of the pool store: 64 handles kept as a ring
+with head, tail and stored count. The pool store is one en_ram_1r1w of 1,024 x 64 bits addressed
+by pool and index. Its write port takes refill entries and moves from the return store, moves
+first, and its read port serves allocation alone.
+
+Each pool keeps these counts:
+
+======== ===============================================================================
+Count    Meaning
+======== ===============================================================================
+stored   handles in the store window
+fill     stored plus refill entries requested and not yet written, plus moves under way
+ret      handles of aborted jobs waiting in the return store
+held     handles allocated and not yet released or returned
+======== ===============================================================================
+
+Refill
+~~~~~~
+
+A scan visits one pool every three cycles and stays on a pool while it keeps issuing. It issues a
+read of e = min(8, ring entries, entries up to the ring's end) entries when the pool is enabled
+and not failed and fill + ret + e <= 64. The read covers e * 8 bytes at RING + 8 * CONS with eop
+set, so it arrives as one beat. CONS advances when the read is issued, and the entries count in
+fill from then on. At most eight reads are outstanding. Beats enter a four-beat buffer and are
+written to the store one entry per cycle, and a credit is returned as each beat leaves the
+buffer. Held buffers do not limit refill, and waiting returns do, so a return is never overtaken
+by refill for the room it needs.
+
+A beat with ``err`` set marks the pool FAILED, and its entries are dropped and leave fill. A
+failed pool issues no reads until software writes CLEAR. Beats already requested still land.
+
+Allocation, release and return
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An allocation reads k + m handles from the head of the pool's window, one per cycle, and each
+handle leaves stored and fill as it is read. The handle goes to ``whdl`` and to the job's set in
+the return store. A handle is therefore in exactly one place: the store window, a job's set, or
+software.
+
+``jrel`` with abort = 0 releases the job: held drops by k + m and the handles belong to software.
+With abort = 1 the job's set becomes a waiting set of its pool, held drops and ret grows by
+k + m, all in the cycle of the pulse. A mover takes waiting sets one at a time and copies one
+handle per cycle back to the store of its pool while fill is below 64, and each copy moves one
+buffer from ret to fill. A set becomes free when its last handle has moved. A ``jrel`` for the job
+whose handles are still being read from the store is held until the last one has been read, so a
+set never returns slots that were not yet written.
+
+Return sets
+~~~~~~~~~~~
+
+The return store is one en_ram_1r1w of 320 x 64 bits, made of 16 sets of 20 handles. A set is
+free, live (the record of a job that holds buffers) or waiting (an aborted job's handles on their
+way back). An allocation takes a free set. Because an abort turns the job's own set into a
+waiting set, a return never needs room and never waits, and the job number can be used again at
+once. At most 15 other jobs hold sets while an admission runs, so it finds no free set only while
+some set is waiting for a pool whose store is full. It goes on as soon as such a set has moved or
+a job ends.
+
+Pool registers
+~~~~~~~~~~~~~~
+
+The rules of the interface document apply, with these additions.
+
+- A SIZE write refuses values outside 3 to 16, and sets PROD and CONS to zero.
+- A PROD write refuses values not below 2^SIZE.
+- STATUS bits 14:8 are stored and bits 22:16 are held, which saturates at 127.
+- CLEAR empties the window (head to tail, stored out of fill) and clears FAILED. Refill reads
+  in flight and waiting returns still arrive. A CLEAR of the pool of an admission in progress
+  waits until the admission ends.
+- A pool register write waits while the refill scan is between its check and its reservation,
+  which is at most two cycles.
+
+- REQ-TIER-030: refill reads of a pool are issued only while it is enabled and not failed, each
+  for 1 to 8 entries inside the ring, and never bring fill + ret above 64.
+- REQ-TIER-031: held buffers do not limit refill. Six RS(8,3) PUTs to one pool admitted while
+  the earlier ones hold their buffers all succeed when store and ring hold 66 or more, and
+  back-to-back RS(16,4) PUTs to one pool with entries in its ring never wait for buffers with a
+  read latency of 24 cycles.
+- REQ-TIER-032: a free-ring read error sets FAILED, and later admissions to the pool complete
+  POOL_ERROR until CLEAR, as does an admission that is waiting for the failing read.
+- REQ-TIER-033: a handle leaves a store only into one job, and is never given to a job while
+  another job or software owns it.
+- REQ-TIER-034: after ``jrel`` with abort = 1 every handle of the job is in its pool's waiting
+  returns and later back in its store, and none is lost. After abort = 0 none of them is anywhere
+  in the block.
+- REQ-TIER-035: STATUS reports FAILED, stored and held as listed above.
+- REQ-TIER-036: pool register writes that break the rules above are refused with SLVERR and change
+  nothing.
+
+Registers and reset
+-------------------
+
+``treg`` requests are decoded in the cycle after the pulse. Clock registers answer three cycles
+after it, policy and pool registers four or more, later when their table is busy. Unmapped
+offsets, including policy word 0x3C and pool offsets 0x20 to 0x3C, answer SLVERR with zero data.
+
+- REQ-TIER-040: a register access in the first cycle after reset is served.
+- REQ-TIER-041: after reset the clock, CLK_INC, every policy register read back through
+  ``treg`` after being written, every pool register, CONS and STATUS are as the interface
+  document gives.
+
+Memories
+--------
+
+=========== ===================== ===================================
+Memory      Organisation          Wrapper
+=========== ===================== ===================================
+policies    2 x 512 x 32 bits     en_ram_1r1w (fakeregfile_128x64)
+pool store  1,024 x 64 bits       en_ram_1r1w (fakeregfile_128x64)
+return sets 320 x 64 bits         en_ram_1r1w (fakeregfile_128x64)
+=========== ===================== ===================================
+
+Pool registers and counts, the job and set tables and the 1,024 written bits of the policy table
+are flops.
+
+Verification
+------------
+
+The unit testbench drives ``treg`` with register tasks, serves refill reads from a memory model
+with a set latency and an error address range, and compares every admission with a reference
+model of the tier rule and the checks written from this manual. It tracks the owner of every
+handle. The bound checkers en_tier_chk, en_tier_refill_chk and en_tier_pool_chk hold the
+handshake rules, the FIFO levels, the pool counts and the ownership of every handle as concurrent
+assertions.
+
+================= =========================================================================
+Test              Case
+================= =========================================================================
+tier_rule         ctime later than now, age at and one below each threshold, thresholds out
+                  of order, invalid policy, unit code 3, invalid profile, read back
+small             replication profile below SMALL, at SMALL, REPL with k other than 1
+too_large         limit, limit + 1 and limit - 1 for unit codes 0 to 2, k of 1, 3, 8 and 16,
+                  three buffer sizes
+no_buffer         empty ring, one buffer short, exactly enough, no side effect
+pool_error        ring read error, disabled pool, CLEAR, refused pool writes, read error
+                  during a wait
+six_puts          six RS(8,3) PUTs to one pool while the earlier ones hold buffers
+rs16              40 back-to-back RS(16,4) PUTs to one pool, no wait for buffers
+abort             aborts into a full store, job numbers reused on another pool, every handle
+                  back
+clock             staged write, load, increment across bit 32, load in an admission's cycle
+reset_access      register accesses from the first cycle after reset
+================= =========================================================================
+
+The proof in ``formal/en_tier`` runs en_tier_pool with two pools of four buffers, two sets and
+allocations of one to three buffers. It watches one handle value chosen at reset and proves, by
+bounded model check to depth 34 from reset, that the handle is given to a job only while it is
+free in the block, moves back to a store only after an abort, is in its store exactly once while
+free, is in the waiting returns exactly once after an abort, is recorded for its job alone while
+held, and is nowhere in the block after a release. Its cover task shows that the depth reaches
+the whole cycle: the first allocation of the handle at step 24, an abort of its job at step 27
+and its move back to the store at step 29.

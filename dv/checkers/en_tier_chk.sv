@@ -1,0 +1,134 @@
+module en_tier_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        treg_valid,
+    input logic        treg_done,
+    input logic        adm_valid,
+    input logic        adm_ready,
+    input logic [ 3:0] adm_job,
+    input logic [31:0] adm_len,
+    input logic [63:0] adm_ctime,
+    input logic [ 5:0] adm_policy,
+    input logic        tcpl_valid,
+    input logic        tcpl_ready,
+    input logic [ 3:0] tcpl_job,
+    input logic [ 7:0] tcpl_status,
+    input logic        splan_valid,
+    input logic        splan_ready,
+    input logic [ 3:0] splan_job,
+    input logic [31:0] splan_len,
+    input logic        wplan_valid,
+    input logic        wplan_ready,
+    input logic [ 3:0] wplan_job,
+    input logic [ 4:0] wplan_k,
+    input logic [ 2:0] wplan_m,
+    input logic [ 3:0] wplan_pool,
+    input logic [ 1:0] wplan_tier,
+    input logic [ 7:0] prof_busy,
+    input logic [ 2:0] wplan_profile,
+    input logic        adm_waiting,
+    input logic        pq_ok,
+    input logic [17:0] pq_avail,
+    input logic [ 4:0] pq_need
+);
+
+  // one register request at a time, answered once
+  logic treg_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) treg_open <= 1'b0;
+    else if (treg_valid) treg_open <= 1'b1;
+    else if (treg_done) treg_open <= 1'b0;
+  end
+
+  a_treg_one :
+  assert property (@(posedge clk) disable iff (!rst_n) treg_valid |-> !treg_open)
+  else $error("en_tier: register request while one is open");
+
+  a_treg_done :
+  assert property (@(posedge clk) disable iff (!rst_n) treg_done |-> treg_open)
+  else $error("en_tier: register response without a request");
+
+  a_adm_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_valid && !adm_ready |=> adm_valid && $stable(
+      {adm_job, adm_len, adm_ctime, adm_policy}
+  ))
+  else $error("en_tier: admission request dropped or changed while stalled");
+
+  a_tcpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tcpl_valid && !tcpl_ready |=> tcpl_valid && $stable(
+      {tcpl_job, tcpl_status}
+  ))
+  else $error("en_tier: tcpl dropped or changed while stalled");
+
+  a_tcpl_status :
+  assert property (@(posedge clk) disable iff (!rst_n) tcpl_valid |-> tcpl_status inside {8'd1, 8'd2, 8'd3, 8'd4})
+  else $error("en_tier: tcpl status %0d", tcpl_status);
+
+  a_splan_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      splan_valid && !splan_ready |=> splan_valid && $stable(
+      {splan_job, splan_len}
+  ))
+  else $error("en_tier: splan dropped or changed while stalled");
+
+  a_wplan_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wplan_valid && !wplan_ready |=> wplan_valid && $stable(
+      {wplan_job, wplan_k, wplan_m, wplan_pool, wplan_tier}
+  ))
+  else $error("en_tier: wplan dropped or changed while stalled");
+
+  a_wplan_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wplan_valid |-> wplan_k >= 5'd1 && wplan_k <= 5'd16 && wplan_m <= 3'd4 && prof_busy[wplan_profile])
+  else $error("en_tier: plan k %0d m %0d or its profile not busy", wplan_k, wplan_m);
+
+  // a waiting admission never loses buffers it counted, unless the pool fails or is disabled
+  a_wait_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_waiting && pq_ok |-> pq_avail >= {13'd0, pq_need})
+  else $error("en_tier: waiting admission counts %0d buffers for a need of %0d", pq_avail, pq_need);
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tcpl_valid && (splan_valid || wplan_valid)))
+  else $error("en_tier: tcpl and a plan for one admission");
+
+endmodule
+
+bind en_tier en_tier_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .treg_valid   (treg_valid),
+    .treg_done    (treg_done),
+    .adm_valid    (adm_valid),
+    .adm_ready    (adm_ready),
+    .adm_job      (adm_job),
+    .adm_len      (adm_len),
+    .adm_ctime    (adm_ctime),
+    .adm_policy   (adm_policy),
+    .tcpl_valid   (tcpl_valid),
+    .tcpl_ready   (tcpl_ready),
+    .tcpl_job     (tcpl_job),
+    .tcpl_status  (tcpl_status),
+    .splan_valid  (splan_valid),
+    .splan_ready  (splan_ready),
+    .splan_job    (splan_job),
+    .splan_len    (splan_len),
+    .wplan_valid  (wplan_valid),
+    .wplan_ready  (wplan_ready),
+    .wplan_job    (wplan_job),
+    .wplan_k      (wplan_k),
+    .wplan_m      (wplan_m),
+    .wplan_pool   (wplan_pool),
+    .wplan_tier   (wplan_tier),
+    .prof_busy    (prof_busy),
+    .wplan_profile(wplan_profile),
+    .adm_waiting  (u_adm.adm_state == 3'd2),
+    .pq_ok        (pq_ok),
+    .pq_avail     (pq_avail),
+    .pq_need      (pq_need)
+);

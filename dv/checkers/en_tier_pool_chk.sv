@@ -1,0 +1,379 @@
+module en_tier_pool_chk #(
+    parameter int POOLS       = 16,
+    parameter int STORE_DEPTH = 64,
+    parameter int SETS        = 16,
+    parameter int JOBS        = 16,
+    parameter int PIDX_W      = 4,
+    parameter int SET_W       = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ POOLS*8-1:0] pool_fill_all,
+    input logic [ POOLS*8-1:0] pool_stored_all,
+    input logic [POOLS*10-1:0] pool_ret_all,
+    input logic [POOLS*10-1:0] pool_held_all,
+    input logic [    JOBS-1:0] job_live,
+    input logic [   SET_W-1:0] job_set        [JOBS],
+    input logic [  PIDX_W-1:0] job_pool       [JOBS],
+    input logic [         4:0] job_count      [JOBS],
+    input logic [         1:0] set_state      [SETS],
+    input logic [  PIDX_W-1:0] set_pool       [SETS],
+    input logic [         4:0] set_count      [SETS],
+    input logic [         4:0] set_moved      [SETS],
+
+    input logic              rf_reserve,
+    input logic [PIDX_W-1:0] rf_pool,
+    input logic [       3:0] rf_entries,
+    input logic              bw_write,
+    input logic [      63:0] bw_handle,
+    input logic [PIDX_W-1:0] tag_pool,
+    input logic              ar_valid,
+    input logic              ar_valid_s1,
+    input logic              al_active,
+    input logic [PIDX_W-1:0] al_pool,
+    input logic [      63:0] store_rd_data,
+    input logic              mv_issue,
+    input logic [PIDX_W-1:0] mv_pool,
+    input logic              mv_wr_valid,
+    input logic [PIDX_W-1:0] mv_wr_pool,
+    input logic [      63:0] ret_rd_data,
+    input logic              alloc_start,
+    input logic [       3:0] alloc_job,
+    input logic [       4:0] pq_need,
+    input logic              jrel_valid,
+    input logic [       3:0] jrel_job,
+    input logic              jr_valid,
+    input logic [       3:0] jr_job,
+    input logic              jr_abort,
+    input logic [       3:0] al_job,
+    input logic              pr_go,
+    input logic              pr_write,
+    input logic              pr_fault,
+    input logic [       5:0] pr_offset,
+    input logic [PIDX_W-1:0] pr_index,
+    input logic [      31:0] pr_wdata,
+
+    input logic        preg_valid,
+    input logic        preg_done,
+    input logic        whdl_in_ready,
+    input logic        whdl_valid,
+    input logic        whdl_ready,
+    input logic [63:0] whdl_handle,
+    input logic        whdl_last
+);
+
+  localparam int SW = -2;
+  localparam int BLOCK = -1;
+  localparam int RET = -3;
+  localparam logic [1:0] SET_FREE = 2'd0;
+  localparam logic [1:0] SET_LIVE = 2'd1;
+  localparam logic [1:0] SET_WAIT = 2'd2;
+
+  // counters are passed in, so that assertions see their sampled values
+  function automatic int count8(logic [POOLS*8-1:0] all, int p);
+    return int'(all[p*8+:8]);
+  endfunction
+  function automatic int count10(logic [POOLS*10-1:0] all, int p);
+    return int'(all[p*10+:10]);
+  endfunction
+
+  // sums over jobs and sets
+  int sum_held[POOLS];
+  int sum_ret[POOLS];
+  int live_sets;
+  int live_jobs;
+  bit set_shared;
+
+  always_comb begin
+    for (int p = 0; p < POOLS; p++) begin
+      sum_held[p] = 0;
+      sum_ret[p]  = 0;
+    end
+    live_sets  = 0;
+    live_jobs  = 0;
+    set_shared = 0;
+    for (int j = 0; j < JOBS; j++) begin
+      if (job_live[j]) begin
+        sum_held[job_pool[j]] += int'(job_count[j]);
+        live_jobs++;
+        if (set_state[job_set[j]] != SET_LIVE) set_shared = 1;
+        for (int i = 0; i < j; i++) if (job_live[i] && job_set[i] == job_set[j]) set_shared = 1;
+      end
+    end
+    for (int s = 0; s < SETS; s++) begin
+      if (set_state[s] == SET_LIVE) live_sets++;
+      if (set_state[s] == SET_WAIT) sum_ret[set_pool[s]] += int'(set_count[s]) - int'(set_moved[s]);
+    end
+  end
+
+  // handshakes
+  a_whdl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      whdl_valid && !whdl_ready |=> whdl_valid && $stable(
+      {whdl_handle, whdl_last}
+  ))
+  else $error("en_tier_pool: whdl dropped or changed while stalled");
+
+  a_preg_one :
+  assert property (@(posedge clk) disable iff (!rst_n) preg_valid |-> !preg_done)
+  else $error("en_tier_pool: pool register request while one is answered");
+
+  // fifo level
+  a_whdl_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_s1 |-> whdl_in_ready)
+  else $error("en_tier_pool: handle fifo overflow");
+
+  // store accounting
+  for (genvar p = 0; p < POOLS; p++) begin : g_pool
+    a_fill_range :
+    assert property (@(posedge clk) disable iff (!rst_n) count8(
+        pool_stored_all, p
+    ) <= count8(
+        pool_fill_all, p
+    ) && count8(
+        pool_fill_all, p
+    ) <= STORE_DEPTH)
+    else
+      $error(
+          "en_tier_pool: pool %0d stored %0d fill %0d",
+          p,
+          count8(
+              pool_stored_all, p
+          ),
+          count8(
+              pool_fill_all, p
+          )
+      );
+
+    a_held_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) count10(pool_held_all, p) == sum_held[p])
+    else
+      $error(
+          "en_tier_pool: pool %0d held %0d, jobs hold %0d",
+          p,
+          count10(
+              pool_held_all, p
+          ),
+          sum_held[p]
+      );
+
+    a_ret_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) count10(pool_ret_all, p) == sum_ret[p])
+    else
+      $error(
+          "en_tier_pool: pool %0d returns %0d, sets hold %0d",
+          p,
+          count10(
+              pool_ret_all, p
+          ),
+          sum_ret[p]
+      );
+  end
+
+  a_sets_match :
+  assert property (@(posedge clk) disable iff (!rst_n) live_sets == live_jobs && !set_shared)
+  else $error("en_tier_pool: %0d live sets for %0d live jobs", live_sets, live_jobs);
+
+  a_move_source :
+  assert property (@(posedge clk) disable iff (!rst_n) mv_issue |-> count10(
+      pool_ret_all, mv_pool
+  ) != 0 && count8(
+      pool_fill_all, mv_pool
+  ) < STORE_DEPTH)
+  else $error("en_tier_pool: move without a waiting return or room");
+
+  a_alloc_source :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> count8(
+      pool_stored_all, al_pool
+  ) != 0)
+  else $error("en_tier_pool: allocation from an empty store");
+
+  a_alloc_free_set :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_start |-> !job_live[alloc_job] && pq_need != 0)
+  else $error("en_tier_pool: allocation for a live job");
+
+  a_jrel_live :
+  assert property (@(posedge clk) disable iff (!rst_n) jrel_valid |-> job_live[jrel_job])
+  else $error("en_tier_pool: jrel for job %0d that holds no buffers", jrel_job);
+
+  // a release of the job being allocated waits until its handles are all read
+  a_jrel_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n) jr_valid && al_active |-> jr_job != al_job)
+  else $error("en_tier_pool: job %0d released while its handles are still being taken", jr_job);
+
+  // buffer ownership over every handle
+  int own[longint unsigned];
+  int own_pool[longint unsigned];
+  int alloc_owner;
+  int ghost_block[POOLS];
+  int ghost_ret[POOLS];
+  int ghost_job[JOBS];
+
+  function automatic int owner_of(longint unsigned h);
+    return own.exists(h) ? own[h] : SW;
+  endfunction
+
+  // the checks run on the values before each edge and report one cycle later
+  logic bad_refill_q;
+  logic bad_alloc_q;
+  logic bad_move_q;
+  logic bad_jrel_q;
+  logic [POOLS-1:0] bad_block_q;
+  logic [POOLS-1:0] bad_ret_q;
+
+  a_refill_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_refill_q)
+  else $error("en_tier_pool: free ring gave a handle that the block owns");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_alloc_q)
+  else $error("en_tier_pool: a handle went to a job while not free in the block");
+
+  a_move_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_move_q)
+  else $error("en_tier_pool: a handle moved to the store while not returned");
+
+  a_jrel_all :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_jrel_q)
+  else $error("en_tier_pool: a job released without exactly its handles");
+
+  a_block_count :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_block_q == '0)
+  else
+    $error("en_tier_pool: free handles of pools 0x%h differ from their store counts", bad_block_q);
+
+  a_ret_count :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_ret_q == '0)
+  else
+    $error(
+        "en_tier_pool: returned handles of pools 0x%h differ from their return counts", bad_ret_q
+    );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own.delete();
+      own_pool.delete();
+      alloc_owner = 0;
+      for (int p = 0; p < POOLS; p++) begin
+        ghost_block[p] = 0;
+        ghost_ret[p]   = 0;
+      end
+      for (int j = 0; j < JOBS; j++) ghost_job[j] = 0;
+      bad_refill_q <= 1'b0;
+      bad_alloc_q  <= 1'b0;
+      bad_move_q   <= 1'b0;
+      bad_jrel_q   <= 1'b0;
+      bad_block_q  <= '0;
+      bad_ret_q    <= '0;
+    end else begin
+      bad_refill_q <= bw_write && owner_of(bw_handle) != SW;
+      bad_alloc_q  <= ar_valid_s1 && owner_of(store_rd_data) != BLOCK;
+      bad_move_q   <= mv_wr_valid && owner_of(ret_rd_data) != RET;
+      bad_jrel_q   <= jr_valid && job_live[jr_job] && ghost_job[jr_job] != int'(job_count[jr_job]);
+      for (int p = 0; p < POOLS; p++) begin
+        bad_block_q[p] <= ghost_block[p] != count8(
+            pool_stored_all, p
+        ) + int'(ar_valid_s1 && al_pool == p);
+        bad_ret_q[p] <= ghost_ret[p] != count10(
+            pool_ret_all, p
+        ) + int'(mv_wr_valid && mv_wr_pool == p);
+      end
+
+      if (alloc_start) alloc_owner = alloc_job;
+      if (jr_valid && job_live[jr_job]) begin
+        foreach (own[h]) begin
+          if (own[h] == int'(jr_job)) begin
+            own[h] = jr_abort ? RET : SW;
+            if (jr_abort) ghost_ret[own_pool[h]]++;
+          end
+        end
+        ghost_job[jr_job] = 0;
+      end
+      if (pr_go && pr_write && !pr_fault && pr_offset == 6'h1C && pr_wdata[1]) begin
+        foreach (own[h]) begin
+          if (own[h] == BLOCK && own_pool[h] == int'(pr_index)) own[h] = SW;
+        end
+        ghost_block[pr_index] = 0;
+      end
+      if (bw_write) begin
+        own[bw_handle] = BLOCK;
+        own_pool[bw_handle] = int'(tag_pool);
+        ghost_block[tag_pool]++;
+      end
+      if (ar_valid_s1) begin
+        own[store_rd_data] = alloc_owner;
+        ghost_block[own_pool[store_rd_data]]--;
+        ghost_job[alloc_owner]++;
+      end
+      if (mv_wr_valid) begin
+        own[ret_rd_data] = BLOCK;
+        ghost_ret[own_pool[ret_rd_data]]--;
+        ghost_block[own_pool[ret_rd_data]]++;
+      end
+    end
+  end
+
+endmodule
+
+bind en_tier_pool en_tier_pool_chk #(
+    .POOLS      (POOLS),
+    .STORE_DEPTH(STORE_DEPTH),
+    .SETS       (SETS),
+    .JOBS       (EN_JOBS),
+    .PIDX_W     (PIDX_W),
+    .SET_W      (SET_W)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pool_fill_all  (pool_fill_all),
+    .pool_stored_all(pool_stored_all),
+    .pool_ret_all   (pool_ret_all),
+    .pool_held_all  (pool_held_all),
+    .job_live       (job_live),
+    .job_set        (job_set),
+    .job_pool       (job_pool),
+    .job_count      (job_count),
+    .set_state      (set_state),
+    .set_pool       (set_pool),
+    .set_count      (set_count),
+    .set_moved      (set_moved),
+    .rf_reserve     (rf_reserve),
+    .rf_pool        (rf_pool),
+    .rf_entries     (rf_entries),
+    .bw_write       (bw_write),
+    .bw_handle      (bw_handle),
+    .tag_pool       (tag_pool),
+    .ar_valid       (ar_valid),
+    .ar_valid_s1    (ar_valid_s1),
+    .al_active      (al_active),
+    .al_pool        (al_pool),
+    .store_rd_data  (store_rd_data),
+    .mv_issue       (mv_issue),
+    .mv_pool        (mv_pool),
+    .mv_wr_valid    (mv_wr_valid),
+    .mv_wr_pool     (mv_wr_pool),
+    .ret_rd_data    (ret_rd_data),
+    .alloc_start    (alloc_start),
+    .alloc_job      (alloc_job),
+    .pq_need        (pq_need),
+    .jrel_valid     (jrel_valid),
+    .jrel_job       (jrel_job),
+    .jr_valid       (jr_valid),
+    .jr_job         (jr_job),
+    .jr_abort       (jr_abort),
+    .al_job         (al_job),
+    .pr_go          (pr_go),
+    .pr_write       (pr_write),
+    .pr_fault       (pr_fault),
+    .pr_offset      (pr_offset),
+    .pr_index       (pr_index),
+    .pr_wdata       (pr_wdata),
+    .preg_valid     (preg_valid),
+    .preg_done      (preg_done),
+    .whdl_in_ready  (whdl_in_ready),
+    .whdl_valid     (whdl_valid),
+    .whdl_ready     (whdl_ready),
+    .whdl_handle    (whdl_handle),
+    .whdl_last      (whdl_last)
+);

@@ -1,0 +1,94 @@
+module en_tier_refill_chk #(
+    parameter int POOLS       = 16,
+    parameter int STORE_DEPTH = 64,
+    parameter int PIDX_W      = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ POOLS*8-1:0] pool_fill_all,
+    input logic [POOLS*10-1:0] pool_ret_all,
+    input logic                rf_reserve,
+    input logic [  PIDX_W-1:0] rf_pool,
+    input logic [         3:0] rf_entries,
+    input logic                ad_valid_s3,
+    input logic                cmd_in_ready,
+    input logic                rd_cmd_valid,
+    input logic                rd_cmd_ready,
+    input logic [        63:0] rd_cmd_addr,
+    input logic [        23:0] rd_cmd_len,
+    input logic                rd_dat_valid,
+    input logic [         6:0] rd_dat_bytes,
+    input logic                rd_dat_eop,
+    input logic                beat_in_ready,
+    input logic                bw_pop,
+    input logic                rd_credit
+);
+
+  function automatic int room_used(logic [POOLS*8-1:0] fill, logic [POOLS*10-1:0] ret, int p,
+                                   int e);
+    return int'(fill[p*8+:8]) + int'(ret[p*10+:10]) + e;
+  endfunction
+
+  a_rd_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
+      {rd_cmd_addr, rd_cmd_len}
+  ))
+  else $error("en_tier_refill: refill command dropped or changed while stalled");
+
+  a_rd_cmd_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_cmd_valid |-> rd_cmd_len != 0 && rd_cmd_len <= 64 && rd_cmd_len[2:0] == 0 && rd_cmd_addr[2:0] == 0)
+  else $error("en_tier_refill: refill command addr 0x%h len %0d", rd_cmd_addr, rd_cmd_len);
+
+  a_refill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rf_reserve |-> room_used(
+      pool_fill_all, pool_ret_all, int'(rf_pool), int'(rf_entries)
+  ) <= STORE_DEPTH)
+  else $error("en_tier_refill: refill reserved beyond the store");
+
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_dat_valid |-> beat_in_ready)
+  else $error("en_tier_refill: refill beat without credit");
+
+  a_beat_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_dat_valid |-> rd_dat_eop && rd_dat_bytes != 0 && rd_dat_bytes <= 64 && rd_dat_bytes[2:0] == 0)
+  else $error("en_tier_refill: refill beat of %0d bytes, eop %0d", rd_dat_bytes, rd_dat_eop);
+
+  a_cmd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_valid_s3 |-> cmd_in_ready)
+  else $error("en_tier_refill: refill command fifo overflow");
+
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_credit == $past(bw_pop))
+  else $error("en_tier_refill: credit does not follow the beat");
+
+endmodule
+
+bind en_tier_refill en_tier_refill_chk #(
+    .POOLS      (POOLS),
+    .STORE_DEPTH(STORE_DEPTH),
+    .PIDX_W     (PIDX_W)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pool_fill_all(pool_fill_all),
+    .pool_ret_all (pool_ret_all),
+    .rf_reserve   (rf_reserve),
+    .rf_pool      (rf_pool),
+    .rf_entries   (rf_entries),
+    .ad_valid_s3  (ad_valid_s3),
+    .cmd_in_ready (cmd_in_ready),
+    .rd_cmd_valid (rd_cmd_valid),
+    .rd_cmd_ready (rd_cmd_ready),
+    .rd_cmd_addr  (rd_cmd_addr),
+    .rd_cmd_len   (rd_cmd_len),
+    .rd_dat_valid (rd_dat_valid),
+    .rd_dat_bytes (rd_dat_bytes),
+    .rd_dat_eop   (rd_dat_eop),
+    .beat_in_ready(beat_in_ready),
+    .bw_pop       (bw_pop),
+    .rd_credit    (rd_credit)
+);

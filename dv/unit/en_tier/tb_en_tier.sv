@@ -1,0 +1,1148 @@
+// covers: REQ-TIER-001 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-040 REQ-TIER-041 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081
+module tb_en_tier;
+
+  `include "en_defs.vh"
+
+  localparam int WATCHDOG = 400000;
+  localparam int DMA_LATENCY_DEFAULT = 24;
+  localparam int CREDITS = 4;
+
+  // register offsets
+  localparam bit [15:0] A_CLK_LO = 16'h0010;
+  localparam bit [15:0] A_CLK_HI = 16'h0014;
+  localparam bit [15:0] A_CLK_INC = 16'h0018;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // assert reset before the first edge so the asynchronous reset acts at once
+  initial #1 rst_n = 1'b0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: test ran over %0d cycles", WATCHDOG);
+  end
+
+  // dut ports
+  logic treg_valid, treg_write, treg_done, treg_err;
+  logic [15:0] treg_addr;
+  logic [31:0] treg_wdata, treg_rdata;
+  logic adm_valid, adm_ready;
+  logic [3:0] adm_job;
+  logic [5:0] adm_queue, adm_policy;
+  logic [31:0] adm_len;
+  logic [63:0] adm_ctime, adm_sgl, adm_rec;
+  logic [15:0] adm_sglcnt;
+  logic tcpl_valid, tcpl_ready;
+  logic [3:0] tcpl_job;
+  logic [7:0] tcpl_status;
+  logic splan_valid, splan_ready;
+  logic [ 3:0] splan_job;
+  logic [31:0] splan_len;
+  logic [63:0] splan_sgl;
+  logic [15:0] splan_sglcnt;
+  logic wplan_valid, wplan_ready;
+  logic [3:0] wplan_job;
+  logic [4:0] wplan_k;
+  logic [2:0] wplan_m, wplan_profile;
+  logic [1:0] wplan_unit, wplan_tier;
+  logic [ 3:0] wplan_pool;
+  logic [ 5:0] wplan_policy;
+  logic [31:0] wplan_len;
+  logic [63:0] wplan_ctime, wplan_rec;
+  logic whdl_valid, whdl_ready, whdl_last;
+  logic [63:0] whdl_handle;
+  logic jrel_valid, jrel_abort;
+  logic [ 3:0] jrel_job;
+  logic [ 7:0] prof_busy;
+  logic [39:0] prof_cfg_k;
+  logic [23:0] prof_cfg_m;
+  logic [ 7:0] prof_cfg_valid;
+  logic rd_cmd_valid, rd_cmd_ready, rd_cmd_tagged, rd_cmd_eop;
+  logic [63:0] rd_cmd_addr;
+  logic [23:0] rd_cmd_len;
+  logic [ 3:0] rd_cmd_job;
+  logic rd_dat_valid, rd_dat_eop, rd_dat_err, rd_credit;
+  logic [511:0] rd_dat_data;
+  logic [  6:0] rd_dat_bytes;
+
+  en_tier u_dut (.*);
+
+  int errors = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // ---------------------------------------------------------------- stimulus knobs
+  int dma_latency = DMA_LATENCY_DEFAULT;
+  int ready_percent = 100;
+  bit hold_whdl = 0;
+  longint unsigned err_lo = 0;
+  longint unsigned err_hi = 0;
+  int rd_cmds = 0;
+
+  // ---------------------------------------------------------------- register tasks
+  task automatic reg_access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
+                            output bit [31:0] rdata, output bit err);
+    treg_valid <= 1'b1;
+    treg_write <= write;
+    treg_addr  <= addr;
+    treg_wdata <= wdata;
+    @(posedge clk);
+    treg_valid <= 1'b0;
+    do @(posedge clk); while (!treg_done);
+    if ($isunknown({treg_rdata, treg_err}))
+      fail($sformatf("register 0x%04h answered unknown data", addr));
+    rdata = treg_rdata;
+    err   = treg_err;
+  endtask
+
+  task automatic reg_write(input bit [15:0] addr, input bit [31:0] data, input bit expect_err = 0);
+    bit [31:0] rdata;
+    bit err;
+    reg_access(1'b1, addr, data, rdata, err);
+    if (err !== expect_err)
+      fail($sformatf("write 0x%04h: err %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  task automatic reg_read(input bit [15:0] addr, output bit [31:0] data, input bit expect_err = 0);
+    bit err;
+    reg_access(1'b0, addr, 32'd0, data, err);
+    if (err !== expect_err)
+      fail($sformatf("read 0x%04h: err %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  function automatic bit [15:0] pol_addr(int p, int off);
+    return 16'h2000 + 16'(p * 64 + off);
+  endfunction
+
+  function automatic bit [15:0] pool_addr(int f, int off);
+    return 16'h3000 + 16'(f * 64 + off);
+  endfunction
+
+  // ---------------------------------------------------------------- policies and profiles (model side)
+  typedef struct {
+    bit [63:0] thr[4];
+    bit [3:0]  pool[4];
+    bit [2:0]  prof[4];
+    bit [1:0]  unit[4];
+    bit [31:0] small_len;
+    bit [2:0]  repl;
+    bit        valid;
+  } policy_t;
+
+  policy_t pol[64];
+  int cfg_k[8];
+  int cfg_m[8];
+  longint unsigned bufsize[16];
+  bit pool_enabled[16];
+  bit pool_failed[16];
+
+  task automatic set_policy(int p, policy_t v);
+    pol[p] = v;
+    for (int i = 0; i < 4; i++) begin
+      reg_write(pol_addr(p, 8 * i), v.thr[i][31:0]);
+      reg_write(pol_addr(p, 8 * i + 4), v.thr[i][63:32]);
+      reg_write(pol_addr(p, 32 + 4 * i), {22'd0, v.unit[i], 1'b0, v.prof[i], v.pool[i]});
+    end
+    reg_write(pol_addr(p, 6'h30), v.small_len);
+    reg_write(pol_addr(p, 6'h34), {29'd0, v.repl});
+    reg_write(pol_addr(p, 6'h38), {31'd0, v.valid});
+  endtask
+
+  task automatic set_profile(int c, int k, int m);
+    cfg_k[c] = k;
+    cfg_m[c] = m;
+    prof_cfg_k[c*5+:5] = 5'(k);
+    prof_cfg_m[c*3+:3] = 3'(m);
+    prof_cfg_valid[c] = (k >= 1 && k <= 16 && m <= 4);
+  endtask
+
+  // ---------------------------------------------------------------- free rings in host memory
+  bit [63:0] mem[longint unsigned];
+  longint unsigned ring_base[16];
+  int ring_log[16];
+  int ring_prod[16];
+  longint unsigned serial = 1;
+  // owner of a handle: -1 free in the block or its ring, -2 software, job otherwise
+  int owner[longint unsigned];
+  int handle_pool[longint unsigned];
+
+  task automatic setup_pool(int f, int log2, longint unsigned bsize);
+    ring_base[f] = 64'h0000_0100_0000_0000 + 64'(f) * 64'h100_0000;
+    ring_log[f]  = log2;
+    ring_prod[f] = 0;
+    bufsize[f]   = bsize;
+    reg_write(pool_addr(f, 6'h1C), 32'd0);
+    reg_write(pool_addr(f, 6'h00), ring_base[f][31:0]);
+    reg_write(pool_addr(f, 6'h04), ring_base[f][63:32]);
+    reg_write(pool_addr(f, 6'h08), 32'(log2));
+    reg_write(pool_addr(f, 6'h14), 32'(bsize));
+    reg_write(pool_addr(f, 6'h1C), 32'd1);
+    pool_enabled[f] = 1;
+    pool_failed[f]  = 0;
+  endtask
+
+  task automatic supply(int f, int count);
+    for (int i = 0; i < count; i++) begin
+      longint unsigned h = (64'(f + 1) << 44) | (64'(serial) << 12);
+      serial++;
+      mem[ring_base[f]+64'(ring_prod[f])*8] = h;
+      owner[h] = -1;
+      handle_pool[h] = f;
+      ring_prod[f] = (ring_prod[f] + 1) % (1 << ring_log[f]);
+    end
+    reg_write(pool_addr(f, 6'h0C), 32'(ring_prod[f]));
+  endtask
+
+  function automatic int ring_count(int f, int cons);
+    return (ring_prod[f] - cons + (1 << ring_log[f])) % (1 << ring_log[f]);
+  endfunction
+
+  // ---------------------------------------------------------------- behavioural dma read client 1
+  typedef struct {
+    longint unsigned addr;
+    int len;
+    longint unsigned due;
+  } rd_t;
+  rd_t rd_q[$];
+  int credits = CREDITS;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_q.delete();
+      credits = CREDITS;
+    end else begin
+      if (rd_cmd_valid && rd_cmd_ready) begin
+        rd_t c;
+        c.addr = rd_cmd_addr;
+        c.len  = rd_cmd_len;
+        c.due  = cycle + 64'(dma_latency);
+        rd_q.push_back(c);
+        rd_cmds++;
+        if (rd_cmd_len == 0 || rd_cmd_len > 64 || rd_cmd_addr[2:0] != 0 || !rd_cmd_eop || rd_cmd_tagged)
+          fail($sformatf("dma: bad refill command addr 0x%h len %0d", rd_cmd_addr, rd_cmd_len));
+      end
+      if (rd_credit) credits++;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_cmd_ready <= rst_n && ($urandom_range(99) < ready_percent);
+    rd_dat_valid <= 1'b0;
+    rd_dat_err   <= 1'b0;
+    if (rst_n && rd_q.size() != 0 && rd_q[0].due <= cycle && credits > 0) begin
+      automatic rd_t c = rd_q.pop_front();
+      automatic bit [511:0] data = '0;
+      automatic bit err = (c.addr >= err_lo && c.addr < err_hi);
+      for (int i = 0; i < c.len / 8; i++) begin
+        automatic longint unsigned a = c.addr + 64'(i) * 8;
+        data[i*64+:64] = mem.exists(a) ? mem[a] : 64'hDEAD_0000_0000_0000 | a;
+      end
+      credits--;
+      rd_dat_valid <= 1'b1;
+      rd_dat_data  <= err ? '0 : data;
+      rd_dat_bytes <= 7'(c.len);
+      rd_dat_eop   <= 1'b1;
+      rd_dat_err   <= err;
+    end
+  end
+
+  // ---------------------------------------------------------------- plan and handle collection
+  typedef struct {
+    bit [3:0]  job;
+    bit [4:0]  k;
+    bit [2:0]  m;
+    bit [2:0]  profile;
+    bit [1:0]  unit;
+    bit [3:0]  pool;
+    bit [1:0]  tier;
+    bit [5:0]  policy;
+    bit [31:0] len;
+    bit [63:0] ctime;
+    bit [63:0] rec;
+  } plan_t;
+
+  typedef struct {
+    bit [3:0]  job;
+    bit [31:0] len;
+    bit [63:0] sgl;
+    bit [15:0] sglcnt;
+  } splan_t;
+
+  typedef bit [63:0] hlist_t[$];
+
+  plan_t wplans[$];
+  splan_t splans[$];
+  hlist_t hlists[$];
+  bit [63:0] hcur[$];
+  int tcpl_jobs[$];
+  int tcpl_stats[$];
+  int live_jobs[int];
+
+  always @(posedge clk) begin
+    tcpl_ready  <= ($urandom_range(99) < ready_percent);
+    splan_ready <= ($urandom_range(99) < ready_percent);
+    wplan_ready <= ($urandom_range(99) < ready_percent);
+    whdl_ready  <= !hold_whdl && ($urandom_range(99) < ready_percent);
+    if (rst_n) begin
+      if (tcpl_valid && tcpl_ready) begin
+        tcpl_jobs.push_back(tcpl_job);
+        tcpl_stats.push_back(tcpl_status);
+      end
+      if (splan_valid && splan_ready) begin
+        splan_t s;
+        s.job = splan_job;
+        s.len = splan_len;
+        s.sgl = splan_sgl;
+        s.sglcnt = splan_sglcnt;
+        splans.push_back(s);
+      end
+      if (wplan_valid && wplan_ready) begin
+        plan_t w;
+        w.job = wplan_job;
+        w.k = wplan_k;
+        w.m = wplan_m;
+        w.profile = wplan_profile;
+        w.unit = wplan_unit;
+        w.pool = wplan_pool;
+        w.tier = wplan_tier;
+        w.policy = wplan_policy;
+        w.len = wplan_len;
+        w.ctime = wplan_ctime;
+        w.rec = wplan_rec;
+        wplans.push_back(w);
+      end
+      if (whdl_valid && whdl_ready) begin
+        hcur.push_back(whdl_handle);
+        if (whdl_last) begin
+          hlists.push_back(hcur);
+          hcur = {};
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- reference model
+  typedef struct {
+    int status;
+    int tier;
+    int profile;
+    int unit;
+    int pool;
+    int k;
+    int m;
+  } expect_t;
+
+  function automatic longint unsigned worst_size(longint unsigned len);
+    return len + 8 * ((len + 65535) / 65536);
+  endfunction
+
+  function automatic longint unsigned fit_limit(longint unsigned bsize, int unit, int k);
+    longint unsigned u = 64'd4096 << unit;
+    return (bsize / u) * 64'(k) * u + ((bsize % u) / 64) * 64;
+  endfunction
+
+  // buffers: store plus ring as the test knows them, -1 when not tracked
+  function automatic expect_t model(int p, longint unsigned now, longint unsigned ctime,
+                                    longint unsigned len, int buffers);
+    expect_t e;
+    policy_t v = pol[p];
+    longint unsigned age = (ctime > now) ? 0 : now - ctime;
+    bit is_small;
+    bit pvalid;
+    e.tier = 0;
+    for (int i = 0; i < 4; i++) if (age >= v.thr[i]) e.tier = i;
+    is_small = (len < v.small_len);
+    e.pool = v.pool[e.tier];
+    e.unit = v.unit[e.tier];
+    e.profile = is_small ? v.repl : v.prof[e.tier];
+    e.k = cfg_k[e.profile];
+    e.m = cfg_m[e.profile];
+    pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4);
+    if (!v.valid || e.unit == 3 || !pvalid || (is_small && e.k != 1)) e.status = EN_ST_INVALID;
+    else if (worst_size(len) > fit_limit(bufsize[e.pool], e.unit, e.k)) e.status = EN_ST_TOO_LARGE;
+    else if (!pool_enabled[e.pool] || pool_failed[e.pool]) e.status = EN_ST_POOL_ERROR;
+    else if (buffers >= 0 && buffers < e.k + e.m) e.status = EN_ST_NO_BUFFER;
+    else e.status = EN_ST_OK;
+    return e;
+  endfunction
+
+  // ---------------------------------------------------------------- admission driver
+  int checks = 0;
+  longint unsigned now_value = 0;
+  int wait_cycles = 0;
+
+  always @(posedge clk) if (rst_n && u_dut.u_adm.adm_state == 3'd2) wait_cycles++;
+
+  task automatic admit(input int job, input int p, input longint unsigned len,
+                       input longint unsigned ctime, input expect_t e, output hlist_t got);
+    int ntcpl = tcpl_jobs.size();
+    int nplan = wplans.size();
+    int nlist = hlists.size();
+    int nsplan = splans.size();
+    got = {};
+    adm_valid <= 1'b1;
+    adm_job <= 4'(job);
+    adm_queue <= 6'(job + 3);
+    adm_len <= 32'(len);
+    adm_ctime <= ctime;
+    adm_policy <= 6'(p);
+    adm_sgl <= 64'h7000_0000 + 64'(job) * 64'h100;
+    adm_sglcnt <= 16'(job + 1);
+    adm_rec <= 64'h9000_0000 + 64'(job) * 64'h140;
+    do @(posedge clk); while (!adm_ready);
+    adm_valid <= 1'b0;
+    if (e.status != EN_ST_OK) begin
+      while (tcpl_jobs.size() == ntcpl) @(posedge clk);
+      checks++;
+      if (tcpl_jobs[ntcpl] != job || tcpl_stats[ntcpl] != e.status)
+        fail($sformatf(
+             "job %0d: tcpl job %0d status %0d, expected status %0d",
+             job,
+             tcpl_jobs[ntcpl],
+             tcpl_stats[ntcpl],
+             e.status
+             ));
+      if (wplans.size() != nplan) fail($sformatf("job %0d: plan sent for a failed admission", job));
+    end else begin
+      while (wplans.size() == nplan || splans.size() == nsplan || hlists.size() == nlist)
+      @(posedge clk);
+      begin
+        plan_t  w = wplans[nplan];
+        splan_t s = splans[nsplan];
+        checks++;
+        if (tcpl_jobs.size() != ntcpl) fail($sformatf("job %0d: tcpl for an admitted job", job));
+        if (w.job != job || w.tier != e.tier || w.profile != e.profile || w.unit != e.unit ||
+            w.pool != e.pool || w.k != e.k || w.m != e.m || w.policy != p || w.len != 32'(len) ||
+            w.ctime != ctime || w.rec != 64'h9000_0000 + 64'(job) * 64'h140)
+          fail($sformatf(
+               "job %0d: plan tier %0d prof %0d unit %0d pool %0d k %0d m %0d, expected %0d %0d %0d %0d %0d %0d",
+               job,
+               w.tier,
+               w.profile,
+               w.unit,
+               w.pool,
+               w.k,
+               w.m,
+               e.tier,
+               e.profile,
+               e.unit,
+               e.pool,
+               e.k,
+               e.m
+               ));
+        if (s.job != job || s.len != 32'(len) || s.sgl != 64'h7000_0000 + 64'(job) * 64'h100 ||
+            s.sglcnt != 16'(job + 1))
+          fail($sformatf("job %0d: source plan fields differ", job));
+        got = hlists[nlist];
+        if (got.size() != e.k + e.m)
+          fail($sformatf("job %0d: %0d handles, expected %0d", job, got.size(), e.k + e.m));
+        foreach (got[i]) begin
+          longint unsigned h = got[i];
+          if (!owner.exists(h))
+            fail($sformatf("job %0d: handle 0x%h never placed in a ring", job, h));
+          else if (owner[h] != -1)
+            fail($sformatf("job %0d: handle 0x%h owned by %0d", job, h, owner[h]));
+          else if (handle_pool[h] != e.pool)
+            fail($sformatf("job %0d: handle 0x%h of pool %0d", job, h, handle_pool[h]));
+          owner[h] = job;
+        end
+        live_jobs[job] = e.pool;
+      end
+    end
+  endtask
+
+  // releases go out one per cycle from a queue, so that back-to-back pulses do not depend on the
+  // order of nonblocking assignments within one time step
+  typedef struct {
+    int job;
+    bit abort;
+  } rel_t;
+  rel_t rel_q[$];
+
+  always @(posedge clk) begin
+    if (rel_q.size() != 0) begin
+      automatic rel_t r = rel_q.pop_front();
+      jrel_valid <= 1'b1;
+      jrel_job   <= 4'(r.job);
+      jrel_abort <= r.abort;
+    end else begin
+      jrel_valid <= 1'b0;
+    end
+  end
+
+  task automatic release_job(int job, bit abort);
+    rel_t r;
+    r.job   = job;
+    r.abort = abort;
+    rel_q.push_back(r);
+    foreach (owner[h]) if (owner[h] == job) owner[h] = abort ? -1 : -2;
+    live_jobs.delete(job);
+    @(posedge clk);
+  endtask
+
+  // wait until every queued release has been seen by the unit
+  task automatic release_sync();
+    while (rel_q.size() != 0) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // admit with the clock frozen at now_value
+  task automatic put(int job, int p, longint unsigned len, longint unsigned ctime,
+                     int buffers = -1);
+    expect_t e = model(p, now_value, ctime, len, buffers);
+    hlist_t  got;
+    admit(job, p, len, ctime, e, got);
+  endtask
+
+  task automatic set_clock(longint unsigned value, bit [31:0] inc);
+    reg_write(A_CLK_INC, inc);
+    reg_write(A_CLK_LO, value[31:0]);
+    reg_write(A_CLK_HI, value[63:32]);
+    now_value = value;
+  endtask
+
+  function automatic int pool_status_field(bit [31:0] s, int lsb);
+    return int'((s >> lsb) & 32'h7F);
+  endfunction
+
+  task automatic drain_idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------- common set-up
+  policy_t base_policy;
+
+  task automatic common_setup();
+    set_profile(0, 1, 2);  // replication, three copies
+    set_profile(1, 4, 2);
+    set_profile(2, 8, 3);
+    set_profile(3, 16, 4);
+    set_profile(4, 2, 0);
+    set_profile(5, 1, 0);
+    set_profile(6, 3, 1);
+    set_profile(7, 0, 0);  // invalid
+    base_policy.thr[0] = 64'd1000;
+    base_policy.thr[1] = 64'd1_000_000;
+    base_policy.thr[2] = 64'h0000_0002_0000_0010;
+    base_policy.thr[3] = 64'h0000_0100_8000_0000;
+    for (int i = 0; i < 4; i++) begin
+      base_policy.pool[i] = 4'(i);
+      base_policy.prof[i] = 3'(i + 1 > 3 ? 3 : i + 1);
+      base_policy.unit[i] = 2'(i % 3);
+    end
+    base_policy.small_len = 32'd4096;
+    base_policy.repl = 3'd0;
+    base_policy.valid = 1'b1;
+    set_policy(1, base_policy);
+    for (int f = 0; f < 4; f++) setup_pool(f, 10, 64'd1048576);
+  endtask
+
+  // ---------------------------------------------------------------- cases
+  task automatic case_tier_rule();
+    policy_t v = base_policy;
+    longint unsigned now = 64'h0000_0200_0000_0000;
+    for (int f = 0; f < 4; f++) supply(f, 200);
+    set_clock(now, 32'd0);
+    drain_idle(200);
+    // ctime later than the clock
+    put(0, 1, 10000, now + 5);
+    release_job(0, 0);
+    put(1, 1, 10000, 64'hFFFF_FFFF_FFFF_FFFF);
+    release_job(1, 0);
+    // each threshold exactly and one below
+    for (int i = 0; i < 4; i++) begin
+      put(2, 1, 20000, now - v.thr[i]);
+      release_job(2, 0);
+      put(3, 1, 20000, now - v.thr[i] + 1);
+      release_job(3, 0);
+    end
+    // age zero below threshold zero
+    put(4, 1, 20000, now);
+    release_job(4, 0);
+    // thresholds out of order: the highest index that the age reaches wins
+    v.thr[1] = 64'd5;
+    v.thr[2] = 64'hFFFF_FFFF_FFFF_FFFF;
+    v.thr[3] = 64'd7;
+    set_policy(2, v);
+    put(5, 2, 20000, now - 6);
+    release_job(5, 0);
+    put(6, 2, 20000, now - 7);
+    release_job(6, 0);
+    // a policy write during an admission is seen by the next one only
+    begin
+      expect_t e_old;
+      expect_t e_new;
+      hlist_t  got;
+      e_old = model(2, now, now - 6, 20000, -1);
+      fork
+        admit(11, 2, 20000, now - 6, e_old, got);
+        begin
+          wait (!adm_ready);
+          reg_write(pol_addr(2, 6'h24), {22'd0, 2'd2, 1'b0, 3'd3, 4'd2});
+        end
+      join
+      release_job(11, 0);
+      pol[2].unit[1] = 2'd2;
+      pol[2].prof[1] = 3'd3;
+      pol[2].pool[1] = 4'd2;
+      e_new = model(2, now, now - 6, 20000, -1);
+      if (e_new.pool == e_old.pool) fail("policy change not visible to the model");
+      put(12, 2, 20000, now - 6);
+      release_job(12, 0);
+    end
+    // invalid policy and unit code 3
+    v = base_policy;
+    v.valid = 0;
+    set_policy(3, v);
+    put(7, 3, 20000, now - 10);
+    v = base_policy;
+    v.unit[0] = 2'd3;
+    set_policy(4, v);
+    put(8, 4, 20000, now);
+    put(9, 4, 20000, now - 2_000_000);
+    release_job(9, 0);
+    // invalid profile
+    v = base_policy;
+    v.prof[0] = 3'd7;
+    set_policy(5, v);
+    put(10, 5, 20000, now);
+    // word 15 of a policy page is unmapped
+    begin
+      bit [31:0] d;
+      reg_read(pol_addr(1, 6'h3C), d, 1);
+      reg_write(pol_addr(1, 6'h3C), 32'd1, 1);
+      reg_read(pol_addr(1, 6'h24), d);
+      if (d != {22'd0, v.unit[1], 1'b0, v.prof[1], v.pool[1]})
+        fail($sformatf("TIER1 read back 0x%h", d));
+      reg_read(pol_addr(1, 6'h0C), d);
+      if (d != v.thr[1][63:32]) fail($sformatf("THR1_HI read back 0x%h", d));
+    end
+  endtask
+
+  task automatic case_small();
+    policy_t v = base_policy;
+    longint unsigned now = 64'd50_000_000;
+    for (int f = 0; f < 4; f++) supply(f, 200);
+    set_clock(now, 32'd0);
+    drain_idle(200);
+    v.small_len = 32'd8192;
+    v.repl = 3'd5;  // k 1, m 0
+    set_policy(6, v);
+    put(0, 6, 1, now - 2_000_000);
+    release_job(0, 0);
+    put(1, 6, 8191, now - 2_000_000);
+    release_job(1, 0);
+    put(2, 6, 8192, now - 2_000_000);
+    release_job(2, 0);
+    v.repl = 3'd0;  // k 1, m 2
+    set_policy(7, v);
+    put(3, 7, 100, now);
+    release_job(3, 0);
+    // a replication profile whose k is not 1
+    v.repl = 3'd4;
+    set_policy(8, v);
+    put(4, 8, 100, now);
+    put(5, 8, 8192, now);
+    release_job(5, 0);
+  endtask
+
+  task automatic case_too_large();
+    policy_t v = base_policy;
+    longint unsigned now = 64'd10;
+    int job = 0;
+    int ks[4] = '{1, 3, 8, 16};
+    int pr[4] = '{5, 6, 2, 3};
+    longint unsigned sizes[3] = '{64'd1048576, 64'd20480 + 64'd4096 * 3 + 64'd192, 64'd8192};
+    set_clock(now, 32'd0);
+    for (int f = 0; f < 4; f++) supply(f, 1000);
+    drain_idle(300);
+    for (int unit = 0; unit < 3; unit++) begin
+      for (int ki = 0; ki < 4; ki++) begin
+        for (int si = 0; si < 3; si++) begin
+          longint unsigned limit;
+          longint unsigned len;
+          v = base_policy;
+          v.thr[0] = 0;
+          v.thr[1] = 64'hFFFF_FFFF_FFFF_FFFF;
+          v.thr[2] = 64'hFFFF_FFFF_FFFF_FFFF;
+          v.thr[3] = 64'hFFFF_FFFF_FFFF_FFFF;
+          v.unit[0] = 2'(unit);
+          v.prof[0] = 3'(pr[ki]);
+          v.pool[0] = 4'(si);
+          v.small_len = 0;
+          set_policy(9, v);
+          if (bufsize[si] != sizes[si]) begin
+            reg_write(pool_addr(si, 6'h14), 32'(sizes[si]));
+            bufsize[si] = sizes[si];
+          end
+          limit = fit_limit(sizes[si], unit, ks[ki]);
+          // largest len whose worst case fits
+          len   = limit - 8 * ((limit + 65535) / 65536);
+          while (worst_size(len + 1) <= limit) len++;
+          while (len > 0 && worst_size(len) > limit) len--;
+          if (len >= 1 && len <= 32'hFFFF_FFFF) begin
+            put(job, 9, len, now);
+            if (live_jobs.exists(job)) release_job(job, 0);
+            job = (job + 1) % 16;
+          end
+          if (len + 1 <= 32'hFFFF_FFFF) begin
+            put(job, 9, len + 1, now);
+            if (live_jobs.exists(job)) release_job(job, 0);
+            job = (job + 1) % 16;
+          end
+          if (len >= 2) begin
+            put(job, 9, len - 1, now);
+            if (live_jobs.exists(job)) release_job(job, 0);
+            job = (job + 1) % 16;
+          end
+          // the eight-byte header of a new block: len a multiple of 65536 and one more
+          if (limit > 65544) begin
+            put(job, 9, 65536, now);
+            if (live_jobs.exists(job)) release_job(job, 0);
+            job = (job + 1) % 16;
+          end
+          drain_idle(60);
+        end
+      end
+    end
+  endtask
+
+  task automatic case_no_buffer();
+    bit [31:0] st_before, st_after, cons_before, cons_after;
+    int cmds;
+    longint unsigned now = 64'd100;
+    set_clock(now, 32'd0);
+    drain_idle(50);
+    // pool 0 has an empty ring and an empty store
+    reg_read(pool_addr(0, 6'h18), st_before);
+    reg_read(pool_addr(0, 6'h10), cons_before);
+    cmds = rd_cmds;
+    put(0, 1, 100000, now, 0);
+    reg_read(pool_addr(0, 6'h18), st_after);
+    reg_read(pool_addr(0, 6'h10), cons_after);
+    if (st_after != st_before || cons_after != cons_before || rd_cmds != cmds)
+      fail($sformatf(
+           "NO_BUFFER admission changed the pool: status 0x%h -> 0x%h cons %0d -> %0d",
+           st_before,
+           st_after,
+           cons_before,
+           cons_after
+           ));
+    if (prof_busy != 0) fail($sformatf("prof_busy 0x%h after a failed admission", prof_busy));
+    // one buffer short, the store then holds what the ring gave
+    supply(0, 5);
+    drain_idle(200);
+    put(1, 1, 100000, now, 5);
+    reg_read(pool_addr(0, 6'h18), st_after);
+    if (pool_status_field(st_after, 8) != 5 || pool_status_field(st_after, 16) != 0)
+      fail($sformatf(
+           "store %0d held %0d after NO_BUFFER, expected 5 and 0",
+           pool_status_field(
+               st_after, 8
+           ),
+           pool_status_field(
+               st_after, 16
+           )
+           ));
+    // exactly enough, the last one still in the ring
+    supply(0, 1);
+    put(2, 1, 100000, now, 6);
+    reg_read(pool_addr(0, 6'h18), st_after);
+    if (pool_status_field(st_after, 16) != 6)
+      fail($sformatf("held %0d, expected 6", pool_status_field(st_after, 16)));
+    release_job(2, 0);
+    drain_idle(5);
+    reg_read(pool_addr(0, 6'h18), st_after);
+    if (st_after != 0) fail($sformatf("pool status 0x%h after release, expected 0", st_after));
+  endtask
+
+  task automatic case_pool_error();
+    bit [31:0] st;
+    longint unsigned now = 64'd10_000_000;
+    set_clock(now, 32'd0);
+    supply(1, 40);
+    drain_idle(200);
+    // the next refill of pool 0 fails
+    err_lo = ring_base[0];
+    err_hi = ring_base[0] + 64'h10_0000;
+    supply(0, 20);
+    drain_idle(200);
+    reg_read(pool_addr(0, 6'h18), st);
+    if (st[0] != 1'b1)
+      fail($sformatf("pool 0 not failed after a ring read error, status 0x%h", st));
+    pool_failed[0] = 1;
+    put(0, 1, 100000, now);
+    // other pools go on
+    put(1, 1, 100000, now - 1_000_000);
+    release_job(1, 0);
+    // a disabled pool
+    reg_write(pool_addr(1, 6'h1C), 32'd0);
+    pool_enabled[1] = 0;
+    put(2, 1, 100000, now - 1_000_000);
+    // clear and recover
+    err_lo = 0;
+    err_hi = 0;
+    reg_write(pool_addr(0, 6'h1C), 32'd3);
+    pool_failed[0] = 0;
+    reg_read(pool_addr(0, 6'h18), st);
+    if (st[0] != 1'b0) fail($sformatf("pool 0 still failed after CLEAR"));
+    supply(0, 10);
+    drain_idle(200);
+    put(3, 1, 100000, now);
+    release_job(3, 0);
+    // base and size cannot change while enabled, and PROD must be inside the ring
+    reg_write(pool_addr(0, 6'h00), 32'h40, 1);
+    reg_write(pool_addr(0, 6'h08), 32'd5, 1);
+    reg_write(pool_addr(0, 6'h0C), 32'd1024, 1);
+    reg_write(pool_addr(0, 6'h10), 32'd0, 1);
+    reg_write(pool_addr(0, 6'h18), 32'd0, 1);
+    reg_write(pool_addr(0, 6'h20), 32'd0, 1);
+    reg_write(pool_addr(1, 6'h08), 32'd2, 1);
+    reg_write(pool_addr(1, 6'h08), 32'd17, 1);
+    // a ring read error while an admission waits for that read
+    begin
+      policy_t v = base_policy;
+      expect_t e;
+      hlist_t  got;
+      v.pool[0] = 4'd2;
+      set_policy(14, v);
+      e = model(14, now, now, 100000, -1);
+      e.status = EN_ST_POOL_ERROR;
+      dma_latency = 400;
+      err_lo = ring_base[2];
+      err_hi = ring_base[2] + 64'h10_0000;
+      wait_cycles = 0;
+      supply(2, 30);
+      admit(13, 14, 100000, now, e, got);
+      if (wait_cycles == 0) fail("the admission did not wait for the failing read");
+      dma_latency = DMA_LATENCY_DEFAULT;
+      err_lo = 0;
+      err_hi = 0;
+    end
+  endtask
+
+  // six RS(8,3) PUTs to one pool while the earlier jobs hold their buffers
+  task automatic case_six_puts();
+    bit [31:0] st;
+    policy_t v = base_policy;
+    longint unsigned now = 64'd5000;
+    set_clock(now, 32'd0);
+    v.prof[0] = 3'd2;
+    v.unit[0] = 2'd2;
+    set_policy(10, v);
+    supply(0, 100);
+    drain_idle(300);
+    reg_read(pool_addr(0, 6'h18), st);
+    if (pool_status_field(st, 8) != 64)
+      fail($sformatf("store holds %0d, expected 64", pool_status_field(st, 8)));
+    for (int j = 0; j < 6; j++) put(j, 10, 500000, now);
+    if (prof_busy != 8'h04)
+      fail($sformatf("prof_busy 0x%h with six RS(8,3) jobs, expected 0x04", prof_busy));
+    reg_read(pool_addr(0, 6'h18), st);
+    if (pool_status_field(st, 16) != 66)
+      fail($sformatf("held %0d, expected 66", pool_status_field(st, 16)));
+    for (int j = 0; j < 6; j++) release_job(j, 0);
+    drain_idle(100);
+    if (prof_busy != 8'h00) fail($sformatf("prof_busy 0x%h after the releases", prof_busy));
+    reg_read(pool_addr(0, 6'h18), st);
+    if (pool_status_field(st, 16) != 0 || pool_status_field(st, 8) != 100 - 66)
+      fail($sformatf(
+           "after release held %0d store %0d", pool_status_field(st, 16), pool_status_field(st, 8)
+           ));
+  endtask
+
+  // back-to-back RS(16,4) PUTs to one pool
+  task automatic case_rs16();
+    policy_t v = base_policy;
+    longint unsigned now = 64'd5000;
+    set_clock(now, 32'd0);
+    v.prof[0] = 3'd3;
+    v.unit[0] = 2'd0;
+    set_policy(11, v);
+    reg_write(pool_addr(0, 6'h1C), 32'd0);
+    reg_write(pool_addr(0, 6'h08), 32'd12);
+    reg_write(pool_addr(0, 6'h1C), 32'd1);
+    ring_log[0]  = 12;
+    ring_prod[0] = 0;
+    supply(0, 2000);
+    drain_idle(300);
+    wait_cycles = 0;
+    for (int n = 0; n < 40; n++) begin
+      int job = n % 16;
+      if (live_jobs.exists(job)) release_job(job, 0);
+      put(job, 11, 1000000, now);
+    end
+    $display("rs16: %0d cycles waiting for buffers over %0d refill reads", wait_cycles, rd_cmds);
+    if (wait_cycles != 0) fail($sformatf("admissions waited %0d cycles for buffers", wait_cycles));
+    foreach (live_jobs[j]) release_job(j, 0);
+  endtask
+
+  // aborts return every buffer, also while the store is full
+  task automatic case_abort();
+    bit [31:0] st;
+    int free_count;
+    policy_t v = base_policy;
+    longint unsigned now = 64'd5000;
+    set_clock(now, 32'd0);
+    v.prof[0] = 3'd3;  // RS(16,4)
+    set_policy(12, v);
+    v.pool[0] = 4'd1;
+    set_policy(13, v);
+    supply(0, 100);
+    supply(1, 300);
+    drain_idle(300);
+    // two jobs of pool 0 take 40, refill tops the store up to 64 from the ring
+    put(0, 12, 100000, now);
+    put(1, 12, 100000, now);
+    drain_idle(200);
+    reg_read(pool_addr(0, 6'h18), st);
+    if (pool_status_field(st, 8) != 60 || pool_status_field(st, 16) != 40)
+      fail($sformatf(
+           "store %0d held %0d, expected 60 and 40",
+           pool_status_field(
+               st, 8
+           ),
+           pool_status_field(
+               st, 16
+           )
+           ));
+    release_job(0, 1);
+    release_job(1, 1);
+    drain_idle(100);
+    reg_read(pool_addr(0, 6'h18), st);
+    if (pool_status_field(st, 8) != 64 || pool_status_field(st, 16) != 0)
+      fail($sformatf(
+           "after abort store %0d held %0d, expected 64 and 0",
+           pool_status_field(
+               st, 8
+           ),
+           pool_status_field(
+               st, 16
+           )
+           ));
+    // the job slots are reused at once on another pool while 36 returns wait
+    for (int j = 0; j < 14; j++) put(j, 13, 100000, now);
+    for (int j = 0; j < 14; j++) release_job(j, j % 2);
+    // pool 0 now serves 100 buffers: 64 stored and 36 returned, nothing more in its ring
+    for (int j = 0; j < 5; j++) put(j, 12, 100000, now);
+    put(5, 12, 100000, now, 0);
+    for (int j = 0; j < 5; j++) release_job(j, 1);
+    drain_idle(200);
+    // every handle of pool 0 is back in the block
+    free_count = 0;
+    foreach (owner[h]) if (handle_pool[h] == 0 && owner[h] == -1) free_count++;
+    reg_read(pool_addr(0, 6'h18), st);
+    if (free_count != 100) fail($sformatf("test lost pool 0 handles: %0d free", free_count));
+    if (pool_status_field(st, 8) != 64 || pool_status_field(st, 16) != 0)
+      fail($sformatf("final store %0d held %0d", pool_status_field(st, 8), pool_status_field(st, 16)
+           ));
+    if (u_dut.u_pool.g_pool[0].ret != 36)
+      fail($sformatf("%0d returns waiting, expected 36", u_dut.u_pool.g_pool[0].ret));
+    // the waiting returns are taken next
+    for (int j = 0; j < 5; j++) put(j, 12, 100000, now);
+    for (int j = 0; j < 5; j++) release_job(j, 0);
+    // an abort that arrives while the job's handles are still being read waits for them
+    begin
+      expect_t e = model(12, now, now, 100000, -1);
+      hlist_t  got;
+      supply(0, 100);
+      drain_idle(300);
+      hold_whdl = 1;
+      fork
+        admit(6, 12, 100000, now, e, got);
+      join_none
+      wait (u_dut.u_pool.al_active && u_dut.u_pool.whdl_count == 4);
+      @(posedge clk);
+      release_job(6, 1);
+      release_sync();
+      #1;
+      if (!u_dut.u_pool.jh_valid) fail("abort of a job being allocated was not held back");
+      repeat (5) @(posedge clk);
+      hold_whdl = 0;
+      wait fork;
+      foreach (got[i]) owner[got[i]] = -1;
+      live_jobs.delete(6);
+      drain_idle(200);
+      reg_read(pool_addr(0, 6'h18), st);
+      if (pool_status_field(st, 16) != 0)
+        fail($sformatf("held %0d after an early abort", pool_status_field(st, 16)));
+      for (int j = 0; j < 5; j++) put(j, 12, 100000, now);
+      for (int j = 0; j < 5; j++) release_job(j, 1);
+      drain_idle(200);
+    end
+    if (prof_busy != 0) drain_idle(2);
+    if (prof_busy != 0) fail($sformatf("prof_busy 0x%h with no job", prof_busy));
+  endtask
+
+  // staged clock writes and the increment
+  task automatic case_clock();
+    bit [31:0] lo, hi, d;
+    longint unsigned t0, t1, start;
+    longint unsigned value;
+    bit [31:0] inc = 32'd136533;
+    reg_write(A_CLK_INC, 32'd0);
+    reg_write(A_CLK_LO, 32'hFFFF_FF00);
+    reg_read(A_CLK_LO, lo);
+    reg_read(A_CLK_HI, hi);
+    if ({hi, lo} != 64'd0) fail($sformatf("staged low half visible: 0x%h%h", hi, lo));
+    reg_write(A_CLK_HI, 32'h0000_0005);
+    reg_read(A_CLK_LO, lo);
+    reg_read(A_CLK_HI, hi);
+    if ({hi, lo} != 64'h0000_0005_FFFF_FF00) fail($sformatf("clock 0x%h%h after load", hi, lo));
+    reg_read(A_CLK_INC, d);
+    if (d != 0) fail($sformatf("CLK_INC read 0x%h", d));
+    // increment with the fraction carried, across the 32-bit boundary
+    reg_write(A_CLK_INC, inc);
+    treg_valid <= 1'b1;
+    treg_write <= 1'b1;
+    treg_addr  <= A_CLK_HI;
+    treg_wdata <= 32'h0000_0005;
+    t0 = cycle;
+    @(posedge clk);
+    treg_valid <= 1'b0;
+    do @(posedge clk); while (!treg_done);
+    repeat (300) @(posedge clk);
+    treg_valid <= 1'b1;
+    treg_write <= 1'b0;
+    treg_addr  <= A_CLK_LO;
+    t1 = cycle;
+    @(posedge clk);
+    treg_valid <= 1'b0;
+    do @(posedge clk); while (!treg_done);
+    lo = treg_rdata;
+    reg_read(A_CLK_HI, hi);
+    value = 64'h0000_0005_FFFF_FF00 + ((t1 - t0 - 1) * 64'(inc)) / 65536;
+    if ({hi, lo} != value)
+      fail($sformatf("clock 0x%h%h after %0d cycles, expected 0x%h", hi, lo, t1 - t0 - 1, value));
+    // CLK_HI returns the half captured by the last CLK_LO read
+    repeat (100) @(posedge clk);
+    reg_read(A_CLK_HI, d);
+    if (d != hi) fail($sformatf("CLK_HI changed without a CLK_LO read"));
+    // a load in the cycle of an admission: the admission sees the old value
+    begin
+      policy_t v = base_policy;
+      expect_t e;
+      hlist_t  got;
+      supply(3, 100);
+      supply(0, 100);
+      reg_write(A_CLK_INC, 32'd0);
+      set_clock(64'd2000, 32'd0);
+      drain_idle(300);
+      reg_write(A_CLK_LO, 32'h8000_0000);
+      start = cycle;
+      fork
+        begin
+          treg_valid <= 1'b1;
+          treg_write <= 1'b1;
+          treg_addr  <= A_CLK_HI;
+          treg_wdata <= 32'h0000_0200;
+          @(posedge clk);
+          treg_valid <= 1'b0;
+        end
+        begin
+          @(posedge clk);
+          e = model(1, 64'd2000, 64'd0, 100000, -1);
+          admit(0, 1, 100000, 0, e, got);
+        end
+      join
+      release_job(0, 0);
+      now_value = 64'h0000_0200_8000_0000;
+      put(1, 1, 100000, 0);
+      release_job(1, 0);
+    end
+  endtask
+
+  // register accesses from the first cycle after reset
+  task automatic case_reset_access();
+    bit [31:0] d;
+    reg_write(pol_addr(63, 6'h30), 32'h1234_5678);
+    reg_read(pol_addr(63, 6'h30), d);
+    if (d != 32'h1234_5678) fail($sformatf("SMALL read back 0x%h", d));
+    reg_read(pool_addr(15, 6'h18), d);
+    if (d != 0) fail($sformatf("pool status 0x%h after reset", d));
+    reg_read(A_CLK_LO, d);
+    if (d != 0) fail($sformatf("clock 0x%h after reset", d));
+    reg_read(16'h001C, d, 1);
+    reg_read(16'h3400, d, 1);
+    reg_read(pool_addr(3, 6'h14), d);
+    if (d != 0) fail($sformatf("BUFSIZE 0x%h after reset", d));
+    reg_read(pol_addr(5, 6'h38), d);
+    if (d != 0) fail($sformatf("policy CTRL 0x%h after reset", d));
+    for (int f = 0; f < 16; f++) begin
+      reg_read(pool_addr(f, 6'h10), d);
+      if (d != 0) fail($sformatf("pool %0d CONS %0d after reset", f, d));
+    end
+  endtask
+
+  // ---------------------------------------------------------------- run
+  string name;
+
+  initial begin
+    treg_valid = 0;
+    treg_write = 0;
+    treg_addr = 0;
+    treg_wdata = 0;
+    adm_valid = 0;
+    adm_job = 0;
+    adm_queue = 0;
+    adm_len = 0;
+    adm_ctime = 0;
+    adm_policy = 0;
+    adm_sgl = 0;
+    adm_sglcnt = 0;
+    adm_rec = 0;
+    jrel_valid = 0;
+    jrel_job = 0;
+    jrel_abort = 0;
+    prof_cfg_k = 0;
+    prof_cfg_m = 0;
+    prof_cfg_valid = 0;
+    rd_dat_valid = 0;
+    rd_dat_data = 0;
+    rd_dat_bytes = 0;
+    rd_dat_eop = 0;
+    rd_dat_err = 0;
+    rd_cmd_ready = 0;
+    if (!$value$plusargs("case=%s", name)) name = "tier_rule";
+    if ($test$plusargs("slow")) ready_percent = 70;
+    void'($value$plusargs("latency=%d", dma_latency));
+    if (name == "reset_access") begin
+      repeat (5) @(posedge clk);
+      rst_n <= 1'b1;
+      case_reset_access();
+    end else begin
+      repeat (5) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      common_setup();
+      case (name)
+        "tier_rule": case_tier_rule();
+        "small": case_small();
+        "too_large": case_too_large();
+        "no_buffer": case_no_buffer();
+        "pool_error": case_pool_error();
+        "six_puts": case_six_puts();
+        "rs16": case_rs16();
+        "abort": case_abort();
+        "clock": case_clock();
+        default: $fatal(1, "unknown case %s", name);
+      endcase
+    end
+    drain_idle(20);
+    if (name != "reset_access" && name != "clock" && checks == 0)
+      fail($sformatf("no admission checked"));
+    $display("case %s: %0d admissions checked", name, checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 34
+cover: mode cover
+cover: depth 34
+cover: vcd off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -I. en_defs.vh en_fifo.v en_ram_1r1w.v en_tier_refill.v en_tier_pool.v en_tier_formal.sv --top en_tier_formal
+prep -top en_tier_formal
+
+[files]
+../../rtl/include/en_defs.vh
+../../rtl/common/en_fifo.v
+../../rtl/common/en_ram_1r1w.v
+../../rtl/en_tier/en_tier_refill.v
+../../rtl/en_tier/en_tier_pool.v
+../../formal/en_tier/en_tier_formal.sv
