@@ -1,6 +1,7 @@
 rtl/common/en_ram_sp.v
 rtl/common/en_ram_1r1w.v
 rtl/common/en_fifo.v
+rtl/common/en_pipe.v
 rtl/common/en_rst_sync.v
 rtl/common/en_crc32c_fold.v
 rtl/common/en_crc32c_adv.v

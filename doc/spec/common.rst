@@ -18,6 +18,7 @@ Module                     Function
 en_ram_sp                  single-port RAM, flops or fakeram7_256x256 macros
 en_ram_1r1w                one read and one write port, flops or fakeregfile macros
 en_fifo                    first-word-fall-through FIFO, flops or en_ram_1r1w
+en_pipe                    register slice with registered outputs
 en_rst_sync                two-flop reset synchronizer
 en_crc32c_8                CRC32C update by 0 to 8 bytes, combinational
 en_crc32c_32               CRC32C update by 0 to 32 bytes, combinational
@@ -162,6 +163,37 @@ en_ram_1r1w (> 4,096)     3 cycles                     1 word per cycle
   word in and one word out every cycle, and with DEPTH 1 every other cycle.
 - REQ-COM-014: while out_valid is high and out_ready low, en_fifo keeps out_valid high and out_data
   unchanged.
+
+Register slice
+--------------
+
+en_pipe cuts a stream into two timing paths at full throughput. It holds an output register and a
+skid register. A word is taken into the output register when that register is empty or being read,
+and otherwise into the skid register, which refills the output register first. in_ready is low while
+the skid register is full. in_ready, out_valid and out_data all come straight from flops, so neither
+the payload nor out_ready crosses the slice within a cycle.
+
+========= ===== ======= =====================================================
+Port      Dir   Width   Description
+========= ===== ======= =====================================================
+clk       in    1
+rst_n     in    1
+in_valid  in    1
+in_ready  out   1       low while two words are held
+in_data   in    WIDTH
+out_valid out   1
+out_ready in    1
+out_data  out   WIDTH   oldest word
+========= ===== ======= =====================================================
+
+- REQ-COM-015: en_pipe delivers every accepted word exactly once, in the order of acceptance.
+- REQ-COM-016: a word accepted by an empty en_pipe is presented with out_valid in the next cycle.
+- REQ-COM-017: with in_valid and out_ready held high, en_pipe transfers one word in and one word out
+  every cycle.
+- REQ-COM-018: while out_valid is high and out_ready low, en_pipe keeps out_valid high and out_data
+  unchanged.
+- REQ-COM-019: en_pipe holds at most two words and accepts two words while out_ready stays low.
+  in_ready, out_valid and out_data do not change between clock edges when the inputs do.
 
 Reset synchronizer
 ------------------

@@ -247,7 +247,7 @@ table. The last row of a block stays in the buffer until the next block starts.
 Sequence encoder
 ~~~~~~~~~~~~~~~~
 
-The encoder takes one sequence at a time from the sequence FIFO and cuts it into pieces of at most
+The encoder takes one sequence at a time from the sequence FIFO, through a register slice that keeps the FIFO read mux out of the encoder cycle, and cuts it into pieces of at most
 53 bytes: up to 10 bytes of token and literal length, up to 32 literal bytes, and up to 11 bytes of
 offset and match length. Length bytes are produced at up to eight bytes of 255 per piece. A sequence
 of up to 32 literals without length bytes takes one piece. The literals of a piece are read from the

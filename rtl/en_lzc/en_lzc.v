@@ -310,6 +310,24 @@ module en_lzc #(
 
   assign lzc_stall = lzc_buf_stall || seq_stall;
 
+  // the fifo read multiplexer would otherwise feed the piece builder in the same cycle
+  wire             seq_enc_valid;
+  wire             seq_enc_ready;
+  wire [SEQ_W-1:0] seq_enc_data;
+
+  en_pipe #(
+      .WIDTH(SEQ_W)
+  ) u_seq_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (seq_out_valid),
+      .in_ready (seq_out_ready),
+      .in_data  (seq_out_data),
+      .out_valid(seq_enc_valid),
+      .out_ready(seq_enc_ready),
+      .out_data (seq_enc_data)
+  );
+
   // encoder
   wire         lzc_row_valid;
   wire [255:0] lzc_row_data;
@@ -320,9 +338,9 @@ module en_lzc #(
       .rst_n         (rst_n),
       .lzc_start     (lzc_start),
       .lzc_len       (lzc_len),
-      .lzc_seq_valid (seq_out_valid),
-      .lzc_seq_data  (seq_out_data),
-      .lzc_seq_ready (seq_out_ready),
+      .lzc_seq_valid (seq_enc_valid),
+      .lzc_seq_data  (seq_enc_data),
+      .lzc_seq_ready (seq_enc_ready),
       .lzc_copy_req  (lzc_enc_req),
       .lzc_copy_row  (lzc_enc_row),
       .lzc_copy_two  (lzc_enc_two),

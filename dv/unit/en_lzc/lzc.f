@@ -3,6 +3,7 @@
 rtl/common/en_ram_sp.v
 rtl/common/en_ram_1r1w.v
 rtl/common/en_fifo.v
+rtl/common/en_pipe.v
 rtl/common/en_pack.v
 rtl/common/en_crc32c_fold.v
 rtl/common/en_crc32c_adv.v
@@ -14,6 +15,7 @@ rtl/en_lzc/en_lzc_enc.v
 rtl/en_lzc/en_lzc_out.v
 rtl/en_lzc/en_lzc.v
 dv/checkers/en_fifo_chk.sv
+dv/checkers/en_pipe_chk.sv
 dv/checkers/en_pack_chk.sv
 dv/checkers/en_lzc_chk.sv
 dv/checkers/en_ram_sp_chk.sv
