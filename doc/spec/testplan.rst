@@ -1,0 +1,127 @@
+Test plan
+=========
+
+Top-level tests
+---------------
+
+The top-level testbench ``tb_top`` (``dv/tb/``) drives en_top through its two ports only. A
+behavioural AXI4 memory answers ``m_axi``, and the register port is driven by tasks. Every test runs
+one case of the reference model, which ``dv/model/put_case.py`` writes into the test's build folder
+before the simulation (memory image, register program, steps, error ranges and expected results, as
+described in ``doc/spec/testdata.rst``).
+
+A test proceeds as follows:
+
+1. The memory image and the error ranges are loaded, and reset is applied from the random initial
+   state. Every valid and ready output of both ports is checked low while reset is held.
+2. The register program is written, and each response is compared with the model's.
+3. The steps are run in order. A write step rings a doorbell or changes a register, and a wait step
+   reads a register until its masked value matches.
+4. CQ entries are collected by their phase bit as they land in memory, until every expected entry
+   has arrived.
+5. Every collected CQ entry is compared with the model's entry under its byte mask, and no further
+   entry may have been written. Every expected byte of memory (shards with their padding, records,
+   CQ entries) is compared at its address, and the registers of the expected register list are
+   read until they match or a limit of 64 reads is reached.
+6. The test passes when every check passed, the memory saw no protocol fault and no gap inside a
+   write burst.
+
+Each test program (``dv/tb/tests/top_<name>.sv``) is a package of knobs read by ``tb_top`` and
+carries the test's ``covers:`` line. Its filelist ``dv/tb/top_<name>.f`` puts it ahead of
+``dv/tb/tb_top.f``. Plusargs ``+budget=N`` and ``+ready_pct=N`` override the knobs for a run by
+hand.
+
+======================= ============================================================================
+Knob                    Effect
+======================= ============================================================================
+BUDGET                  cycle budget; the watchdog ends the test with a fatal error past it
+READY_PCT               percentage of cycles with AWREADY, WREADY or ARREADY low (default 10)
+JITTER                  extra cycles, drawn per burst from 0 to this value, on top of the latency
+RESET_AFTER_CQ          reset once this many CQ entries are seen with bursts still in flight, then
+                        run the whole case again from the same image
+FIRST_CYCLE             present a doorbell and a register read from the first cycle after reset
+SLOW_SOURCE             extra latency for the first source segment of queue 0, slot 0
+PERF_TARGET             input bytes per cycle below which the test fails
+======================= ============================================================================
+
+Memory model
+~~~~~~~~~~~~
+
+The memory (``tb_axi_mem``) stores 64-byte lines in an associative array, so only touched lines
+take space. Its behaviour is given below.
+
+=========================== =======================================================================
+Property                    Behaviour
+=========================== =======================================================================
+latency                     120 cycles from the address handshake to the first R beat or to B,
+                            plus the jitter and the slow region's extra latency
+outstanding                 up to 64 read and 64 write bursts are accepted; more is a fault
+ready                       AWREADY, WREADY and ARREADY low in a random READY_PCT percent of cycles
+ordering                    responses of one ID in order, IDs chosen at random among those due,
+                            R beats of different IDs interleaved
+errors                      a burst that touches an error range of its direction answers that
+                            range's SLVERR or DECERR on every beat or on B, and writes nothing
+reset                       every burst in flight is dropped with the block's reset
+=========================== =======================================================================
+
+The memory counts a protocol fault for a burst longer than 16 beats, a size other than 6, a burst
+type other than INCR, a start address not on a 64-byte line, a burst crossing 4 KiB, lock, cache or
+prot other than 0, 4'b0011 and 0, a W beat without an accepted AW, WLAST on the wrong beat, and
+BREADY or RREADY low while a response is offered. A cycle with WVALID low inside a write burst is
+counted as a gap.
+
+Tests
+~~~~~
+
+================================= ================== ====================================================
+Test                              Case               Checks
+================================= ================== ====================================================
+top_rs42_u4k, _u8k, _u16k         rs42_u*            RS(4,2) at 4, 8 and 16 KiB, objects of 1 byte to
+                                                     200,000 bytes
+top_rs83_u4k, _u8k, _u16k         rs83_u*            RS(8,3) at the same units
+top_rs83_u16k_stress              rs83_u16k          40% ready deassertion and up to 200 cycles of
+                                                     jitter give the same bytes
+top_sizes                         sizes              objects of 1 byte to 3 MiB + 17
+top_sgl                           sgl                unaligned, short and surplus list segments
+top_wrr                           wrr                four queues with weights 1, 2, 3 and 0
+top_back_to_back                  back_to_back       twelve objects behind one doorbell
+top_stripe_edges                  stripe_edges       clen on a stripe boundary, one byte past it and
+                                                     64 k + 1 bytes past it
+top_replication                   replication        small objects under the replication profile
+top_too_large                     too_large          TOO_LARGE on each side of the limit
+top_no_buffer                     no_buffer          NO_BUFFER on an empty ring and one buffer short,
+                                                     POOL_ERROR on a disabled pool
+top_one_pool                      one_pool           six PUTs to one pool past the store depth, the
+                                                     first held back by a source 20,000 cycles slow
+top_dr2                           dr2                single-block objects back to back, the first
+                                                     source 4,000 cycles slower than the rest
+top_invalid                       invalid            malformed commands complete INVALID
+top_ring_wrap                     ring_wrap          four-entry rings reused, phase flips
+top_tiers                         tiers              age selects tier, pool, profile and unit
+top_err_source_slverr, _decerr    err_source_*       source read error fails one job, the other
+                                                     completes
+top_err_list                      err_list           list fetch SLVERR
+top_err_short                     err_short          a list shorter than len completes DMA_ERROR
+top_err_shard                     err_shard          shard write SLVERR, buffers return
+top_err_record                    err_record         record write DECERR
+top_err_cq                        err_cq             CQ write SLVERR stops the queue, other queues go on
+top_err_sq                        err_sq             SQ fetch DECERR stops the queue
+top_reset_mid                     back_to_back       reset with jobs in flight, register reset values,
+                                                     then the whole case again
+top_reset_first                   rs42_u4k           a doorbell and a read of VERSION from the first
+                                                     cycle after reset, then the register checks
+                                                     below, then the case
+top_perf                          perf               16 objects of 1 MiB of 2:1 data, RS(8,3), 16 KiB
+                                                     unit, 10% ready deassertion
+================================= ================== ====================================================
+
+The register checks of top_reset_first run on queue 9, pool 15, profile 7 and policy 63, which the
+case leaves alone. Ring bases and SIZE are refused while queue 9 is enabled, and SQ_TAIL and CQ_HEAD
+doorbells beyond its four-entry ring are refused. An SQ entry with opcode 7 completes INVALID with
+its cmd_id, sq_index, queue and len, after exactly one read burst (the SQ fetch) and one write burst
+(the CQ entry). RING_LO and SIZE of pool 15 are refused while it is enabled and accepted once it is
+disabled. Profile and policy fields read back as written. With CLK_INC at one nanosecond per cycle,
+the clock read back has advanced by at least 1 and at most the cycles elapsed plus 2.
+
+top_perf prints the input bytes (the sum of the len fields of the CQ entries) divided by the cycles
+from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle.

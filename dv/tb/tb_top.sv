@@ -1,0 +1,921 @@
+// testbench code: state changes in place inside the clock edge, the collector samples rst_n
+// synchronously, and register offsets use only their low bits
+// verilator lint_off BLKSEQ
+// verilator lint_off PROCASSINIT
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off SYNCASYNCNET
+module tb_top;
+  import tb_test::*;
+
+  localparam int QUEUES = 64;
+  localparam int MAX_REPORT = 20;
+
+  // reset and clock
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
+  longint cycle = 0;
+
+  // the clock starts once reset has fallen, so the random start state never sees an edge
+  initial begin
+    #1 rst_n = 1'b0;
+    #3;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // register port
+  logic [ 15:0] s_axil_awaddr = '0;
+  logic [  2:0] s_axil_awprot = '0;
+  logic         s_axil_awvalid = 1'b0;
+  logic         s_axil_awready;
+  logic [ 31:0] s_axil_wdata = '0;
+  logic [  3:0] s_axil_wstrb = '0;
+  logic         s_axil_wvalid = 1'b0;
+  logic         s_axil_wready;
+  logic [  1:0] s_axil_bresp;
+  logic         s_axil_bvalid;
+  logic         s_axil_bready = 1'b0;
+  logic [ 15:0] s_axil_araddr = '0;
+  logic [  2:0] s_axil_arprot = '0;
+  logic         s_axil_arvalid = 1'b0;
+  logic         s_axil_arready;
+  logic [ 31:0] s_axil_rdata;
+  logic [  1:0] s_axil_rresp;
+  logic         s_axil_rvalid;
+  logic         s_axil_rready = 1'b0;
+
+  // memory port
+  logic [  3:0] m_axi_awid;
+  logic [ 63:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic         m_axi_awlock;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [511:0] m_axi_wdata;
+  logic [ 63:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  3:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [  3:0] m_axi_arid;
+  logic [ 63:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic         m_axi_arlock;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  3:0] m_axi_rid;
+  logic [511:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+
+  en_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock  (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready)
+  );
+
+  tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awlock (m_axi_awlock),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arlock (m_axi_arlock),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  // knobs, from the test program and plusargs
+  string  case_dir;
+  longint budget;
+  int     ready_pct;
+  int     failures = 0;
+
+  function automatic void fail(string text);
+    failures++;
+    if (failures <= MAX_REPORT) $error("%s", text);
+  endfunction
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > budget && budget > 0)
+      $fatal(1, "watchdog: test ran past its budget of %0d cycles", budget);
+  end
+
+  // register port tasks
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
+                            output logic [1:0] resp);
+    int order;
+    bit aw_done;
+    bit w_done;
+    order   = $urandom_range(0, 2);
+    aw_done = 0;
+    w_done  = 0;
+    s_axil_awaddr  <= addr;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_awvalid <= (order != 2);
+    s_axil_wvalid  <= (order != 1);
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_done = 1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (order == 1 && aw_done && !w_done && !s_axil_wvalid) s_axil_wvalid <= 1'b1;
+      if (order == 2 && w_done && !aw_done && !s_axil_awvalid) s_axil_awvalid <= 1'b1;
+    end
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    s_axil_bready <= 1'b1;
+    do @(posedge clk); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    s_axil_bready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    s_axil_araddr  <= addr;
+    s_axil_arvalid <= 1'b1;
+    do @(posedge clk); while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    s_axil_rready <= 1'b1;
+    do @(posedge clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    s_axil_rready <= 1'b0;
+  endtask
+
+  // queue shadow, kept from the writes this testbench makes
+  logic   [63:0] sq_base             [QUEUES];
+  logic   [63:0] cq_base             [QUEUES];
+  int            ring_log            [QUEUES];
+  longint        first_doorbell = -1;
+
+  function automatic void shadow(logic [15:0] addr, logic [31:0] data);
+    int q;
+    if (addr < 16'h1000 || addr >= 16'h2000) return;
+    q = int'(addr[11:6]);
+    case (addr[5:0])
+      6'h00:   sq_base[q][31:0] = data;
+      6'h04:   sq_base[q][63:32] = data;
+      6'h08:   cq_base[q][31:0] = data;
+      6'h0C:   cq_base[q][63:32] = data;
+      6'h10:   ring_log[q] = int'(data[3:0]);
+      6'h18:   if (first_doorbell < 0) first_doorbell = cycle;
+      default: ;
+    endcase
+  endfunction
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [1:0] expect_resp);
+    logic [1:0] resp;
+    axil_write(addr, data, resp);
+    if (resp != expect_resp)
+      fail($sformatf("write %04h = %08h answered %0d, expected %0d", addr, data, resp, expect_resp
+           ));
+    if (resp == 2'b00) shadow(addr, data);
+  endtask
+
+  task automatic read_reg(input logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("read %04h answered %0d", addr, resp));
+  endtask
+
+  task automatic wait_reg(input logic [15:0] addr, input logic [31:0] mask,
+                          input logic [31:0] value);
+    logic [31:0] data;
+    forever begin
+      read_reg(addr, data);
+      if ((data & mask) == value) break;
+      repeat (32) @(posedge clk);
+    end
+  endtask
+
+  // register programming helpers
+  function automatic logic [15:0] queue_reg(int q, int offset);
+    return 16'(32'h1000 + 32'h40 * q + offset);
+  endfunction
+
+  task automatic program_queue(int q, logic [63:0] sq, logic [63:0] cq, int size, int weight);
+    write_reg(queue_reg(q, 'h00), sq[31:0], 2'b00);
+    write_reg(queue_reg(q, 'h04), sq[63:32], 2'b00);
+    write_reg(queue_reg(q, 'h08), cq[31:0], 2'b00);
+    write_reg(queue_reg(q, 'h0C), cq[63:32], 2'b00);
+    write_reg(queue_reg(q, 'h10), size, 2'b00);
+    write_reg(queue_reg(q, 'h14), 32'h1 | (weight << 8), 2'b00);
+  endtask
+
+  task automatic program_pool(int f, logic [63:0] ring, int size, int bufsize, int prod);
+    logic [15:0] page;
+    page = 16'(32'h3000 + 32'h40 * f);
+    write_reg(page + 16'h00, ring[31:0], 2'b00);
+    write_reg(page + 16'h04, ring[63:32], 2'b00);
+    write_reg(page + 16'h08, size, 2'b00);
+    write_reg(page + 16'h14, bufsize, 2'b00);
+    write_reg(page + 16'h0C, prod, 2'b00);
+    write_reg(page + 16'h1C, 32'h1, 2'b00);
+  endtask
+
+  task automatic program_policy(int p, logic [31:0] tier_entry, logic [31:0] small_len,
+                                logic [2:0] repl);
+    logic [15:0] page;
+    page = 16'(32'h2000 + 32'h40 * p);
+    for (int t = 0; t < 4; t++) begin
+      write_reg(page + 16'(8 * t), t == 0 ? 32'h0 : 32'hFFFF_FFFF, 2'b00);
+      write_reg(page + 16'(8 * t + 4), t == 0 ? 32'h0 : 32'h7FFF_FFFF, 2'b00);
+      write_reg(page + 16'(32'h20 + 4 * t), tier_entry, 2'b00);
+    end
+    write_reg(page + 16'h30, small_len, 2'b00);
+    write_reg(page + 16'h34, {29'd0, repl}, 2'b00);
+    write_reg(page + 16'h38, 32'h1, 2'b00);
+  endtask
+
+  task automatic program_profile(int c, int k, int m, logic [7:0] coef[4][16]);
+    logic [15:0] page;
+    page = 16'(32'h4000 + 32'h100 * c);
+    write_reg(page, 32'(k) | (32'(m) << 8), 2'b00);
+    for (int r = 0; r < 4; r++)
+      for (int w = 0; w < 4; w++)
+        write_reg(page + 16'(32'h40 + 16 * r + 4 * w), {
+                  coef[r][4*w+3], coef[r][4*w+2], coef[r][4*w+1], coef[r][4*w]}, 2'b00);
+  endtask
+
+  task automatic set_clock(logic [63:0] value, logic [31:0] increment);
+    write_reg(16'h0010, value[31:0], 2'b00);
+    write_reg(16'h0014, value[63:32], 2'b00);
+    write_reg(16'h0018, increment, 2'b00);
+  endtask
+
+  task automatic read_clock(output logic [63:0] value);
+    read_reg(16'h0010, value[31:0]);
+    read_reg(16'h0014, value[63:32]);
+  endtask
+
+  // sq entries go straight into the memory model
+  function automatic void write_sqe(int q, int slot, logic [511:0] entry);
+    logic [63:0] addr;
+    addr = {sq_base[q][63:6], 6'd0} + 64'(64 * slot);
+    u_mem.write_line(addr, '1, entry);
+  endfunction
+
+  task automatic ring_sq(int q, int tail);
+    write_reg(queue_reg(q, 'h18), tail, 2'b00);
+  endtask
+
+  // completions, collected by phase bit
+  logic   [255:0] cq_seen      [QUEUES] [$];
+  int             cq_slot      [QUEUES];
+  bit             cq_phase     [QUEUES];
+  longint         cq_count = 0;
+  longint         last_cq = 0;
+
+  function automatic void cq_reset();
+    for (int q = 0; q < QUEUES; q++) begin
+      cq_seen[q].delete();
+      cq_slot[q]  = 0;
+      cq_phase[q] = 1'b1;
+      sq_base[q]  = '0;
+      cq_base[q]  = '0;
+      ring_log[q] = 0;
+    end
+    cq_count = 0;
+    first_doorbell = -1;
+  endfunction
+
+  function automatic logic [255:0] cq_entry(int q, int slot);
+    logic [ 63:0] addr;
+    logic [511:0] line;
+    addr = {cq_base[q][63:5], 5'd0} + 32 * slot;
+    line = u_mem.read_line(addr);
+    return line[256*addr[5]+:256];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (cq_base[q] != 0 && ring_log[q] != 0) begin
+          logic [255:0] entry;
+          entry = cq_entry(q, cq_slot[q]);
+          if (entry[24] == cq_phase[q]) begin
+            cq_seen[q].push_back(entry);
+            cq_count++;
+            last_cq = cycle;
+            cq_slot[q]++;
+            if (cq_slot[q] == (1 << ring_log[q])) begin
+              cq_slot[q]  = 0;
+              cq_phase[q] = !cq_phase[q];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // case files
+  typedef struct {
+    bit          wait_step;
+    logic [15:0] addr;
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [1:0]  resp;
+  } step_t;
+
+  typedef struct {
+    int           queue;
+    int           slot;
+    logic [63:0]  addr;
+    logic [31:0]  mask;
+    logic [255:0] data;
+  } cqe_t;
+
+  step_t setup[$];
+  step_t steps[$];
+  cqe_t cq_expect[$];
+
+  function automatic int open_file(string name);
+    int fd;
+    fd = $fopen({case_dir, "/", name}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/%s", case_dir, name);
+    return fd;
+  endfunction
+
+  function automatic void load_memory();
+    int fd;
+    string line;
+    logic [63:0] addr;
+    logic [63:0] mask;
+    logic [511:0] data;
+    u_mem.clear();
+    fd = open_file("mem.txt");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%h %h %h", addr, mask, data) == 3) u_mem.write_line(addr, mask, data);
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void load_steps(string name, ref step_t list[$]);
+    int fd;
+    string line;
+    step_t s;
+    int a;
+    int b;
+    int c;
+    list.delete();
+    fd = open_file(name);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "wr %h %h %d", a, b, c) == 3) begin
+        s.wait_step = 0;
+        s.addr = 16'(a);
+        s.value = b;
+        s.mask = '1;
+        s.resp = 2'(c);
+        list.push_back(s);
+      end else if ($sscanf(line, "wait %h %h %h", a, b, c) == 3) begin
+        s.wait_step = 1;
+        s.addr = 16'(a);
+        s.mask = b;
+        s.value = c;
+        s.resp = 0;
+        list.push_back(s);
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void load_case();
+    int fd;
+    string line;
+    string kind;
+    logic [63:0] low;
+    logic [63:0] high;
+    int resp;
+    cqe_t e;
+    load_memory();
+    load_steps("regs.txt", setup);
+    load_steps("steps.txt", steps);
+    fd = open_file("errors.txt");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "err %s %h %h %d", kind, low, high, resp) == 4)
+        u_mem.add_error(low, high, kind == "w", 2'(resp));
+    end
+    $fclose(fd);
+    cq_expect.delete();
+    fd = open_file("expect_cq.txt");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "cq %h %h %h %h %h", e.queue, e.slot, e.addr, e.mask, e.data) == 5)
+        cq_expect.push_back(e);
+    end
+    $fclose(fd);
+  endfunction
+
+  task automatic run_program();
+    foreach (setup[i]) write_reg(setup[i].addr, setup[i].value, setup[i].resp);
+  endtask
+
+  task automatic run_steps();
+    foreach (steps[i]) begin
+      if (steps[i].wait_step) wait_reg(steps[i].addr, steps[i].mask, steps[i].value);
+      else write_reg(steps[i].addr, steps[i].value, steps[i].resp);
+    end
+  endtask
+
+  // the first source segment of queue 0 slot 0 answers late
+  function automatic void slow_first_source(int extra);
+    logic [63:0] sgl;
+    logic [63:0] addr;
+    logic [31:0] len;
+    sgl  = '0;
+    addr = '0;
+    len  = '0;
+    for (int b = 0; b < 8; b++) sgl[8*b+:8] = u_mem.peek(sq_base[0] + 64'(24 + b));
+    for (int b = 0; b < 8; b++) addr[8*b+:8] = u_mem.peek(sgl + 64'(b));
+    for (int b = 0; b < 4; b++) len[8*b+:8] = u_mem.peek(sgl + 64'(8 + b));
+    u_mem.set_slow(addr, addr + 64'(len), extra);
+    $display("slow source %h + %0d bytes, %0d extra cycles", addr, len, extra);
+  endfunction
+
+  // reset, with every valid and ready output low while it is held
+  task automatic hold_reset(int cycles);
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_bready  <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready  <= 1'b0;
+    if (rst_n) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+    end
+    @(posedge clk);
+    repeat (cycles) begin
+      @(posedge clk);
+      if (s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready || s_axil_rvalid)
+        fail("register port valid or ready high in reset");
+      if (m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_bready || m_axi_rready)
+        fail("memory port valid or ready high in reset");
+    end
+  endtask
+
+  task automatic release_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // reset values of the registers a case touches
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] mask;
+    logic [31:0] value;
+  } reg_check_t;
+
+  task automatic check_reset_values();
+    logic [31:0] data;
+    reg_check_t table_[$];
+    table_.push_back('{16'h0000, 32'hFFFFFFFF, 32'h0001_0000});
+    table_.push_back('{16'h0004, 32'hFFFFFFFF, 32'h0});
+    table_.push_back('{16'h0008, 32'h00000001, 32'h0});
+    table_.push_back('{16'h000C, 32'h0000001F, 32'h0});
+    table_.push_back('{16'h0018, 32'hFFFFFFFF, 32'h0});
+    table_.push_back('{16'h0010, 32'hFFFFFFFF, 32'h0});
+    table_.push_back('{16'h0014, 32'hFFFFFFFF, 32'h0});
+    for (int q = 0; q < 4; q++) begin
+      for (int offset = 0; offset < 16'h38; offset += 4)
+      table_.push_back('{queue_reg(q, offset), 32'hFFFFFFFF, 32'h0});
+      table_.push_back('{queue_reg(q, 'h38), 32'hFFFF1F01, 32'h0});
+    end
+    for (int f = 0; f < 4; f++) begin
+      for (int offset = 0; offset < 16'h20; offset += 4)
+      table_.push_back('{16'(32'h3000 + 32'h40 * f + offset), 32'hFFFFFFFF, 32'h0});
+    end
+    for (int p = 0; p < 4; p++) table_.push_back('{16'(32'h2038 + 32'h40 * p), 32'h1, 32'h0});
+    for (int c = 0; c < 4; c++)
+      table_.push_back('{16'(32'h4000 + 32'h100 * c), 32'hFFFFFFFF, 32'h0});
+    foreach (table_[i]) begin
+      read_reg(table_[i].addr, data);
+      if ((data & table_[i].mask) != table_[i].value)
+        fail($sformatf(
+             "after reset %04h reads %08h, expected %08h under %08h",
+             table_[i].addr,
+             data,
+             table_[i].value,
+             table_[i].mask
+             ));
+    end
+  endtask
+
+  // a write and a read presented from the first cycle after reset
+  task automatic first_cycle_access();
+    logic [ 1:0] wresp;
+    logic [ 1:0] rresp;
+    logic [31:0] data;
+    @(negedge clk);
+    rst_n = 1'b1;
+    s_axil_awaddr = 16'h1018;
+    s_axil_wdata = 32'h0;
+    s_axil_wstrb = 4'hF;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid = 1'b1;
+    s_axil_bready = 1'b1;
+    s_axil_araddr = 16'h0000;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready = 1'b1;
+    fork
+      begin
+        while (s_axil_awvalid || s_axil_wvalid) begin
+          @(posedge clk);
+          if (s_axil_awready) s_axil_awvalid <= 1'b0;
+          if (s_axil_wready) s_axil_wvalid <= 1'b0;
+        end
+        while (!s_axil_bvalid) @(posedge clk);
+        wresp = s_axil_bresp;
+        s_axil_bready <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!s_axil_arready);
+        s_axil_arvalid <= 1'b0;
+        while (!s_axil_rvalid) @(posedge clk);
+        data  = s_axil_rdata;
+        rresp = s_axil_rresp;
+        s_axil_rready <= 1'b0;
+      end
+    join
+    @(posedge clk);
+    if (wresp != 2'b00) fail($sformatf("doorbell in the first cycle answered %0d", wresp));
+    if (rresp != 2'b00 || data != 32'h0001_0000)
+      fail($sformatf("VERSION in the first cycle read %08h resp %0d", data, rresp));
+    write_reg(16'h1018, 32'h1, 2'b10);
+    $display("first-cycle accesses done at cycle %0d", cycle);
+  endtask
+
+  // register rules checked before the case runs, away from the case's memory
+  localparam logic [63:0] SPARE = 64'h0000_0000_6000_0000;
+
+  task automatic register_checks();
+    logic   [ 31:0] data;
+    logic   [ 63:0] clock;
+    logic   [511:0] sqe;
+    logic   [255:0] entry;
+    logic   [255:0] expect_entry;
+    logic   [  7:0] coef         [4][16];
+    longint         reads;
+    longint         writes;
+    longint         start;
+
+    // ring registers refused while the queue is enabled, doorbells beyond the ring refused
+    program_queue(9, SPARE, SPARE + 64'h1000, 2, 1);
+    write_reg(queue_reg(9, 'h00), 32'h0, 2'b10);
+    write_reg(queue_reg(9, 'h10), 32'h3, 2'b10);
+    write_reg(queue_reg(9, 'h18), 32'h4, 2'b10);
+    write_reg(queue_reg(9, 'h20), 32'h4, 2'b10);
+
+    // an unknown opcode completes INVALID with no access beyond the SQ fetch and the CQ write
+    sqe = '0;
+    sqe[7:0] = 8'h07;
+    sqe[31:16] = 16'hBEEF;
+    sqe[127:64] = 64'd100;
+    sqe[287:256] = 32'd1;
+    write_sqe(9, 0, sqe);
+    write_reg(16'h0004, 32'h1, 2'b00);
+    reads  = u_mem.rd_bursts;
+    writes = u_mem.wr_bursts;
+    ring_sq(9, 1);
+    while (cq_seen[9].size() == 0) @(posedge clk);
+    wait_reg(16'h000C, 32'h1F, 32'h0);
+    entry = cq_seen[9][0];
+    expect_entry = '0;
+    expect_entry[15:0] = 16'hBEEF;
+    expect_entry[23:16] = 8'd1;
+    expect_entry[24] = 1'b1;
+    expect_entry[55:48] = 8'd9;
+    expect_entry[223:192] = 32'd100;
+    if (entry[55:0] !== expect_entry[55:0] || entry[223:192] !== expect_entry[223:192])
+      fail($sformatf("unknown opcode completed %h, expected %h", entry, expect_entry));
+    if (u_mem.rd_bursts != reads + 1 || u_mem.wr_bursts != writes + 1)
+      fail($sformatf(
+           "unknown opcode took %0d reads and %0d writes",
+           u_mem.rd_bursts - reads,
+           u_mem.wr_bursts - writes
+           ));
+    write_reg(queue_reg(9, 'h14), 32'h0, 2'b00);
+    write_reg(queue_reg(9, 'h00), 32'h0, 2'b00);
+    write_reg(16'h0004, 32'h0, 2'b00);
+    cq_seen[9].delete();
+    cq_count   = 0;
+    cq_base[9] = '0;
+
+    // pool ring registers refused while the pool is enabled
+    program_pool(15, SPARE + 64'h2000, 3, 8192, 0);
+    write_reg(16'h33C0, 32'h0, 2'b10);
+    write_reg(16'h33C8, 32'h4, 2'b10);
+    write_reg(16'h33DC, 32'h0, 2'b00);
+    write_reg(16'h33C0, 32'h0, 2'b00);
+
+    // profile and policy fields read back as written
+    for (int r = 0; r < 4; r++) for (int j = 0; j < 16; j++) coef[r][j] = 8'(16 * r + j + 1);
+    program_profile(7, 4, 2, coef);
+    read_reg(16'h4700, data);
+    if (data[10:0] != 11'h204) fail($sformatf("profile 7 CFG reads %08h", data));
+    read_reg(16'h4774, data);
+    if (data != 32'h3837_3635) fail($sformatf("profile 7 row 3 word 1 reads %08h", data));
+    write_reg(16'h4700, 32'h0, 2'b00);
+    program_policy(63, {22'd0, 2'd1, 1'b0, 3'd7, 4'd15}, 32'd4096, 3'd7);
+    read_reg(16'h2FE8, data);
+    if (data[9:0] != 10'h17F) fail($sformatf("policy 63 TIER2 reads %08h", data));
+    read_reg(16'h2FF0, data);
+    if (data != 32'd4096) fail($sformatf("policy 63 SMALL reads %08h", data));
+    write_reg(16'h2FF8, 32'h0, 2'b00);
+
+    // the clock advances by CLK_INC every cycle, here one nanosecond
+    set_clock(64'h0000_0123_0000_0000, 32'h0001_0000);
+    start = cycle;
+    read_clock(clock);
+    if (clock <= 64'h0000_0123_0000_0000 ||
+        clock > 64'h0000_0123_0000_0000 + 64'(cycle - start) + 2)
+      fail($sformatf("clock reads %h %0d cycles after it was set", clock, cycle - start));
+    set_clock(64'h0, 32'h0);
+    $display("register checks done at cycle %0d", cycle);
+  endtask
+
+  // checks at the end
+  task automatic check_cq();
+    int index[QUEUES];
+    for (int q = 0; q < QUEUES; q++) index[q] = 0;
+    foreach (cq_expect[i]) begin
+      cqe_t e;
+      logic [255:0] got;
+      e = cq_expect[i];
+      if (index[e.queue] >= cq_seen[e.queue].size()) begin
+        fail($sformatf("queue %0d slot %0d: no completion seen", e.queue, e.slot));
+        continue;
+      end
+      got = cq_seen[e.queue][index[e.queue]];
+      index[e.queue]++;
+      for (int b = 0; b < 32; b++) begin
+        if (e.mask[b] && got[8*b+:8] !== e.data[8*b+:8]) begin
+          fail($sformatf(
+               "queue %0d slot %0d: completion %h, expected %h under mask %08h",
+               e.queue,
+               e.slot,
+               got,
+               e.data,
+               e.mask
+               ));
+          break;
+        end
+      end
+    end
+    for (int q = 0; q < QUEUES; q++) begin
+      if (cq_seen[q].size() > index[q])
+        fail($sformatf(
+             "queue %0d: %0d completions seen, %0d expected", q, cq_seen[q].size(), index[q]));
+    end
+  endtask
+
+  task automatic check_memory();
+    int fd;
+    string line;
+    logic [63:0] addr;
+    logic [63:0] mask;
+    logic [511:0] data;
+    logic [511:0] got;
+    longint lines;
+    longint bad;
+    lines = 0;
+    bad = 0;
+    fd = open_file("expect_mem.txt");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%h %h %h", addr, mask, data) != 3) continue;
+      lines++;
+      got = u_mem.read_line(addr);
+      for (int b = 0; b < 64; b++) begin
+        if (mask[b] && got[8*b+:8] !== data[8*b+:8]) begin
+          bad++;
+          if (bad <= longint'(MAX_REPORT))
+            $error("memory %h byte %0d: %02h, expected %02h", addr, b, got[8*b+:8], data[8*b+:8]);
+          break;
+        end
+      end
+    end
+    $fclose(fd);
+    if (bad > 0) fail($sformatf("%0d of %0d expected lines differ", bad, lines));
+    else $display("memory: %0d expected lines match", lines);
+  endtask
+
+  task automatic check_regs();
+    int fd;
+    string line;
+    int a;
+    int m;
+    int v;
+    logic [31:0] data;
+    fd = open_file("expect_regs.txt");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "rd %h %h %h", a, m, v) != 3) continue;
+      // pool refills may still be running when the last job ends
+      for (int tries = 0; tries < 64; tries++) begin
+        read_reg(16'(a), data);
+        if ((data & m) == v) break;
+        repeat (64) @(posedge clk);
+      end
+      if ((data & m) != v)
+        fail($sformatf("register %04h reads %08h, expected %08h under %08h", a, data, v, m));
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic wait_completions();
+    while (cq_count < longint'(cq_expect.size())) @(posedge clk);
+  endtask
+
+  task automatic run_case();
+    run_program();
+    if (SLOW_SOURCE > 0) slow_first_source(SLOW_SOURCE);
+    run_steps();
+    wait_completions();
+  endtask
+
+  initial begin
+    longint bytes;
+    real rate;
+    int reset_after;
+
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR");
+    budget = BUDGET;
+    ready_pct = READY_PCT;
+    void'($value$plusargs("budget=%d", budget));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    reset_after = RESET_AFTER_CQ;
+    u_mem.ready_pct = ready_pct;
+    u_mem.jitter = JITTER;
+    cq_reset();
+
+    load_case();
+    $display("case %s: %0d register writes, %0d steps, %0d completions expected", case_dir,
+             setup.size(), steps.size(), cq_expect.size());
+
+    hold_reset(16);
+    if (FIRST_CYCLE) begin
+      first_cycle_access();
+      register_checks();
+    end else begin
+      release_reset();
+    end
+    repeat (4) @(posedge clk);
+
+    // reset in mid-traffic, then the whole case again from the same image
+    if (reset_after > 0) begin
+      fork
+        run_case();
+        while (cq_count < longint'(reset_after) || u_mem.outstanding() == 0) @(posedge clk);
+      join_any
+      disable fork;
+      $display("reset at cycle %0d with %0d completions seen and %0d bursts in flight", cycle,
+               cq_count, u_mem.outstanding());
+      if (cq_count >= longint'(cq_expect.size())) fail("every completion arrived before the reset");
+      hold_reset(8);
+      load_memory();
+      cq_reset();
+      release_reset();
+      check_reset_values();
+    end
+
+    run_case();
+    check_cq();
+    check_memory();
+    check_regs();
+
+    $display("memory: %0d read bursts (%0d beats), %0d write bursts (%0d beats), peak %0d/%0d",
+             u_mem.rd_bursts, u_mem.rd_beats, u_mem.wr_bursts, u_mem.wr_beats, u_mem.rd_peak,
+             u_mem.wr_peak);
+    if (u_mem.faults > 0) fail($sformatf("%0d AXI protocol faults", u_mem.faults));
+    if (u_mem.w_gaps > 0) fail($sformatf("%0d gaps inside write bursts", u_mem.w_gaps));
+
+    if (PERF_TARGET > 0) begin
+      bytes = 0;
+      foreach (cq_expect[i]) bytes += longint'(cq_expect[i].data[223:192]);
+      rate = real'(bytes) / real'(last_cq - first_doorbell);
+      $display("perf: %0d input bytes in %0d cycles, %.2f bytes per cycle (target %0d)", bytes,
+               last_cq - first_doorbell, rate, PERF_TARGET);
+      if (rate < PERF_TARGET) fail("throughput below target");
+    end
+
+    $display("finished at cycle %0d", cycle);
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", failures);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+// covers: REQ-CALL-005
+package tb_test;
+  localparam longint BUDGET = 3000000;
+  localparam int READY_PCT = 10;
+  localparam int JITTER = 16;
+  localparam int RESET_AFTER_CQ = 0;
+  localparam bit FIRST_CYCLE = 0;
+  localparam int SLOW_SOURCE = 4000;
+  localparam int PERF_TARGET = 0;
+endpackage

@@ -1,0 +1,10 @@
+// covers: REQ-IF-002 REQ-IF-003 REQ-IF-004 REQ-CALL-004
+package tb_test;
+  localparam longint BUDGET = 1500000;
+  localparam int READY_PCT = 40;
+  localparam int JITTER = 200;
+  localparam int RESET_AFTER_CQ = 0;
+  localparam bit FIRST_CYCLE = 0;
+  localparam int SLOW_SOURCE = 0;
+  localparam int PERF_TARGET = 0;
+endpackage
