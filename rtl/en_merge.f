@@ -1,0 +1,2 @@
+rtl/common/en_fifo.v
+rtl/en_merge/en_merge.v

@@ -1,0 +1,2 @@
+rtl/common/en_fifo.v
+rtl/en_split/en_split.v
