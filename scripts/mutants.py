@@ -14,6 +14,7 @@ import argparse
 import concurrent.futures
 import csv
 import glob
+import hashlib
 import os
 import re
 import shutil
@@ -43,10 +44,12 @@ OPERATORS = [
     (" ^ ", " | "),
     ("!", ""),
 ]
+# the tests that run against a mutant of each unit, as name patterns of scripts/run_tests.py
+TESTS = {"common": "common_", "en_lzc": "lzc_", "en_tier": "tier_", "top": "top_rs42_u4k"}
 CONTROL = re.compile(r"valid|ready|state|count|cnt|ptr|busy|err|last|grant|req|full|empty|"
                      r"credit|stall|done|start|pending|abort|_en\b|enable")
 SKIP = re.compile(r"^\s*(//|input|output|inout|localparam|parameter|`|wire\s|reg\s|integer\s|"
-                  r"module|endmodule|\.\w+\s*\()")
+                  r"module|endmodule|\.\w+\s*\(|for\s*\(|if\s*\(!rst_n\))")
 
 
 def unit_of(path):
@@ -89,7 +92,8 @@ def shuf(lines, count, seed):
     source = os.path.join(ROOT, "build", "mutants", "seed")
     os.makedirs(os.path.dirname(source), exist_ok=True)
     with open(source, "wb") as handle:
-        handle.write((str(seed) * 4096).encode())
+        for block in range(4096):
+            handle.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                             input="\n".join(lines) + "\n", capture_output=True, text=True,
                             check=True)
@@ -109,7 +113,7 @@ def draw(options):
             old, new, _ = mutate(text)
             added.append({"file": path, "line": number, "kind": kind, "old": text.strip(),
                           "new": mutate(text)[2].strip(), "unit": unit_of(path),
-                          "tests": unit_of(path)})
+                          "tests": TESTS.get(unit_of(path), unit_of(path) + "_")})
     for index, row in enumerate(added, len(rows) + 1):
         row["id"] = f"M{index:02d}"
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
@@ -143,7 +147,7 @@ def run_row(row):
     if problem:
         return row, problem
     result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2",
-                             "--timeout", "900", row["tests"]],
+                             "--timeout", "900"] + row["tests"].split(),
                             cwd=work, capture_output=True, text=True)
     failed = [l for l in result.stdout.splitlines() if l.startswith("FAIL")]
     if not failed:
