@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases
 through it. A second review of the plan added DR-12 to DR-17, and DR-18 was found while the
 interfaces were fixed. Each row gives the failing case, its severity, the fix, and the test or run
-that covers it. The status column says whether that test runs in ``make test`` today.
+that covers it. The status column names the tests of ``make test`` and the proofs of ``make formal`` that cover
+the case today.
 
 .. list-table::
    :header-rows: 1
@@ -34,7 +35,7 @@ that covers it. The status column says whether that test runs in ``make test`` t
        blocks in that order and checks job and tag.
      - en_merge unit test with the first object's block finishing late, and a 9-block object
        followed by a 1-block object; the en_merge ordering proof over two objects.
-     - see known issues
+     - runs: en_merge_swap, top_dr2; proof en_merge
    * - DR-3
      - A MIGRATE waits for 11 buffers of a pool while five finished PUTs of the same queue hold 55
        of them behind it, waiting for their CQ entries.
@@ -43,7 +44,7 @@ that covers it. The status column says whether that test runs in ``make test`` t
        free ring cannot serve completes NO_BUFFER at once.
      - en_tier unit test: NO_BUFFER on an empty ring and six PUTs to one pool; the buffer
        ownership proof.
-     - see known issues
+     - runs: tier_no_buffer, tier_six_puts, top_no_buffer, top_one_pool; proof en_tier
    * - DR-4
      - Software reloads a profile between two degraded GETs, and the second rebuilds with a stale
        cached inverse. A reload during a PUT mixes two matrices in one object.
@@ -53,7 +54,7 @@ that covers it. The status column says whether that test runs in ``make test`` t
        shards are checked against the record's CRC32C.
      - en_rs unit test: coefficient write refused while busy. Reload between degraded GETs and a
        corrupt-parity MIGRATE need en_get.
-     - partly, en_get not built
+     - runs: en_rs_encode; the GET part waits for en_get
    * - DR-5
      - The first CQ write of a queue with six jobs in flight fails. The queue stops, and the other
        five jobs never free their slots or buffers.
@@ -62,7 +63,7 @@ that covers it. The status column says whether that test runs in ``make test`` t
        dropped and their slots freed. Ring and MSI accesses carry no job tag.
      - en_host unit test: CQ write SLVERR with jobs in flight beside another queue, SQ fetch
        DECERR, MSI DECERR.
-     - see known issues
+     - runs: en_host_ring_error, en_host_msi, top_err_cq, top_err_sq
    * - DR-6
      - A decompressor that drains a block only after decoding all of it gives 21.3 bytes per
        cycle for two engines, below 24.
@@ -79,7 +80,7 @@ that covers it. The status column says whether that test runs in ``make test`` t
        bytes only (the layout of DR-18).
      - en_stripe unit test and top-level PUT: objects ending on a stripe boundary, one byte past it
        and 64 * k + 1 bytes past it.
-     - see known issues
+     - runs: en_stripe_layout, top_stripe_edges
    * - DR-8
      - The next GET's first phase A waits for the current GET's last phase B, about 4,096 idle
        cycles per object.
@@ -102,14 +103,14 @@ that covers it. The status column says whether that test runs in ``make test`` t
      - A 4,096-bit valid vector per compressor, cleared in one cycle at block start.
      - en_lzc unit test: consecutive blocks on one engine repeating strings of the first at other
        positions, decoded by the lz4 library and compared with the model.
-     - see known issues
+     - runs: lzc_dr10
    * - DR-11
      - A long match at offset 288 makes every read of a row period touch the macro of the pending
        write, and the engine stalls one window in five.
      - medium
      - A history write buffer of three rows with forwarding.
      - en_lzc unit test: records repeating every 288 bytes, cycles per block measured.
-     - see known issues
+     - runs: lzc_dr11 (no stall, 8,253 cycles per 64 KiB block)
    * - DR-12
      - A block of 64 keyed records followed by the list of their keys makes every window match a
        different record. All three write buffer rows fill, and the next row has no place.
@@ -117,7 +118,7 @@ that covers it. The status column says whether that test runs in ``make test`` t
      - The window pipeline stalls while no buffer row is free, and the blocked write has priority
        in that cycle.
      - en_lzc unit test with the key-list block, every output decoded and compared.
-     - see known issues
+     - runs: lzc_keylist (2 stall cycles per block, no row lost)
    * - DR-13
      - An incompressible 1.5 MiB object in RS(8,3) fits its buffers, but MIGRATE into RS(4,2)
        writes 131,000 bytes past the end of every new buffer.
@@ -148,7 +149,7 @@ that covers it. The status column says whether that test runs in ``make test`` t
      - Parity has its own CRC and its own write client beside the data path. The raw-block limit
        remains.
      - An incompressible RS(12,4) throughput run; in the test plan.
-     - parity path built; raw-block limit open, see known issues
+     - parity path built; raw-block limit open (known issues); no RS(12,4) run yet
    * - DR-17
      - Three RS(16,4) PUTs hold 60 of a pool's 64 buffers, refill stops, and the fourth PUT waits on
        a ring read. One compressor is always idle.
@@ -156,7 +157,7 @@ that covers it. The status column says whether that test runs in ``make test`` t
      - Refill is limited by stored buffers plus refill reads in flight. Failed jobs return buffers
        to a separate return store of 320 entries (REQ-CALL-022, REQ-CALL-023).
      - en_tier unit test: back-to-back RS(16,4) admissions without ring waits.
-     - see known issues
+     - runs: tier_rs16
    * - DR-18
      - With the last stripe cut to r / k bytes per unit, en_stripe must know clen before it places
        byte 64 of the last stripe. A 16 MiB object of zeros into RS(16,4) with 16 KiB units
@@ -169,4 +170,4 @@ that covers it. The status column says whether that test runs in ``make test`` t
        bytes, and parity units are as long as data unit 0 of the stripe. Every byte is placed as it
        arrives. The last stripe's parity can grow by up to m * U compared with the plan.
      - en_stripe unit test of the layout for objects ending inside unit 0 and inside later units.
-     - see known issues
+     - runs: en_stripe_layout, top_stripe_edges

@@ -1,0 +1,89 @@
+Verification
+============
+
+The block is verified at three levels. Each unit has a self-checking testbench, the top level has a
+testbench that runs PUT commands through en_top against a behavioural AXI4 memory, and SymbiYosys
+proves the ordering and ownership properties at small sizes. Expected values come from the
+transaction-level reference model in ``dv/model/`` and from independent libraries (lz4, galois,
+crc32c), never from the design. The reference model and the top-level tests are written from the
+specification without reading the RTL.
+
+Running the tests
+-----------------
+
+``make test`` regenerates the requirement-to-test matrix (``doc/req_matrix.rst``) and fails when a
+requirement of a built feature has no test. It then checks the register header, runs the model's
+self-test, and runs every test listed in a ``tests.txt`` under ``dv/``. The runner
+(``scripts/run_tests.py``) starts each simulation from a random register state drawn from the
+test's fixed seed, with every bound checker active, and a test passes only when the simulator exits
+cleanly and the test printed ``TEST PASSED``. Every testbench holds a cycle watchdog that fails the
+test when it runs past its cycle budget. A test marked ``known=`` in its list is a known issue: it
+is run and reported, and does not fail the run.
+
+======================== ======== ================================================================
+Level                    Tests    Contents
+======================== ======== ================================================================
+common library           12       RAM wrappers (flop and macro builds), FIFO, CRC32C against the
+                                  crc32c package, all GF(2^8) products against galois, arbiters,
+                                  packer, realigner, register slice
+en_host                  8        register map, doorbells, WRR, CQ order and phase, full rings and
+                                  job table, drain, MSI and coalescing, ring errors, INVALID
+en_dma                   8        random clients against an AXI4 memory with reordering, errors,
+                                  interleaving, deep and slow memories, throughput
+en_tier                  12       tier rule, admission checks, pools, refill, aborts, clock
+en_split, en_merge       10       block cutting against a model, merge order with blocks finishing
+                                  out of order (DR-2), backpressure
+en_lzc                   10       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
+                                  backpressure; every block compared with the model and decoded by
+                                  the lz4 library
+en_stripe, en_rs         6        layout, parity against galois, CRCs and record for RS(4,2) to
+                                  RS(16,4) and k = 1, DR-7 edges, coefficient writes while busy
+top level                31+      PUT cases of ``doc/spec/testplan.rst``, including errors, resets
+                                  and the throughput run
+======================== ======== ================================================================
+
+Proofs
+------
+
+``make formal`` runs every proof under ``formal/``. Each proof property is an immediate assertion
+in a formal wrapper and is also written as a concurrent assertion in the unit's bound checker, so it
+runs in every simulation too. CI does not run ``make formal`` yet, because the en_tier proof takes
+about 16 minutes.
+
+=========== ============================================================ ========== ===========
+Proof       Property                                                     Engine     Depth
+=========== ============================================================ ========== ===========
+en_merge    every block of every object is delivered once and in order,  smtbmc     bounded
+            over two objects
+en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     34
+            it to software, an abort returns all of its buffers
+en_dma      each AXI ID returns its bursts to their owners in order,     smtbmc     unbounded
+            and no tag is lost                                           (k-ind.)   (induction
+                                                                                    depth 4)
+en_rs       a parity bank is never written while it still owes parity    abc pdr    unbounded
+            reads                                                        and smtbmc (bmc 24)
+en_host     a queue with DRAIN set has no job in flight 28 cycles later  smtbmc     64
+            (8 queues, 2 job slots, responses after one cycle)
+en_common   FIFO, arbiter, packer and realigner invariants               smtbmc     24
+=========== ============================================================ ========== ===========
+
+Mutants
+-------
+
+``make mutants`` applies one-line faults to copies of the tree and runs the owning unit's tests on
+each copy. ``scripts/mutants.py draw`` drew the lines once with shuf on a fixed seed, half of them
+from control logic, and picked each fault from a fixed operator list. The table
+``dv/mutants/table.tsv`` was committed before any run, and it lists these deliberate test bugs with
+their old and new text and the tests that run against them. A row leaves the table only when it
+does not build or its line is gone, and later draws only add rows. A mutant is killed when one of
+its tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no
+kill. A survivor needs a new test or a proof of equivalence, and at most two may be waived, each
+with a reason in ``dv/mutants/waivers.txt``. ``dv/mutants/units.txt`` names the units whose rows
+run in CI.
+
+What is not run
+---------------
+
+Line and branch coverage is not measured yet. The top-level testbench builds under Verilator, but
+no coverage build with the checkers has been made. The layout, the equivalence check and the
+gate-level simulation are not run.
