@@ -131,13 +131,16 @@ def apply(row, work):
     if not os.path.exists(path):
         return "line gone"
     lines = open(path).read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    # edits above a row move its line, so the nearest line with the same text stands for it
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return "line gone"
+    number = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
-    parse = subprocess.run(["slang", "--parse-only", "-q", path], capture_output=True)
+    parse = subprocess.run(["slang", "--parse-only", "-q", "-I", os.path.join(work, "rtl", "include"),
+                            path], capture_output=True)
     return None if parse.returncode == 0 else "does not build"
 
 
