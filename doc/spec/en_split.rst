@@ -151,6 +151,14 @@ addresses, lists longer than ``len``, short lists and failed lists with and with
 the failure. The bound checker ``en_split_chk`` asserts the handshakes, the in-flight limit, the
 per-block command sums and the dispatch order.
 
+In ``en_split_stall`` the blocks are steered to chosen compressors and one client is held stalled
+while every other interface stays ready. Whenever the design has been idle for 64 cycles, the
+testbench replays the cutting order against the 16-entry queue of the stalled client and the
+in-flight limit, and compares the blocks dispatched and the commands received by the other clients
+with that replay. The stalled client then takes one command and the comparison is repeated, so the
+point where the cutter stops is checked to the command. Between these stalls the client runs freely
+for a while, and all commands must still arrive in order.
+
 ======================== ======================================================================
 Test                     Case
 ======================== ======================================================================
@@ -158,4 +166,6 @@ en_split_random          40 objects, random list endings, stalls on every interf
 en_split_slowlist        slow list walker
 en_split_slowtaken       slow ``taken``, so the in-flight limit is reached
 en_split_rate            large segments, compressors at 8 bytes per cycle (REQ-SPLIT-011)
+en_split_stall           small segments, one client stalled and released a command at a time
+                         (REQ-SPLIT-010)
 ======================== ======================================================================

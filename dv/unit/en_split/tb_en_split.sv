@@ -1,14 +1,17 @@
-// covers: REQ-SPLIT-001 REQ-SPLIT-002 REQ-SPLIT-003 REQ-SPLIT-004 REQ-SPLIT-005 REQ-SPLIT-006 REQ-SPLIT-007 REQ-SPLIT-008 REQ-SPLIT-009 REQ-SPLIT-011
+// covers: REQ-SPLIT-001 REQ-SPLIT-002 REQ-SPLIT-003 REQ-SPLIT-004 REQ-SPLIT-005 REQ-SPLIT-006 REQ-SPLIT-007 REQ-SPLIT-008 REQ-SPLIT-009 REQ-SPLIT-010 REQ-SPLIT-011
 module tb_en_split;
 
   localparam int MaxCycles = 2000000;
   localparam int Engines = 4;
   localparam int InFlightMax = 8;
   localparam int BlockBytes = 65536;
+  localparam int CmdDepth = 16;
+  localparam int StallQuiet = 64;
 
   // scenarios
   localparam int ModeRandom = 0;
   localparam int ModeRate = 1;
+  localparam int ModeStall = 2;
 
   // list endings
   localparam int EndExact = 0;
@@ -143,6 +146,7 @@ module tb_en_split;
   block_t blocks[$];
   cmd_t cmds[$];
   bit obj_failed[$];
+  int block_eng[$];
 
   int cycle;
   int errors;
@@ -160,6 +164,11 @@ module tb_en_split;
   function automatic int unsigned pick_seg_len();
     int choice = $urandom_range(0, 9);
     if (mode == ModeRate) return $urandom_range(4096, 200000);
+    if (mode == ModeStall) begin
+      if (choice < 5) return $urandom_range(1, 512);
+      if (choice < 8) return $urandom_range(513, 4096);
+      return $urandom_range(4097, 40000);
+    end
     if (choice < 3) return $urandom_range(1, 64);
     if (choice < 7) return $urandom_range(65, 9000);
     if (choice < 8) return 4096;
@@ -169,6 +178,10 @@ module tb_en_split;
   function automatic int unsigned pick_obj_len();
     int choice = $urandom_range(0, 9);
     if (mode == ModeRate) return $urandom_range(3 * BlockBytes, 6 * BlockBytes);
+    if (mode == ModeStall) begin
+      if (choice < 3) return $urandom_range(1, 3000);
+      return $urandom_range(3000, 3 * BlockBytes + 1000);
+    end
     if (choice < 3) return $urandom_range(1, 3000);
     if (choice < 4) return BlockBytes * $urandom_range(1, 3);
     if (choice < 5) return BlockBytes * $urandom_range(1, 3) + $urandom_range(0, 1) * 2 - 1;
@@ -320,7 +333,7 @@ module tb_en_split;
     end else begin
       if (splan_valid && splan_ready) splan_valid <= 1'b0;
       if ((!splan_valid || splan_ready) && plan_next < objects &&
-          (mode == ModeRate || $urandom_range(0, 99) < 60)) begin
+          (mode != ModeRandom || $urandom_range(0, 99) < 60)) begin
         splan_valid  <= 1'b1;
         splan_job    <= obj_job[plan_next];
         splan_len    <= obj_len[plan_next];
@@ -343,7 +356,7 @@ module tb_en_split;
       walk_seg  = 0;
       walk_cmds = 0;
     end else begin
-      sgl_cmd_ready <= (mode == ModeRate) || ($urandom_range(0, 99) < 50);
+      sgl_cmd_ready <= (mode != ModeRandom) || ($urandom_range(0, 99) < 50);
       if (sgl_cmd_valid && sgl_cmd_ready) begin
         automatic int o = walk_cmds;
         if (sgl_cmd_addr != obj_sgl[o] || sgl_cmd_cnt != obj_seg_count[o] || sgl_cmd_job != obj_job[o])
@@ -382,6 +395,7 @@ module tb_en_split;
   int disp_seen;
   int inflight;
   int taken_wait;
+  int taken_count;
   int disp_queue[$];
   bit blk_reads_done[int];
   bit short_flag[int];
@@ -402,7 +416,8 @@ module tb_en_split;
             errors++;
           end
           eng_blocks[e].push_back(dispatched);
-          eng_busy[e] = (mode == ModeRate) ? (k.len + 7) / 8 : $urandom_range(1, 400);
+          if (mode == ModeStall) eng_busy[e] = 0;
+          else eng_busy[e] = (mode == ModeRate) ? (k.len + 7) / 8 : $urandom_range(1, 400);
           dispatched++;
           inflight++;
         end else if (eng_busy[e] > 0 && (mode != ModeRate || eng_blocks[e].size() <= 1)) begin
@@ -410,8 +425,10 @@ module tb_en_split;
         end
       end
       for (int e = 0; e < Engines; e++) begin
-        blk_ready[e] <= (eng_busy[e] == 0) && eng_blocks[e].size() <= 1 &&
-            (mode == ModeRate || $urandom_range(0, 99) < 70);
+        if (mode == ModeStall) blk_ready[e] <= dispatched < blocks.size() && block_eng[dispatched] == e;
+        else
+          blk_ready[e] <= (eng_busy[e] == 0) && eng_blocks[e].size() <= 1 &&
+              (mode == ModeRate || $urandom_range(0, 99) < 70);
       end
       if ($countones(blk_valid & blk_ready) > 1) begin
         $error("two blocks dispatched in one cycle");
@@ -419,6 +436,69 @@ module tb_en_split;
       end
     end
   end
+
+  // stalled client
+  int stall_eng;
+  int stall_steps;
+  int stall_run;
+  int stall_quiet;
+  bit stall_ready;
+  int stall_checks;
+  int stall_full;
+  int stall_room;
+  int stall_pass;
+  int eng_cmd_total[Engines];
+
+  wire port_busy = (splan_valid && splan_ready) || (sgl_cmd_valid && sgl_cmd_ready) ||
+      (sgl_seg_valid && sgl_seg_ready) || |(blk_valid & blk_ready) || |(rd_cmd_valid & rd_cmd_ready) ||
+      (disp_valid && disp_ready) || taken;
+
+  // with every other interface ready, a quiet design has cut as far as its limits allow, so replay
+  // the cutting order against those limits and compare with what the sinks received
+  function automatic void stall_check();
+    int consumed = eng_cmd_total[stall_eng];
+    int pushed = 0;
+    int want_blocks = 0;
+    int want_cmds[Engines] = '{default: 0};
+    bit queue_full = 0;
+    bit room = 0;
+    bit pass = 0;
+
+    for (int b = 0; b < blocks.size() && !queue_full; b++) begin
+      automatic int e = block_eng[b];
+      if (b >= taken_count + InFlightMax) break;
+      want_blocks++;
+      if (e != stall_eng && pushed > consumed) room = 1;
+      for (int i = 0; i < blocks[b].cmds; i++) begin
+        if (e != stall_eng) begin
+          if (pushed - consumed == CmdDepth) pass = 1;
+          want_cmds[e]++;
+        end else if (pushed - consumed == CmdDepth) begin
+          queue_full = 1;
+          break;
+        end else begin
+          pushed++;
+        end
+      end
+    end
+
+    stall_checks++;
+    stall_full += queue_full;
+    stall_room += room;
+    stall_pass += pass;
+    if (dispatched != want_blocks) begin
+      $error("stall check %0d: %0d blocks dispatched, expected %0d with %0d commands taken by engine %0d",
+             stall_checks, dispatched, want_blocks, consumed, stall_eng);
+      errors++;
+    end
+    for (int e = 0; e < Engines; e++) begin
+      if (e != stall_eng && eng_cmd_total[e] != want_cmds[e]) begin
+        $error("stall check %0d: engine %0d received %0d commands, expected %0d with %0d taken by engine %0d",
+               stall_checks, e, eng_cmd_total[e], want_cmds[e], consumed, stall_eng);
+        errors++;
+      end
+    end
+  endfunction
 
   // read command sinks, checked against the cutting model
   int eng_cmd_index[Engines];
@@ -432,13 +512,37 @@ module tb_en_split;
       for (int e = 0; e < Engines; e++) begin
         eng_cmd_index[e] = 0;
         eng_cmd_shown[e] = 0;
+        eng_cmd_total[e] = 0;
       end
+      stall_ready = 0;
+      stall_run   = 0;
+      stall_quiet = 0;
     end else begin
+      // the stalled client takes one command per quiet period, then runs free for a while
+      if (mode == ModeStall) begin
+        stall_quiet = port_busy ? 0 : stall_quiet + 1;
+        stall_ready = 0;
+        if (stall_run > 0) begin
+          stall_ready = 1;
+          if (--stall_run == 0) stall_steps = $urandom_range(10, 60);
+        end else if (stall_quiet == StallQuiet) begin
+          stall_check();
+          if (stall_steps > 0 && rd_cmd_valid[stall_eng]) begin
+            stall_steps--;
+            stall_ready = 1;
+          end else begin
+            stall_run = $urandom_range(20, 200);
+          end
+        end
+      end
+
       for (int e = 0; e < Engines; e++) begin
-        rd_cmd_ready[e] <= (mode == ModeRate) || ($urandom_range(0, 99) < 60);
+        if (mode == ModeStall) rd_cmd_ready[e] <= (e != stall_eng) || stall_ready;
+        else rd_cmd_ready[e] <= (mode == ModeRate) || ($urandom_range(0, 99) < 60);
         if (rd_cmd_valid[e] && !eng_cmd_shown[e]) eng_cmd_since[e] = cycle;
         eng_cmd_shown[e] = rd_cmd_valid[e] && !rd_cmd_ready[e];
         if (rd_cmd_valid[e] && rd_cmd_ready[e]) begin
+          eng_cmd_total[e]++;
           if (eng_blocks[e].size() == 0) begin
             $error("engine %0d: read command without a block", e);
             errors++;
@@ -477,11 +581,15 @@ module tb_en_split;
     if (!rst_n) begin
       disp_ready <= 1'b0;
       taken      <= 1'b0;
-      disp_seen  = 0;
-      taken_wait = 0;
+      disp_seen   = 0;
+      taken_wait  = 0;
+      taken_count = 0;
     end else begin
-      disp_ready <= (mode == ModeRate) || ($urandom_range(0, 99) < 60);
-      if (taken) inflight--;
+      disp_ready <= (mode != ModeRandom) || ($urandom_range(0, 99) < 60);
+      if (taken) begin
+        inflight--;
+        taken_count++;
+      end
       if (disp_valid && disp_ready) begin
         automatic block_t k = blocks[disp_seen];
         if (disp_job != k.job || disp_tag != k.tag || disp_last != k.last) begin
@@ -494,7 +602,7 @@ module tb_en_split;
       taken <= 1'b0;
       if (disp_queue.size() != 0 && blk_reads_done.exists(disp_queue[0]) && !taken) begin
         if (taken_wait == 0) begin
-          taken_wait = (mode == ModeRate) ? 1 : $urandom_range(1, taken_max);
+          taken_wait = (mode != ModeRandom) ? 1 : $urandom_range(1, taken_max);
         end else if (--taken_wait == 0) begin
           taken <= 1'b1;
           void'(disp_queue.pop_front());
@@ -532,6 +640,12 @@ module tb_en_split;
     if (!$value$plusargs("objects=%d", count)) count = 30;
     if (!$value$plusargs("seg=%d", seg_pct)) seg_pct = 70;
     if (!$value$plusargs("taken=%d", taken_max)) taken_max = 30;
+    if (!$value$plusargs("stall=%d", stall_eng)) stall_eng = 1;
+    if (!$value$plusargs("steps=%d", stall_steps)) stall_steps = 40;
+    stall_checks = 0;
+    stall_full   = 0;
+    stall_room   = 0;
+    stall_pass   = 0;
     objects   = 0;
     errors    = 0;
     cycle     = 0;
@@ -539,6 +653,7 @@ module tb_en_split;
     for (int o = 0; o < count; o++) begin
       automatic int choice = $urandom_range(0, 9);
       if (mode == ModeRate) add_object(EndExact);
+      else if (mode == ModeStall) add_object(choice < 8 ? EndExact : EndLong);
       else if (choice < 5) add_object(EndExact);
       else if (choice < 7) add_object(EndLong);
       else if (choice < 8) add_object(EndShort);
@@ -547,6 +662,12 @@ module tb_en_split;
     end
     bytes = 0;
     foreach (obj_len[o]) bytes += obj_len[o];
+    if (mode == ModeStall) begin
+      foreach (blocks[b]) begin
+        if ($urandom_range(0, 99) < 35) block_eng.push_back(stall_eng);
+        else block_eng.push_back((stall_eng + $urandom_range(1, Engines - 1)) % Engines);
+      end
+    end
     $display("%0d objects, %0d blocks, %0d commands, %0d bytes", objects, blocks.size(), cmds.size(), bytes);
 
     rst_n = 1'b0;
@@ -570,6 +691,24 @@ module tb_en_split;
       $display("%0d bytes in %0d cycles, ideal %0d", bytes, engine_cycles, ideal);
       if (engine_cycles > ideal + ideal / 50 + 500) begin
         $error("compressors not kept busy: %0d cycles for %0d", engine_cycles, ideal);
+        errors++;
+      end
+    end
+    if (mode == ModeStall) begin
+      automatic int want_total[Engines] = '{default: 0};
+      foreach (blocks[b]) want_total[block_eng[b]] += blocks[b].cmds;
+      for (int e = 0; e < Engines; e++) begin
+        if (eng_cmd_total[e] != want_total[e]) begin
+          $error("engine %0d received %0d commands, expected %0d", e, eng_cmd_total[e], want_total[e]);
+          errors++;
+        end
+      end
+
+      // the run must have stopped on a full queue and cut past a stalled client
+      $display("%0d stall checks, %0d on a full queue, %0d past pending commands, %0d past a full queue",
+               stall_checks, stall_full, stall_room, stall_pass);
+      if (stall_full < 20 || stall_room < 10 || stall_pass < 3) begin
+        $error("stall scenario too weak");
         errors++;
       end
     end
