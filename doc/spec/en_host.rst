@@ -127,7 +127,7 @@ The first cycle after capture decodes the address. The second selects the addres
 registers and status into a staging register, which is the first stage of the read multiplexer. The
 third selects the register within the page, checks the write and applies it, and the response is
 registered at its end. A new write is not captured until the previous B response has been taken,
-and the same holds for reads.
+and the same holds for reads, so a read held by a low ``rready`` keeps the next read in AR.
 
 The ready outputs are gated with the synchronized reset, so they are low during reset and high in
 the first cycle after it.
@@ -154,7 +154,8 @@ queue can be reprogrammed after a ring error.
   and the next CQ entry of the queue is written at index 0 with phase 1.
 - REQ-HOST-005: a write and a read presented in the same cycle are both served, and the read returns
   the written value when both name the same register. An access presented in the first cycle after
-  reset is accepted in that cycle.
+  reset is accepted in that cycle. Reads presented back to back, with ``rready`` low for any number
+  of cycles, are each answered exactly once, in order and with their own data.
 
 Status
 ~~~~~~
@@ -260,16 +261,20 @@ Coalescing and MSI
 
 Each queue counts the CQ entries whose B response arrived without error since its last MSI, and
 records a deadline COAL.time cycles after the first of them. An MSI is requested when the count
-reaches COAL.count or the deadline passes. A scan visits one group of eight queues per cycle and
-offers the first requesting queue to the writer, which sends MSI_DATA to MSI_LO/HI as a 4-byte write.
-The count is cleared when the MSI command is issued, with the done pipeline taken into account, so
-every entry whose B response arrived before the MSI was issued is covered by it. COAL.count of 0
-disables the queue's MSIs. An MSI write error sets the global MSI_ERROR and touches no job.
+reaches COAL.count or the deadline passes. The deadline is compared in every cycle while the count
+is not zero, including a cycle in which a further entry is counted. A scan visits one group of eight
+queues per cycle and offers the first requesting queue to the writer, which sends MSI_DATA to
+MSI_LO/HI as a 4-byte write. The count is cleared when the MSI command is issued, with the done
+pipeline taken into account, so every entry whose B response arrived before the MSI was issued is
+covered by it. COAL.count of 0 disables the queue's MSIs. An MSI write error sets the global
+MSI_ERROR and touches no job.
 
 - REQ-HOST-014: an MSI is written only after at least one new CQ entry has its B response, and only
   when COAL.count entries have their B response since the last MSI or COAL.time cycles have passed
   since the first of them. Every such entry is eventually covered by an MSI, and a queue with
-  COAL.count of 0 sends none.
+  COAL.count of 0 sends none. When fewer than COAL.count entries arrive and the write client is
+  ready, the MSI command is issued between COAL.time and COAL.time + 40 cycles after the B response
+  of the first of them, whenever the later ones arrive.
 - REQ-HOST-015: an MSI write error sets STATUS.MSI_ERROR, which a write of 1 clears, and every job
   completes as without it.
 
@@ -278,17 +283,23 @@ Ring errors
 
 An SQ fetch error or a CQ write error sets the queue's RING_ERROR, which stops its fetch, and marks
 every job of the queue lost. Lost jobs run to their end, including ``jrel``, and the writer drops
-their CQ entries in SQ order and frees their slots. A CQ entry that the writer had already
-presented when the error arrived is still written. The lost index is the failing entry's SQ index
-for a CQ write error, and for an SQ fetch error the SQ index of the queue's oldest job whose entry
-had not reached the writer's send stage. Other queues are not affected.
+their CQ entries in SQ order and frees their slots. A CQ entry that the writer had already presented
+when the error arrived is still written. A dropped entry and the B response of an earlier entry of
+the same queue can free two slots of the queue in one cycle, and the queue's job count takes both,
+so it reaches zero once the last job of the queue has ended. DRAINED and IDLE then follow, and SIZE
+and the ring bases can be written to restart the queue. The lost index is the failing entry's SQ
+index for a CQ write error, and for an SQ fetch error the SQ index of the queue's oldest job whose
+entry had not reached the writer's send stage. Other queues are not affected.
 
 - REQ-HOST-016: after a CQ write error, RING_ERROR is set, the lost index equals the SQ index of the
   failed entry, the queue fetches nothing more until RING_ERROR is cleared, every slot of the queue
   is freed and other queues complete normally.
 - REQ-HOST-017: after an SQ fetch error, RING_ERROR is set, the lost index equals the number of CQ
   entries of the queue written since the ring was set up (for a ring that has not wrapped), and the
-  jobs of the queue free their slots without further CQ writes.
+  jobs of the queue free their slots without further CQ writes. After a CQ write error or an SQ
+  fetch error, whatever the timing of the B responses of the entries written before it, the job
+  count of the queue returns to zero when its last job ends, and after RING_ERROR is cleared and
+  SIZE is written the queue completes new entries from index 0.
 
 Drain bound
 ~~~~~~~~~~~
@@ -337,10 +348,28 @@ msi         coalescing by count and by time, COAL.count 0, MSI errors
 ring_error  CQ write error with jobs in flight beside a running queue, SQ fetch
             error, restart of the queue
 invalid     every malformed entry and the three unbuilt opcodes
+reads       200 reads back to back with random ``rready``, local and forwarded
 =========== =====================================================================
 
+The testbench ``dv/unit/en_host/tb_en_host_cpl.sv`` drives en_host_cpl alone, as the fetch side
+would, and holds back the B responses of the write client so that their timing can be swept.
+
+============ =====================================================================
+Case         Checks
+============ =====================================================================
+ring_error   SQ fetch and CQ write errors while earlier entries wait for their B
+             response, with the responses swept across the cycles in which the
+             lost entries are dropped, job counts, lost index, restart
+msi_deadline two entries with COAL.count 8, the second one counted from three
+             cycles before to three cycles after the deadline of the first, for
+             COAL.time of 1, 3, 40 and 100
+============ =====================================================================
+
 The bound checkers ``en_host_chk``, ``en_host_fetch_chk`` and ``en_host_cpl_chk`` hold the
-handshake, overflow and job state assertions and the drain bound.
+handshake, overflow and job state assertions and the drain bound. The fetch checker requires that a
+commit takes a slot that is still free and reads a head that is still current, which fails when two
+grants overlap. The completion checker compares each queue's job count and unissued count with the
+slots of the job table that belong to the queue.
 
 The proof in ``formal/en_host`` places en_host with QUEUES = 8 and SLOTS = 2 in an environment that
 accepts every command at once, returns arbitrary SQ entries and errors one cycle later, completes

@@ -4,6 +4,7 @@ module en_host_cpl_chk #(
     input logic clk,
     input logic rst_n,
     input logic [2:0] job_state[16],
+    input logic [5:0] job_queue[16],
     input logic alloc_valid,
     input logic [3:0] alloc_job,
     input logic dec_valid,
@@ -65,12 +66,34 @@ module en_host_cpl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_cmd_fire |-> track_in_ready)
   else $error("en_host_cpl: write issued with the tracking queue full");
 
+  // queue counters match the job table
+  logic [4:0] live_count[QUEUES];
+  logic [4:0] unissued_count[QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      live_count[q] = '0;
+      unissued_count[q] = '0;
+    end
+    for (int j = 0; j < 16; j++) begin
+      if (job_state[j] != JobFree) live_count[job_queue[j]]++;
+      if (job_state[j] != JobFree && job_state[j] != JobIssued) unissued_count[job_queue[j]]++;
+    end
+  end
+
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     a_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
-        q_unissued[q] <= sts_q_inflight[q*5+:5] && sts_q_inflight[q*5+:5] <= 5'd16)
+        sts_q_inflight[q*5+:5] == live_count[q] && q_unissued[q] == unissued_count[q])
     else
-      $error("en_host_cpl: queue %0d counts %0d of %0d", q, q_unissued[q], sts_q_inflight[q*5+:5]);
+      $error(
+          "en_host_cpl: queue %0d counts %0d of %0d, job table holds %0d of %0d",
+          q,
+          q_unissued[q],
+          sts_q_inflight[q*5+:5],
+          unissued_count[q],
+          live_count[q]
+      );
   end
 
 endmodule
@@ -81,6 +104,7 @@ bind en_host_cpl en_host_cpl_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .job_state      (job_state),
+    .job_queue      (job_queue),
     .alloc_valid    (alloc_valid),
     .alloc_job      (alloc_job),
     .dec_valid      (dec_valid),

@@ -1,4 +1,5 @@
 module en_host_fetch_chk #(
+    parameter int QUEUES  = 64,
     parameter int CREDITS = 4
 ) (
     input logic clk,
@@ -8,10 +9,11 @@ module en_host_fetch_chk #(
     input logic rd_dat_valid,
     input logic order_out_valid,
     input logic commit,
-    input logic cmd_in_ready,
-    input logic order_in_ready,
+    input logic [5:0] queue_s4,
+    input logic [3:0] slot_s4,
     input logic [11:0] head_s4,
-    input logic [11:0] tail_s4,
+    input logic [11:0] sq_head[QUEUES],
+    input logic [15:0] cpl_slot_free,
     input logic [$clog2(CREDITS+1)-1:0] credit_owed,
     input logic [$clog2(CREDITS+1)-1:0] adm_count,
     input logic grant_valid_s3,
@@ -27,10 +29,14 @@ module en_host_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_dat_valid |-> order_out_valid)
   else $error("en_host_fetch: returned entry with no fetch outstanding");
 
-  a_commit_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> cmd_in_ready && order_in_ready && head_s4 != tail_s4)
-  else $error("en_host_fetch: commit without room or entries");
+  // state read at the grant is still current when the entry is committed
+  a_commit_head :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> head_s4 == sq_head[queue_s4])
+  else $error("en_host_fetch: commit of queue %0d at stale head %0d", queue_s4, head_s4);
+
+  a_commit_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> cpl_slot_free[slot_s4])
+  else $error("en_host_fetch: commit into job slot %0d that is taken", slot_s4);
 
   a_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) credit_owed + adm_count <= CREDITS)
@@ -44,6 +50,7 @@ module en_host_fetch_chk #(
 endmodule
 
 bind en_host_fetch en_host_fetch_chk #(
+    .QUEUES (QUEUES),
     .CREDITS(CREDITS)
 ) u_chk (
     .clk            (clk),
@@ -53,10 +60,11 @@ bind en_host_fetch en_host_fetch_chk #(
     .rd_dat_valid   (rd_dat_valid),
     .order_out_valid(order_out_valid),
     .commit         (commit),
-    .cmd_in_ready   (cmd_in_ready),
-    .order_in_ready (order_in_ready),
+    .queue_s4       (queue_s4),
+    .slot_s4        (slot_s4),
     .head_s4        (head_s4),
-    .tail_s4        (tail_s4),
+    .sq_head        (sq_head),
+    .cpl_slot_free  (cpl_slot_free),
     .credit_owed    (credit_owed),
     .adm_count      (adm_count),
     .grant_valid_s3 (grant_valid_s3),

@@ -434,8 +434,8 @@ module en_host_cpl #(
       wire [7:0] coal_limit = cfg_q_coal[q*32+:8];
       wire alloc_hit = alloc_valid && alloc_queue == q;
       wire out_hit = (wr_issue || wr_drop) && wr_queue == q;
-      wire free_hit = (done_valid_s1 && done_kind_s1 == TRACK_CQ && done_queue_s1 == q) ||
-          (wr_drop && wr_queue == q);
+      wire done_hit = done_valid_s1 && done_kind_s1 == TRACK_CQ && done_queue_s1 == q;
+      wire drop_hit = wr_drop && wr_queue == q;
       wire cqerr_hit = cqerr_s1 && done_queue_s1 == q;
       wire ferr_hit = ferr_valid_s1 && ferr_queue_s1 == q;
       wire count_hit = cpl_done_s2 && cpl_queue_s2 == q && coal_limit != 8'd0;
@@ -461,7 +461,8 @@ module en_host_cpl #(
           end
 
           q_unissued[q] <= q_unissued[q] + {4'd0, alloc_hit} - {4'd0, out_hit};
-          q_inflight[q] <= q_inflight[q] + {4'd0, alloc_hit} - {4'd0, free_hit};
+          // a write done and a dropped entry of the queue can end two jobs in one cycle
+          q_inflight[q] <= q_inflight[q] + {4'd0, alloc_hit} - {4'd0, done_hit} - {4'd0, drop_hit};
 
           if ((cqerr_hit || ferr_hit) && !q_rerr[q]) begin
             q_rerr[q] <= 1'b1;
@@ -486,14 +487,16 @@ module en_host_cpl #(
           if (msi_hit) begin
             q_coal_count[q] <= 8'd0;
             q_due[q]        <= 1'b0;
-          end else if (count_hit) begin
-            if (q_coal_count[q] != 8'hFF) q_coal_count[q] <= q_coal_count[q] + 8'd1;
-            if (q_coal_count[q] == 8'd0) begin
+          end else begin
+            if (count_hit && q_coal_count[q] != 8'hFF) q_coal_count[q] <= q_coal_count[q] + 8'd1;
+
+            // the deadline is checked in every cycle, a done counted in that cycle included
+            if (count_hit && q_coal_count[q] == 8'd0) begin
               q_deadline[q] <= now + cpl_time_s2;
               q_due[q]      <= cpl_time_s2 == 24'd0;
+            end else if (q_coal_count[q] != 8'd0 && now == q_deadline[q]) begin
+              q_due[q] <= 1'b1;
             end
-          end else if (q_coal_count[q] != 8'd0 && now == q_deadline[q]) begin
-            q_due[q] <= 1'b1;
           end
         end
       end

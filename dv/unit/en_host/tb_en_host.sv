@@ -1393,6 +1393,74 @@ module tb_en_host;
     end
   endtask
 
+  // reads back to back with a random rready, each answered once and in order
+  task automatic case_reads();
+    bit [15:0] addrs[$];
+    bit [31:0] wants[$];
+    int issued;
+    int taken;
+    for (int q = 0; q < 16; q++) reg_write(qreg(q, EN_RQ_MSI_DATA), 32'h5EED_0000 + 32'h111 * q);
+    for (int n = 0; n < 200; n++) begin
+      int pick;
+      pick = $urandom_range(0, 19);
+      if (pick < 16) begin
+        addrs.push_back(qreg(pick, EN_RQ_MSI_DATA));
+        wants.push_back(32'h5EED_0000 + 32'h111 * pick);
+      end else if (pick < 18) begin
+        addrs.push_back(EN_R_VERSION);
+        wants.push_back(EN_VERSION);
+      end else begin
+        addrs.push_back(16'h0014);
+        wants.push_back(32'h7000_0014);
+      end
+    end
+    issued = 0;
+    taken  = 0;
+    fork
+      begin
+        foreach (addrs[n]) begin
+          @(negedge clk);
+          s_axil_araddr  = addrs[n];
+          s_axil_arvalid = 1'b1;
+          do @(posedge clk); while (!s_axil_arready);
+          issued++;
+          if ($urandom_range(0, 1)) begin
+            @(negedge clk);
+            s_axil_arvalid = 1'b0;
+            repeat ($urandom_range(0, 5)) @(negedge clk);
+          end
+        end
+      end
+      begin
+        while (taken < addrs.size()) begin
+          @(negedge clk);
+          s_axil_rready = $urandom_range(0, 2) == 0 ? 1'b0 : 1'b1;
+          if ($urandom_range(0, 15) == 0) begin
+            s_axil_rready = 1'b0;
+            repeat ($urandom_range(5, 30)) @(negedge clk);
+            s_axil_rready = 1'b1;
+          end
+          @(posedge clk);
+          if (s_axil_rvalid && s_axil_rready) begin
+            if (s_axil_rresp != EN_RESP_OKAY || s_axil_rdata != wants[taken]) begin
+              $error("read %0d of 0x%04h returned 0x%h resp %0d, expected 0x%h", taken,
+                     addrs[taken], s_axil_rdata, s_axil_rresp, wants[taken]);
+              errors++;
+            end
+            taken++;
+          end
+        end
+      end
+    join
+    @(negedge clk);
+    s_axil_rready = 1'b1;
+    wait_cycles(50);
+    if (s_axil_rvalid || issued != addrs.size()) begin
+      $error("%0d reads issued, %0d answered, a response left over", issued, taken);
+      errors++;
+    end
+  endtask
+
   string name;
 
   initial begin
@@ -1421,6 +1489,7 @@ module tb_en_host;
       "msi": case_msi();
       "ring_error": case_ring_error();
       "invalid": case_invalid();
+      "reads": case_reads();
       default: $fatal(1, "unknown case %s", name);
     endcase
     for (int q = 0; q < 64; q++) begin
