@@ -236,13 +236,19 @@ Every macro serves one access per cycle, in this order of priority:
 2. the pending rows, each written when its macro is free,
 3. a copy read for the encoder, or for the output stage while a raw block is sent.
 
+A pending row leaves the buffer only in the cycle its macro writes it. Both pending rows can belong
+to the same macro, for example when window reads keep one row blocked while the other slot passes
+through the next seven rows. The macro then takes the row of slot 0 first, and the row of slot 1
+stays pending and is written in a later cycle.
+
 Reads of a row that is filling or pending are served from the buffer and take no macro. A copy read
 of a row that the window read fetches in the same cycle shares that access. When the filling row is
-full and both pending rows are still blocked by window reads, no row is free. The window pipeline
-then stalls for a cycle, no window read is issued, and the pending rows are written. No row is ever
-dropped or overwritten. Such stalls occur when the history reads hit the macros of both pending rows
-for several windows in a row, for example when every window reads from a different record of a key
-table. The last row of a block stays in the buffer until the next block starts.
+full and both pending rows are still blocked, no row is free. The window pipeline then stalls for a
+cycle and no window read is issued, so every pending row is written, except that of two rows of one
+macro only the row of slot 0 is written. Such stalls occur when the history reads hit the macros of
+both pending rows for several windows in a row, for example when every window reads from a
+different record of a key table. The last row of a block stays in the buffer until the next block
+starts.
 
 Sequence encoder
 ~~~~~~~~~~~~~~~~
@@ -291,8 +297,11 @@ Requirements
   at a full FIFO when en_dma sends no more beats than its credit allows.
 - REQ-LZC-008: blocks of 1 to 13 bytes are sent raw.
 - REQ-LZC-009: no entry written by an earlier block is a candidate in a later block.
-- REQ-LZC-010: the write buffer never drops or overwrites a row. When no buffer row is free, the
-  window pipeline takes no window and every pending row is written in that cycle.
+- REQ-LZC-010: the write buffer never drops or overwrites a row, and every history read returns the
+  bytes of the block already written at the rows it reads. A macro takes at most one pending row per
+  cycle, and a pending row leaves the buffer only in a cycle in which its macro writes that row.
+  When no buffer row is free, the window pipeline takes no window in that cycle, and every pending
+  row is written unless both pending rows belong to one macro, in which case one of them is written.
 - REQ-LZC-011: a 64 KiB block of records repeating every 288 bytes is compressed without write
   buffer stalls, at no less than 7.9 input bytes per cycle from the blk transfer to binfo.
 - REQ-LZC-012: valid is held until ready, and the payload of binfo and bdat is stable while valid is

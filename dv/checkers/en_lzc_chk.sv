@@ -1,40 +1,57 @@
 module en_lzc_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         blk_valid,
-    input logic         blk_ready,
-    input logic [ 16:0] blk_len,
-    input logic         src_valid,
-    input logic [  6:0] src_bytes,
-    input logic         src_eop,
-    input logic         src_credit,
-    input logic         binfo_valid,
-    input logic         binfo_ready,
-    input logic [ 56:0] binfo_payload,
-    input logic         bdat_valid,
-    input logic         bdat_ready,
-    input logic [256:0] bdat_payload,
-    input logic         in_fifo_ready,
-    input logic         seq_fifo_valid,
-    input logic         seq_fifo_ready,
+    input logic          clk,
+    input logic          rst_n,
+    input logic          blk_valid,
+    input logic          blk_ready,
+    input logic [  16:0] blk_len,
+    input logic          src_valid,
+    input logic [   6:0] src_bytes,
+    input logic          src_eop,
+    input logic          src_credit,
+    input logic          binfo_valid,
+    input logic          binfo_ready,
+    input logic [  56:0] binfo_payload,
+    input logic          bdat_valid,
+    input logic          bdat_ready,
+    input logic [ 256:0] bdat_payload,
+    input logic          in_fifo_ready,
+    input logic          seq_fifo_valid,
+    input logic          seq_fifo_ready,
     // verilator lint_off UNUSEDSIGNAL
     // only the match lengths and offsets of the entry are checked
-    input logic [119:0] seq_fifo_data,
+    input logic [ 119:0] seq_fifo_data,
     // verilator lint_on UNUSEDSIGNAL
-    input logic         piece_fifo_valid,
-    input logic         piece_fifo_ready,
-    input logic         info_fifo_valid,
-    input logic         info_fifo_ready,
-    input logic         word_fifo_valid,
-    input logic         word_fifo_ready,
-    input logic         buf_stall,
-    input logic         feed_emit,
-    input logic         fill_full,
-    input logic [  1:0] pend_valid,
-    input logic [  1:0] pend_write,
-    input logic         wr_take,
-    input logic         wr_row_done,
-    input logic         slot_free
+    input logic          piece_fifo_valid,
+    input logic          piece_fifo_ready,
+    input logic          info_fifo_valid,
+    input logic          info_fifo_ready,
+    input logic          word_fifo_valid,
+    input logic          word_fifo_ready,
+    input logic          buf_stall,
+    input logic          feed_emit,
+    input logic          fill_full,
+    input logic [   1:0] pend_valid,
+    input logic [   1:0] pend_write,
+    input logic          wr_take,
+    input logic          wr_row_done,
+    input logic          slot_free,
+    input logic          start,
+    input logic [   1:0] wr_lane,
+    input logic [  63:0] wr_data,
+    input logic [  21:0] pend_row,
+    input logic [ 511:0] pend_data,
+    input logic [   7:0] ram_en,
+    input logic [   7:0] ram_we,
+    input logic [  63:0] ram_addr,
+    input logic [2047:0] ram_wdata,
+    input logic          rd_issue,
+    input logic [  10:0] rd_row,
+    input logic          rd_two,
+    input logic [ 511:0] rd_data,
+    input logic          copy_grant,
+    input logic [  10:0] copy_row,
+    input logic          copy_two,
+    input logic [ 511:0] copy_data
 );
 
   // sequence entry fields
@@ -84,9 +101,120 @@ module en_lzc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) buf_stall |-> !feed_emit)
   else $error("en_lzc: window taken while no buffer row is free");
 
+  // of two pending rows on one macro only one can be written
+  logic [2:0] pend_macro0;
+  logic [2:0] pend_macro1;
+  logic       pend_same;
+
+  assign pend_macro0 = pend_row[2:0];
+  assign pend_macro1 = pend_row[13:11];
+  assign pend_same   = pend_valid == 2'b11 && pend_macro0 == pend_macro1;
+
   a_stall_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_stall |-> pend_write == pend_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_stall |-> pend_write == pend_valid || (pend_same && pend_write != 2'b00))
   else $error("en_lzc: pending rows not written in a stall cycle");
+
+  a_one_write_per_macro :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_write == 2'b11 |-> pend_macro0 != pend_macro1)
+  else $error("en_lzc: two pending rows written to macro %0d in one cycle", pend_macro0);
+
+  // a pending row leaves only in a cycle where its macro takes exactly that row
+  logic [1:0] pend_taken;
+  logic [266:0] pend_entry[2];
+  logic [266:0] pend_entry_last[2];
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      automatic logic [10:0] row = pend_row[slot*11+:11];
+      automatic int macro = int'(row[2:0]);
+      pend_entry[slot] = {row, pend_data[slot*256+:256]};
+      pend_taken[slot] = ram_en[macro] && ram_we[macro] && ram_addr[macro*8+:8] == row[10:3] &&
+          ram_wdata[macro*256+:256] == pend_data[slot*256+:256];
+    end
+  end
+
+  always @(posedge clk) begin
+    pend_entry_last <= pend_entry;
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    a_write_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) pend_write[slot] |-> pend_taken[slot])
+    else $error("en_lzc: pending row %0d not taken by its macro", pend_row[slot*11+:11]);
+
+    a_row_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pend_valid[slot] && !pend_taken[slot] && !start |=>
+        pend_valid[slot] && pend_entry[slot] == pend_entry_last[slot])
+    else
+      $error("en_lzc: pending row %0d left the buffer unwritten", pend_entry_last[slot][266:256]);
+  end
+
+  // shadow of the block's history, every byte written so far
+  localparam int ROWS = 2048;
+
+  logic        [255:0] shadow_data [ROWS];
+  logic        [ 31:0] shadow_known[ROWS];
+  int unsigned         shadow_row;
+  logic                rd_check;
+  logic        [511:0] rd_expect;
+  logic        [511:0] rd_mask;
+  logic                copy_check;
+  logic        [511:0] copy_expect;
+  logic        [511:0] copy_mask;
+
+  function automatic logic [255:0] byte_mask(logic [31:0] known);
+    for (int index = 0; index < 32; index++) begin
+      byte_mask[index*8+:8] = {8{known[index]}};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_check   <= 1'b0;
+      copy_check <= 1'b0;
+    end else begin
+      rd_check <= rd_issue;
+      if (rd_issue) begin
+        rd_expect <= {shadow_data[11'(rd_row+1)], shadow_data[rd_row]};
+        rd_mask <= {
+          rd_two ? byte_mask(shadow_known[11'(rd_row+1)]) : 256'd0, byte_mask(shadow_known[rd_row])
+        };
+      end
+      copy_check <= copy_grant;
+      if (copy_grant) begin
+        copy_expect <= {shadow_data[11'(copy_row+1)], shadow_data[copy_row]};
+        copy_mask <= {
+          copy_two ? byte_mask(shadow_known[11'(copy_row+1)]) : 256'd0,
+          byte_mask(shadow_known[copy_row])
+        };
+      end
+    end
+    if (!rst_n || start) begin
+      shadow_row <= 0;
+      for (int row = 0; row < ROWS; row++) begin
+        shadow_known[row] <= 32'd0;
+      end
+    end else if (wr_take && shadow_row < ROWS) begin
+      shadow_data[shadow_row][wr_lane*64+:64] <= wr_data;
+      shadow_known[shadow_row][wr_lane*8+:8]  <= 8'hFF;
+      if (wr_lane == 2'd3) begin
+        shadow_row <= shadow_row + 1;
+      end
+    end
+  end
+
+  a_window_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_check |-> ((rd_data ^ rd_expect) & rd_mask) == 512'd0)
+  else $error("en_lzc: window history read differs from the bytes written");
+
+  a_copy_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_check |-> ((copy_data ^ copy_expect) & copy_mask) == 512'd0)
+  else $error("en_lzc: copy history read differs from the bytes written");
 
   a_no_row_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_take && fill_full && !slot_free))
@@ -146,37 +274,90 @@ module en_lzc_chk (
 endmodule
 
 bind en_lzc en_lzc_chk u_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .blk_valid       (blk_valid),
-    .blk_ready       (blk_ready),
-    .blk_len         (blk_len),
-    .src_valid       (src_valid),
-    .src_bytes       (src_bytes),
-    .src_eop         (src_eop),
-    .src_credit      (src_credit),
-    .binfo_valid     (binfo_valid),
-    .binfo_ready     (binfo_ready),
-    .binfo_payload   ({binfo_job, binfo_tag, binfo_slen, binfo_raw, binfo_crc}),
-    .bdat_valid      (bdat_valid),
-    .bdat_ready      (bdat_ready),
-    .bdat_payload    ({bdat_last, bdat_data}),
-    .in_fifo_ready   (u_in_fifo.in_ready),
-    .seq_fifo_valid  (u_seq_fifo.in_valid),
-    .seq_fifo_ready  (u_seq_fifo.in_ready),
-    .seq_fifo_data   (u_seq_fifo.in_data),
+    .clk(clk),
+    .rst_n(rst_n),
+    .blk_valid(blk_valid),
+    .blk_ready(blk_ready),
+    .blk_len(blk_len),
+    .src_valid(src_valid),
+    .src_bytes(src_bytes),
+    .src_eop(src_eop),
+    .src_credit(src_credit),
+    .binfo_valid(binfo_valid),
+    .binfo_ready(binfo_ready),
+    .binfo_payload({binfo_job, binfo_tag, binfo_slen, binfo_raw, binfo_crc}),
+    .bdat_valid(bdat_valid),
+    .bdat_ready(bdat_ready),
+    .bdat_payload({bdat_last, bdat_data}),
+    .in_fifo_ready(u_in_fifo.in_ready),
+    .seq_fifo_valid(u_seq_fifo.in_valid),
+    .seq_fifo_ready(u_seq_fifo.in_ready),
+    .seq_fifo_data(u_seq_fifo.in_data),
     .piece_fifo_valid(u_enc.u_piece_fifo.in_valid),
     .piece_fifo_ready(u_enc.u_piece_fifo.in_ready),
-    .info_fifo_valid (u_out.u_info_fifo.in_valid),
-    .info_fifo_ready (u_out.u_info_fifo.in_ready),
-    .word_fifo_valid (u_out.u_word_fifo.in_valid),
-    .word_fifo_ready (u_out.u_word_fifo.in_ready),
-    .buf_stall       (lzc_buf_stall),
-    .feed_emit       (feed_emit),
-    .fill_full       (u_hist.hist_fill_full),
-    .pend_valid      (u_hist.hist_pend_valid),
-    .pend_write      (u_hist.hist_pend_write),
-    .wr_take         (u_hist.hist_wr_take),
-    .wr_row_done     (u_hist.hist_row_done),
-    .slot_free       (u_hist.hist_slot_free)
+    .info_fifo_valid(u_out.u_info_fifo.in_valid),
+    .info_fifo_ready(u_out.u_info_fifo.in_ready),
+    .word_fifo_valid(u_out.u_word_fifo.in_valid),
+    .word_fifo_ready(u_out.u_word_fifo.in_ready),
+    .buf_stall(lzc_buf_stall),
+    .feed_emit(feed_emit),
+    .fill_full(u_hist.hist_fill_full),
+    .pend_valid(u_hist.hist_pend_valid),
+    .pend_write(u_hist.hist_pend_write),
+    .wr_take(u_hist.hist_wr_take),
+    .wr_row_done(u_hist.hist_row_done),
+    .slot_free(u_hist.hist_slot_free),
+    .start(u_hist.lzc_start),
+    .wr_lane(u_hist.lzc_wr_lane),
+    .wr_data(u_hist.lzc_wr_data),
+    .pend_row({u_hist.hist_pend_row[1], u_hist.hist_pend_row[0]}),
+    .pend_data({u_hist.hist_pend_data[1], u_hist.hist_pend_data[0]}),
+    .ram_en({
+      u_hist.g_macro[7].u_ram.en,
+      u_hist.g_macro[6].u_ram.en,
+      u_hist.g_macro[5].u_ram.en,
+      u_hist.g_macro[4].u_ram.en,
+      u_hist.g_macro[3].u_ram.en,
+      u_hist.g_macro[2].u_ram.en,
+      u_hist.g_macro[1].u_ram.en,
+      u_hist.g_macro[0].u_ram.en
+    }),
+    .ram_we({
+      u_hist.g_macro[7].u_ram.we,
+      u_hist.g_macro[6].u_ram.we,
+      u_hist.g_macro[5].u_ram.we,
+      u_hist.g_macro[4].u_ram.we,
+      u_hist.g_macro[3].u_ram.we,
+      u_hist.g_macro[2].u_ram.we,
+      u_hist.g_macro[1].u_ram.we,
+      u_hist.g_macro[0].u_ram.we
+    }),
+    .ram_addr({
+      u_hist.g_macro[7].u_ram.addr,
+      u_hist.g_macro[6].u_ram.addr,
+      u_hist.g_macro[5].u_ram.addr,
+      u_hist.g_macro[4].u_ram.addr,
+      u_hist.g_macro[3].u_ram.addr,
+      u_hist.g_macro[2].u_ram.addr,
+      u_hist.g_macro[1].u_ram.addr,
+      u_hist.g_macro[0].u_ram.addr
+    }),
+    .ram_wdata({
+      u_hist.g_macro[7].u_ram.wdata,
+      u_hist.g_macro[6].u_ram.wdata,
+      u_hist.g_macro[5].u_ram.wdata,
+      u_hist.g_macro[4].u_ram.wdata,
+      u_hist.g_macro[3].u_ram.wdata,
+      u_hist.g_macro[2].u_ram.wdata,
+      u_hist.g_macro[1].u_ram.wdata,
+      u_hist.g_macro[0].u_ram.wdata
+    }),
+    .rd_issue(u_hist.hist_rd_issue),
+    .rd_row(u_hist.lzc_rd_row_s5),
+    .rd_two(u_hist.lzc_rd_two_s5),
+    .rd_data(u_hist.lzc_rd_data_s6),
+    .copy_grant(u_hist.lzc_copy_grant),
+    .copy_row(u_hist.lzc_copy_row),
+    .copy_two(u_hist.lzc_copy_two),
+    .copy_data(u_hist.lzc_copy_data)
 );

@@ -141,9 +141,12 @@ module en_lzc_hist (
     if (hist_rd_need1) begin
       hist_rd_use[hist_rd_row1[2:0]] = 1'b1;
     end
+
+    // a macro takes one write per cycle, so a second pending row of the same macro waits
     hist_wr_use = {MACROS{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      hist_pend_write[s] = hist_pend_valid[s] && !hist_rd_use[hist_pend_row[s][2:0]];
+      hist_pend_write[s] = hist_pend_valid[s] && !hist_rd_use[hist_pend_row[s][2:0]] &&
+          !hist_wr_use[hist_pend_row[s][2:0]];
       if (hist_pend_write[s]) begin
         hist_wr_use[hist_pend_row[s][2:0]] = 1'b1;
       end
