@@ -149,8 +149,12 @@ File            Lines
 =============== ==============================================================================
 mem.txt         ``ADDR MASK DATA``: the initial memory, one 64-byte line per row
 regs.txt        ``wr REG VALUE RESP``: register writes to apply in order after reset
-steps.txt       ``wr REG VALUE RESP`` or ``wait REG MASK VALUE``, applied in order after regs.txt
-errors.txt      ``err KIND LOW HIGH RESP``: error ranges of the memory
+steps.txt       ``wr REG VALUE RESP``, ``wait REG MASK VALUE``, ``rd REG MASK VALUE`` or
+                ``reads COUNT``, applied in order after regs.txt
+errors.txt      ``err KIND LOW HIGH RESP``: error ranges of the memory, and ``slow LOW HIGH
+                EXTRA``: a range whose bursts answer EXTRA cycles late
+expect_msi.txt  ``msi QUEUE ADDR DATA COUNT TIME WRITES``: the MSI settings of a queue and the
+                number of MSI writes it must send
 expect_mem.txt  ``ADDR MASK DATA``: memory contents at the end
 expect_cq.txt   ``cq QUEUE SLOT ADDR MASK DATA``: every CQ entry written, in completion order
 expect_regs.txt ``rd REG MASK VALUE``: register values at the end
@@ -164,12 +168,18 @@ mask is all ones, and memory not listed holds zero. In expect_mem.txt only the m
 checked.
 
 RESP is the AXI response of a register write, 0 for OKAY and 2 for SLVERR. A ``wait`` line polls the
-register until its value ANDed with MASK equals VALUE. The last line of steps.txt waits for JOBS to
-read 0, after which every write of the block has its response and the end state can be checked.
+register until its value ANDed with MASK equals VALUE, and an ``rd`` line reads it once and requires
+the same. A ``reads`` line waits until the memory holds at least COUNT read bursts in flight
+(decimal). A write the block must refuse because a job in flight uses the register is listed with
+RESP 2 and is not applied to the model, which runs every job to its end at its doorbell. The last
+line of steps.txt waits for JOBS to read 0, after which every write of the block has its response
+and the end state can be checked.
 
-An ``err`` line makes every burst of KIND (``r`` for reads, ``w`` for writes) that touches a byte in
-LOW to HIGH - 1 answer RESP (2 SLVERR, 3 DECERR) on every beat. LOW and HIGH are 64-byte aligned.
-A write burst that gets an error changes no memory, and a read burst returns zero data.
+A ``slow`` line (EXTRA in decimal) delays every burst that touches a byte in LOW to HIGH - 1 by
+EXTRA cycles. An ``err`` line makes every burst of KIND (``r`` for reads, ``w`` for writes) that
+touches a byte in LOW to HIGH - 1 answer RESP (2 SLVERR, 3 DECERR) on every beat. LOW and HIGH are
+64-byte aligned. A write burst that gets an error changes no memory, and a read burst returns zero
+data.
 
 Results
 ~~~~~~~
@@ -191,11 +201,12 @@ bytes 7 and 28 to 31 are not checked.
 
 expect_regs.txt checks VERSION, JOBS and the global STATUS (MSI_ERROR clear, IDLE set). For every
 queue that received commands it checks STATUS (RING_ERROR, IDLE, DRAINED, jobs in flight and the
-lost index), SQ_HEAD and CQ_TAIL. An SQ fetch error advances SQ_HEAD past the failed entry, and a
-CQ write error advances CQ_TAIL. For every pool that an admission chose it checks STATUS (FAILED,
-stored and held) and CONS, unless a failed job returned buffers to it, in which case only FAILED
-and held are checked. The store is taken to be refilled by ring reads of min(8, ring entries,
-entries up to the ring's end) entries for as long as the read fits in the 64-entry store.
+lost index), SQ_HEAD and CQ_TAIL. DRAINED is expected set when the queue ends with ENABLE clear or
+DRAIN set. An SQ fetch error advances SQ_HEAD past the failed entry, and a CQ write error advances
+CQ_TAIL. For every pool that an admission chose it checks STATUS (FAILED, stored and held) and CONS,
+unless a failed job returned buffers to it, in which case only FAILED and held are checked. The
+store is taken to be refilled by ring reads of min(8, ring entries, entries up to the ring's end)
+entries for as long as the read fits in the 64-entry store.
 
 Memory map
 ~~~~~~~~~~
@@ -208,6 +219,7 @@ Address                   Contents
 0x0000_0000_3000_0000     source lists
 0x0000_0000_4000_0000     object data
 0x0000_0000_5000_0000     placement records
+0x0000_0000_7000_0000     MSI addresses
 0x0000_0001_0000_0000     buffers, pool f at + f * 0x1000_0000
 ========================= ===================================
 
@@ -256,6 +268,17 @@ err_record        DECERR on the last line of the record, then a good PUT
 err_cq            SLVERR on a CQ slot: RING_ERROR, lost index 0, the next doorbell is not fetched
 err_sq            DECERR on SQ entry 1: RING_ERROR, lost index 1, no CQ entry
 perf              16 objects of 1 MiB of 2:1 data, RS(8,3) at 16 KiB (generated at test time)
+size_reset        four-entry rings, seven commands leave CQ_TAIL at 3 with phase 0, then the
+                  queue is disabled, SIZE is written and two more commands run
+prod_refill       a ring of 14 entries announced in three PROD writes (6, 8 and 14) while the
+                  line of entries 0 to 7 answers 3,000 cycles late, then a second PUT
+profile_busy      refused CFG and COEF writes to profile 0 while its PUT runs, an accepted write
+                  to profile 1, the same writes accepted after the PUT, then a second PUT
+msi               six PUTs on queue 0 with COAL count 3, three on queue 1 with count 8 and a
+                  time of 40,000 cycles, one pool each
+disable_inflight  six PUTs of 16 KiB of 2:1 data, RS(8,3) at 16 KiB; the queue is
+                  disabled while three are reading
+deep              three 1 MiB PUTs of 2:1 data, RS(8,3) at 16 KiB (generated at test time)
 ================= ==================================================================================
 
 Every error case uses pool 1 for the failing job and pool 0 for the good one, so the order in which

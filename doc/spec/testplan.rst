@@ -15,33 +15,40 @@ A test proceeds as follows:
 1. The memory image and the error ranges are loaded, and reset is applied from the random initial
    state. Every valid and ready output of both ports is checked low while reset is held.
 2. The register program is written, and each response is compared with the model's.
-3. The steps are run in order. A write step rings a doorbell or changes a register, and a wait step
-   reads a register until its masked value matches.
+3. The steps are run in order. A write step rings a doorbell or changes a register, a wait step
+   reads a register until its masked value matches, a read step reads it once and compares its
+   masked value, and a reads step waits until the memory holds a given number of read bursts in
+   flight.
 4. CQ entries are collected by their phase bit as they land in memory, until every expected entry
-   has arrived.
+   has arrived. A SIZE write restarts the collection of its queue at slot 0 with phase 1. When the
+   case expects MSI writes, the test then waits for them and for 2,000 cycles more.
 5. Every collected CQ entry is compared with the model's entry under its byte mask, and no further
    entry may have been written. Every expected byte of memory (shards with their padding, records,
    CQ entries) is compared at its address, and the registers of the expected register list are
    read until they match or a limit of 64 reads is reached.
 6. The test passes when every check passed, the memory saw no protocol fault and no gap inside a
-   write burst.
+   write burst, and neither read nor write bursts outstanding ever passed 64.
 
 Each test program (``dv/tb/tests/top_<name>.sv``) is a package of knobs read by ``tb_top`` and
 carries the test's ``covers:`` line. Its filelist ``dv/tb/top_<name>.f`` puts it ahead of
-``dv/tb/tb_top.f``. Plusargs ``+budget=N`` and ``+ready_pct=N`` override the knobs for a run by
-hand.
+``dv/tb/tb_top.f``. Plusargs ``+budget=N``, ``+ready_pct=N`` and ``+latency=N`` override the knobs
+for a run by hand.
 
 ======================= ============================================================================
 Knob                    Effect
 ======================= ============================================================================
 BUDGET                  cycle budget; the watchdog ends the test with a fatal error past it
 READY_PCT               percentage of cycles with AWREADY, WREADY or ARREADY low (default 10)
+LATENCY                 memory latency in cycles (default 120)
 JITTER                  extra cycles, drawn per burst from 0 to this value, on top of the latency
 RESET_AFTER_CQ          reset once this many CQ entries are seen with bursts still in flight, then
                         run the whole case again from the same image
 FIRST_CYCLE             present a doorbell and a register read from the first cycle after reset
 SLOW_SOURCE             extra latency for the first source segment of queue 0, slot 0
 PERF_TARGET             input bytes per cycle below which the test fails
+PEAK_MIN                read or write bursts outstanding that the test must reach at least once
+                        in one direction, so a test meant to load the memory fails when it does
+                        not
 ======================= ============================================================================
 
 Memory model
@@ -53,8 +60,8 @@ take space. Its behaviour is given below.
 =========================== =======================================================================
 Property                    Behaviour
 =========================== =======================================================================
-latency                     120 cycles from the address handshake to the first R beat or to B,
-                            plus the jitter and the slow region's extra latency
+latency                     LATENCY cycles from the address handshake to the first R beat or to
+                            B, plus the jitter and the slow region's extra latency
 outstanding                 up to 64 read and 64 write bursts are accepted; more is a fault
 ready                       AWREADY, WREADY and ARREADY low in a random READY_PCT percent of cycles
 ordering                    responses of one ID in order, IDs chosen at random among those due,
@@ -113,6 +120,21 @@ top_reset_first                   rs42_u4k           a doorbell and a read of VE
                                                      below, then the case
 top_perf                          perf               16 objects of 1 MiB of 2:1 data, RS(8,3), 16 KiB
                                                      unit, 10% ready deassertion
+top_size_reset                    size_reset         a SIZE write zeroes the four ring indices, and
+                                                     the next commands complete at CQ slots 0 and 1
+                                                     with phase 1
+top_prod_refill                   prod_refill        PROD doorbells while the refill read of a PUT
+                                                     is 3,000 cycles late, the next PUT gets the new
+                                                     entries
+top_profile_busy                  profile_busy       CFG and COEF writes refused while a PUT using
+                                                     the profile runs, taken after it completes
+top_msi                           msi                MSI by a count of 3 on one queue and by time on
+                                                     another
+top_disable_inflight              disable_inflight   a queue disabled with its jobs reading at a
+                                                     latency of 400 cycles
+top_deep                          deep               three 1 MiB objects at a latency of 2,000
+                                                     cycles with no ready deassertion, 60 bursts
+                                                     outstanding at least once
 ================================= ================== ====================================================
 
 The register checks of top_reset_first run on queue 9, pool 15, profile 7 and policy 63, which the
@@ -122,6 +144,22 @@ its cmd_id, sq_index, queue and len, after exactly one read burst (the SQ fetch)
 (the CQ entry). RING_LO and SIZE of pool 15 are refused while it is enabled and accepted once it is
 disabled. Profile and policy fields read back as written. With CLK_INC at one nanosecond per cycle,
 the clock read back has advanced by at least 1 and at most the cycles elapsed plus 2.
+
+top_msi follows every write burst to its B response. An MSI is recognised by its address line,
+and its beat must strobe the four bytes at the MSI address and carry MSI_DATA there. The n-th MSI
+of a queue must be issued after the B responses of at least min(n * count, completions) of its CQ
+entries. An MSI that closes a window by time must come no earlier than COAL.time cycles, less 64,
+after the oldest CQ entry it covers landed in memory. Each queue must send exactly the expected
+number of MSI writes, which is the number of completions divided by the count, rounded up, because
+every time window of the case is long enough to cover all of the remaining completions.
+
+top_disable_inflight rings three PUTs of 16 KiB at a latency of 400 cycles, waits until the
+three are in flight and the memory holds six read bursts, and clears CTRL.ENABLE. DRAINED must then
+read clear with three jobs in flight, and the doorbell for three more entries follows. Once DRAINED
+is set, SQ_HEAD and CQ_TAIL must read 3 and no job may be in flight. The queue is enabled again and
+the remaining entries complete. The objects are kept small because the en_host checker asserts
+that a disabled queue has no job left 20,000 cycles later, and three 32 KiB PUTs at this latency
+already take longer.
 
 top_perf prints the input bytes (the sum of the len fields of the CQ entries) divided by the cycles
 from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle.

@@ -75,6 +75,7 @@ module tb_axi_mem #(
 
   // settings, changed by the testbench
   int ready_pct = 0;
+  int latency = LATENCY;
   int jitter = 0;
   range_t errors[$];
   logic [63:0] slow_low = 0;
@@ -171,7 +172,7 @@ module tb_axi_mem #(
 
   function automatic longint due_of(logic [63:0] addr, int beats);
     longint due;
-    due = cycle + longint'(LATENCY);
+    due = cycle + longint'(latency);
     if (jitter > 0) due += longint'($urandom_range(0, jitter));
     if (slow_extra > 0 && addr < slow_high && slow_low < addr + 64 * beats)
       due += longint'(slow_extra);

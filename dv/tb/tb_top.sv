@@ -9,6 +9,8 @@ module tb_top;
 
   localparam int QUEUES = 64;
   localparam int MAX_REPORT = 20;
+  localparam longint READS_WAIT = 50000;
+  localparam longint MSI_WAIT = 200000;
 
   // reset and clock
   logic   clk = 1'b0;
@@ -246,11 +248,34 @@ module tb_top;
     s_axil_rready <= 1'b0;
   endtask
 
+  // expected MSI writes, absent for cases that program no MSI
+  typedef struct {
+    int          queue;
+    logic [63:0] addr;
+    logic [31:0] data;
+    int          count;
+    longint      time_;
+    int          writes;
+    longint      total;
+  } msi_t;
+
+  msi_t           msi_expect          [     $];
+  int             msi_seen            [QUEUES];
+
+  // completions, collected by phase bit, with the B responses of their writes
+  logic   [255:0] cq_seen             [QUEUES] [$];
+  longint         cq_time             [QUEUES] [$];
+  longint         cq_acked            [QUEUES];
+  int             cq_slot             [QUEUES];
+  bit             cq_phase            [QUEUES];
+  longint         cq_count = 0;
+  longint         last_cq = 0;
+
   // queue shadow, kept from the writes this testbench makes
-  logic   [63:0] sq_base             [QUEUES];
-  logic   [63:0] cq_base             [QUEUES];
-  int            ring_log            [QUEUES];
-  longint        first_doorbell = -1;
+  logic   [ 63:0] sq_base             [QUEUES];
+  logic   [ 63:0] cq_base             [QUEUES];
+  int             ring_log            [QUEUES];
+  longint         first_doorbell = -1;
 
   function automatic void shadow(logic [15:0] addr, logic [31:0] data);
     int q;
@@ -261,7 +286,11 @@ module tb_top;
       6'h04:   sq_base[q][63:32] = data;
       6'h08:   cq_base[q][31:0] = data;
       6'h0C:   cq_base[q][63:32] = data;
-      6'h10:   ring_log[q] = int'(data[3:0]);
+      6'h10: begin
+        ring_log[q] = int'(data[3:0]);
+        cq_slot[q]  = 0;
+        cq_phase[q] = 1'b1;
+      end
       6'h18:   if (first_doorbell < 0) first_doorbell = cycle;
       default: ;
     endcase
@@ -293,7 +322,7 @@ module tb_top;
     end
   endtask
 
-  // register programming helpers
+  // register programming
   function automatic logic [15:0] queue_reg(int q, int offset);
     return 16'(32'h1000 + 32'h40 * q + offset);
   endfunction
@@ -364,16 +393,13 @@ module tb_top;
     write_reg(queue_reg(q, 'h18), tail, 2'b00);
   endtask
 
-  // completions, collected by phase bit
-  logic   [255:0] cq_seen      [QUEUES] [$];
-  int             cq_slot      [QUEUES];
-  bit             cq_phase     [QUEUES];
-  longint         cq_count = 0;
-  longint         last_cq = 0;
-
+  // completion collector
   function automatic void cq_reset();
     for (int q = 0; q < QUEUES; q++) begin
       cq_seen[q].delete();
+      cq_time[q].delete();
+      cq_acked[q] = 0;
+      msi_seen[q] = 0;
       cq_slot[q]  = 0;
       cq_phase[q] = 1'b1;
       sq_base[q]  = '0;
@@ -400,6 +426,7 @@ module tb_top;
           entry = cq_entry(q, cq_slot[q]);
           if (entry[24] == cq_phase[q]) begin
             cq_seen[q].push_back(entry);
+            cq_time[q].push_back(cycle);
             cq_count++;
             last_cq = cycle;
             cq_slot[q]++;
@@ -413,9 +440,144 @@ module tb_top;
     end
   end
 
-  // case files
+  // write bursts followed to their B, for the CQ writes that an MSI must wait for
   typedef struct {
-    bit          wait_step;
+    logic [3:0]  id;
+    logic [63:0] addr;
+    int          halves;
+  } wtrack_t;
+
+  wtrack_t aw_track[ $];
+  wtrack_t b_track [16] [$];
+
+  function automatic int cq_queue_of(logic [63:0] addr);
+    for (int q = 0; q < QUEUES; q++) begin
+      if (cq_base[q] != 0 && ring_log[q] != 0 && addr >= {cq_base[q][63:5], 5'd0} &&
+          addr < {cq_base[q][63:5], 5'd0} + (64'd32 << ring_log[q]))
+        return q;
+    end
+    return -1;
+  endfunction
+
+  // an MSI waits for the B of every CQ entry it covers, and one closed by time comes no
+  // earlier than COAL.time after the oldest of them
+  function automatic void msi_issued(int index);
+    msi_t   m;
+    int     q;
+    int     number;
+    longint need;
+    longint first;
+    m = msi_expect[index];
+    q = m.queue;
+    msi_seen[q]++;
+    number = msi_seen[q];
+    need   = longint'(number) * m.count;
+    if (need > m.total) need = m.total;
+    $display("MSI %0d of queue %0d at cycle %0d, %0d CQ entries acknowledged", number, q, cycle,
+             cq_acked[q]);
+    if (number > m.writes) fail($sformatf("queue %0d: MSI %0d, expected %0d", q, number, m.writes));
+    if (cq_acked[q] < need)
+      fail($sformatf(
+           "queue %0d: MSI %0d issued with %0d CQ entries acknowledged, expected at least %0d",
+           q,
+           number,
+           cq_acked[q],
+           need
+           ));
+    if (longint'(number) * m.count > m.total && (number - 1) * m.count < cq_time[q].size()) begin
+      first = cq_time[q][(number-1)*m.count];
+      if (cycle + 64 < first + m.time_)
+        fail($sformatf(
+             "queue %0d: MSI %0d at cycle %0d, the oldest entry it covers landed at %0d",
+             q,
+             number,
+             cycle,
+             first
+             ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_track.delete();
+      for (int i = 0; i < 16; i++) b_track[i].delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        wtrack_t t;
+        t.id = m_axi_awid;
+        t.addr = {m_axi_awaddr[63:6], 6'd0};
+        t.halves = 0;
+        aw_track.push_back(t);
+        foreach (msi_expect[i]) if (m_axi_awaddr[63:6] == msi_expect[i].addr[63:6]) msi_issued(i);
+      end
+
+      if (m_axi_wvalid && m_axi_wready && aw_track.size() > 0) begin
+        aw_track[0].halves += int'(m_axi_wstrb[31:0] != 0) + int'(m_axi_wstrb[63:32] != 0);
+        foreach (msi_expect[i]) begin
+          if (aw_track[0].addr[63:6] == msi_expect[i].addr[63:6]) begin
+            int offset;
+            offset = int'(msi_expect[i].addr[5:0]);
+            if (m_axi_wstrb[offset+:4] != 4'hF || m_axi_wdata[8*offset+:32] != msi_expect[i].data)
+              fail($sformatf(
+                   "queue %0d: MSI beat strobes %h data %h, expected %h at byte %0d",
+                   msi_expect[i].queue,
+                   m_axi_wstrb,
+                   m_axi_wdata[8*offset+:32],
+                   msi_expect[i].data,
+                   offset
+                   ));
+          end
+        end
+        if (m_axi_wlast) begin
+          b_track[aw_track[0].id].push_back(aw_track[0]);
+          void'(aw_track.pop_front());
+        end
+      end
+
+      if (m_axi_bvalid && m_axi_bready && b_track[m_axi_bid].size() > 0) begin
+        wtrack_t t;
+        int q;
+        t = b_track[m_axi_bid].pop_front();
+        q = cq_queue_of(t.addr);
+        if (q >= 0 && m_axi_bresp == 2'b00) cq_acked[q] += longint'(t.halves);
+      end
+    end
+  end
+
+  task automatic wait_msi();
+    longint start;
+    bit     done;
+    if (msi_expect.size() == 0) return;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      done = 1;
+      foreach (msi_expect[i]) if (msi_seen[msi_expect[i].queue] < msi_expect[i].writes) done = 0;
+    end while (!done && cycle - start < MSI_WAIT);
+
+    // late extra MSIs would show here
+    repeat (2000) @(posedge clk);
+    foreach (msi_expect[i]) begin
+      if (msi_seen[msi_expect[i].queue] != msi_expect[i].writes)
+        fail($sformatf(
+             "queue %0d: %0d MSI writes seen, %0d expected",
+             msi_expect[i].queue,
+             msi_seen[msi_expect[i].queue],
+             msi_expect[i].writes
+             ));
+    end
+  endtask
+
+  // case files
+  typedef enum {
+    STEP_WRITE,
+    STEP_WAIT,
+    STEP_READ,
+    STEP_READS
+  } step_kind_e;
+
+  typedef struct {
+    step_kind_e  kind;
     logic [15:0] addr;
     logic [31:0] value;
     logic [31:0] mask;
@@ -470,19 +632,54 @@ module tb_top;
         line, fd
     ) != 0) begin
       if ($sscanf(line, "wr %h %h %d", a, b, c) == 3) begin
-        s.wait_step = 0;
-        s.addr = 16'(a);
+        s.kind  = STEP_WRITE;
+        s.addr  = 16'(a);
         s.value = b;
-        s.mask = '1;
-        s.resp = 2'(c);
+        s.mask  = '1;
+        s.resp  = 2'(c);
         list.push_back(s);
       end else if ($sscanf(line, "wait %h %h %h", a, b, c) == 3) begin
-        s.wait_step = 1;
-        s.addr = 16'(a);
-        s.mask = b;
+        s.kind  = STEP_WAIT;
+        s.addr  = 16'(a);
+        s.mask  = b;
         s.value = c;
-        s.resp = 0;
+        s.resp  = 0;
         list.push_back(s);
+      end else if ($sscanf(line, "rd %h %h %h", a, b, c) == 3) begin
+        s.kind  = STEP_READ;
+        s.addr  = 16'(a);
+        s.mask  = b;
+        s.value = c;
+        s.resp  = 0;
+        list.push_back(s);
+      end else if ($sscanf(line, "reads %d", a) == 1) begin
+        s.kind  = STEP_READS;
+        s.addr  = '0;
+        s.mask  = '0;
+        s.value = a;
+        s.resp  = 0;
+        list.push_back(s);
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+
+  function automatic void load_msi();
+    int fd;
+    string line;
+    msi_t m;
+    msi_expect.delete();
+    fd = $fopen({case_dir, "/expect_msi.txt"}, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(
+              line, "msi %h %h %h %d %d %d", m.queue, m.addr, m.data, m.count, m.time_, m.writes
+          ) == 6) begin
+        m.total = 0;
+        msi_expect.push_back(m);
       end
     end
     $fclose(fd);
@@ -505,8 +702,11 @@ module tb_top;
     ) != 0) begin
       if ($sscanf(line, "err %s %h %h %d", kind, low, high, resp) == 4)
         u_mem.add_error(low, high, kind == "w", 2'(resp));
+      else if ($sscanf(line, "slow %h %h %d", low, high, resp) == 3)
+        u_mem.set_slow(low, high, resp);
     end
     $fclose(fd);
+    load_msi();
     cq_expect.delete();
     fd = open_file("expect_cq.txt");
     while ($fgets(
@@ -516,16 +716,44 @@ module tb_top;
         cq_expect.push_back(e);
     end
     $fclose(fd);
+    foreach (msi_expect[i]) begin
+      foreach (cq_expect[j]) begin
+        if (cq_expect[j].queue == msi_expect[i].queue) msi_expect[i].total++;
+      end
+    end
   endfunction
 
   task automatic run_program();
     foreach (setup[i]) write_reg(setup[i].addr, setup[i].value, setup[i].resp);
   endtask
 
+  task automatic check_reg(input logic [15:0] addr, input logic [31:0] mask,
+                           input logic [31:0] value);
+    logic [31:0] data;
+    read_reg(addr, data);
+    if ((data & mask) != value)
+      fail($sformatf(
+           "step: register %04h reads %08h, expected %08h under %08h", addr, data, value, mask));
+  endtask
+
+  task automatic wait_reads(int count);
+    longint start;
+    start = cycle;
+    while (u_mem.rd_outstanding < count && cycle - start < READS_WAIT) @(posedge clk);
+    if (u_mem.rd_outstanding < count)
+      fail($sformatf("only %0d read bursts in flight, waited for %0d", u_mem.rd_outstanding, count
+           ));
+    else $display("%0d read bursts in flight at cycle %0d", u_mem.rd_outstanding, cycle);
+  endtask
+
   task automatic run_steps();
     foreach (steps[i]) begin
-      if (steps[i].wait_step) wait_reg(steps[i].addr, steps[i].mask, steps[i].value);
-      else write_reg(steps[i].addr, steps[i].value, steps[i].resp);
+      case (steps[i].kind)
+        STEP_WAIT:  wait_reg(steps[i].addr, steps[i].mask, steps[i].value);
+        STEP_READ:  check_reg(steps[i].addr, steps[i].mask, steps[i].value);
+        STEP_READS: wait_reads(int'(steps[i].value));
+        default:    write_reg(steps[i].addr, steps[i].value, steps[i].resp);
+      endcase
     end
   endtask
 
@@ -860,6 +1088,8 @@ module tb_top;
     reset_after = RESET_AFTER_CQ;
     u_mem.ready_pct = ready_pct;
     u_mem.jitter = JITTER;
+    u_mem.latency = LATENCY;
+    void'($value$plusargs("latency=%d", u_mem.latency));
     cq_reset();
 
     load_case();
@@ -893,6 +1123,7 @@ module tb_top;
     end
 
     run_case();
+    wait_msi();
     check_cq();
     check_memory();
     check_regs();
@@ -901,6 +1132,16 @@ module tb_top;
              u_mem.rd_bursts, u_mem.rd_beats, u_mem.wr_bursts, u_mem.wr_beats, u_mem.rd_peak,
              u_mem.wr_peak);
     if (u_mem.faults > 0) fail($sformatf("%0d AXI protocol faults", u_mem.faults));
+    if (u_mem.rd_peak > 64 || u_mem.wr_peak > 64)
+      fail($sformatf("peaks of %0d reads and %0d writes outstanding", u_mem.rd_peak, u_mem.wr_peak
+           ));
+    if (u_mem.rd_peak < PEAK_MIN && u_mem.wr_peak < PEAK_MIN)
+      fail($sformatf(
+           "peaks of %0d reads and %0d writes stayed below %0d",
+           u_mem.rd_peak,
+           u_mem.wr_peak,
+           PEAK_MIN
+           ));
     if (u_mem.w_gaps > 0) fail($sformatf("%0d gaps inside write bursts", u_mem.w_gaps));
 
     if (PERF_TARGET > 0) begin

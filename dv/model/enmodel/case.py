@@ -22,6 +22,7 @@ NEVER = (1 << 63) - 1
 RECORD_FILL = 0xA5
 
 RESP_OKAY = 0
+RESP_SLVERR = 2
 
 
 class Case:
@@ -37,6 +38,8 @@ class Case:
         self.count = [0] * 64
         self.cmd_id = 1
         self.sources = {}
+        self.slow_ranges = []
+        self.msi_queues = []
         self.reg(0x010, CLOCK & 0xFFFFFFFF)
         self.reg(0x014, CLOCK >> 32)
         self.reg(0x018, CLK_INC)
@@ -72,8 +75,9 @@ class Case:
                 if value:
                     self.reg(0x4000 + 0x100 * index + 0x40 + 16 * r + 4 * word, value)
 
-    def pool(self, index, buffers, bufsize=1 << 20, size=None, enable=True, base=None):
-        """A free ring holding `buffers` handles of bufsize bytes."""
+    def pool(self, index, buffers, bufsize=1 << 20, size=None, enable=True, base=None,
+             prod=None):
+        """A free ring holding `buffers` handles of bufsize bytes, announced up to prod."""
         if size is None:
             size = max(3, (buffers + 1).bit_length())
         ring = self.alloc(FREE_REGION, 8 << size, 64)
@@ -86,7 +90,7 @@ class Case:
         self.reg(page + 0x04, ring >> 32)
         self.reg(page + 0x08, size)
         self.reg(page + 0x14, bufsize)
-        self.reg(page + 0x0C, buffers % (1 << size))
+        self.reg(page + 0x0C, (buffers if prod is None else prod) % (1 << size))
         if enable:
             self.reg(page + 0x1C, 1)
         return handles
@@ -190,6 +194,34 @@ class Case:
     def wait(self, address, mask, value):
         self.steps.append(("wait", address, mask, value))
 
+    def check(self, address, mask, value):
+        """Reads the register once and compares it under mask."""
+        self.steps.append(("rd", address, mask, value))
+
+    def refused(self, address, value):
+        """A write the block refuses because a job in flight holds the register; the model,
+        which runs every job to its end at its doorbell, does not see it."""
+        assert self.image is not None, "a refused write follows a doorbell"
+        self.steps.append(("wr", address, value & 0xFFFFFFFF, RESP_SLVERR))
+
+    def wait_reads(self, count):
+        """Waits until the memory holds at least count read bursts in flight."""
+        self.steps.append(("reads", count))
+
+    def slow(self, low, high, extra):
+        """Bursts touching [low, high) answer extra cycles late."""
+        self.slow_ranges.append((low // 64 * 64, (high + 63) // 64 * 64, extra))
+
+    def msi(self, queue, address, data, count, time):
+        """MSI registers of a queue. The case must make the time window cover every completion
+        left after the last full count, so the queue sends completions / count MSIs, rounded up."""
+        page = 0x1000 + 0x40 * queue
+        self.reg(page + 0x28, address & 0xFFFFFFFF)
+        self.reg(page + 0x2C, address >> 32)
+        self.reg(page + 0x30, data)
+        self.reg(page + 0x34, count | (time << 8))
+        self.msi_queues.append((queue, address, data, count, time))
+
     def wait_cq(self, queue):
         """Waits until every completion so far of the queue is written."""
         self.run()
@@ -202,6 +234,9 @@ class Case:
 
     def finish(self):
         self.run()
+        for queue, address, data, count, _ in self.msi_queues:
+            if any(c.queue == queue and c.written for c in self.dev.completions):
+                self.dev.expect_write(address, struct.pack("<I", data))
         if not self.steps or self.steps[-1] != ("wait", 0x00C, 0x1F, 0):
             self.wait(0x00C, 0x1F, 0)
 
@@ -245,11 +280,22 @@ class Case:
             for step in self.steps:
                 if step[0] == "wr":
                     out.write(f"wr {step[1]:04x} {step[2]:08x} {step[3]}\n")
+                elif step[0] == "reads":
+                    out.write(f"reads {step[1]}\n")
+                elif step[0] == "rd":
+                    out.write(f"rd {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
                 else:
                     out.write(f"wait {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
         with open(os.path.join(directory, "errors.txt"), "w") as out:
             for low, high, kind, resp in self.dev.mem.errors:
                 out.write(f"err {kind} {low:016x} {high:016x} {resp}\n")
+            for low, high, extra in self.slow_ranges:
+                out.write(f"slow {low:016x} {high:016x} {extra}\n")
+        with open(os.path.join(directory, "expect_msi.txt"), "w") as out:
+            for queue, address, data, count, time in self.msi_queues:
+                total = sum(1 for c in self.dev.completions if c.queue == queue and c.written)
+                writes = (total + count - 1) // count
+                out.write(f"msi {queue:02x} {address:016x} {data:08x} {count} {time} {writes}\n")
         with open(os.path.join(directory, "expect_mem.txt"), "w") as out:
             for line in sorted(self.dev.checked):
                 mask = self.dev.checked[line]

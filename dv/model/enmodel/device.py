@@ -338,7 +338,8 @@ class Device:
             if offset == 0x24:
                 return queue.cq_tail
             if offset == 0x38:
-                return int(queue.ring_error) | 2 | (queue.lost << 16)
+                drained = 4 if queue.drain or not queue.enable else 0
+                return int(queue.ring_error) | 2 | drained | (queue.lost << 16)
         if 0x3000 <= address < 0x3400:
             pool = self.pools[(address - 0x3000) >> 6]
             offset = address & 0x3F

@@ -409,6 +409,152 @@ def perf():
     return case
 
 
+def size_reset():
+    case = Case("size_reset", "a SIZE write clears the ring indices and sets the phase to 1")
+    basic(case, 4, 2, 0, size=2)
+    for index in range(4):
+        case.put(0, mixed(3000 + 1000 * index, 2200 + index))
+    for upto in (3, 6, 7):
+        case.doorbell(0, upto)
+        case.wait_cq(0)
+        case.cq_consume(0)
+
+    # seven completions leave CQ_TAIL at 3 with phase 0
+    page = 0x1000
+    case.wait(page + 0x38, 0x1F00, 0)
+    case.reg(page + 0x14, 0)
+    case.check(page + 0x1C, 0xFFFF, 3)
+    case.check(page + 0x24, 0xFFFF, 3)
+    case.reg(page + 0x10, 2)
+    for offset in (0x18, 0x1C, 0x20, 0x24):
+        case.check(page + offset, 0xFFFF, 0)
+
+    # the next two commands complete at CQ slots 0 and 1 with phase 1
+    case.reg(page + 0x14, 1 | (1 << 8))
+    case.doorbell(0, 2)
+    case.wait_cq(0)
+    case.check(page + 0x1C, 0xFFFF, 2)
+    return case
+
+
+def prod_refill():
+    case = Case("prod_refill", "PROD doorbells while a refill read is outstanding")
+    case.profile(0, 4, 2)
+    handles = case.pool(0, 14, prod=0)
+    case.policy(0, (0, 0, 0))
+    case.queue(0)
+    case.start()
+    case.put(0, mixed(9000, 2250))
+    case.put(0, mixed(12000, 2251))
+
+    # ring entries 0 to 7 share one line, which answers late
+    ring = case.dev.pools[0].ring
+    case.slow(ring, ring + 64, 3000)
+    case.run()
+    case.reg(0x300C, 6)
+    case.doorbell(0, 1)
+    case.reg(0x300C, 8)
+    case.reg(0x300C, 14)
+    case.wait_cq(0)
+    case.doorbell(0, 2)
+    case.wait_cq(0)
+    assert case.dev.completions[1].handles == handles[6:12]
+    return case
+
+
+def profile_busy():
+    case = Case("profile_busy", "profile writes refused while a PUT using the profile runs")
+    basic(case, 4, 2, 0)
+    case.profile(1, 8, 3)
+    case.put(0, mixed(60000, 2300))
+    case.put(0, mixed(20000, 2301))
+    case.doorbell(0, 1)
+
+    # the test delays the first source segment, so the PUT holds its buffers meanwhile
+    config = 4 | (2 << 8)
+    coef = case.dev.profiles[0].coef[1][:4]
+    word = int.from_bytes(bytes(coef), "little")
+    case.wait(0x3018, 0x7F0000, 6 << 16)
+    case.refused(0x4000, 8 | (3 << 8))
+    case.refused(0x4050, 0x01020304)
+    case.check(0x4000, 0x71F, config)
+    case.check(0x4050, 0xFFFFFFFF, word)
+    case.reg(0x4150, 0x05060708)
+    case.check(0x4150, 0xFFFFFFFF, 0x05060708)
+    case.check(0x3018, 0x7F0000, 6 << 16)
+
+    # once it completes the same writes are taken
+    case.wait_cq(0)
+    case.wait(0x00C, 0x1F, 0)
+    case.reg(0x4000, 8 | (3 << 8))
+    case.reg(0x4050, 0x01020304)
+    case.check(0x4000, 0x71F, 8 | (3 << 8))
+    case.check(0x4050, 0xFFFFFFFF, 0x01020304)
+    case.reg(0x4000, config)
+    case.reg(0x4050, word)
+    case.doorbell(0, 2)
+    return case
+
+
+MSI_REGION = 0x0000_0000_7000_0000
+
+
+def msi():
+    case = Case("msi", "MSI by completion count and by time")
+    case.profile(0, 4, 2)
+    case.pool(0, 64)
+    case.pool(1, 64)
+    case.policy(0, (0, 0, 0))
+    case.policy(1, (1, 0, 0))
+    case.queue(0)
+    case.queue(1)
+    case.msi(0, MSI_REGION + 0x104, 0xC0DE0000, 3, 0xFFFFFF)
+    case.msi(1, MSI_REGION + 0x208, 0xC0DE0001, 8, 40000)
+    case.start()
+    for index in range(6):
+        case.put(0, mixed(2000 + 1500 * index, 2350 + index))
+    for index in range(3):
+        case.put(1, mixed(3000 + 2000 * index, 2360 + index), policy=1)
+    case.doorbell(0)
+    case.doorbell(1)
+    return case
+
+
+def disable_inflight(length=16384):
+    case = Case("disable_inflight", "a queue disabled while its jobs have many reads in flight")
+    basic(case, 8, 3, 2, buffers=80, size=4)
+    for index in range(6):
+        case.put(0, gen.gen_2to1(length, 2400 + index))
+    case.doorbell(0, 3)
+
+    # disable with three jobs reading, then ring the doorbell for three more
+    page = 0x1000
+    case.wait(page + 0x38, 0x1F00, 3 << 8)
+    case.wait_reads(6)
+    case.reg(page + 0x14, 0)
+    case.check(page + 0x38, 0x1F04, 3 << 8)
+    case.doorbell(0)
+    case.wait(page + 0x38, 0x4, 0x4)
+    case.check(page + 0x38, 0x1F05, 0x4)
+    case.check(page + 0x1C, 0xFFFF, 3)
+    case.check(page + 0x24, 0xFFFF, 3)
+    case.check(0x00C, 0x1F, 0)
+
+    # enabled again, the remaining entries run
+    case.reg(page + 0x14, 1 | (1 << 8))
+    case.wait_cq(0)
+    return case
+
+
+def deep():
+    case = Case("deep", "three back-to-back 1 MiB objects for a long memory latency")
+    basic(case, 8, 3, 2, buffers=120, bufsize=147456, size=4)
+    for index in range(3):
+        case.put(0, gen.gen_2to1(1 << 20, 2500 + index))
+    case.doorbell(0)
+    return case
+
+
 CASES = {
     "rs42_u4k": code_case(4, 2, 0),
     "rs42_u8k": code_case(4, 2, 1),
@@ -440,6 +586,13 @@ CASES = {
     "err_cq": error_case("err_cq", "SLVERR on a CQ write stops the queue", err_cq),
     "err_sq": error_case("err_sq", "DECERR on an SQ fetch stops the queue", err_sq),
     "perf": perf,
+    "size_reset": size_reset,
+    "prod_refill": prod_refill,
+    "profile_busy": profile_busy,
+    "msi": msi,
+    "disable_inflight": disable_inflight,
+    "disable_inflight_large": lambda: disable_inflight(1 << 19),
+    "deep": deep,
 }
 
-LARGE = {"sizes", "perf", "dr2"}
+LARGE = {"sizes", "perf", "dr2", "disable_inflight_large", "deep"}
