@@ -8,7 +8,8 @@ are kept, so later draws only add rows. run: applies every row whose unit is lis
 dv/mutants/units.txt to a copy of the tree and runs that unit's tests there. A row is killed when a
 test fails through a check, an assertion or the cycle watchdog. A row whose copy does not parse is
 reported as not building, and a wall-clock time-out is no kill. Survivors fail the run unless
-dv/mutants/waivers.txt names them with a reason (at most two).
+dv/mutants/waivers.txt names them with a reason (at most two) or dv/mutants/equivalent.txt names
+them as proved equivalent by `prove`, which runs eqy on the mutated module against the design.
 """
 import argparse
 import concurrent.futures
@@ -25,6 +26,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.txt")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "tests"]
 
 # fixed operator list, tried in this order; the first that applies to a line is used
@@ -173,6 +175,12 @@ def run(options):
                 waived[ident] = reason.strip()
     if len(waived) > 2:
         sys.exit("mutants: more than two waivers")
+    proved = {}
+    if os.path.exists(EQUIVALENT):
+        for line in open(EQUIVALENT):
+            if line.strip() and not line.startswith("#"):
+                ident, note = line.split(None, 1)
+                proved[ident] = note.strip()
     killed = survived = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         for row, outcome in pool.map(run_row, rows):
@@ -181,6 +189,9 @@ def run(options):
                 killed += 1
             elif outcome in ("does not build", "line gone"):
                 note = " (leaves the table)"
+            elif row["id"] in proved:
+                killed += 1
+                note = f" (proved equivalent: {proved[row['id']]})"
             elif row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
             else:
@@ -190,14 +201,41 @@ def run(options):
     sys.exit(1 if survived else 0)
 
 
+def prove(options):
+    """Try to prove a surviving row equivalent to the design with eqy, on the mutated module."""
+    row = next(r for r in read_table() if r["id"] == options.id)
+    work = os.path.join(ROOT, "build", "mutants", "prove_" + row["id"])
+    problem = apply(row, os.path.join(work, "tree"))
+    if problem:
+        sys.exit(f"mutants: {row['id']} {problem}")
+    top = re.search(r"^module\s+(\w+)", open(os.path.join(ROOT, row["file"])).read(), re.M).group(1)
+    files = [f for f in open(os.path.join(ROOT, "rtl", "en_top.f")).read().split()
+             if f.endswith(".v") and f != row["file"]]
+    def side(folder):
+        return "\n".join([f"read_verilog -sv -lib {ROOT}/syn/macros.v",
+                          f"read_verilog -sv -I {ROOT}/rtl/include " +
+                          " ".join(os.path.join(folder, f) for f in files + [row["file"]]),
+                          f"prep -top {top}"])
+    config = os.path.join(work, "prove.eqy")
+    with open(config, "w") as handle:
+        handle.write(f"[gold]\n{side(ROOT)}\n\n[gate]\n{side(os.path.join(work, 'tree'))}\n\n"
+                     "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", "-j", str(options.jobs), config], cwd=work,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    print(f"mutants: {row['id']} " + ("proved equivalent" if result.returncode == 0 else
+                                     "not proved equivalent"))
+    sys.exit(result.returncode)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("command", choices=["draw", "run", "prove"])
+    parser.add_argument("id", nargs="?")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("-j", "--jobs", type=int, default=4)
     options = parser.parse_args()
-    draw(options) if options.command == "draw" else run(options)
+    {"draw": draw, "run": run, "prove": prove}[options.command](options)
 
 
 if __name__ == "__main__":
