@@ -118,7 +118,8 @@ the case today.
      - The window pipeline stalls while no buffer row is free, and the blocked write has priority
        in that cycle.
      - en_lzc unit test with the key-list block, every output decoded and compared.
-     - runs: lzc_keylist (2 stall cycles per block, no row lost)
+     - runs: lzc_keylist (2 stall cycles per block), lzc_macro and lzc_key8 (two pending rows on
+       one macro, found later by reading the design), with a shadow history in the checker
    * - DR-13
      - An incompressible 1.5 MiB object in RS(8,3) fits its buffers, but MIGRATE into RS(4,2)
        writes 131,000 bytes past the end of every new buffer.
