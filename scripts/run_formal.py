@@ -52,7 +52,7 @@ def main():
             shutil.rmtree(os.path.join(work, name), ignore_errors=True)
         try:
             subprocess.run(["sby", "-f", localize(sby, work)], cwd=work, capture_output=True, text=True,
-                           timeout=900, env=dict(os.environ, TMPDIR="/tmp"))
+                           timeout=3600, env=dict(os.environ, TMPDIR="/tmp"))
         except subprocess.TimeoutExpired:
             pass
         for name in names:
