@@ -53,6 +53,16 @@ Weaknesses
 - A failed PUT can leave a complete-looking record at its record address, because the record is
   written once the shard commands are accepted. The interface document makes such a record
   undefined, and software must read a record only after an OK completion.
+- PUT traffic reaches only about 11 read bursts in flight, because each compressor's source stream
+  holds 32 beats of credit. The 120-cycle memory of the performance run is covered, but at a latency
+  of 400 cycles PUT throughput falls to about 15 input bytes per cycle, and the read side of the
+  64-burst limit is reached by no test (top_deep reaches 64 writes). REQ-CALL-031 asks for a queue
+  disabled with 64 reads in flight, and top_disable_inflight runs it with the reads that PUT traffic
+  reaches.
+- The drain bound of the en_host checker (20,000 cycles from DRAIN or disable until the queue has no
+  job) assumes that the units answer at once, as in the unit test and the proof. At top level, large
+  objects at a long memory latency take longer and fire it, so top_disable_inflight uses 16 KiB
+  objects.
 - The proofs are bounded except the en_rs bank proof and the en_dma order proof, and they run at
   small sizes in reduced configurations (see the verification document). ``make formal`` is not run
   by CI, because the en_tier proof takes about 16 minutes and the en_host proof about 4.

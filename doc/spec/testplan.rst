@@ -163,3 +163,38 @@ already take longer.
 
 top_perf prints the input bytes (the sum of the len fields of the CQ entries) divided by the cycles
 from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle.
+
+Planned tests
+-------------
+
+These tests wait for parts that are not built (en_get, en_lzd and the rebuild role of en_rs). Their
+requirements are shown as not built in the matrix.
+
+======================== ==========================================================================
+Test                     Case
+======================== ==========================================================================
+top_get_clean            GET of every PUT case with no erasure; the object is written back exactly
+top_get_degraded         GET with up to m shards erased by mask and by corrupt CRC, for RS(4,2),
+                         RS(8,3) and RS(12,4)
+top_get_unrecoverable    m + 1 shards failing their CRC; UNRECOVERABLE and nothing written
+top_get_reload (DR-4)    a profile reloaded between two degraded GETs with the same erasure
+                         pattern; the second GET uses the new coefficients
+top_get_corrupt          a malformed compressed block, a wrong length, a block CRC mismatch and a
+                         rebuilt shard CRC mismatch, each DATA_CORRUPT without a hang
+top_migrate_degraded     a degraded MIGRATE of three or more stripes from RS(8,3) into RS(4,2)
+(DR-1)                   while PUTs run; no bank deadlock
+top_migrate_too_large    an incompressible 1.5 MiB object from RS(8,3) into RS(4,2) with 256 KiB
+(DR-13)                  buffers; TOO_LARGE, old record and buffers unchanged
+top_migrate_shard_error  a shard write SLVERR after the other writes succeed; DMA_ERROR, the new
+(DR-14)                  record never written, the named record unchanged, new buffers returned
+top_migrate_unrecover    four MIGRATEs into RS(12,4) with m + 1 failing shards, then PUTs to the
+(DR-15)                  new pool; no buffer taken, the PUTs complete
+top_migrate_corrupt      a MIGRATE whose rebuilt shard mismatches (corrupt parity); DATA_CORRUPT,
+(DR-4)                   old placement intact
+top_scrub                stripes with corrupt parity and corrupt CRCs; report entries, count,
+                         overflow and CRC mask
+top_perf_get (DR-6, 8,   16 back-to-back degraded GETs of the PUT performance objects with two data
+9)                       shards erased; at least 24 output bytes per cycle
+top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
+                         100 Gb/s link rate of 26
+======================== ==========================================================================
