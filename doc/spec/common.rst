@@ -58,6 +58,10 @@ place and which row it addressed, selects the row in the next cycle, and keeps a
 that it replays until the next read. Both wrappers therefore hold their read data in the same way
 whichever implementation is built. The read data is undefined until the first read.
 
+The read flag, the row number and the copy have no reset, and the wrappers have no ``rst_n``. The
+flag is loaded from the read enable on every clock, so it is defined from the first clock edge on,
+and the copy is loaded only in the cycle after a read.
+
 DEPTH must be at least 2. The address width is ``$clog2(DEPTH)``, and an address at or above DEPTH
 is illegal (the bound checkers flag it).
 

@@ -42,7 +42,8 @@ the coefficients and the number of parity rows and are the same for every word o
 ``last`` marks the final word of the stripe, and with it ``words`` gives the length of the parity
 rows, which is the length of unit 0. Every unit holds an even number of words, because units are
 padded to 64 bytes, and unit 0 is the longest unit of the stripe. A stripe with m = 0 is accepted
-and produces no parity.
+and produces no parity. An m above 4 is illegal and is flagged by the bound checker. The unit
+treats such a stripe as m = 4, so the drain still ends after row 3 and frees the bank.
 
 Parity leaves on ``enc_par`` as m rows of ``words`` words, row 0 first. ``last`` marks the final
 word of every row. Stripes leave in the order they arrived.
@@ -134,7 +135,8 @@ The testbench dv/unit/en_rs/en_rs_tb.sv loads eight profiles with random Cauchy 
 unmapped offsets. It then streams stripes of all three unit sizes, full and short, with random
 gaps on both streams, and compares every parity word with values computed by the galois package.
 The first quarter of the stream runs with ``dec_busy`` high. The bound checker
-dv/checkers/en_rs_chk.sv holds the handshake, bank and pair buffer assertions.
+dv/checkers/en_rs_chk.sv holds the handshake, bank and pair buffer assertions and checks that m
+is at most 4 on every column word.
 
 The proof in formal/en_rs/ uses LANES = 1 and WORD_W = 2, so units of up to four words, and a
 legal column stream as assumption. It shows REQ-RS-020 and the drain bookkeeping with a shadow

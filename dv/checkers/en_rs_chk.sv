@@ -12,7 +12,10 @@ module en_rs_chk #(
     input logic [8*LANES-1:0] enc_dat_data,
     input logic [        3:0] enc_dat_col,
     input logic [ WORD_W-1:0] enc_dat_word,
+    input logic [        2:0] enc_dat_profile,
+    input logic [        2:0] enc_dat_m,
     input logic               enc_dat_last,
+    input logic [   WORD_W:0] enc_dat_words,
     input logic               enc_par_valid,
     input logic               enc_par_ready,
     input logic [8*LANES-1:0] enc_par_data,
@@ -36,6 +39,7 @@ module en_rs_chk #(
 
   localparam logic [1:0] BANK_FILL = 2'd1;
   localparam logic [1:0] BANK_DRAIN = 2'd3;
+  localparam logic [2:0] M_MAX = 3'd4;
 
   logic [1:0] write_state;
   logic [1:0] drain_state;
@@ -48,7 +52,8 @@ module en_rs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_dat_valid && !enc_dat_ready |=> enc_dat_valid &&
       $stable(
-      {enc_dat_data, enc_dat_col, enc_dat_word, enc_dat_last}
+      {enc_dat_data, enc_dat_col, enc_dat_word, enc_dat_profile, enc_dat_m, enc_dat_last,
+       enc_dat_words}
   ))
   else $error("en_rs: enc_dat dropped or changed while stalled");
 
@@ -63,6 +68,10 @@ module en_rs_chk #(
   a_creg_response :
   assert property (@(posedge clk) disable iff (!rst_n) creg_done == $past(creg_valid))
   else $error("en_rs: register response not one cycle after the request");
+
+  a_dat_m_range :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_dat_valid |-> enc_dat_m <= M_MAX)
+  else $error("en_rs: stripe with m %0d", $sampled(enc_dat_m));
 
   // units start at word 0 and come in even and odd pairs
   a_dat_last_odd :
@@ -120,34 +129,37 @@ bind en_rs en_rs_chk #(
     .LANES (LANES),
     .WORD_W(WORD_W)
 ) u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .creg_valid   (creg_valid),
-    .creg_done    (creg_done),
-    .dec_busy     (dec_busy),
-    .enc_dat_valid(enc_dat_valid),
-    .enc_dat_ready(enc_dat_ready),
-    .enc_dat_data (enc_dat_data),
-    .enc_dat_col  (enc_dat_col),
-    .enc_dat_word (enc_dat_word),
-    .enc_dat_last (enc_dat_last),
-    .enc_par_valid(enc_par_valid),
-    .enc_par_ready(enc_par_ready),
-    .enc_par_data (enc_par_data),
-    .enc_par_row  (enc_par_row),
-    .enc_par_last (enc_par_last),
-    .bank_state_0 (bank_state[0]),
-    .bank_state_1 (bank_state[1]),
-    .acc_write    (acc_write),
-    .bank_s3      (bank_s3),
-    .last_s3      (last_s3),
-    .m_s3         (m_s3),
-    .words_s3     (words_s3),
-    .in_fire      (in_fire),
-    .fill_open    (fill_open),
-    .in_bank      (in_bank),
-    .drain_read   (drain_read),
-    .drain_bank   (drain_bank),
-    .read_pending (read_pending),
-    .pair_in_ready(pair_in_ready)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .creg_valid     (creg_valid),
+    .creg_done      (creg_done),
+    .dec_busy       (dec_busy),
+    .enc_dat_valid  (enc_dat_valid),
+    .enc_dat_ready  (enc_dat_ready),
+    .enc_dat_data   (enc_dat_data),
+    .enc_dat_col    (enc_dat_col),
+    .enc_dat_word   (enc_dat_word),
+    .enc_dat_profile(enc_dat_profile),
+    .enc_dat_m      (enc_dat_m),
+    .enc_dat_last   (enc_dat_last),
+    .enc_dat_words  (enc_dat_words),
+    .enc_par_valid  (enc_par_valid),
+    .enc_par_ready  (enc_par_ready),
+    .enc_par_data   (enc_par_data),
+    .enc_par_row    (enc_par_row),
+    .enc_par_last   (enc_par_last),
+    .bank_state_0   (bank_state[0]),
+    .bank_state_1   (bank_state[1]),
+    .acc_write      (acc_write),
+    .bank_s3        (bank_s3),
+    .last_s3        (last_s3),
+    .m_s3           (m_s3),
+    .words_s3       (words_s3),
+    .in_fire        (in_fire),
+    .fill_open      (fill_open),
+    .in_bank        (in_bank),
+    .drain_read     (drain_read),
+    .drain_bank     (drain_bank),
+    .read_pending   (read_pending),
+    .pair_in_ready  (pair_in_ready)
 );

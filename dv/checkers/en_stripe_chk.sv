@@ -22,6 +22,8 @@ module en_stripe_chk (
     input logic [255:0] enc_dat_data,
     input logic [  3:0] enc_dat_col,
     input logic [  8:0] enc_dat_word,
+    input logic [  2:0] enc_dat_profile,
+    input logic [  2:0] enc_dat_m,
     input logic         enc_dat_last,
     input logic [  9:0] enc_dat_words,
     input logic         enc_par_valid,
@@ -29,6 +31,13 @@ module en_stripe_chk (
     input logic [  1:0] enc_par_row,
     input logic         scpl_valid,
     input logic         scpl_ready,
+    input logic [  3:0] scpl_job,
+    input logic [  1:0] scpl_tier,
+    input logic [  2:0] scpl_profile,
+    input logic [  1:0] scpl_unit,
+    input logic [  3:0] scpl_pool,
+    input logic [  4:0] scpl_k,
+    input logic [  2:0] scpl_m,
     input logic [ 31:0] scpl_clen,
     input logic         place_go,
     input logic         place_pad,
@@ -46,14 +55,16 @@ module en_stripe_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_dat_valid && !enc_dat_ready |=> enc_dat_valid &&
       $stable(
-      {enc_dat_data, enc_dat_col, enc_dat_word, enc_dat_last, enc_dat_words}
+      {enc_dat_data, enc_dat_col, enc_dat_word, enc_dat_profile, enc_dat_m, enc_dat_last,
+       enc_dat_words}
   ))
   else $error("en_stripe: enc_dat dropped or changed while stalled");
 
   a_scpl_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scpl_valid && !scpl_ready |=> scpl_valid && $stable(
-      scpl_clen
+      scpl_valid && !scpl_ready |=> scpl_valid &&
+      $stable(
+      {scpl_job, scpl_tier, scpl_profile, scpl_unit, scpl_pool, scpl_k, scpl_m, scpl_clen}
   ))
   else $error("en_stripe: scpl dropped or changed while stalled");
 
@@ -115,42 +126,51 @@ module en_stripe_chk (
 endmodule
 
 bind en_stripe en_stripe_chk u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .state         (state),
-    .wplan_valid   (wplan_valid),
-    .wplan_ready   (wplan_ready),
-    .whdl_valid    (whdl_valid),
-    .whdl_ready    (whdl_ready),
-    .obj_valid     (obj_valid),
-    .obj_ready     (obj_ready),
-    .obj_bytes     (obj_bytes),
-    .obj_last      (obj_last),
-    .obj_job       (obj_job),
-    .obj_clen      (obj_clen),
-    .plan_job      (plan_job),
-    .plan_k        (plan_k),
-    .plan_m        (plan_m),
-    .hdl_index     (hdl_index),
-    .whdl_last     (whdl_last),
-    .enc_dat_valid (enc_dat_valid),
-    .enc_dat_ready (enc_dat_ready),
-    .enc_dat_data  (enc_dat_data),
-    .enc_dat_col   (enc_dat_col),
-    .enc_dat_word  (enc_dat_word),
-    .enc_dat_last  (enc_dat_last),
-    .enc_dat_words (enc_dat_words),
-    .enc_par_valid (enc_par_valid),
-    .enc_par_ready (enc_par_ready),
-    .enc_par_row   (enc_par_row),
-    .scpl_valid    (scpl_valid),
-    .scpl_ready    (scpl_ready),
-    .scpl_clen     (scpl_clen),
-    .place_go      (place_go),
-    .place_pad     (place_pad),
-    .place_obj_end (place_obj_end),
-    .place_word    (place_word),
-    .place_col     (place_col),
-    .par_pending   (par_pending),
-    .enc_stripe_out(enc_stripe_out)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .state          (state),
+    .wplan_valid    (wplan_valid),
+    .wplan_ready    (wplan_ready),
+    .whdl_valid     (whdl_valid),
+    .whdl_ready     (whdl_ready),
+    .obj_valid      (obj_valid),
+    .obj_ready      (obj_ready),
+    .obj_bytes      (obj_bytes),
+    .obj_last       (obj_last),
+    .obj_job        (obj_job),
+    .obj_clen       (obj_clen),
+    .plan_job       (plan_job),
+    .plan_k         (plan_k),
+    .plan_m         (plan_m),
+    .hdl_index      (hdl_index),
+    .whdl_last      (whdl_last),
+    .enc_dat_valid  (enc_dat_valid),
+    .enc_dat_ready  (enc_dat_ready),
+    .enc_dat_data   (enc_dat_data),
+    .enc_dat_col    (enc_dat_col),
+    .enc_dat_word   (enc_dat_word),
+    .enc_dat_profile(enc_dat_profile),
+    .enc_dat_m      (enc_dat_m),
+    .enc_dat_last   (enc_dat_last),
+    .enc_dat_words  (enc_dat_words),
+    .enc_par_valid  (enc_par_valid),
+    .enc_par_ready  (enc_par_ready),
+    .enc_par_row    (enc_par_row),
+    .scpl_valid     (scpl_valid),
+    .scpl_ready     (scpl_ready),
+    .scpl_job       (scpl_job),
+    .scpl_tier      (scpl_tier),
+    .scpl_profile   (scpl_profile),
+    .scpl_unit      (scpl_unit),
+    .scpl_pool      (scpl_pool),
+    .scpl_k         (scpl_k),
+    .scpl_m         (scpl_m),
+    .scpl_clen      (scpl_clen),
+    .place_go       (place_go),
+    .place_pad      (place_pad),
+    .place_obj_end  (place_obj_end),
+    .place_word     (place_word),
+    .place_col      (place_col),
+    .par_pending    (par_pending),
+    .enc_stripe_out (enc_stripe_out)
 );

@@ -85,12 +85,16 @@ module en_ram_sp #(
         end
       end
 
+      // ram_read_s1 has no reset because it reloads from the read enable on every clock and only
+      // steers data, and the read data is undefined until the first read anyway
       always @(posedge clk) begin
         ram_read_s1 <= en && !we;
         if (en && !we) begin
           ram_row_s1 <= ram_row;
         end
-        ram_hold_s1 <= rdata;
+        if (ram_read_s1) begin
+          ram_hold_s1 <= ram_rd_sel;
+        end
       end
 
       // row select

@@ -177,15 +177,18 @@ module en_rs #(
 
   // input stage
 
-  reg              valid_s1;
-  reg [    DW-1:0] data_s1;
-  reg [       3:0] col_s1;
-  reg [WORD_W-1:0] word_s1;
-  reg [       2:0] prof_s1;
-  reg [       2:0] m_s1;
-  reg              last_s1;
-  reg [WORD_W-1:0] words_s1;
-  reg              bank_s1;
+  reg               valid_s1;
+  reg  [    DW-1:0] data_s1;
+  reg  [       3:0] col_s1;
+  reg  [WORD_W-1:0] word_s1;
+  reg  [       2:0] prof_s1;
+  reg  [       2:0] m_s1;
+  reg               last_s1;
+  reg  [WORD_W-1:0] words_s1;
+  reg               bank_s1;
+
+  // an illegal m above four is cut to four, because the two-bit drain row never reaches m - 1
+  wire [       2:0] in_m = enc_dat_m > M_MAX ? M_MAX : enc_dat_m;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,7 +204,7 @@ module en_rs #(
       col_s1   <= enc_dat_col;
       word_s1  <= enc_dat_word;
       prof_s1  <= enc_dat_profile;
-      m_s1     <= enc_dat_m;
+      m_s1     <= in_m;
       last_s1  <= enc_dat_last;
       words_s1 <= enc_dat_words[WORD_W:1];
       bank_s1  <= in_bank;
