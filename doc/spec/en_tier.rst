@@ -121,13 +121,21 @@ NO_BUFFER    fewer than k + m buffers in the pool's store, its refill reads in f
 
 U is a power of two, so the quotient and remainder are bit fields, and k is at most 16, so the
 product is a 32 x 5 multiply in its own cycle. With no failure, the admission takes k + m buffers
-when the store holds that many and a return set is free. Otherwise it waits and repeats the
-POOL_ERROR check every cycle. The count behind the NO_BUFFER check cannot fall while the pool
-stays enabled and not failed, because a CLEAR of the pool waits for the admission, so it is not
-repeated. The wait ends when a refill read or a move from the return store has brought the
-buffers, which is bounded by the read latency, unless every set is in use (see Return sets). ``splan`` and ``wplan`` are offered together, and the handles follow on
-``whdl`` in store order, data shards first, ``last`` on the final one. The next admission is
-accepted once both plans are taken and every handle is queued for ``whdl``.
+when it has a return set and the buffers are on chip: a free set and k + m handles in the store,
+or, with no set free, a waiting set of the same pool whose handles and the store together hold
+k + m (see Return sets). Otherwise it waits and repeats the POOL_ERROR check every cycle against
+the pool state of that cycle, so a pool that fails while the buffers arrive is not used. The
+count behind the NO_BUFFER check cannot fall while the pool stays enabled and not failed,
+because a CLEAR of the pool is refused during the wait, so it is not repeated. The wait ends
+when a refill read or a move from the return store has brought the buffers, which is bounded by
+the read latency, or when a job releases its set. When no set is free, none is live, none waits
+for this pool and no waiting set can move, only another allocation could free a set, so the
+admission completes NO_BUFFER.
+
+``splan`` and ``wplan`` are offered together, and the handles follow on ``whdl``, first those
+taken from a waiting set and then those read from the store, data shards first and ``last`` on
+the final one. The next admission is accepted once both plans are taken and every handle is
+queued for ``whdl``.
 
 - REQ-TIER-010: age is now - ctime when ctime is not later than now and 0 otherwise, where now is
   the clock in the cycle the admission is accepted.
@@ -188,26 +196,43 @@ Allocation, release and return
 An allocation reads k + m handles from the head of the pool's window, one per cycle, and each
 handle leaves stored and fill as it is read. The handle goes to ``whdl`` and to the job's set in
 the return store. A handle is therefore in exactly one place: the store window, a job's set, or
-software.
+software. An allocation that takes over a waiting set first reads handles from that set, and
+each of them leaves ret as it is read and stays in its slot as the job's own.
 
 ``jrel`` with abort = 0 releases the job: held drops by k + m and the handles belong to software.
-With abort = 1 the job's set becomes a waiting set of its pool, held drops and ret grows by
-k + m, all in the cycle of the pulse. A mover takes waiting sets one at a time and copies one
-handle per cycle back to the store of its pool while fill is below 64, and each copy moves one
-buffer from ret to fill. A set becomes free when its last handle has moved. A ``jrel`` for the job
-whose handles are still being read from the store is held until the last one has been read, so a
-set never returns slots that were not yet written.
+With abort = 1 the job's handles become waiting handles of its set, held drops and ret grows by
+k + m, all in the cycle of the pulse. A mover takes sets with waiting handles one at a time and
+copies one handle per cycle back to the store of its pool while fill is below 64, and each copy
+moves one buffer from ret to fill. The mover pauses while an allocation runs, because both use
+the read port of the return store. A ``jrel`` for the job whose handles are still being read is
+held until the last one has been read, so a set never returns slots that were not yet written.
 
 Return sets
 ~~~~~~~~~~~
 
-The return store is one en_ram_1r1w of 320 x 64 bits, made of 16 sets of 20 handles. A set is
-free, live (the record of a job that holds buffers) or waiting (an aborted job's handles on their
-way back). An allocation takes a free set. Because an abort turns the job's own set into a
-waiting set, a return never needs room and never waits, and the job number can be used again at
-once. At most 15 other jobs hold sets while an admission runs, so it finds no free set only while
-some set is waiting for a pool whose store is full. It goes on as soon as such a set has moved or
-a job ends.
+The return store is one en_ram_1r1w of 320 x 64 bits, made of 16 sets of 20 handles. The slots
+of a set are used as a ring. Each set keeps its pool, the slot of its first waiting handle (lo),
+the number of waiting handles (wait) and the size of its live job (live, zero when it has none).
+The waiting handles lie in the wait slots from lo, and the live job's handles in the live slots
+that follow them, so wait + live never exceeds 20. The mover takes waiting handles from lo
+upward. An abort adds the live slots to the waiting ones, which are contiguous with them, and a
+release drops them. A set is free when wait and live are both zero.
+
+An allocation takes a free set when there is one. Because an abort turns the job's own slots
+into waiting handles, a return never needs room and never waits, and the job number can be used
+again at once. Held buffers do not limit refill, so aborts can leave more waiting handles than a
+full store has room for, and then every set can be waiting for a pool whose store is full. Such a
+pool's store drains only by allocation, so an allocation with no free set takes over a waiting
+set of its own pool with no live job. With w waiting handles and a need of n, it takes the top
+d = min(w, n) waiting handles directly, then reads n - d handles from the store into the slots
+that follow. The set keeps w - d waiting handles below the new job. The store never needs room
+for this, and d handles leave ret.
+
+An admission to another pool can find every set waiting for full stores. Because the stores
+drain only by allocation and admissions are served in order, only a CLEAR or a failed refill
+read could then make room, so such an admission completes NO_BUFFER at once. Software can
+recover the returned buffers by a CLEAR of the full pool, which empties its store so that the
+mover can run.
 
 Pool registers
 ~~~~~~~~~~~~~~
@@ -218,8 +243,11 @@ The rules of the interface document apply, with these additions.
 - A PROD write refuses values not below 2^SIZE.
 - STATUS bits 14:8 are stored and bits 22:16 are held, which saturates at 127.
 - CLEAR empties the window (head to tail, stored out of fill) and clears FAILED. Refill reads
-  in flight and waiting returns still arrive. A CLEAR of the pool of an admission in progress
-  waits until the admission ends.
+  in flight and waiting returns still arrive.
+- A CTRL write to the pool of an admission in progress waits until the admission ends, which
+  takes a bounded number of cycles once it has its buffers. A CLEAR of that pool while the
+  admission waits for buffers is refused with SLVERR and changes nothing, because that wait has
+  no bound.
 - A pool register write waits while the refill scan is between its check and its reservation,
   which is at most two cycles.
 
@@ -239,6 +267,14 @@ The rules of the interface document apply, with these additions.
 - REQ-TIER-035: STATUS reports FAILED, stored and held as listed above.
 - REQ-TIER-036: pool register writes that break the rules above are refused with SLVERR and change
   nothing.
+- REQ-TIER-037: when all 16 sets hold waiting handles of a pool whose store is full, an admission
+  to that pool is admitted from a waiting set and the store, whether the set holds fewer, as many
+  or more handles than it needs, and every handle stays owned once.
+- REQ-TIER-038: an admission that can get no set, because every set is waiting for a pool other
+  than its own with no room to move, completes NO_BUFFER without waiting.
+- REQ-TIER-039: an admission waiting for buffers completes POOL_ERROR when a refill read error
+  fails its pool in the cycles in which its last buffers arrive. A CLEAR of its pool during the
+  wait is answered with SLVERR, and a register access is never held while an admission waits.
 
 Registers and reset
 -------------------
@@ -291,15 +327,20 @@ six_puts          six RS(8,3) PUTs to one pool while the earlier ones hold buffe
 rs16              40 back-to-back RS(16,4) PUTs to one pool, no wait for buffers
 abort             aborts into a full store, job numbers reused on another pool, every handle
                   back
+setstall          16 aborts leave every set waiting for a full store, an admission to another
+                  pool, 53 admissions to the full pool over waiting sets, every handle back
+late_fail         refill read error right behind the buffers a waiting admission needs, CLEAR
+                  during the wait
 clock             staged write, load, increment across bit 32, load in an admission's cycle
 reset_access      register accesses from the first cycle after reset
 ================= =========================================================================
 
 The proof in ``formal/en_tier`` runs en_tier_pool with two pools of four buffers, two sets and
 allocations of one to three buffers. It watches one handle value chosen at reset and proves, by
-bounded model check to depth 34 from reset, that the handle is given to a job only while it is
-free in the block, moves back to a store only after an abort, is in its store exactly once while
-free, is in the waiting returns exactly once after an abort, is recorded for its job alone while
-held, and is nowhere in the block after a release. Its cover task shows that the depth reaches
-the whole cycle: the first allocation of the handle at step 24, an abort of its job at step 27
-and its move back to the store at step 29.
+bounded model check to depth 38 from reset, that the handle is given to a job from a store only
+while it is free in the block and from a set only while it waits there after an abort, moves
+back to a store only after an abort, is in its store exactly once while free, is in the waiting
+returns exactly once after an abort, is recorded for its job alone while held, and is nowhere in
+the block after a release. Its cover task shows that the depth reaches the whole cycle: the
+first allocation of the handle at step 25, an abort of its job at step 28, its move back to the
+store at step 30, and a job that takes it straight from a waiting set at step 37.

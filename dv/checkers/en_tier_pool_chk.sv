@@ -17,10 +17,9 @@ module en_tier_pool_chk #(
     input logic [   SET_W-1:0] job_set        [JOBS],
     input logic [  PIDX_W-1:0] job_pool       [JOBS],
     input logic [         4:0] job_count      [JOBS],
-    input logic [         1:0] set_state      [SETS],
     input logic [  PIDX_W-1:0] set_pool       [SETS],
-    input logic [         4:0] set_count      [SETS],
-    input logic [         4:0] set_moved      [SETS],
+    input logic [         4:0] set_wait       [SETS],
+    input logic [         4:0] set_live       [SETS],
 
     input logic              rf_reserve,
     input logic [PIDX_W-1:0] rf_pool,
@@ -29,8 +28,13 @@ module en_tier_pool_chk #(
     input logic [      63:0] bw_handle,
     input logic [PIDX_W-1:0] tag_pool,
     input logic              ar_valid,
+    input logic              ar_store,
+    input logic              ar_return,
     input logic              ar_valid_s1,
+    input logic              ar_direct_s1,
     input logic              al_active,
+    input logic [       4:0] al_direct,
+    input logic [       4:0] al_issued,
     input logic [PIDX_W-1:0] al_pool,
     input logic [      63:0] store_rd_data,
     input logic              mv_issue,
@@ -46,6 +50,7 @@ module en_tier_pool_chk #(
     input logic              jr_valid,
     input logic [       3:0] jr_job,
     input logic              jr_abort,
+    input logic              jr_live,
     input logic [       3:0] al_job,
     input logic              pr_go,
     input logic              pr_write,
@@ -66,9 +71,8 @@ module en_tier_pool_chk #(
   localparam int SW = -2;
   localparam int BLOCK = -1;
   localparam int RET = -3;
-  localparam logic [1:0] SET_FREE = 2'd0;
-  localparam logic [1:0] SET_LIVE = 2'd1;
-  localparam logic [1:0] SET_WAIT = 2'd2;
+  localparam int SLOTS = 20;
+  localparam int REL_LIMIT = 24;
 
   // counters are passed in, so that assertions see their sampled values
   function automatic int count8(logic [POOLS*8-1:0] all, int p);
@@ -84,6 +88,8 @@ module en_tier_pool_chk #(
   int live_sets;
   int live_jobs;
   bit set_shared;
+  bit set_over;
+  int returned[POOLS];
 
   always_comb begin
     for (int p = 0; p < POOLS; p++) begin
@@ -93,18 +99,25 @@ module en_tier_pool_chk #(
     live_sets  = 0;
     live_jobs  = 0;
     set_shared = 0;
+    set_over   = 0;
+    for (int p = 0; p < POOLS; p++) returned[p] = 0;
     for (int j = 0; j < JOBS; j++) begin
       if (job_live[j]) begin
         sum_held[job_pool[j]] += int'(job_count[j]);
         live_jobs++;
-        if (set_state[job_set[j]] != SET_LIVE) set_shared = 1;
+        if (set_live[job_set[j]] != job_count[j] || set_pool[job_set[j]] != job_pool[j])
+          set_shared = 1;
         for (int i = 0; i < j; i++) if (job_live[i] && job_set[i] == job_set[j]) set_shared = 1;
       end
     end
     for (int s = 0; s < SETS; s++) begin
-      if (set_state[s] == SET_LIVE) live_sets++;
-      if (set_state[s] == SET_WAIT) sum_ret[set_pool[s]] += int'(set_count[s]) - int'(set_moved[s]);
+      if (set_live[s] != 0) live_sets++;
+      if (int'(set_wait[s]) + int'(set_live[s]) > SLOTS) set_over = 1;
+      sum_ret[set_pool[s]] += int'(set_wait[s]);
     end
+    if (jr_live && jr_abort) returned[job_pool[jr_job]] = int'(job_count[jr_job]);
+    // waiting handles that the allocation has claimed but not yet read
+    if (al_active && al_issued < al_direct) sum_ret[al_pool] += int'(al_direct) - int'(al_issued);
   end
 
   // handshakes
@@ -175,6 +188,26 @@ module en_tier_pool_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) live_sets == live_jobs && !set_shared)
   else $error("en_tier_pool: %0d live sets for %0d live jobs", live_sets, live_jobs);
 
+  a_set_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_over)
+  else $error("en_tier_pool: a set holds more than %0d handles", SLOTS);
+
+  // refill may raise fill + ret to the store size at most, and returns add to it only
+  for (genvar p = 0; p < POOLS; p++) begin : g_room
+    int room_now;
+    int room_past;
+    assign room_now = count8(pool_fill_all, p) + count10(pool_ret_all, p);
+    a_refill_room :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> room_now <= (($past(
+        room_now
+    ) > STORE_DEPTH) ? $past(
+        room_now
+    ) : STORE_DEPTH) + $past(
+        returned[p]
+    ))
+    else $error("en_tier_pool: pool %0d fill + ret rose to %0d beyond the returns", p, room_now);
+  end
+
   a_move_source :
   assert property (@(posedge clk) disable iff (!rst_n) mv_issue |-> count10(
       pool_ret_all, mv_pool
@@ -184,10 +217,24 @@ module en_tier_pool_chk #(
   else $error("en_tier_pool: move without a waiting return or room");
 
   a_alloc_source :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> count8(
+  assert property (@(posedge clk) disable iff (!rst_n) ar_store |-> count8(
       pool_stored_all, al_pool
   ) != 0)
   else $error("en_tier_pool: allocation from an empty store");
+
+  a_take_source :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_return |-> count10(
+      pool_ret_all, al_pool
+  ) != 0)
+  else $error("en_tier_pool: allocation from a set without waiting returns");
+
+  // waiting returns of a taken set go first, store handles after them
+  logic took_store;
+  logic bad_order_q;
+
+  a_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_order_q)
+  else $error("en_tier_pool: a waiting return taken after a store handle of the same job");
 
   a_alloc_free_set :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_start |-> !job_live[alloc_job] && pq_need != 0)
@@ -197,10 +244,19 @@ module en_tier_pool_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) jrel_valid |-> job_live[jrel_job])
   else $error("en_tier_pool: jrel for job %0d that holds no buffers", jrel_job);
 
-  // a release of the job being allocated waits until its handles are all read
-  a_jrel_deferred :
-  assert property (@(posedge clk) disable iff (!rst_n) jr_valid && al_active |-> jr_job != al_job)
-  else $error("en_tier_pool: job %0d released while its handles are still being taken", jr_job);
+  // every jrel pulse is applied exactly once, after the job's handles are all read
+  logic [JOBS-1:0] rel_pending;
+  int rel_age[JOBS];
+  logic bad_rel_extra_q;
+  logic bad_rel_late_q;
+
+  a_jrel_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_rel_extra_q)
+  else $error("en_tier_pool: a release applied that jrel never asked for");
+
+  a_jrel_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_rel_late_q)
+  else $error("en_tier_pool: a held release was not applied after its allocation ended");
 
   // buffer ownership over every handle
   int own[longint unsigned];
@@ -260,6 +316,12 @@ module en_tier_pool_chk #(
         ghost_ret[p]   = 0;
       end
       for (int j = 0; j < JOBS; j++) ghost_job[j] = 0;
+      rel_pending = '0;
+      for (int j = 0; j < JOBS; j++) rel_age[j] = 0;
+      bad_rel_extra_q <= 1'b0;
+      bad_rel_late_q  <= 1'b0;
+      took_store = 1'b0;
+      bad_order_q <= 1'b0;
       bad_refill_q <= 1'b0;
       bad_alloc_q  <= 1'b0;
       bad_move_q   <= 1'b0;
@@ -268,16 +330,38 @@ module en_tier_pool_chk #(
       bad_ret_q    <= '0;
     end else begin
       bad_refill_q <= bw_write && owner_of(bw_handle) != SW;
-      bad_alloc_q  <= ar_valid_s1 && owner_of(store_rd_data) != BLOCK;
-      bad_move_q   <= mv_wr_valid && owner_of(ret_rd_data) != RET;
-      bad_jrel_q   <= jr_valid && job_live[jr_job] && ghost_job[jr_job] != int'(job_count[jr_job]);
+      bad_alloc_q <= ar_valid_s1 && (ar_direct_s1 ? owner_of(
+          ret_rd_data
+      ) != RET : owner_of(
+          store_rd_data
+      ) != BLOCK);
+      bad_move_q <= mv_wr_valid && owner_of(ret_rd_data) != RET;
+      bad_jrel_q <= jr_valid && job_live[jr_job] && ghost_job[jr_job] != int'(job_count[jr_job]);
       for (int p = 0; p < POOLS; p++) begin
         bad_block_q[p] <= ghost_block[p] != count8(
             pool_stored_all, p
-        ) + int'(ar_valid_s1 && al_pool == p);
+        ) + int'(ar_valid_s1 && !ar_direct_s1 && al_pool == p);
         bad_ret_q[p] <= ghost_ret[p] != count10(
             pool_ret_all, p
-        ) + int'(mv_wr_valid && mv_wr_pool == p);
+        ) + int'(mv_wr_valid && mv_wr_pool == p) +
+            int'(ar_valid_s1 && ar_direct_s1 && al_pool == p);
+      end
+
+      bad_order_q <= ar_return && took_store;
+      if (alloc_start) took_store = 1'b0;
+      if (ar_store) took_store = 1'b1;
+
+      bad_rel_extra_q <= jr_live && !rel_pending[jr_job] && !(jrel_valid && jrel_job == jr_job);
+      if (jrel_valid) begin
+        rel_pending[jrel_job] = 1'b1;
+        rel_age[jrel_job] = 0;
+      end
+      if (jr_live) rel_pending[jr_job] = 1'b0;
+      bad_rel_late_q <= 1'b0;
+      for (int j = 0; j < JOBS; j++) begin
+        if (rel_pending[j] && !(al_active && al_job == j)) rel_age[j]++;
+        else rel_age[j] = 0;
+        if (rel_age[j] > REL_LIMIT) bad_rel_late_q <= 1'b1;
       end
 
       if (alloc_start) alloc_owner = alloc_job;
@@ -301,7 +385,11 @@ module en_tier_pool_chk #(
         own_pool[bw_handle] = int'(tag_pool);
         ghost_block[tag_pool]++;
       end
-      if (ar_valid_s1) begin
+      if (ar_valid_s1 && ar_direct_s1) begin
+        own[ret_rd_data] = alloc_owner;
+        ghost_ret[own_pool[ret_rd_data]]--;
+        ghost_job[alloc_owner]++;
+      end else if (ar_valid_s1) begin
         own[store_rd_data] = alloc_owner;
         ghost_block[own_pool[store_rd_data]]--;
         ghost_job[alloc_owner]++;
@@ -334,10 +422,9 @@ bind en_tier_pool en_tier_pool_chk #(
     .job_set        (job_set),
     .job_pool       (job_pool),
     .job_count      (job_count),
-    .set_state      (set_state),
     .set_pool       (set_pool),
-    .set_count      (set_count),
-    .set_moved      (set_moved),
+    .set_wait       (set_wait),
+    .set_live       (set_live),
     .rf_reserve     (rf_reserve),
     .rf_pool        (rf_pool),
     .rf_entries     (rf_entries),
@@ -345,8 +432,13 @@ bind en_tier_pool en_tier_pool_chk #(
     .bw_handle      (bw_handle),
     .tag_pool       (tag_pool),
     .ar_valid       (ar_valid),
+    .ar_store       (ar_store),
+    .ar_return      (ar_return),
     .ar_valid_s1    (ar_valid_s1),
+    .ar_direct_s1   (ar_direct_s1),
     .al_active      (al_active),
+    .al_direct      (al_direct),
+    .al_issued      (al_issued),
     .al_pool        (al_pool),
     .store_rd_data  (store_rd_data),
     .mv_issue       (mv_issue),
@@ -362,6 +454,7 @@ bind en_tier_pool en_tier_pool_chk #(
     .jr_valid       (jr_valid),
     .jr_job         (jr_job),
     .jr_abort       (jr_abort),
+    .jr_live        (jr_live),
     .al_job         (al_job),
     .pr_go          (pr_go),
     .pr_write       (pr_write),

@@ -1,34 +1,31 @@
 module en_tier_refill_chk #(
     parameter int POOLS       = 16,
     parameter int STORE_DEPTH = 64,
-    parameter int PIDX_W      = 4
+    parameter int PIDX_W      = 4,
+    parameter int BEATS       = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [ POOLS*8-1:0] pool_fill_all,
-    input logic [POOLS*10-1:0] pool_ret_all,
-    input logic                rf_reserve,
-    input logic [  PIDX_W-1:0] rf_pool,
-    input logic [         3:0] rf_entries,
-    input logic                ad_valid_s3,
-    input logic                cmd_in_ready,
-    input logic                rd_cmd_valid,
-    input logic                rd_cmd_ready,
-    input logic [        63:0] rd_cmd_addr,
-    input logic [        23:0] rd_cmd_len,
-    input logic                rd_dat_valid,
-    input logic [         6:0] rd_dat_bytes,
-    input logic                rd_dat_eop,
-    input logic                beat_in_ready,
-    input logic                bw_pop,
-    input logic                rd_credit
+    input logic [        POOLS*8-1:0] pool_fill_all,
+    input logic [       POOLS*10-1:0] pool_ret_all,
+    input logic                       rf_reserve,
+    input logic [         PIDX_W-1:0] rf_pool,
+    input logic [                3:0] rf_entries,
+    input logic                       ad_valid_s3,
+    input logic                       cmd_in_ready,
+    input logic                       rd_cmd_valid,
+    input logic                       rd_cmd_ready,
+    input logic [               63:0] rd_cmd_addr,
+    input logic [               23:0] rd_cmd_len,
+    input logic                       rd_dat_valid,
+    input logic [                6:0] rd_dat_bytes,
+    input logic                       rd_dat_eop,
+    input logic                       beat_in_ready,
+    input logic                       bw_pop,
+    input logic [$clog2(BEATS+1)-1:0] beat_count,
+    input logic                       rd_credit
 );
-
-  function automatic int room_used(logic [POOLS*8-1:0] fill, logic [POOLS*10-1:0] ret, int p,
-                                   int e);
-    return int'(fill[p*8+:8]) + int'(ret[p*10+:10]) + e;
-  endfunction
 
   a_rd_cmd_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -41,12 +38,6 @@ module en_tier_refill_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_cmd_valid |-> rd_cmd_len != 0 && rd_cmd_len <= 64 && rd_cmd_len[2:0] == 0 && rd_cmd_addr[2:0] == 0)
   else $error("en_tier_refill: refill command addr 0x%h len %0d", rd_cmd_addr, rd_cmd_len);
-
-  a_refill_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rf_reserve |-> room_used(
-      pool_fill_all, pool_ret_all, int'(rf_pool), int'(rf_entries)
-  ) <= STORE_DEPTH)
-  else $error("en_tier_refill: refill reserved beyond the store");
 
   a_beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) rd_dat_valid |-> beat_in_ready)
@@ -61,16 +52,38 @@ module en_tier_refill_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ad_valid_s3 |-> cmd_in_ready)
   else $error("en_tier_refill: refill command fifo overflow");
 
+  // beats received less credits returned are the beats still buffered
+  int beats_in;
+  int credits_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_in    <= 0;
+      credits_out <= 0;
+    end else begin
+      beats_in    <= beats_in + int'(rd_dat_valid);
+      credits_out <= credits_out + int'(rd_credit);
+    end
+  end
+
   a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_credit == $past(bw_pop))
-  else $error("en_tier_refill: credit does not follow the beat");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beats_in - credits_out == int'(beat_count) + int'(rd_credit))
+  else
+    $error(
+        "en_tier_refill: %0d beats in, %0d credits out, %0d buffered",
+        beats_in,
+        credits_out,
+        beat_count
+    );
 
 endmodule
 
 bind en_tier_refill en_tier_refill_chk #(
     .POOLS      (POOLS),
     .STORE_DEPTH(STORE_DEPTH),
-    .PIDX_W     (PIDX_W)
+    .PIDX_W     (PIDX_W),
+    .BEATS      (BEATS)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -90,5 +103,6 @@ bind en_tier_refill en_tier_refill_chk #(
     .rd_dat_eop   (rd_dat_eop),
     .beat_in_ready(beat_in_ready),
     .bw_pop       (bw_pop),
+    .beat_count   (beat_count),
     .rd_credit    (rd_credit)
 );

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 34
+bmc: depth 38
 cover: mode cover
-cover: depth 34
+cover: depth 38
 cover: vcd off
 
 [engines]

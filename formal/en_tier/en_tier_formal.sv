@@ -11,6 +11,7 @@ module en_tier_formal (
     input logic [3:0] pq_pool_in,
     input logic [4:0] pq_need_in,
     input logic       alloc_go,
+    input logic       pq_wait,
     input logic [3:0] alloc_job,
     input logic [2:0] alloc_profile,
     input logic       whdl_ready,
@@ -55,7 +56,10 @@ module en_tier_formal (
   logic        pq_ok;
   logic [17:0] pq_avail;
   logic        pq_serve;
+  logic        pq_stuck;
+  logic        pq_live;
   logic [31:0] pq_bufsize;
+  logic        alloc_ask;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,7 +75,13 @@ module en_tier_formal (
     end
   end
 
-  assign alloc_start = rst_n && alloc_go && pq_serve && (pq_age == 2'd3) && !alloc_busy && !pq_change;
+  // the admission starts the allocation in the cycle after it sees pq_serve
+  assign alloc_ask = alloc_go && pq_serve && (pq_age == 2'd3) && !alloc_busy && !pq_change && !alloc_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_start <= 1'b0;
+    else alloc_start <= alloc_ask;
+  end
 
   // register requests one at a time
   logic preg_open;
@@ -135,6 +145,9 @@ module en_tier_formal (
       .pq_ok         (pq_ok),
       .pq_avail      (pq_avail),
       .pq_serve      (pq_serve),
+      .pq_stuck      (pq_stuck),
+      .pq_live       (pq_live),
+      .pq_wait       (pq_wait),
       .pq_bufsize    (pq_bufsize),
       .alloc_start   (alloc_start),
       .alloc_job     (alloc_job),
@@ -174,7 +187,8 @@ module en_tier_formal (
   end
 
   wire h_refill = u_pool.bw_write && (u_pool.bw_handle == watch);
-  wire h_alloc = u_pool.ar_valid_s1 && (u_pool.store_rd_data == watch);
+  wire h_alloc = u_pool.ar_valid_s1 && !u_pool.ar_direct_s1 && (u_pool.store_rd_data == watch);
+  wire h_take = u_pool.ar_valid_s1 && u_pool.ar_direct_s1 && (u_pool.ret_rd_data == watch);
   wire h_move = u_pool.mv_wr_valid && (u_pool.ret_rd_data == watch);
   wire h_jrel = u_pool.jr_valid && u_pool.job_live[u_pool.jr_job] && (g_state == G_JOB) && (g_job == u_pool.jr_job);
   wire clear_now = u_pool.pr_go && u_pool.pr_write && !u_pool.pr_fault && (u_pool.pr_offset == 6'h1C) &&
@@ -189,7 +203,7 @@ module en_tier_formal (
       if (alloc_start) alloc_owner <= alloc_job;
       if (h_refill) begin
         g_state <= G_BLOCK;
-      end else if (h_alloc) begin
+      end else if (h_alloc || h_take) begin
         g_state <= G_JOB;
         g_job   <= alloc_owner;
       end else if (h_jrel) begin
@@ -224,28 +238,45 @@ module en_tier_formal (
   integer in_job;
   integer written  [SETS];
 
-  // slots of the set being filled that already hold their handle
+  // return store word of a set at an offset from its first waiting slot
+  function automatic integer slot_word(input integer s, input integer offset);
+    integer slot;
+    slot = integer'(u_pool.set_lo[s]) + offset;
+    if (slot >= SLOTS) slot = slot - SLOTS;
+    return s * SLOTS + slot;
+  endfunction
+
+  // slots of the job being allocated that already hold its handle
   always @(*) begin
     for (integer s = 0; s < SETS; s++) begin
       if (u_pool.al_active && (u_pool.al_base == 6'(s * SLOTS))) begin
         written[s] = u_pool.al_issued - u_pool.ar_valid_s1;
       end else begin
-        written[s] = u_pool.set_count[s];
+        written[s] = u_pool.set_live[s];
       end
     end
   end
 
+  // waiting slots, then the live job's slots, of which those that the allocation has claimed
+  // from the waiting handles and not yet read still count as waiting
   always @(*) begin
     in_store = count_store_in(1'b0) + count_store_in(1'b1);
     in_wait  = 0;
     in_job   = 0;
     for (integer s = 0; s < SETS; s++) begin
       for (integer i = 0; i < NEED_MAX; i++) begin
-        if ((u_pool.set_state[s] == 2'd2) && (i >= u_pool.set_moved[s]) && (i < u_pool.set_count[s]) &&
-            (u_pool.u_return.g_flop.ram_mem[s*SLOTS+i] == watch))
+        if ((i < u_pool.set_wait[s]) && (u_pool.u_return.g_flop.ram_mem[slot_word(s, i)] == watch))
           in_wait = in_wait + 1;
-        if ((g_state == G_JOB) && (s == u_pool.job_set[g_job]) && (i < written[s]) &&
-            (u_pool.u_return.g_flop.ram_mem[s*SLOTS+i] == watch))
+        if ((i < u_pool.set_live[s]) && (i >= written[s]) && (i < u_pool.al_direct) &&
+            (u_pool.u_return.g_flop.ram_mem[slot_word(
+                s, i+integer'(u_pool.set_wait[s])
+            )] == watch))
+          in_wait = in_wait + 1;
+        if ((g_state == G_JOB) && (s == u_pool.job_set[g_job]) && (i < u_pool.set_live[s]) &&
+            (i < written[s]) &&
+            (u_pool.u_return.g_flop.ram_mem[slot_word(
+                s, i+integer'(u_pool.set_wait[s])
+            )] == watch))
           in_job = in_job + 1;
       end
     end
@@ -271,6 +302,8 @@ module en_tier_formal (
     if (rst_n) begin
       // a free buffer leaves the store only into one job
       a_alloc_free : assert (!h_alloc || (g_state == G_BLOCK));
+      // a waiting buffer goes straight to a job only after an abort
+      a_take_returned : assert (!h_take || (g_state == G_RET));
       // a move back to the store carries a returned buffer
       a_move_returned : assert (!h_move || (g_state == G_RET));
       // software's buffers are nowhere in the block
@@ -293,6 +326,7 @@ module en_tier_formal (
       c_alloc : cover (h_alloc);
       c_return : cover (g_state == G_RET);
       c_move : cover (h_move);
+      c_take : cover (h_take);
     end
   end
 

@@ -133,6 +133,9 @@ module en_tier #(
   wire        pq_ok;
   wire [17:0] pq_avail;
   wire        pq_serve;
+  wire        pq_stuck;
+  wire        pq_live;
+  wire        pq_wait;
   wire [31:0] pq_bufsize;
   wire        alloc_start;
   wire [ 3:0] alloc_job;
@@ -287,6 +290,9 @@ module en_tier #(
       .pq_ok         (pq_ok),
       .pq_avail      (pq_avail),
       .pq_serve      (pq_serve),
+      .pq_stuck      (pq_stuck),
+      .pq_live       (pq_live),
+      .pq_wait       (pq_wait),
       .pq_bufsize    (pq_bufsize),
       .alloc_start   (alloc_start),
       .alloc_job     (alloc_job),
@@ -318,6 +324,9 @@ module en_tier #(
       .pq_ok         (pq_ok),
       .pq_avail      (pq_avail),
       .pq_serve      (pq_serve),
+      .pq_stuck      (pq_stuck),
+      .pq_live       (pq_live),
+      .pq_wait       (pq_wait),
       .pq_bufsize    (pq_bufsize),
       .alloc_start   (alloc_start),
       .alloc_job     (alloc_job),

@@ -66,6 +66,9 @@ module en_tier_adm (
     input  wire        pq_ok,
     input  wire [17:0] pq_avail,
     input  wire        pq_serve,
+    input  wire        pq_stuck,
+    input  wire        pq_live,
+    output wire        pq_wait,
     input  wire [31:0] pq_bufsize,
 
     output reg        alloc_start,
@@ -367,12 +370,12 @@ module en_tier_adm (
               tcpl_status <= EN_ST_INVALID;
             end else if (ev_too_large) begin
               tcpl_status <= EN_ST_TOO_LARGE;
-            end else if (!pq_ok) begin
+            end else if (!pq_ok || !pq_live) begin
               tcpl_status <= EN_ST_POOL_ERROR;
             end else begin
               tcpl_status <= EN_ST_NO_BUFFER;
             end
-            if (ev_invalid || ev_too_large || !pq_ok || ev_short) begin
+            if (ev_invalid || ev_too_large || !pq_ok || !pq_live || ev_short) begin
               tcpl_valid <= 1'b1;
               adm_state  <= A_CPL;
             end else if (pq_serve) begin
@@ -386,11 +389,13 @@ module en_tier_adm (
           end
         end
 
-        // the count behind NO_BUFFER cannot fall while the pool stays usable, so only
-        // POOL_ERROR ends the wait early
+        // the count behind NO_BUFFER cannot fall while the pool stays usable. The wait also
+        // ends when no set can be had, because only another allocation could free one.
+        // pq_live is the pool state of this cycle, so a pool that fails while pq_serve is
+        // in flight is not used.
         A_WAIT: begin
           tcpl_job <= ad_job;
-          if (!pq_ok) begin
+          if (!pq_ok || !pq_live) begin
             tcpl_status <= EN_ST_POOL_ERROR;
             tcpl_valid  <= 1'b1;
             adm_state   <= A_CPL;
@@ -399,6 +404,10 @@ module en_tier_adm (
             splan_valid <= 1'b1;
             wplan_valid <= 1'b1;
             adm_state   <= A_ALLOC;
+          end else if (pq_stuck) begin
+            tcpl_status <= EN_ST_NO_BUFFER;
+            tcpl_valid  <= 1'b1;
+            adm_state   <= A_CPL;
           end
         end
 
@@ -538,6 +547,7 @@ module en_tier_adm (
 
   assign adm_ready     = (adm_state == A_IDLE);
   assign pq_lock       = (adm_state != A_IDLE);
+  assign pq_wait       = (adm_state == A_WAIT);
   assign alloc_job     = ad_job;
   assign alloc_profile = ev_profile;
   assign adm_prof_busy = ev_hold ? (8'd1 << ev_profile) : 8'd0;

@@ -27,6 +27,9 @@ module en_tier_pool #(
     output reg         pq_ok,
     output reg  [17:0] pq_avail,
     output reg         pq_serve,
+    output reg         pq_stuck,
+    output wire        pq_live,
+    input  wire        pq_wait,
     output reg  [31:0] pq_bufsize,
 
     input  wire       alloc_start,
@@ -78,11 +81,8 @@ module en_tier_pool #(
   localparam [3:0] WHDL_LIMIT = WHDL_DEPTH[3:0];
   localparam [CNT_W-1:0] STORE_FULL = STORE_DEPTH[CNT_W-1:0];
   localparam [RET_AW-1:0] SLOTS_V = SLOTS[RET_AW-1:0];
-
-  // set states
-  localparam [1:0] SET_FREE = 2'd0;
-  localparam [1:0] SET_LIVE = 2'd1;
-  localparam [1:0] SET_WAIT = 2'd2;
+  localparam [4:0] SLOT_LAST = SLOTS[4:0] - 5'd1;
+  localparam [5:0] SLOT_WRAP = SLOTS[5:0];
 
   // pool page offsets
   localparam [5:0] OFF_RING_LO = 6'h00;
@@ -132,6 +132,7 @@ module en_tier_pool #(
   wire                     pr_prod_ok = (pr_wdata[31:RING_W] == 16'd0) &&
                                         ((pr_wdata[RING_W-1:0] & ~pr_mask) == {RING_W{1'b0}});
   wire pr_locked;
+  wire pr_clear_waits;
   wire pr_go = pr_pending && !pr_locked;
   reg pr_fault;
   reg [31:0] pr_value;
@@ -167,12 +168,18 @@ module en_tier_pool #(
   reg [PIDX_W-1:0] job_pool[0:EN_JOBS-1];
   reg [4:0] job_count[0:EN_JOBS-1];
   reg [2:0] job_profile[0:EN_JOBS-1];
-  reg [1:0] set_state[0:SETS-1];
   reg [PIDX_W-1:0] set_pool[0:SETS-1];
-  reg [4:0] set_count[0:SETS-1];
-  reg [4:0] set_moved[0:SETS-1];
+  reg [4:0] set_lo[0:SETS-1];
+  reg [4:0] set_wait[0:SETS-1];
+  reg [4:0] set_live[0:SETS-1];
+  reg [4:0] set_lo_next[0:SETS-1];
+  reg [4:0] set_wait_next[0:SETS-1];
+  reg [4:0] set_live_next[0:SETS-1];
   reg free_any;
   reg [SET_W-1:0] free_set;
+  reg take_any;
+  reg [SET_W-1:0] take_set;
+  reg live_any;
   reg al_active;
   reg [3:0] al_job;
   reg jh_valid;
@@ -193,25 +200,46 @@ module en_tier_pool #(
   reg [RET_AW-1:0] al_base;
   reg [4:0] al_count;
   reg [4:0] al_issued;
+  reg [4:0] al_direct;
+  reg [4:0] al_slot;
   reg ar_valid_s1;
-  reg [4:0] ar_index_s1;
+  reg ar_direct_s1;
+  reg [4:0] ar_slot_s1;
   reg ar_last_s1;
   wire [$clog2(WHDL_DEPTH+1)-1:0] whdl_count;
   wire                     ar_valid = al_active && (al_issued != al_count) &&
                                       (({1'b0, whdl_count} + {3'b0, ar_valid_s1}) < WHDL_LIMIT);
+  wire ar_direct = al_issued < al_direct;
+  wire ar_store = ar_valid && !ar_direct;
+  wire ar_return = ar_valid && ar_direct;
+  wire [HDL_W-1:0] ar_handle_s1 = ar_direct_s1 ? ret_rd_data : store_rd_data;
   wire [STORE_AW-1:0] ar_head = pool_head_all[al_pool*STORE_AW+:STORE_AW];
   wire [PIDX_W-1:0] pq_index = pq_pool[PIDX_W-1:0];
 
+  // set taken by an allocation, decided with pq_serve and used a cycle later
+  reg pq_take;
+  reg [SET_W-1:0] pq_take_set;
+  reg al_take;
+  reg [SET_W-1:0] al_take_set;
+  wire [SET_W-1:0] al_pick = al_take ? al_take_set : free_set;
+  wire [4:0] al_pick_wait = set_wait[al_pick];
+  wire [4:0] al_pick_direct = (al_pick_wait < pq_need) ? al_pick_wait : pq_need;
+  wire [5:0] al_pick_sum = {1'b0, set_lo[al_pick]} + {1'b0, al_pick_wait - al_pick_direct};
+  wire [4:0] al_pick_slot = (al_pick_sum >= SLOT_WRAP) ? al_pick_sum[4:0] - SLOTS[4:0] :
+                            al_pick_sum[4:0];
+
   // mover
+  // the mover yields the return store read port to an allocation
   reg mv_active;
   reg [SET_W-1:0] mv_set;
   reg [PIDX_W-1:0] mv_pool;
   reg [RET_AW-1:0] mv_base;
-  reg [4:0] mv_index;
   reg mv_pick_any;
   reg [SET_W-1:0] mv_pick;
-  wire mv_issue = mv_active && pool_room_all[mv_pool];
-  wire mv_done = mv_issue && (mv_index + 5'd1 == set_count[mv_set]);
+  wire [4:0] mv_slot = set_lo[mv_set];
+  wire mv_issue = mv_active && pool_room_all[mv_pool] && (set_wait[mv_set] != 5'd0) &&
+                  !al_active && !alloc_start;
+  wire mv_done = mv_issue && (set_wait[mv_set] == 5'd1);
 
   // pools
   generate
@@ -235,7 +263,8 @@ module en_tier_pool #(
       wire hit_clear = hit_reg && (pr_offset == OFF_CTRL) && pr_wdata[1];
       wire hit_reserve = rf_reserve && (rf_pool == gi);
       wire hit_write = sw_valid && (sw_pool == gi);
-      wire hit_alloc = ar_valid && (al_pool == gi);
+      wire hit_alloc = ar_store && (al_pool == gi);
+      wire hit_direct = ar_return && (al_pool == gi);
       wire hit_move = mv_issue && (mv_pool == gi);
       wire hit_drop = bw_drop && (tag_pool == gi);
       wire hit_start = alloc_start && (pq_index == gi);
@@ -301,7 +330,7 @@ module en_tier_pool #(
 
           // ownership counts
           ret <= ret + (hit_return ? {{(OWN_W-5){1'b0}}, jr_count} : {OWN_W{1'b0}})
-                 - {{(OWN_W-1){1'b0}}, hit_move};
+                 - {{(OWN_W-1){1'b0}}, hit_move || hit_direct};
           held <= held + (hit_start ? {{(OWN_W-5){1'b0}}, pq_need} : {OWN_W{1'b0}})
                   - (hit_release ? {{(OWN_W-5){1'b0}}, jr_count} : {OWN_W{1'b0}});
         end
@@ -327,10 +356,12 @@ module en_tier_pool #(
   endgenerate
 
   // register access
-  // a clear of the pool under admission waits, and so does every write while the refill
-  // holds a pool between its check and its reservation
-  assign pr_locked = pr_write && (!rf_idle ||
-                                  (pq_lock && (pr_offset == OFF_CTRL) && (pr_index == pq_index)));
+  // a control write to the pool under admission waits, and so does every write while the refill
+  // holds a pool between its check and its reservation. A clear would break the count that a
+  // waiting admission relies on and the wait has no bound, so that clear is refused instead.
+  wire pr_adm_pool = pq_lock && (pr_offset == OFF_CTRL) && (pr_index == pq_index);
+  assign pr_clear_waits = pr_adm_pool && pq_wait && pr_wdata[1];
+  assign pr_locked = pr_write && (!rf_idle || (pr_adm_pool && !pq_wait));
 
   always @(*) begin
     pr_fault = !pr_mapped;
@@ -339,7 +370,8 @@ module en_tier_pool #(
         OFF_RING_LO, OFF_RING_HI: pr_fault = pr_fault || pr_enable;
         OFF_SIZE:                 pr_fault = pr_fault || pr_enable || !pr_size_ok;
         OFF_PROD:                 pr_fault = pr_fault || !pr_prod_ok;
-        OFF_BUFSIZE, OFF_CTRL:    ;
+        OFF_CTRL:                 pr_fault = pr_fault || pr_clear_waits;
+        OFF_BUFSIZE:              ;
         default:                  pr_fault = 1'b1;
       endcase
     end else begin
@@ -403,19 +435,36 @@ module en_tier_pool #(
   reg [RING_W-1:0] pq_ring_s1;
   reg              pq_ok_s1;
   reg              pq_mapped_s1;
+  reg              pq_free_s1;
+  reg              pq_take_s1;
+  reg [ SET_W-1:0] pq_take_set_s1;
+  reg [ CNT_W-1:0] pq_take_wait_s1;
+  reg              pq_busy_s1;
+
+  assign pq_live = pool_enable_all[pq_index] && !pool_failed_all[pq_index];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pq_fill_s1   <= {CNT_W{1'b0}};
-      pq_ret_s1    <= {OWN_W{1'b0}};
-      pq_stored_s1 <= {CNT_W{1'b0}};
-      pq_ring_s1   <= {RING_W{1'b0}};
-      pq_ok_s1     <= 1'b0;
-      pq_mapped_s1 <= 1'b0;
-      pq_ok        <= 1'b0;
-      pq_avail     <= {AVAIL_W{1'b0}};
-      pq_serve     <= 1'b0;
-      pq_bufsize   <= 32'd0;
+      pq_fill_s1      <= {CNT_W{1'b0}};
+      pq_ret_s1       <= {OWN_W{1'b0}};
+      pq_stored_s1    <= {CNT_W{1'b0}};
+      pq_ring_s1      <= {RING_W{1'b0}};
+      pq_ok_s1        <= 1'b0;
+      pq_mapped_s1    <= 1'b0;
+      pq_free_s1      <= 1'b0;
+      pq_take_s1      <= 1'b0;
+      pq_take_set_s1  <= {SET_W{1'b0}};
+      pq_take_wait_s1 <= {CNT_W{1'b0}};
+      pq_busy_s1      <= 1'b0;
+      pq_ok           <= 1'b0;
+      pq_avail        <= {AVAIL_W{1'b0}};
+      pq_serve        <= 1'b0;
+      pq_stuck        <= 1'b0;
+      pq_take         <= 1'b0;
+      pq_take_set     <= {SET_W{1'b0}};
+      al_take         <= 1'b0;
+      al_take_set     <= {SET_W{1'b0}};
+      pq_bufsize      <= 32'd0;
     end else begin
       pq_fill_s1 <= pool_fill_all[pq_index*CNT_W+:CNT_W];
       pq_ret_s1 <= pool_ret_all[pq_index*OWN_W+:OWN_W];
@@ -427,7 +476,19 @@ module en_tier_pool #(
       pq_ok <= pq_ok_s1 && pq_mapped_s1;
       pq_avail     <= {{(AVAIL_W-CNT_W){1'b0}}, pq_fill_s1} + {{(AVAIL_W-OWN_W){1'b0}}, pq_ret_s1} +
                       {{(AVAIL_W-RING_W){1'b0}}, pq_ring_s1};
-      pq_serve     <= free_any && (pq_stored_s1 >= {{(CNT_W-5){1'b0}}, pq_need}) && !alloc_start && !al_active;
+      pq_free_s1 <= free_any;
+      pq_take_s1 <= take_any;
+      pq_take_set_s1 <= take_set;
+      pq_take_wait_s1 <= {{(CNT_W - 5) {1'b0}}, set_wait[take_set]};
+      pq_busy_s1 <= live_any || mv_active || mv_pick_any;
+      pq_serve     <= (pq_free_s1 ? (pq_stored_s1 >= {{(CNT_W-5){1'b0}}, pq_need}) :
+                       (pq_take_s1 && (pq_stored_s1 + pq_take_wait_s1 >= {{(CNT_W-5){1'b0}}, pq_need}))) &&
+                      !alloc_start && !al_active;
+      pq_stuck <= !pq_free_s1 && !pq_take_s1 && !pq_busy_s1;
+      pq_take <= !pq_free_s1;
+      pq_take_set <= pq_take_set_s1;
+      al_take <= pq_take;
+      al_take_set <= pq_take_set;
       pq_bufsize <= pool_bufsize_all[pq_index*32+:32];
     end
   end
@@ -480,7 +541,7 @@ module en_tier_pool #(
       .DEPTH(POOLS * STORE_DEPTH)
   ) u_store (
       .clk    (clk),
-      .rd_en  (ar_valid),
+      .rd_en  (ar_store),
       .rd_addr({al_pool, ar_head}),
       .rd_data(store_rd_data),
       .wr_en  (sw_valid),
@@ -488,20 +549,53 @@ module en_tier_pool #(
       .wr_data(sw_data)
   );
 
-  // free sets and mover choice
+  // free sets, sets to take over and mover choice
   always @(*) begin
     free_any    = 1'b0;
     free_set    = {SET_W{1'b0}};
+    take_any    = 1'b0;
+    take_set    = {SET_W{1'b0}};
+    live_any    = 1'b0;
     mv_pick_any = 1'b0;
     mv_pick     = {SET_W{1'b0}};
     for (idx = SETS - 1; idx >= 0; idx = idx - 1) begin
-      if (set_state[idx] == SET_FREE) begin
+      if ((set_wait[idx] == 5'd0) && (set_live[idx] == 5'd0)) begin
         free_any = 1'b1;
         free_set = idx[SET_W-1:0];
       end
-      if ((set_state[idx] == SET_WAIT) && pool_room_all[set_pool[idx]]) begin
+      if ((set_wait[idx] != 5'd0) && (set_live[idx] == 5'd0) && (set_pool[idx] == pq_index)) begin
+        take_any = 1'b1;
+        take_set = idx[SET_W-1:0];
+      end
+      if (set_live[idx] != 5'd0) begin
+        live_any = 1'b1;
+      end
+      if ((set_wait[idx] != 5'd0) && pool_room_all[set_pool[idx]]) begin
         mv_pick_any = 1'b1;
         mv_pick     = idx[SET_W-1:0];
+      end
+    end
+  end
+
+  // set counts after this cycle
+  always @(*) begin
+    for (idx = 0; idx < SETS; idx = idx + 1) begin
+      set_lo_next[idx]   = set_lo[idx];
+      set_wait_next[idx] = set_wait[idx];
+      set_live_next[idx] = set_live[idx];
+      if (mv_issue && (mv_set == idx[SET_W-1:0])) begin
+        set_lo_next[idx]   = (set_lo[idx] == SLOT_LAST) ? 5'd0 : set_lo[idx] + 5'd1;
+        set_wait_next[idx] = set_wait[idx] - 5'd1;
+      end
+      if (jr_live && (jr_set == idx[SET_W-1:0])) begin
+        if (jr_abort) begin
+          set_wait_next[idx] = set_wait_next[idx] + set_live[idx];
+        end
+        set_live_next[idx] = 5'd0;
+      end
+      if (alloc_start && (al_pick == idx[SET_W-1:0])) begin
+        set_wait_next[idx] = set_wait[idx] - al_pick_direct;
+        set_live_next[idx] = pq_need;
       end
     end
   end
@@ -509,31 +603,33 @@ module en_tier_pool #(
   // jobs, sets, allocation and mover
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_live    <= {EN_JOBS{1'b0}};
-      jh_valid    <= 1'b0;
-      jh_job      <= 4'd0;
-      jh_abort    <= 1'b0;
-      al_active   <= 1'b0;
-      al_job      <= 4'd0;
-      al_pool     <= {PIDX_W{1'b0}};
-      al_base     <= {RET_AW{1'b0}};
-      al_count    <= 5'd0;
-      al_issued   <= 5'd0;
-      ar_valid_s1 <= 1'b0;
-      ar_index_s1 <= 5'd0;
-      ar_last_s1  <= 1'b0;
-      mv_active   <= 1'b0;
-      mv_set      <= {SET_W{1'b0}};
-      mv_pool     <= {PIDX_W{1'b0}};
-      mv_base     <= {RET_AW{1'b0}};
-      mv_index    <= 5'd0;
-      mv_wr_valid <= 1'b0;
-      mv_wr_pool  <= {PIDX_W{1'b0}};
+      job_live     <= {EN_JOBS{1'b0}};
+      jh_valid     <= 1'b0;
+      jh_job       <= 4'd0;
+      jh_abort     <= 1'b0;
+      al_active    <= 1'b0;
+      al_job       <= 4'd0;
+      al_pool      <= {PIDX_W{1'b0}};
+      al_base      <= {RET_AW{1'b0}};
+      al_count     <= 5'd0;
+      al_issued    <= 5'd0;
+      al_direct    <= 5'd0;
+      al_slot      <= 5'd0;
+      ar_valid_s1  <= 1'b0;
+      ar_direct_s1 <= 1'b0;
+      ar_slot_s1   <= 5'd0;
+      ar_last_s1   <= 1'b0;
+      mv_active    <= 1'b0;
+      mv_set       <= {SET_W{1'b0}};
+      mv_pool      <= {PIDX_W{1'b0}};
+      mv_base      <= {RET_AW{1'b0}};
+      mv_wr_valid  <= 1'b0;
+      mv_wr_pool   <= {PIDX_W{1'b0}};
       for (idx = 0; idx < SETS; idx = idx + 1) begin
-        set_state[idx] <= SET_FREE;
-        set_pool[idx]  <= {PIDX_W{1'b0}};
-        set_count[idx] <= 5'd0;
-        set_moved[idx] <= 5'd0;
+        set_pool[idx] <= {PIDX_W{1'b0}};
+        set_lo[idx]   <= 5'd0;
+        set_wait[idx] <= 5'd0;
+        set_live[idx] <= 5'd0;
       end
       for (idx = 0; idx < EN_JOBS; idx = idx + 1) begin
         job_set[idx]     <= {SET_W{1'b0}};
@@ -551,55 +647,52 @@ module en_tier_pool #(
         jh_valid <= 1'b0;
       end
       if (jr_live) begin
-        job_live[jr_job]  <= 1'b0;
-        set_state[jr_set] <= jr_abort ? SET_WAIT : SET_FREE;
-        set_moved[jr_set] <= 5'd0;
+        job_live[jr_job] <= 1'b0;
+      end
+      for (idx = 0; idx < SETS; idx = idx + 1) begin
+        set_lo[idx]   <= set_lo_next[idx];
+        set_wait[idx] <= set_wait_next[idx];
+        set_live[idx] <= set_live_next[idx];
       end
 
-      // allocation start
+      // allocation start, from a free set or over the waiting handles of a set of the pool
       if (alloc_start) begin
         job_live[alloc_job]    <= 1'b1;
-        job_set[alloc_job]     <= free_set;
+        job_set[alloc_job]     <= al_pick;
         job_pool[alloc_job]    <= pq_index;
         job_count[alloc_job]   <= pq_need;
         job_profile[alloc_job] <= alloc_profile;
-        set_state[free_set]    <= SET_LIVE;
-        set_pool[free_set]     <= pq_index;
-        set_count[free_set]    <= pq_need;
+        set_pool[al_pick]      <= pq_index;
         al_active              <= 1'b1;
         al_job                 <= alloc_job;
         al_pool                <= pq_index;
-        al_base                <= {{(RET_AW - SET_W) {1'b0}}, free_set} * SLOTS_V;
+        al_base                <= {{(RET_AW - SET_W) {1'b0}}, al_pick} * SLOTS_V;
         al_count               <= pq_need;
         al_issued              <= 5'd0;
+        al_direct              <= al_pick_direct;
+        al_slot                <= al_pick_slot;
       end else if (al_active && (al_issued == al_count) && !ar_valid_s1) begin
         al_active <= 1'b0;
       end
       if (ar_valid) begin
         al_issued <= al_issued + 5'd1;
+        al_slot   <= (al_slot == SLOT_LAST) ? 5'd0 : al_slot + 5'd1;
       end
-      ar_valid_s1 <= ar_valid;
-      ar_index_s1 <= al_issued;
-      ar_last_s1  <= (al_issued + 5'd1 == al_count);
+      ar_valid_s1  <= ar_valid;
+      ar_direct_s1 <= ar_direct;
+      ar_slot_s1   <= al_slot;
+      ar_last_s1   <= (al_issued + 5'd1 == al_count);
 
       // mover
-      mv_wr_valid <= mv_issue;
-      mv_wr_pool  <= mv_pool;
-      if (mv_issue) begin
-        mv_index <= mv_index + 5'd1;
-        set_moved[mv_set] <= mv_index + 5'd1;
-      end
-      if (mv_done) begin
-        set_state[mv_set] <= SET_FREE;
+      mv_wr_valid  <= mv_issue;
+      mv_wr_pool   <= mv_pool;
+      if (mv_done || (mv_active && !mv_issue)) begin
         mv_active <= 1'b0;
-      end else if (mv_active && !mv_issue) begin
-        mv_active <= 1'b0;
-      end else if (!mv_active && mv_pick_any) begin
+      end else if (!mv_active && mv_pick_any && !al_active && !alloc_start) begin
         mv_active <= 1'b1;
         mv_set    <= mv_pick;
         mv_pool   <= set_pool[mv_pick];
         mv_base   <= {{(RET_AW-SET_W){1'b0}}, mv_pick} * SLOTS_V;
-        mv_index  <= set_moved[mv_pick];
       end
     end
   end
@@ -607,16 +700,19 @@ module en_tier_pool #(
   assign alloc_busy = al_active;
 
   // returned handles, one set of SLOTS per job in flight or waiting return
+  wire [RET_AW-1:0] ret_take_addr = al_base + {{(RET_AW - 5) {1'b0}}, al_slot};
+  wire [RET_AW-1:0] ret_move_addr = mv_base + {{(RET_AW - 5) {1'b0}}, mv_slot};
+
   en_ram_1r1w #(
       .WIDTH(HDL_W),
       .DEPTH(RET_DEPTH)
   ) u_return (
       .clk    (clk),
-      .rd_en  (mv_issue),
-      .rd_addr(mv_base + {{(RET_AW - 5) {1'b0}}, mv_index}),
+      .rd_en  (mv_issue || ar_return),
+      .rd_addr(ar_return ? ret_take_addr : ret_move_addr),
       .rd_data(ret_rd_data),
-      .wr_en  (ar_valid_s1),
-      .wr_addr(al_base + {{(RET_AW - 5) {1'b0}}, ar_index_s1}),
+      .wr_en  (ar_valid_s1 && !ar_direct_s1),
+      .wr_addr(al_base + {{(RET_AW - 5) {1'b0}}, ar_slot_s1}),
       .wr_data(store_rd_data)
   );
 
@@ -628,7 +724,7 @@ module en_tier_pool #(
       .rst_n    (rst_n),
       .in_valid (ar_valid_s1),
       .in_ready (whdl_in_ready),
-      .in_data  ({ar_last_s1, store_rd_data}),
+      .in_data  ({ar_last_s1, ar_handle_s1}),
       .out_valid(whdl_valid),
       .out_ready(whdl_ready),
       .out_data ({whdl_last, whdl_handle}),

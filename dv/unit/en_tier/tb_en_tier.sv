@@ -1,4 +1,4 @@
-// covers: REQ-TIER-001 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081
+// covers: REQ-TIER-001 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081
 module tb_en_tier;
 
   `include "en_defs.vh"
@@ -982,6 +982,158 @@ module tb_en_tier;
     if (prof_busy != 0) fail($sformatf("prof_busy 0x%h with no job", prof_busy));
   endtask
 
+  // cycles in which a waiting admission on pool 2 has its buffers in the store, its pool has
+  // failed and the two-cycle-old pool state does not show it yet
+  int late_races = 0;
+
+  always @(posedge clk)
+    if (rst_n && u_dut.u_adm.adm_state == 3'd2 && !u_dut.u_pool.pq_live && u_dut.u_pool.pq_ok &&
+        u_dut.u_pool.g_pool[2].stored >= 8'(u_dut.u_pool.pq_need))
+      late_races++;
+
+  // a pool that fails in the cycles in which its buffers arrive, and a clear while waiting
+  task automatic case_late_fail();
+    bit [31:0] st;
+    policy_t v = base_policy;
+    longint unsigned now = 64'd5000;
+    expect_t e;
+    hlist_t got;
+    set_clock(now, 32'd0);
+    set_profile(7, 6, 2);
+    v.prof[0] = 3'd7;
+    v.pool[0] = 4'd2;
+    set_policy(14, v);
+    e = model(14, now, now, 100000, -1);
+    e.status = EN_ST_POOL_ERROR;
+    dma_latency = 400;
+    // eight good entries, then a read of four that fails
+    err_lo = ring_base[2] + 64'd64;
+    err_hi = ring_base[2] + 64'd96;
+    wait_cycles = 0;
+    supply(2, 12);
+    fork
+      admit(13, 14, 100000, now, e, got);
+    join_none
+    wait (u_dut.u_adm.adm_state == 3'd2);
+    reg_write(pool_addr(2, 6'h1C), 32'd3, 1);
+    reg_read(pool_addr(2, 6'h18), st);
+    if (st[0] != 1'b0) fail("pool failed before its read came back");
+    pool_failed[2] = 1;
+    wait fork;
+    if (wait_cycles < 300) fail($sformatf("admission waited only %0d cycles", wait_cycles));
+    if (late_races == 0) fail("the failure did not meet the arrival of the buffers");
+    dma_latency = DMA_LATENCY_DEFAULT;
+    err_lo = 0;
+    err_hi = 0;
+    reg_write(pool_addr(2, 6'h1C), 32'd3);
+    pool_failed[2] = 0;
+  endtask
+
+  // allocations over the waiting handles of a set: fewer, as many and more than needed
+  int takes[3];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_pool.alloc_start && u_dut.u_pool.al_take) begin
+      if (u_dut.u_pool.al_pick_wait < u_dut.u_pool.pq_need) takes[0]++;
+      else if (u_dut.u_pool.al_pick_wait == u_dut.u_pool.pq_need) takes[1]++;
+      else takes[2]++;
+    end
+  end
+
+  // every set waits to return to a full store
+  task automatic case_setstall();
+    bit [31:0] st;
+    bit [31:0] cons;
+    policy_t v = base_policy;
+    longint unsigned now = 64'd5000;
+    expect_t e;
+    hlist_t got;
+    int prof_cycle[4] = '{6, 2, 1, 3};
+    set_clock(now, 32'd0);
+
+    // sixteen aborted jobs leave every set waiting for a full store
+    v.prof[0] = 3'd6;  // k 3, m 1
+    set_policy(12, v);
+    v.pool[0] = 4'd1;
+    set_policy(13, v);
+    supply(0, 600);
+    supply(1, 20);
+    drain_idle(300);
+    for (int j = 0; j < 16; j++) put(j, 12, 100000, now);
+    drain_idle(300);
+    for (int j = 0; j < 16; j++) release_job(j, 1);
+    release_sync();
+    drain_idle(300);
+    reg_read(pool_addr(0, 6'h18), st);
+    if (pool_status_field(st, 8) != 64 || u_dut.u_pool.g_pool[0].ret != 64 || u_dut.u_pool.free_any)
+      fail($sformatf(
+           "store %0d returns %0d free set %0d, expected 64, 64 and none",
+           pool_status_field(
+               st, 8
+           ),
+           u_dut.u_pool.g_pool[0].ret,
+           u_dut.u_pool.free_any
+           ));
+
+    // another pool cannot get a set and completes at once
+    e = model(13, now, now, 100000, -1);
+    e.status = EN_ST_NO_BUFFER;
+    admit(0, 13, 100000, now, e, got);
+
+    // the full pool serves from its waiting sets, with every profile size
+    for (int n = 0; n < 48; n++) begin
+      int job = n % 16;
+      if (live_jobs.exists(job)) release_job(job, (n % 5) != 0);
+      v = base_policy;
+      v.prof[0] = 3'(prof_cycle[n%4]);
+      set_policy(15, v);
+      put(job, 15, 100000, now);
+    end
+    foreach (live_jobs[j]) release_job(j, 1);
+    release_sync();
+    drain_idle(400);
+
+    // a set refilled to 20 waiting handles serves jobs of four
+    v = base_policy;
+    v.prof[0] = 3'd3;
+    set_policy(15, v);
+    put(0, 15, 100000, now);
+    release_job(0, 1);
+    release_sync();
+    drain_idle(200);
+    for (int j = 1; j < 5; j++) put(j, 12, 100000, now);
+    for (int j = 1; j < 5; j++) release_job(j, 1);
+    release_sync();
+    drain_idle(200);
+    $display("setstall: sets taken over with fewer %0d, as many %0d, more %0d", takes[0], takes[1],
+             takes[2]);
+    if (takes[0] == 0 || takes[1] == 0 || takes[2] == 0)
+      fail("a kind of set take-over was not seen");
+
+    // every returned handle is in the store or waiting
+    reg_read(pool_addr(0, 6'h18), st);
+    reg_read(pool_addr(0, 6'h10), cons);
+    begin
+      int free_count = 0;
+      int in_block = pool_status_field(st, 8) + int'(u_dut.u_pool.g_pool[0].ret);
+      foreach (owner[h]) if (handle_pool[h] == 0 && owner[h] == -1) free_count++;
+      if (pool_status_field(st, 16) != 0)
+        fail($sformatf("held %0d after the last abort", pool_status_field(st, 16)));
+      if (in_block + ring_count(0, int'(cons)) != free_count)
+        fail($sformatf(
+             "store %0d, returns %0d, ring %0d, expected %0d free handles",
+             pool_status_field(
+                 st, 8
+             ),
+             u_dut.u_pool.g_pool[0].ret,
+             ring_count(
+                 0, int'(cons)
+             ),
+             free_count
+             ));
+    end
+  endtask
+
   // staged clock writes and the increment
   task automatic case_clock();
     bit [31:0] lo, hi, d;
@@ -1132,6 +1284,8 @@ module tb_en_tier;
         "six_puts": case_six_puts();
         "rs16": case_rs16();
         "abort": case_abort();
+        "setstall": case_setstall();
+        "late_fail": case_late_fail();
         "clock": case_clock();
         default: $fatal(1, "unknown case %s", name);
       endcase
