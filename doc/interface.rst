@@ -238,6 +238,8 @@ entries from CONS up to PROD into the pool's store and never writes the ring.
 
 - REQ-IF-050: writing RING_LO, RING_HI or SIZE while the pool is enabled is refused with SLVERR. A
   SIZE write sets PROD and CONS to zero.
+- REQ-IF-052: a CLEAR of a pool while an admission waits for that pool's buffers is refused with
+  SLVERR and changes nothing.
 - REQ-IF-051: a PROD doorbell in the same cycle as a refill read issue is seen by the next refill.
 
 Profile pages
@@ -435,6 +437,7 @@ job table full                               no queue is fetched until a job end
 abort return and allocation on one pool in   both take effect; the order is free
 one cycle
 PROD doorbell during a refill read           the next refill sees it (REQ-IF-051)
+pool CLEAR while an admission waits for it   SLVERR, nothing changes (REQ-IF-052)
 queue disabled with its jobs' bursts in      fetching stops; the jobs run to their end
 flight                                       (REQ-IF-035)
 ============================================ ====================================================
