@@ -30,7 +30,9 @@ module en_tier_chk (
     input logic        adm_waiting,
     input logic        pq_ok,
     input logic [17:0] pq_avail,
-    input logic [ 4:0] pq_need
+    input logic [ 4:0] pq_need,
+    input logic        clk_carry,
+    input logic        clk_carry_true
 );
 
   // one register request at a time, answered once
@@ -97,6 +99,12 @@ module en_tier_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(tcpl_valid && (splan_valid || wplan_valid)))
   else $error("en_tier: tcpl and a plan for one admission");
 
+  // the carry found a cycle early is the carry of this cycle's low-half sum
+  a_clk_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) clk_carry == clk_carry_true)
+  else $error("en_tier: early clock carry %0d, true carry %0d", $sampled(clk_carry),
+               $sampled(clk_carry_true));
+
 endmodule
 
 bind en_tier en_tier_chk u_chk (
@@ -130,5 +138,7 @@ bind en_tier en_tier_chk u_chk (
     .adm_waiting  (u_adm.adm_state == 3'd2),
     .pq_ok        (pq_ok),
     .pq_avail     (pq_avail),
-    .pq_need      (pq_need)
+    .pq_need      (pq_need),
+    .clk_carry    (clk_carry),
+    .clk_carry_true(clk_low_sum[32])
 );

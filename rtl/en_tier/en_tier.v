@@ -95,54 +95,70 @@ module en_tier #(
   localparam [5:0] POOL_PAGES = 6'b0011_00;
 
   // clock, 48.16 with the fraction hidden
-  reg  [63:0] clk_now;
-  reg  [15:0] clk_frac;
-  reg  [31:0] clk_inc;
-  reg  [31:0] clk_stage_lo;
-  reg  [31:0] clk_hi_read;
+  reg [63:0] clk_now;
+  reg [15:0] clk_frac;
+  reg [31:0] clk_inc;
+  reg [31:0] clk_stage_lo;
+  reg [31:0] clk_hi_read;
   wire [32:0] clk_low_sum = {1'b0, clk_now[15:0], clk_frac} + {1'b0, clk_inc};
   wire [47:0] clk_high_up = clk_now[63:16] + 48'd1;
 
+  // the carry into the high half is found a cycle early, so the 32-bit add does not steer the
+  // 48-bit high half in the same cycle: the next carry is that of low + 2 * inc less this one
+  reg clk_carry;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the carries of these sums are used
+  wire [33:0] clk_low_twice = {2'b00, clk_now[15:0], clk_frac} + {2'b00, clk_inc} +
+      {2'b00, clk_inc};
+  wire [33:0] clk_low_renew = {2'b00, clk_now[15:0], clk_frac} + {2'b00, clk_inc} +
+      {2'b00, tr_wdata};
+  wire [32:0] clk_load_sum = {1'b0, clk_stage_lo[15:0], 16'd0} + {1'b0, clk_inc};
+  // verilator lint_on UNUSEDSIGNAL
+  wire        clk_carry_next = (clk_low_twice[33:32] == 2'd2) ||
+      ((clk_low_twice[33:32] == 2'd1) && !clk_low_sum[32]);
+  wire        clk_carry_renew = (clk_low_renew[33:32] == 2'd2) ||
+      ((clk_low_renew[33:32] == 2'd1) && !clk_low_sum[32]);
+
   // register requests
-  reg         tr_pending;
-  reg         tr_write;
-  reg  [11:0] tr_addr;
-  reg  [31:0] tr_wdata;
-  reg  [ 1:0] tr_region;
-  reg         clk_done;
-  reg  [31:0] clk_rdata;
-  reg         clk_err;
-  wire        clk_hit = tr_pending && (tr_region == REG_CLOCK);
-  wire        bad_hit = tr_pending && (tr_region == REG_BAD);
-  wire        pol_valid = tr_pending && (tr_region == REG_POLICY);
-  wire        pool_valid = tr_pending && (tr_region == REG_POOL);
-  wire        clk_lo_sel = (tr_addr[4:2] == EN_R_CLK_LO[4:2]);
-  wire        clk_hi_sel = (tr_addr[4:2] == EN_R_CLK_HI[4:2]);
-  wire        clk_inc_sel = (tr_addr[4:2] == EN_R_CLK_INC[4:2]);
-  wire        polreg_done;
+  reg tr_pending;
+  reg tr_write;
+  reg [11:0] tr_addr;
+  reg [31:0] tr_wdata;
+  reg [1:0] tr_region;
+  reg clk_done;
+  reg [31:0] clk_rdata;
+  reg clk_err;
+  wire clk_hit = tr_pending && (tr_region == REG_CLOCK);
+  wire bad_hit = tr_pending && (tr_region == REG_BAD);
+  wire pol_valid = tr_pending && (tr_region == REG_POLICY);
+  wire pool_valid = tr_pending && (tr_region == REG_POOL);
+  wire clk_lo_sel = (tr_addr[4:2] == EN_R_CLK_LO[4:2]);
+  wire clk_hi_sel = (tr_addr[4:2] == EN_R_CLK_HI[4:2]);
+  wire clk_inc_sel = (tr_addr[4:2] == EN_R_CLK_INC[4:2]);
+  wire polreg_done;
   wire [31:0] polreg_rdata;
-  wire        polreg_err;
-  wire        preg_done;
+  wire polreg_err;
+  wire preg_done;
   wire [31:0] preg_rdata;
-  wire        preg_err;
+  wire preg_err;
 
   // admission and pools
-  wire [ 3:0] pq_pool;
-  wire [ 4:0] pq_need;
-  wire        pq_lock;
-  wire        pq_ok;
+  wire [3:0] pq_pool;
+  wire [4:0] pq_need;
+  wire pq_lock;
+  wire pq_ok;
   wire [17:0] pq_avail;
-  wire        pq_serve;
-  wire        pq_stuck;
-  wire        pq_live;
-  wire        pq_wait;
+  wire pq_serve;
+  wire pq_stuck;
+  wire pq_live;
+  wire pq_wait;
   wire [31:0] pq_bufsize;
-  wire        alloc_start;
-  wire [ 3:0] alloc_job;
-  wire [ 2:0] alloc_profile;
-  wire        alloc_busy;
-  wire [ 7:0] adm_prof_busy;
-  wire [ 7:0] pool_prof_busy;
+  wire alloc_start;
+  wire [3:0] alloc_job;
+  wire [2:0] alloc_profile;
+  wire alloc_busy;
+  wire [7:0] adm_prof_busy;
+  wire [7:0] pool_prof_busy;
 
   // request decode
   always @(posedge clk or negedge rst_n) begin
@@ -176,6 +192,7 @@ module en_tier #(
     if (!rst_n) begin
       clk_now      <= 64'd0;
       clk_frac     <= 16'd0;
+      clk_carry    <= 1'b0;
       clk_inc      <= 32'd0;
       clk_stage_lo <= 32'd0;
       clk_hi_read  <= 32'd0;
@@ -186,11 +203,13 @@ module en_tier #(
       clk_done <= clk_hit || bad_hit;
       clk_err  <= bad_hit;
       if (clk_hit && tr_write && clk_hi_sel) begin
-        clk_now  <= {tr_wdata, clk_stage_lo};
-        clk_frac <= 16'd0;
+        clk_now   <= {tr_wdata, clk_stage_lo};
+        clk_frac  <= 16'd0;
+        clk_carry <= clk_load_sum[32];
       end else begin
-        clk_now  <= {clk_low_sum[32] ? clk_high_up : clk_now[63:16], clk_low_sum[31:16]};
-        clk_frac <= clk_low_sum[15:0];
+        clk_now   <= {clk_carry ? clk_high_up : clk_now[63:16], clk_low_sum[31:16]};
+        clk_frac  <= clk_low_sum[15:0];
+        clk_carry <= (clk_hit && tr_write && clk_inc_sel) ? clk_carry_renew : clk_carry_next;
       end
       if (clk_hit && tr_write && clk_lo_sel) begin
         clk_stage_lo <= tr_wdata;
