@@ -6,7 +6,7 @@ TOP      ?= en_top
 TOP_F    ?= rtl/en_top.f
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint test elab ratio perf formal mutants mutants-draw matrix synth clean
+.PHONY: all lint test elab ratio perf formal mutants mutants-draw matrix synth coverage clean
 
 all: lint test elab
 
@@ -33,6 +33,9 @@ perf:
 
 formal:
 	$(PYTHON) scripts/run_formal.py
+
+coverage:
+	$(PYTHON) scripts/coverage.py -j $(JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

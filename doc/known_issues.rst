@@ -14,14 +14,18 @@ Features not built
   requirements are shown as not built in the matrix: REQ-GET-*, REQ-LZD-*. The design-review cases
   DR-1, DR-6, DR-8, DR-9, DR-13, DR-14 and DR-15 and the reload part of DR-4 wait for them. The
   degraded GET throughput target (at least 24 output bytes per cycle) has not been measured.
-- Line and branch coverage is not measured yet. The testbench runs under the simulator only.
 - The layout (``make pnr``), the equivalence check of the netlists and the gate-level run of one
   top-level test have not been run. ``make synth`` has been run (see the README).
 
 Failing tests
 -------------
 
-None at the time of writing.
+- Under Verilator (``make coverage``), top_perf (seed 40) and top_no_buffer (seed 25) stop at the
+  first clock edge while reset is asserted: the checker of the en_tier return store's RAM reports a
+  write address of 382 outside its depth of 320. Both pass in the simulator. Either the RAM's write
+  enable in en_tier is driven from state that reset does not clear, or the RAM checker needs to be
+  disabled during reset. Because of this, ``make coverage`` exits non-zero and its figures come from
+  the other 35 tests.
 
 Missed targets
 --------------

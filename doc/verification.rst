@@ -81,9 +81,18 @@ kill. A survivor needs a new test or a proof of equivalence, and at most two may
 with a reason in ``dv/mutants/waivers.txt``. ``dv/mutants/units.txt`` names the units whose rows
 run in CI.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench once under Verilator with line and branch coverage
+of the RTL and the checkers' assertions, runs the top-level tests on it and merges the data. Two
+checkers are left out of that build, as the script says (Verilator refuses one, and checks the
+other's deferred assertion as an immediate one). The testbench, checkers and macro models are not
+measured. Over the 35 tests that pass under Verilator, lines are 97.5% covered and branches 97.9%,
+with every unit above 90% except the lines of the common library (84.1%). The script takes about 16
+minutes, so CI does not run it yet.
+
 What is not run
 ---------------
 
-Line and branch coverage is not measured yet. The top-level testbench builds under Verilator, but
-no coverage build with the checkers has been made. The layout, the equivalence check and the
-gate-level simulation are not run.
+The layout, the equivalence check of the netlists and the gate-level simulation are not run.
