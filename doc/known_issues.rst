@@ -69,4 +69,4 @@ Weaknesses
   objects.
 - The proofs are bounded except the en_rs bank proof and the en_dma order proof, and they run at
   small sizes in reduced configurations (see the verification document). ``make formal`` is not run
-  by CI, because the en_tier proof takes about 16 minutes and the en_host proof about 4.
+  by CI, because the en_tier proof takes about 30 minutes and the en_host proof about 4.

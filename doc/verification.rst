@@ -48,14 +48,14 @@ Proofs
 ``make formal`` runs every proof under ``formal/``. Each proof property is an immediate assertion
 in a formal wrapper and is also written as a concurrent assertion in the unit's bound checker, so it
 runs in every simulation too. CI does not run ``make formal`` yet, because the en_tier proof takes
-about 16 minutes.
+about 30 minutes.
 
 =========== ============================================================ ========== ===========
 Proof       Property                                                     Engine     Depth
 =========== ============================================================ ========== ===========
-en_merge    every block of every object is delivered once and in order,  smtbmc     bounded
-            over two objects
-en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     34
+en_merge    every block of every object is delivered once and in order,  smtbmc     13
+            over two objects (8-byte words, three blocks)
+en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     38
             it to software, an abort returns all of its buffers
 en_dma      each AXI ID returns its bursts to their owners in order,     smtbmc     unbounded
             and no tag is lost                                           (k-ind.)   (induction
