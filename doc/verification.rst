@@ -26,19 +26,19 @@ Level                    Tests    Contents
 common library           12       RAM wrappers (flop and macro builds), FIFO, CRC32C against the
                                   crc32c package, all GF(2^8) products against galois, arbiters,
                                   packer, realigner, register slice
-en_host                  8        register map, doorbells, WRR, CQ order and phase, full rings and
+en_host                  11       register map, doorbells, WRR, CQ order and phase, full rings and
                                   job table, drain, MSI and coalescing, ring errors, INVALID
 en_dma                   8        random clients against an AXI4 memory with reordering, errors,
                                   interleaving, deep and slow memories, throughput
-en_tier                  12       tier rule, admission checks, pools, refill, aborts, clock
-en_split, en_merge       10       block cutting against a model, merge order with blocks finishing
+en_tier                  14       tier rule, admission checks, pools, refill, aborts, clock
+en_split, en_merge       11       block cutting against a model, merge order with blocks finishing
                                   out of order (DR-2), backpressure
-en_lzc                   10       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
-                                  backpressure; every block compared with the model and decoded by
-                                  the lz4 library
+en_lzc                   12       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
+                                  backpressure, write buffer collisions; every block compared with
+                                  the model and decoded by the lz4 library
 en_stripe, en_rs         6        layout, parity against galois, CRCs and record for RS(4,2) to
                                   RS(16,4) and k = 1, DR-7 edges, coefficient writes while busy
-top level                31+      PUT cases of ``doc/spec/testplan.rst``, including errors, resets
+top level                37       PUT cases of ``doc/spec/testplan.rst``, including errors, resets
                                   and the throughput run
 ======================== ======== ================================================================
 
