@@ -103,22 +103,6 @@ module en_tier #(
   wire [32:0] clk_low_sum = {1'b0, clk_now[15:0], clk_frac} + {1'b0, clk_inc};
   wire [47:0] clk_high_up = clk_now[63:16] + 48'd1;
 
-  // the carry into the high half is found a cycle early, so the 32-bit add does not steer the
-  // 48-bit high half in the same cycle: the next carry is that of low + 2 * inc less this one
-  reg clk_carry;
-  // verilator lint_off UNUSEDSIGNAL
-  // only the carries of these sums are used
-  wire [33:0] clk_low_twice = {2'b00, clk_now[15:0], clk_frac} + {2'b00, clk_inc} +
-      {2'b00, clk_inc};
-  wire [33:0] clk_low_renew = {2'b00, clk_now[15:0], clk_frac} + {2'b00, clk_inc} +
-      {2'b00, tr_wdata};
-  wire [32:0] clk_load_sum = {1'b0, clk_stage_lo[15:0], 16'd0} + {1'b0, clk_inc};
-  // verilator lint_on UNUSEDSIGNAL
-  wire        clk_carry_next = (clk_low_twice[33:32] == 2'd2) ||
-      ((clk_low_twice[33:32] == 2'd1) && !clk_low_sum[32]);
-  wire        clk_carry_renew = (clk_low_renew[33:32] == 2'd2) ||
-      ((clk_low_renew[33:32] == 2'd1) && !clk_low_sum[32]);
-
   // register requests
   reg tr_pending;
   reg tr_write;
@@ -135,6 +119,23 @@ module en_tier #(
   wire clk_lo_sel = (tr_addr[4:2] == EN_R_CLK_LO[4:2]);
   wire clk_hi_sel = (tr_addr[4:2] == EN_R_CLK_HI[4:2]);
   wire clk_inc_sel = (tr_addr[4:2] == EN_R_CLK_INC[4:2]);
+
+  // the carry into the high half is found a cycle early, so the 32-bit add does not steer the
+  // 48-bit high half in the same cycle: the next carry is that of low + 2 * inc less this one
+  reg clk_carry;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the carries of these sums are used
+  wire [33:0] clk_low_twice = {2'b00, clk_now[15:0], clk_frac} + {2'b00, clk_inc} +
+      {2'b00, clk_inc};
+  wire [33:0] clk_low_renew = {2'b00, clk_now[15:0], clk_frac} + {2'b00, clk_inc} +
+      {2'b00, tr_wdata};
+  wire [32:0] clk_load_sum = {1'b0, clk_stage_lo[15:0], 16'd0} + {1'b0, clk_inc};
+  // verilator lint_on UNUSEDSIGNAL
+  wire        clk_carry_next = (clk_low_twice[33:32] == 2'd2) ||
+      ((clk_low_twice[33:32] == 2'd1) && !clk_low_sum[32]);
+  wire        clk_carry_renew = (clk_low_renew[33:32] == 2'd2) ||
+      ((clk_low_renew[33:32] == 2'd1) && !clk_low_sum[32]);
+
   wire polreg_done;
   wire [31:0] polreg_rdata;
   wire polreg_err;
