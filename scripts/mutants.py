@@ -107,16 +107,20 @@ def draw(options):
     taken = {(r["file"], r["line"]) for r in rows}
     pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
     added = []
-    for kind in ("control", "data"):
+    shares = {"control": options.count // 2, "data": options.count // 2}
+    if options.kind:
+        shares = {options.kind: options.count}
+    for kind, share in shares.items():
         lines = [f"{f}:{n}" for f, n, k in pool if k == kind]
-        for picked in shuf(lines, options.count // 2, options.seed):
+        for picked in shuf(lines, share, options.seed):
             path, number = picked.rsplit(":", 1)
             text = open(os.path.join(ROOT, path)).read().splitlines()[int(number) - 1]
             old, new, _ = mutate(text)
             added.append({"file": path, "line": number, "kind": kind, "old": text.strip(),
                           "new": mutate(text)[2].strip(), "unit": unit_of(path),
                           "tests": TESTS.get(unit_of(path), unit_of(path) + "_")})
-    for index, row in enumerate(added, len(rows) + 1):
+    last = max([int(r["id"][1:]) for r in rows] or [0])
+    for index, row in enumerate(added, last + 1):
         row["id"] = f"M{index:02d}"
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
@@ -233,6 +237,8 @@ def main():
     parser.add_argument("id", nargs="?")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw every row of this kind, to replace a row that left the table")
     parser.add_argument("-j", "--jobs", type=int, default=4)
     options = parser.parse_args()
     {"draw": draw, "run": run, "prove": prove}[options.command](options)
