@@ -79,7 +79,12 @@ does not build or its line is gone, and later draws only add rows. A mutant is k
 its tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no
 kill. A survivor needs a new test or a proof of equivalence, and at most two may be waived, each
 with a reason in ``dv/mutants/waivers.txt``. ``dv/mutants/units.txt`` names the units whose rows
-run in CI.
+run in CI, which today is every built unit.
+
+In the last run of all 30 rows, 26 were killed, two were proved equivalent by eqy
+(``scripts/mutants.py prove``, recorded in ``dv/mutants/equivalent.txt``) and two are waived.
+Row M22 left the table when a fix rewrote its line, and M31 was drawn to replace it. M13 first
+survived and was killed by a new test of back-to-back register reads.
 
 Coverage
 --------
