@@ -55,30 +55,33 @@ Unit interfaces
 Control (en_host, en_tier, en_stripe, en_dma)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=============== ============= =================================================================
-Stream          From -> to    Fields
-=============== ============= =================================================================
-adm             host -> tier  job, queue[5:0], len[31:0], ctime[63:0], policy[5:0], sgl[63:0],
-                              sglcnt[15:0], rec[63:0]
-tcpl            tier -> host  job, status[7:0]; only for jobs that take no buffers
-splan           tier -> split job, len[31:0], sgl[63:0], sglcnt[15:0]
-wplan           tier -> stripe job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                              tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0]
-whdl            tier -> stripe handle[63:0], last; k + m handles after each wplan, data
-                              shards first
-scpl            stripe -> host job, tier, profile, unit, pool, k, m, clen[31:0]; after the
-                              record write command is accepted
-jrel (pulse)    host -> tier  job, abort; once per job that took buffers, when en_dma reports
-                              it idle: abort = 0 releases the buffers to software, abort = 1
-                              returns them to the pool
-job_start       host -> dma   job; pulse when a job slot is taken, clears the job's error
+=============== =============== =================================================================
+Stream          From -> to      Fields
+=============== =============== =================================================================
+adm             host -> tier    job, queue[5:0], len[31:0], ctime[63:0], policy[5:0], sgl[63:0],
+                                sglcnt[15:0], rec[63:0]
+tcpl            tier -> host    job, status[7:0]; only for jobs that take no buffers
+splan           tier -> split   job, len[31:0], sgl[63:0], sglcnt[15:0]
+wplan           tier -> stripe  job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
+                                tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0]
+whdl            tier -> stripe  handle[63:0], last; k + m handles after each wplan, data
+                                shards first
+scpl            stripe -> host  job, tier, profile, unit, pool, k, m, clen[31:0]; after the
+                                record write command is accepted
+jrel (pulse)    host -> tier    job, abort; once per job that took buffers, when en_dma reports
+                                it idle: abort = 0 releases the buffers to software, abort = 1
+                                returns them to the pool
+job_start       host -> dma     job; pulse when a job slot is taken, clears the job's error
 (pulse)
-job_busy        dma -> host   16-bit vector: the job has a command queued or a burst
-                              outstanding
-job_err         dma -> all    16-bit vector: the job had SLVERR, DECERR or a short list
-prof_busy       tier -> rs    8-bit vector: a job in flight uses the profile
-prof_cfg        rs -> tier    per profile k[4:0], m[2:0], valid
-=============== ============= =================================================================
+job_busy        dma -> host     16-bit vector: the job has a command queued or a burst
+                                outstanding
+job_err         dma -> all      16-bit vector: the job had SLVERR, DECERR or a short list
+split_short     split -> dma    job; pulse when a job's source list ends before len
+(pulse)
+dec_busy        (en_get) -> rs  the decoder role has a job in progress; low until en_get exists
+prof_busy       tier -> rs      8-bit vector: a job in flight uses the profile
+prof_cfg        rs -> tier      per profile k[4:0], m[2:0], valid
+=============== =============== =================================================================
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -151,7 +154,7 @@ enc_dat         stripe -> rs    data[255:0], col[3:0] (data shard), word[8:0] (3
                                 marks the stripe's final data word and carries the parity
                                 length in words
 enc_par         rs -> stripe    data[255:0], row[1:0], last; m rows of ``words`` words after
-                                each stripe, rows in order
+                                each stripe, rows in order, last on the final word of each row
 =============== =============== ===============================================================
 
 en_rs writes the products of column 0 into its accumulator bank and adds later columns to it, so
