@@ -14,6 +14,8 @@ import re
 import shlex
 import sys
 
+import run_tests
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DEFINE = re.compile(r"^\s*- (REQ-[A-Z]+-\d{3}):")
 NAME = re.compile(r"REQ-[A-Z]+-\d{3}")
@@ -53,19 +55,14 @@ def filelist(path, seen):
 
 def test_files():
     tests = {}
-    for listing in glob.glob(os.path.join(ROOT, "dv", "**", "tests.txt"), recursive=True):
-        for line in open(listing):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            fields = dict(w.split("=", 1) for w in shlex.split(line))
-            files = set()
-            filelist(os.path.join(ROOT, fields["files"]), files)
-            for key in ("prep", "post"):
-                for word in shlex.split(fields.get(key, "")):
-                    if word.endswith(".py") and os.path.exists(os.path.join(ROOT, word)):
-                        files.add(os.path.join(ROOT, word))
-            tests[fields["name"]] = files
+    for fields in run_tests.load([]):
+        files = set()
+        filelist(os.path.join(ROOT, fields["files"]), files)
+        for key in ("prep", "post"):
+            for word in shlex.split(fields.get(key, "")):
+                if word.endswith(".py") and os.path.exists(os.path.join(ROOT, word)):
+                    files.add(os.path.join(ROOT, word))
+        tests[fields["name"]] = files
     for sby in glob.glob(os.path.join(ROOT, "formal", "*", "*.sby")):
         folder = os.path.dirname(sby)
         tests["formal/" + os.path.basename(folder)] = {
