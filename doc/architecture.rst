@@ -24,8 +24,9 @@ en_lzc    LZ4 block compressor, 8 input bytes per cycle (four instances)
 en_merge  takes blocks in dispatch order, writes block headers, emits the object stream
 en_stripe stripes the object stream over k data shards, shard CRCs, shard and record writes
 en_rs     GF(2^8) encode (and later rebuild and check) datapath and coefficient RAM
-en_get    GET, MIGRATE and SCRUB (not built yet)
-en_lzd    LZ4 block decompressor (two instances, not built yet)
+en_get    GET, MIGRATE and SCRUB: record fetch, verify and decode passes, rebuild requests,
+          block parsing, decompressor dispatch and order, destination writes
+en_lzd    LZ4 block decompressor, 16 output bytes per cycle (two instances)
 ========= ================================================================================
 
 PUT flow
@@ -78,7 +79,6 @@ job_busy        dma -> host     16-bit vector: the job has a command queued or a
 job_err         dma -> all      16-bit vector: the job had SLVERR, DECERR or a short list
 split_short     split -> dma    job; pulse when a job's source list ends before len
 (pulse)
-dec_busy        (en_get) -> rs  the decoder role has a job in progress; low until en_get exists
 prof_busy       tier -> rs      8-bit vector: a job in flight uses the profile
 prof_cfg        rs -> tier      per profile k[4:0], m[2:0], valid
 =============== =============== =================================================================
@@ -161,6 +161,87 @@ en_rs writes the products of column 0 into its accumulator bank and adds later c
 unit 0, which is the longest unit of every stripe, clears the bank. A stripe's data enters one bank
 while the previous stripe's parity drains from the other.
 
+Read path
+~~~~~~~~~
+
+en_host passes GET, MIGRATE and SCRUB entries to en_get, which owns them until their completion.
+en_get is built from a control part (``en_get_ctl``: record fetch, verify pass, decode passes,
+rebuild requests, rebuilt-shard CRCs, scrub reports, MIGRATE and the completion) and an output part
+(``en_get_out``: block parsing, decompressor dispatch, order restore, block CRC check and the
+destination writes). The two en_lzd instances sit in en_top beside en_get.
+
+=============== =============== ===============================================================
+Stream          From -> to      Fields
+=============== =============== ===============================================================
+gadm            host -> get     job, queue[5:0], op[7:0], rec[63:0], sgl[63:0], sglcnt[15:0],
+                                erase[19:0], aux[63:0], auxlen[31:0]
+gcpl            get -> host     job, status[7:0], tier[1:0], profile[2:0], unit[1:0],
+                                pool[3:0], clen[31:0], len[31:0], result[63:0], rel; rel is
+                                set when the job took buffers from en_tier (MIGRATE)
+gprof_busy      get -> rs       8-bit vector: a read-path job in flight uses the profile; ORed
+                                with the vector of en_tier
+dec_busy        get -> rs       the decoder role has a job in progress
+enc_busy        stripe -> rs    the encoder role has an object in progress
+dec_cmd         get -> rs       check, profile[2:0], erase[15:0], surv[19:0]; one command
+                                before the columns of every stripe
+dec_dat         get -> rs       data[255:0], col[4:0] (shard), word[8:0], last, words[9:0];
+                                columns in increasing shard order, each exactly ``words`` words
+                                long, zero words past a unit's end
+dec_par         rs -> get       data[255:0], row[1:0], last; rebuild only: one row of ``words``
+                                words for every bit of erase, lowest shard first
+dec_chk         rs -> get       bad[3:0]; check only: one entry per stripe, the parity rows
+                                whose sum is not zero
+gjob            ctl -> out      job, sgl[63:0], sglcnt[15:0], len[31:0], clen[31:0]; one per
+                                GET that passed its verify pass
+gstr            ctl -> out      data[255:0], bytes[5:0] (1 to 32), last; the compressed object
+                                of the head job in byte order, cut at clen, last on its end
+gend            out -> ctl      job, status[7:0] (OK, DATA_CORRUPT); every destination write
+                                of the job has been done
+lblk[i]         get -> lzd i    clen[16:0], ulen[16:0]; stored payload length and the
+                                uncompressed length from the block header
+ldin[i]         get -> lzd i    data[255:0], bytes[5:0] (1 to 32), last; the payload, low bytes
+                                first
+ldout[i]        lzd i -> get    data[255:0], bytes[5:0] (0 to 32), last, err[2:0]; the decoded
+                                block, err valid with last
+madm            get -> tier     job, policy[5:0], len[31:0], ctime[63:0], clen[31:0],
+                                tier[1:0]; MIGRATE re-evaluation and allocation
+mres            tier -> get     job, status[7:0], tier[1:0], profile[2:0], unit[1:0], pool[3:0],
+                                k[4:0], m[2:0]; OK means buffers were taken and ``wplan`` and
+                                ``whdl`` were sent to en_stripe with rec = aux
+mobj            get -> stripe   as ``obj``; the compressed object of a MIGRATE
+=============== =============== ===============================================================
+
+en_get uses five read clients and two write clients of en_dma (see ``en_defs.vh``): the record
+fetch (ID 7), the verify pass (ID 8), decode phase A (ID 9), decode phase B (ID 10), the destination
+list (ID 11), the destination writes (write ID 3) and the scrub report (write ID 4).
+
+The rebuild uses only the data shards. With erasure set E, the survivors are the k lowest-index
+shards not in E, so a stripe with e erased data shards is rebuilt from k - e data units and the
+lowest e parity units not in E. en_rs inverts the e-by-e matrix of those parity rows over the erased
+columns, derives the coefficient of every survivor column for every erased row, and accumulates as
+the encoder does. In a check (SCRUB) every data unit enters with its code coefficients and every
+parity unit with coefficient 1 on its own row, so a clean stripe sums to zero in every row.
+
+A decompressor takes a block (``lblk``) and its payload (``ldin``) and writes its output into its
+history, from which it drains on ``ldout``. en_get makes ``ldout_ready`` high only for the engine
+whose block is the oldest in flight, so the other engine's output waits in its own history. Every
+block ends with exactly one ``ldout`` word with ``last``, which may carry no bytes. After an error
+the engine drops the rest of that block's payload up to ``ldin`` last, ends the block with ``last``
+and the error code, and is ready for the next block.
+
+=================== ==== ================================================================
+Error code          Code Case
+=================== ==== ================================================================
+OK                  0    the block decoded to exactly ulen bytes
+OFFSET_ZERO         1    a match offset of 0
+OFFSET_FAR          2    a match offset larger than the bytes produced so far
+INPUT_SHORT         3    the payload ends inside a token, a length byte, literals or an
+                         offset
+OUTPUT_LONG         4    a literal run or match would write past ulen
+OUTPUT_SHORT        5    the payload ends after a complete literal run with fewer than ulen
+                         bytes produced
+=================== ==== ================================================================
+
 Memories
 --------
 
@@ -174,6 +255,7 @@ en_lzc    history           64 KiB, 8 x fakeram7_256x256, row-interleaved
 en_lzc    position table    16 banks of 256 x 48 bits, 1R1W
 en_lzc    output buffer     64 KiB, 8 x fakeram7_256x256
 en_rs     parity banks      2 x 4 x 16 KiB, 16 x fakeram7_256x256 in pairs
+en_lzd    history           64 KiB, 8 x fakeram7_256x256, row-interleaved
 en_tier   pool store        16 x 64 x 64 bits
 en_tier   return store      320 x 64 bits
 ========= ================= =========================================================

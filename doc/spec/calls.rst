@@ -88,6 +88,22 @@ overlaps phase B of the current one in the other bank. The de-striped stream, cu
 block by block. Compressed blocks go to a free decompressor with their expected length, raw blocks
 bypass, and the output is restored to block order, checked against the header CRC32C and written.
 
+The GET entry names the record (``record``), the destination list (``sgl``, ``sglcnt``) and the
+erase mask. Mask bits at or above k + m are ignored. The record is checked before any shard read: a
+version other than 1, k outside 1 to 16, m above 4, a unit code of 3, len or clen of 0, or a profile
+whose current k and m differ from the record's completes INVALID with no other memory access. The
+destination list is read in full, and exactly len bytes are written through it in list order, at any
+byte alignment. A list that holds fewer than len bytes completes DMA_ERROR.
+
+The compressed object is parsed as headers and payloads. A header with non-zero bits 30:17, a raw
+block whose stored length differs from its block length, a compressed block whose stored length is 0
+or not below its block length, or a last payload that does not end exactly at clen makes the GET
+DATA_CORRUPT, and so do a decompressor error and a block CRC mismatch. When several failures meet,
+the status is the first of DMA_ERROR, UNRECOVERABLE and DATA_CORRUPT.
+
+The CQ entry of a GET carries the record's tier, profile, unit, pool, clen and len, and the erasure
+set it used (named and CRC-failed, bits 19:0 of result).
+
 - REQ-GET-001: a GET with no erasure writes the original object to the destination list and
   completes OK.
 - REQ-GET-002: with up to m shards erased, named or failing their CRC, the GET rebuilds them and
@@ -130,6 +146,10 @@ A MIGRATE names a placement record. The block evaluates its policy again at the 
 when the tier has changed, re-stripes the compressed object into buffers of the new tier's pool
 without decompressing it.
 
+The CQ entry of a MIGRATE that completes OK carries the new tier, profile, unit, pool, clen and len,
+k' and m' in bytes 16 and 17 of result, and the erasure set in bits 51:32. For UNCHANGED it carries
+the record's placement.
+
 - REQ-GET-020: when the tier is unchanged, the MIGRATE completes UNCHANGED with no data movement.
 - REQ-GET-021: before any allocation, the verify pass runs, and more than m erasures completes
   UNRECOVERABLE with no allocation and nothing written.
@@ -149,6 +169,10 @@ SCRUB
 
 A SCRUB reads all k + m units of each stripe into an en_rs check operation (data units with the
 code coefficients, each parity unit with coefficient 1 on its own row) and into per-shard CRCs.
+
+The report buffer at aux holds auxlen entries. Failing stripes are written in stripe order while
+there is room. The count in the CQ entry is that of every failing stripe, and the overflow flag is
+set when it exceeds auxlen. The CQ entry also carries the record's placement, clen and len.
 
 - REQ-GET-030: a stripe whose accumulator row is non-zero is reported as a scrub report entry, up to
   the report capacity.

@@ -1,6 +1,7 @@
 module en_ram_1r1w #(
     parameter integer WIDTH = 32,
-    parameter integer DEPTH = 128
+    parameter integer DEPTH = 128,
+    parameter integer HOLD  = 1
 ) (
     input  wire                     clk,
     input  wire                     rd_en,
@@ -49,7 +50,6 @@ module en_ram_1r1w #(
       wire [  ROWS*PAD_W-1:0] ram_rd_rows;
       reg  [       ROW_W-1:0] ram_rd_row_s1;
       reg                     ram_read_s1;
-      reg  [       WIDTH-1:0] ram_hold_s1;
       reg  [       WIDTH-1:0] ram_rd_sel;
 
       // pad width
@@ -119,9 +119,6 @@ module en_ram_1r1w #(
         if (rd_en) begin
           ram_rd_row_s1 <= ram_rd_row;
         end
-        if (ram_read_s1) begin
-          ram_hold_s1 <= ram_rd_sel;
-        end
       end
 
       // row select
@@ -135,8 +132,21 @@ module en_ram_1r1w #(
         end
       end
 
-      // keep the last read word without relying on the macro output between reads
-      assign rd_data = ram_read_s1 ? ram_rd_sel : ram_hold_s1;
+      // keep the last read word without relying on the macro output between reads, where the
+      // user sets HOLD because it can stall after the read cycle
+      if (HOLD != 0) begin : g_hold
+        reg [WIDTH-1:0] ram_hold_s1;
+
+        always @(posedge clk) begin
+          if (ram_read_s1) begin
+            ram_hold_s1 <= ram_rd_sel;
+          end
+        end
+
+        assign rd_data = ram_read_s1 ? ram_rd_sel : ram_hold_s1;
+      end else begin : g_nohold
+        assign rd_data = ram_rd_sel;
+      end
 
     end
   endgenerate

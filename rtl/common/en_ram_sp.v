@@ -1,6 +1,7 @@
 module en_ram_sp #(
     parameter integer WIDTH = 32,
-    parameter integer DEPTH = 256
+    parameter integer DEPTH = 256,
+    parameter integer HOLD  = 1
 ) (
     input  wire                     clk,
     input  wire                     en,
@@ -46,7 +47,6 @@ module en_ram_sp #(
       wire [  ROWS*PAD_W-1:0] ram_rd_rows;
       reg  [       ROW_W-1:0] ram_row_s1;
       reg                     ram_read_s1;
-      reg  [       WIDTH-1:0] ram_hold_s1;
       reg  [       WIDTH-1:0] ram_rd_sel;
 
       // pad width
@@ -92,9 +92,6 @@ module en_ram_sp #(
         if (en && !we) begin
           ram_row_s1 <= ram_row;
         end
-        if (ram_read_s1) begin
-          ram_hold_s1 <= ram_rd_sel;
-        end
       end
 
       // row select
@@ -108,8 +105,21 @@ module en_ram_sp #(
         end
       end
 
-      // the macro output is only defined right after a read, so later cycles replay a copy
-      assign rdata = ram_read_s1 ? ram_rd_sel : ram_hold_s1;
+      // the macro output is only defined right after a read, so a user that can stall after the
+      // read cycle sets HOLD and later cycles replay a copy
+      if (HOLD != 0) begin : g_hold
+        reg [WIDTH-1:0] ram_hold_s1;
+
+        always @(posedge clk) begin
+          if (ram_read_s1) begin
+            ram_hold_s1 <= ram_rd_sel;
+          end
+        end
+
+        assign rdata = ram_read_s1 ? ram_rd_sel : ram_hold_s1;
+      end else begin : g_nohold
+        assign rdata = ram_rd_sel;
+      end
 
     end
   endgenerate

@@ -200,6 +200,15 @@ localparam [3:0] EN_ID_SRC0   = 4'd3;
 localparam [3:0] EN_ID_SHARD  = 4'd1;
 localparam [3:0] EN_ID_PARITY = 4'd2;
 
+// axi ids of the read path
+localparam [3:0] EN_ID_GREC   = 4'd7;
+localparam [3:0] EN_ID_GVER   = 4'd8;
+localparam [3:0] EN_ID_GPHA   = 4'd9;
+localparam [3:0] EN_ID_GPHB   = 4'd10;
+localparam [3:0] EN_ID_GSGL   = 4'd11;
+localparam [3:0] EN_ID_GDST   = 4'd3;
+localparam [3:0] EN_ID_GRPT   = 4'd4;
+
 // dma clients
 localparam integer EN_RD_CLIENTS = 6;
 localparam integer EN_RC_HOST    = 0;
@@ -209,6 +218,15 @@ localparam integer EN_WR_CLIENTS = 3;
 localparam integer EN_WC_HOST    = 0;
 localparam integer EN_WC_SHARD   = 1;
 localparam integer EN_WC_PARITY  = 2;
+localparam integer EN_RC_GREC    = 6;
+localparam integer EN_RC_GVER    = 7;
+localparam integer EN_RC_GPHA    = 8;
+localparam integer EN_RC_GPHB    = 9;
+localparam integer EN_RC_GSGL    = 10;
+localparam integer EN_RD_CLIENTS_ALL = 11;
+localparam integer EN_WC_GDST    = 3;
+localparam integer EN_WC_GRPT    = 4;
+localparam integer EN_WR_CLIENTS_ALL = 5;
 localparam integer EN_RD_LEN_W   = 24;
 localparam integer EN_WR_LEN_W   = 13;
 
@@ -220,3 +238,17 @@ localparam integer EN_WR_OUTST   = 64;
 // pool store
 localparam integer EN_STORE_DEPTH = 64;
 localparam integer EN_RETURN_DEPTH = 320;
+
+// decompressor
+localparam integer EN_LZD_ENGINES = 2;
+localparam integer EN_LZD_ERR_W   = 3;
+localparam [2:0]   EN_LZD_OK           = 3'd0;
+localparam [2:0]   EN_LZD_OFFSET_ZERO  = 3'd1;
+localparam [2:0]   EN_LZD_OFFSET_FAR   = 3'd2;
+localparam [2:0]   EN_LZD_INPUT_SHORT  = 3'd3;
+localparam [2:0]   EN_LZD_OUTPUT_LONG  = 3'd4;
+localparam [2:0]   EN_LZD_OUTPUT_SHORT = 3'd5;
+
+// rebuild and check
+localparam [8:0]   EN_GF_POLY     = 9'h11D;
+localparam integer EN_GJ_CACHE    = 4;
