@@ -2,8 +2,9 @@
 """Mutation flow: draw one-line RTL faults into a table, then run each against its unit's tests.
 
 draw: lists the candidate lines of rtl/ (a line that holds an operator of OPERATORS, outside
-comments and declarations), splits them into control and data lines, draws half of the rows from
-each with shuf on a fixed seed, and appends them to dv/mutants/table.tsv. Rows already in the table
+comments and declarations), or of one unit with --unit, splits them into control and data lines,
+draws half of the rows from each with shuf on a fixed seed, and appends them to
+dv/mutants/table.tsv. Rows already in the table
 are kept, so later draws only add rows. run: applies every row whose unit is listed in
 dv/mutants/units.txt to a copy of the tree and runs that unit's tests there. A row is killed when a
 test fails through a check, an assertion or the cycle watchdog. A row whose copy does not parse is
@@ -105,7 +106,8 @@ def shuf(lines, count, seed):
 def draw(options):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken
+            and (not options.unit or unit_of(os.path.join(ROOT, c[0])) == options.unit)]
     added = []
     shares = {"control": options.count // 2, "data": options.count // 2}
     if options.kind:
@@ -239,6 +241,7 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw every row of this kind, to replace a row that left the table")
+    parser.add_argument("--unit", help="draw only from the lines of this unit, for its share")
     parser.add_argument("-j", "--jobs", type=int, default=4)
     options = parser.parse_args()
     {"draw": draw, "run": run, "prove": prove}[options.command](options)

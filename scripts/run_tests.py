@@ -85,7 +85,7 @@ def main():
             else:
                 failed += 1
                 print(f"FAIL  {test['name']}: {why}, log in build/test/{test['name']}/sim.log")
-    print(f"{passed} passed, {failed} failed" + (f", {known} skipped" if known else ""))
+    print(f"{passed} passed, {failed} failed" + (f", {known} known issues failed" if known else ""))
     sys.exit(1 if failed else 0)
 
 
