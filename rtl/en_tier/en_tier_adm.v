@@ -224,10 +224,10 @@ module en_tier_adm (
       .DEPTH(POL_DEPTH)
   ) u_policy_lo (
       .clk    (clk),
-      .rd_en  (pol_rd_en),
+      .rd_en  (rst_n && pol_rd_en),
       .rd_addr(pol_rd_addr),
       .rd_data(pol_lo_raw),
-      .wr_en  (pp_wr && !pp_word[0]),
+      .wr_en  (rst_n && pp_wr && !pp_word[0]),
       .wr_addr(pol_wr_addr),
       .wr_data(pol_wr_data)
   );
@@ -237,10 +237,10 @@ module en_tier_adm (
       .DEPTH(POL_DEPTH)
   ) u_policy_hi (
       .clk    (clk),
-      .rd_en  (pol_rd_en),
+      .rd_en  (rst_n && pol_rd_en),
       .rd_addr(pol_rd_addr),
       .rd_data(pol_hi_raw),
-      .wr_en  (pp_wr && pp_word[0]),
+      .wr_en  (rst_n && pp_wr && pp_word[0]),
       .wr_addr(pol_wr_addr),
       .wr_data(pol_wr_data)
   );

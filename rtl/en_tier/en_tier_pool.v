@@ -538,13 +538,14 @@ module en_tier_pool #(
 
   en_ram_1r1w #(
       .WIDTH(HDL_W),
-      .DEPTH(POOLS * STORE_DEPTH)
+      .DEPTH(POOLS * STORE_DEPTH),
+      .HOLD (0)
   ) u_store (
       .clk    (clk),
-      .rd_en  (ar_store),
+      .rd_en  (rst_n && ar_store),
       .rd_addr({al_pool, ar_head}),
       .rd_data(store_rd_data),
-      .wr_en  (sw_valid),
+      .wr_en  (rst_n && sw_valid),
       .wr_addr({sw_pool, sw_tail}),
       .wr_data(sw_data)
   );
@@ -700,18 +701,21 @@ module en_tier_pool #(
   assign alloc_busy = al_active;
 
   // returned handles, one set of SLOTS per job in flight or waiting return
+  // the reset level gates both enables, because a reset that starts low has no edge to clear
+  // the allocation state before the first clock, and its address can then pass the depth
   wire [RET_AW-1:0] ret_take_addr = al_base + {{(RET_AW - 5) {1'b0}}, al_slot};
   wire [RET_AW-1:0] ret_move_addr = mv_base + {{(RET_AW - 5) {1'b0}}, mv_slot};
 
   en_ram_1r1w #(
       .WIDTH(HDL_W),
-      .DEPTH(RET_DEPTH)
+      .DEPTH(RET_DEPTH),
+      .HOLD (0)
   ) u_return (
       .clk    (clk),
-      .rd_en  (mv_issue || ar_return),
+      .rd_en  (rst_n && (mv_issue || ar_return)),
       .rd_addr(ar_return ? ret_take_addr : ret_move_addr),
       .rd_data(ret_rd_data),
-      .wr_en  (ar_valid_s1 && !ar_direct_s1),
+      .wr_en  (rst_n && ar_valid_s1 && !ar_direct_s1),
       .wr_addr(al_base + {{(RET_AW - 5) {1'b0}}, ar_slot_s1}),
       .wr_data(store_rd_data)
   );
