@@ -49,7 +49,6 @@ module en_ram_1r1w #(
       wire [       ROW_W-1:0] ram_wr_row;
       wire [  ROWS*PAD_W-1:0] ram_rd_rows;
       reg  [       ROW_W-1:0] ram_rd_row_s1;
-      reg                     ram_read_s1;
       reg  [       WIDTH-1:0] ram_rd_sel;
 
       // pad width
@@ -112,10 +111,7 @@ module en_ram_1r1w #(
         end
       end
 
-      // ram_read_s1 has no reset because it reloads from the read enable on every clock and only
-      // steers data, and the read data is undefined until the first read anyway
       always @(posedge clk) begin
-        ram_read_s1 <= rd_en;
         if (rd_en) begin
           ram_rd_row_s1 <= ram_rd_row;
         end
@@ -135,9 +131,13 @@ module en_ram_1r1w #(
       // keep the last read word without relying on the macro output between reads, where the
       // user sets HOLD because it can stall after the read cycle
       if (HOLD != 0) begin : g_hold
+        reg             ram_read_s1;
         reg [WIDTH-1:0] ram_hold_s1;
 
+        // ram_read_s1 has no reset because it reloads from the read enable on every clock and
+        // only steers data, and the read data is undefined until the first read anyway
         always @(posedge clk) begin
+          ram_read_s1 <= rd_en;
           if (ram_read_s1) begin
             ram_hold_s1 <= ram_rd_sel;
           end

@@ -46,7 +46,6 @@ module en_ram_sp #(
       wire [       ROW_W-1:0] ram_row;
       wire [  ROWS*PAD_W-1:0] ram_rd_rows;
       reg  [       ROW_W-1:0] ram_row_s1;
-      reg                     ram_read_s1;
       reg  [       WIDTH-1:0] ram_rd_sel;
 
       // pad width
@@ -85,10 +84,7 @@ module en_ram_sp #(
         end
       end
 
-      // ram_read_s1 has no reset because it reloads from the read enable on every clock and only
-      // steers data, and the read data is undefined until the first read anyway
       always @(posedge clk) begin
-        ram_read_s1 <= en && !we;
         if (en && !we) begin
           ram_row_s1 <= ram_row;
         end
@@ -108,9 +104,13 @@ module en_ram_sp #(
       // the macro output is only defined right after a read, so a user that can stall after the
       // read cycle sets HOLD and later cycles replay a copy
       if (HOLD != 0) begin : g_hold
+        reg             ram_read_s1;
         reg [WIDTH-1:0] ram_hold_s1;
 
+        // ram_read_s1 has no reset because it reloads from the read enable on every clock and
+        // only steers data, and the read data is undefined until the first read anyway
         always @(posedge clk) begin
+          ram_read_s1 <= en && !we;
           if (ram_read_s1) begin
             ram_hold_s1 <= ram_rd_sel;
           end
