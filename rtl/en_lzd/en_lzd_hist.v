@@ -1,0 +1,372 @@
+module en_lzd_hist (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         start,
+    input  wire [ 16:0] ulen,
+    input  wire         sel_valid,
+    output wire         sel_ready,
+    input  wire [ 12:0] sel_lane,
+    input  wire [  3:0] sel_js,
+    input  wire [  4:0] sel_je,
+    input  wire [ 16:0] sel_lit,
+    input  wire [  4:0] sel_nlit,
+    input  wire         sel_end,
+    input  wire [  2:0] sel_err,
+    input  wire [ 31:0] sel_src,
+    input  wire [ 95:0] sel_idx,
+    input  wire [ 11:0] sel_row1,
+    input  wire [ 11:0] sel_row2,
+    input  wire [  3:0] sel_ram,
+    input  wire         sel_conflict,
+    input  wire [ 16:0] lit_avail,
+    output wire [ 16:0] lit_rd_pos,
+    input  wire [511:0] lit_win,
+    output wire         lit_discard,
+    output wire         ldout_valid,
+    input  wire         ldout_ready,
+    output wire [255:0] ldout_data,
+    output wire [  5:0] ldout_bytes,
+    output wire         ldout_last,
+    output wire [  2:0] ldout_err,
+    output wire         hist_done
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // the shared constants file defines far more names than one unit uses
+  `include "en_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer MACROS = 8;
+  localparam integer LANE = 16;
+  localparam integer OUT_DEPTH = 4;
+  localparam integer OUT_W = 256 + 6 + 1 + 3;
+  localparam [1:0] SRC_LIT = 2'd0;
+  localparam [1:0] SRC_F1 = 2'd1;
+
+  // recent rows, one per macro, and their write state
+  reg  [255:0] rec_row    [0:MACROS-1];
+  reg  [  7:0] rec_addr   [0:MACROS-1];
+  reg  [MACROS-1:0] rec_done;
+
+  // issue checks
+  reg          c_phase;
+  reg  [ 16:0] c_lit_next;
+  wire [ 11:0] c_row = {1'b0, sel_lane[12:1]};
+  wire [ 11:0] c_old = c_row - 12'd4;
+  wire         c_old_pend = (c_row >= 12'd4) && !rec_done[c_old[2:0]];
+  wire [ 17:0] c_lit_end = {1'b0, sel_lit} + {13'd0, sel_nlit};
+  wire         c_lit_wait = (c_lit_end > {1'b0, lit_avail});
+  wire         c_ok = sel_valid && !c_old_pend && !c_lit_wait;
+  wire         c_split = sel_conflict && !c_phase;
+  wire         c_issue = c_ok && !c_split;
+  wire         c_first = c_ok && c_split;
+  wire         c_read1 = c_ok && (!sel_conflict || !c_phase);
+  wire         c_read2 = c_ok && (!sel_conflict || c_phase);
+
+  assign sel_ready  = c_issue;
+  assign lit_rd_pos = c_lit_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_phase    <= 1'b0;
+      c_lit_next <= 17'd0;
+    end else if (start) begin
+      c_phase    <= 1'b0;
+      c_lit_next <= 17'd0;
+    end else begin
+      if (c_first) begin
+        c_phase <= 1'b1;
+      end else if (c_issue) begin
+        c_phase <= 1'b0;
+      end
+      if (c_issue) begin
+        c_lit_next <= c_lit_end[16:0];
+      end
+    end
+  end
+
+  // copy reads
+  wire [11:0] c_row1b = sel_row1 + 12'd1;
+  wire [11:0] c_row2b = sel_row2 + 12'd1;
+  reg  [MACROS-1:0] cp_rd;
+  reg  [       7:0] cp_addr [0:MACROS-1];
+
+  integer mac;
+  always @(*) begin
+    for (mac = 0; mac < MACROS; mac = mac + 1) begin
+      cp_rd[mac]   = 1'b0;
+      cp_addr[mac] = 8'd0;
+      if (c_read1 && sel_ram[0] && sel_row1[2:0] == mac[2:0]) begin
+        cp_rd[mac]   = 1'b1;
+        cp_addr[mac] = sel_row1[10:3];
+      end
+      if (c_read1 && sel_ram[1] && c_row1b[2:0] == mac[2:0]) begin
+        cp_rd[mac]   = 1'b1;
+        cp_addr[mac] = c_row1b[10:3];
+      end
+      if (c_read2 && sel_ram[2] && sel_row2[2:0] == mac[2:0]) begin
+        cp_rd[mac]   = 1'b1;
+        cp_addr[mac] = sel_row2[10:3];
+      end
+      if (c_read2 && sel_ram[3] && c_row2b[2:0] == mac[2:0]) begin
+        cp_rd[mac]   = 1'b1;
+        cp_addr[mac] = c_row2b[10:3];
+      end
+    end
+  end
+
+  // pending rows take the macros that copies leave
+  wire [MACROS-1:0] wr_go = ~rec_done & ~cp_rd;
+
+  // drain issue
+  reg  [ 11:0] dr_row;
+  reg          dr_s1_valid;
+  reg          dr_s1_ram;
+  reg  [  2:0] dr_s1_mac;
+  reg  [255:0] dr_s1_data;
+  reg  [  5:0] dr_s1_bytes;
+  reg          dr_s1_last;
+  reg          dr_err_sent;
+  reg  [ 16:0] d_out;
+  reg          d_done;
+  reg  [  2:0] d_err;
+
+  wire [ 17:0] dr_ulen_pad = {1'b0, ulen} + 18'd31;
+  wire [ 11:0] dr_last_row = dr_ulen_pad[16:5] - 12'd1;
+  wire [ 11:0] dr_fill_row = d_out[16:5];
+  wire         dr_is_last = (dr_row == dr_last_row);
+  wire         dr_ok_end = d_done && (d_err == EN_LZD_OK);
+  wire         dr_have = dr_is_last ? dr_ok_end : (dr_row < dr_fill_row);
+  wire         dr_in_rec = (dr_row + 12'd7 >= dr_fill_row);
+  wire [  2:0] dr_mac = dr_row[2:0];
+  wire         dr_mac_free = !cp_rd[dr_mac] && !wr_go[dr_mac];
+  wire [  2:0] of_count;
+  wire         of_room = ({1'b0, of_count} + {3'd0, dr_s1_valid}) < OUT_DEPTH[3:0];
+  wire         dr_stop = dr_row > dr_last_row;
+  wire         dr_go = of_room && !dr_stop && !(d_done && d_err != EN_LZD_OK) && dr_have &&
+      (dr_in_rec || dr_mac_free);
+  wire         dr_ram_rd = dr_go && !dr_in_rec;
+  wire         dr_err_go = d_done && (d_err != EN_LZD_OK) && !dr_err_sent && !dr_s1_valid &&
+      of_room;
+  wire [ 16:0] dr_tail = ulen - {dr_row[11:0], 5'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_row      <= 12'd0;
+      dr_s1_valid <= 1'b0;
+      dr_err_sent <= 1'b0;
+    end else if (start) begin
+      dr_row      <= 12'd0;
+      dr_s1_valid <= 1'b0;
+      dr_err_sent <= 1'b0;
+    end else begin
+      dr_s1_valid <= dr_go;
+      if (dr_go) begin
+        dr_row <= dr_row + 12'd1;
+      end
+      if (dr_err_go) begin
+        dr_err_sent <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dr_go) begin
+      dr_s1_ram   <= !dr_in_rec;
+      dr_s1_mac   <= dr_mac;
+      dr_s1_data  <= rec_row[dr_mac];
+      dr_s1_bytes <= dr_is_last ? dr_tail[5:0] : 6'd32;
+      dr_s1_last  <= dr_is_last;
+    end
+  end
+
+  // macros
+  wire [255:0] ram_rdata[0:MACROS-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < MACROS; g = g + 1) begin : g_mac
+      wire       ram_wr = wr_go[g];
+      wire       ram_dr = dr_ram_rd && (dr_mac == g);
+      wire [7:0] ram_addr = cp_rd[g] ? cp_addr[g] : ram_wr ? rec_addr[g] : dr_row[10:3];
+
+      en_ram_sp #(
+          .WIDTH(256),
+          .DEPTH(256),
+          .HOLD (0)
+      ) u_ram (
+          .clk  (clk),
+          .en   (cp_rd[g] || ram_wr || ram_dr),
+          .we   (!cp_rd[g] && ram_wr),
+          .addr (ram_addr),
+          .wdata(rec_row[g]),
+          .rdata(ram_rdata[g])
+      );
+    end
+  endgenerate
+
+  // data stage registers
+  reg          d_valid;
+  reg          d_cap;
+  reg          d_hold_use;
+  reg  [ 12:0] d_lane;
+  reg  [  3:0] d_js;
+  reg  [  4:0] d_je;
+  reg          d_end;
+  reg  [  2:0] d_end_err;
+  reg  [ 31:0] d_src;
+  reg  [ 95:0] d_idx;
+  reg  [ 11:0] d_row1;
+  reg  [ 11:0] d_row2;
+  reg  [  3:0] d_ram;
+  reg  [511:0] d_lwin;
+  reg  [511:0] d_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid <= 1'b0;
+      d_cap   <= 1'b0;
+    end else if (start) begin
+      d_valid <= 1'b0;
+      d_cap   <= 1'b0;
+    end else begin
+      d_valid <= c_issue;
+      d_cap   <= c_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_ok) begin
+      d_hold_use <= sel_conflict;
+      d_lane     <= sel_lane;
+      d_js       <= sel_js;
+      d_je       <= sel_je;
+      d_end      <= sel_end;
+      d_end_err  <= sel_err;
+      d_src      <= sel_src;
+      d_idx      <= sel_idx;
+      d_row1     <= sel_row1;
+      d_row2     <= sel_row2;
+      d_ram      <= sel_ram;
+      d_lwin     <= lit_win;
+    end
+  end
+
+  // fetched windows
+  wire [11:0] d_row1b = d_row1 + 12'd1;
+  wire [11:0] d_row2b = d_row2 + 12'd1;
+  wire [255:0] d_f1a = d_ram[0] ? ram_rdata[d_row1[2:0]] : rec_row[d_row1[2:0]];
+  wire [255:0] d_f1b = d_ram[1] ? ram_rdata[d_row1b[2:0]] : rec_row[d_row1b[2:0]];
+  wire [255:0] d_f2a = d_ram[2] ? ram_rdata[d_row2[2:0]] : rec_row[d_row2[2:0]];
+  wire [255:0] d_f2b = d_ram[3] ? ram_rdata[d_row2b[2:0]] : rec_row[d_row2b[2:0]];
+  wire [511:0] d_f1_live = {d_f1b, d_f1a};
+  wire [511:0] d_f1 = d_hold_use ? d_hold : d_f1_live;
+  wire [511:0] d_f2 = {d_f2b, d_f2a};
+
+  always @(posedge clk) begin
+    if (d_cap) begin
+      d_hold <= d_f1_live;
+    end
+  end
+
+  // lane bytes
+  reg [127:0] d_bytes;
+  reg [ 15:0] d_en;
+  reg [  5:0] d_sel_idx;
+
+  integer pos;
+  always @(*) begin
+    for (pos = 0; pos < LANE; pos = pos + 1) begin
+      d_sel_idx = d_idx[pos*6+:6];
+      case (d_src[pos*2+:2])
+        SRC_LIT: d_bytes[pos*8+:8] = d_lwin[d_sel_idx*8+:8];
+        SRC_F1:  d_bytes[pos*8+:8] = d_f1[d_sel_idx*8+:8];
+        default: d_bytes[pos*8+:8] = d_f2[d_sel_idx*8+:8];
+      endcase
+      d_en[pos] = (pos[4:0] >= {1'b0, d_js}) && (pos[4:0] < d_je);
+    end
+  end
+
+  wire [11:0] d_row = {1'b0, d_lane[12:1]};
+  wire [ 2:0] d_slot = d_row[2:0];
+  wire        d_row_full = d_valid && !d_end && d_lane[0] && (d_je == 5'd16);
+
+  // recent rows and the written flags
+  integer slot;
+  integer bpos;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_done <= {MACROS{1'b1}};
+      d_out    <= 17'd0;
+      d_done   <= 1'b0;
+      d_err    <= EN_LZD_OK;
+    end else if (start) begin
+      rec_done <= {MACROS{1'b1}};
+      d_out    <= 17'd0;
+      d_done   <= 1'b0;
+      d_err    <= EN_LZD_OK;
+    end else begin
+      for (slot = 0; slot < MACROS; slot = slot + 1) begin
+        if (wr_go[slot]) begin
+          rec_done[slot] <= 1'b1;
+        end
+      end
+      if (d_row_full) begin
+        rec_done[d_slot] <= 1'b0;
+      end
+      if (d_valid) begin
+        d_out <= d_out + {12'd0, d_je} - {13'd0, d_js};
+      end
+      if (d_valid && d_end) begin
+        d_done <= 1'b1;
+        d_err  <= d_end_err;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d_valid && !d_end) begin
+      for (bpos = 0; bpos < LANE; bpos = bpos + 1) begin
+        if (d_en[bpos]) begin
+          rec_row[d_slot][{d_lane[0], bpos[3:0]}*8+:8] <= d_bytes[bpos*8+:8];
+        end
+      end
+    end
+    if (d_row_full) begin
+      rec_addr[d_slot] <= d_row[10:3];
+    end
+  end
+
+  assign lit_discard = d_done;
+
+  // output words
+  wire [OUT_W-1:0] of_in_data;
+  wire             of_in_valid = dr_s1_valid || dr_err_go;
+  wire [OUT_W-1:0] of_out_data;
+  wire [255:0]     of_word = dr_s1_ram ? ram_rdata[dr_s1_mac] : dr_s1_data;
+
+  assign of_in_data = dr_s1_valid ? {EN_LZD_OK, dr_s1_last, dr_s1_bytes, of_word} :
+      {d_err, 1'b1, 6'd0, 256'd0};
+
+  en_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (of_in_valid),
+      .in_ready (),
+      .in_data  (of_in_data),
+      .out_valid(ldout_valid),
+      .out_ready(ldout_ready),
+      .out_data (of_out_data),
+      .count    (of_count)
+  );
+
+  assign ldout_data  = of_out_data[255:0];
+  assign ldout_bytes = of_out_data[261:256];
+  assign ldout_last  = of_out_data[262];
+  assign ldout_err   = of_out_data[265:263];
+  assign hist_done   = d_done;
+
+endmodule

@@ -1,0 +1,160 @@
+module en_lzd_lit (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         start,
+    input  wire         run_valid,
+    output wire         run_ready,
+    input  wire [ 34:0] run_data,
+    input  wire [ 11:0] in_words,
+    output wire [ 11:0] ext_word,
+    input  wire [511:0] ext_data,
+    output wire         ext_need,
+    output wire [ 11:0] ext_need_word,
+    input  wire [ 16:0] lit_rd_pos,
+    output wire [511:0] lit_win,
+    output wire [ 16:0] lit_avail,
+    input  wire         lit_discard,
+    output wire         lit_closed
+);
+
+  localparam integer RING = 8;
+  localparam integer RING_W = 3;
+  localparam [16:0] CHUNK = 17'd32;
+  localparam [16:0] LIT_ROOM = 17'd192;
+
+  // run queue
+  wire        rq_valid;
+  wire        rq_ready;
+  wire [34:0] rq_data;
+
+  en_fifo #(
+      .WIDTH(35),
+      .DEPTH(4)
+  ) u_run_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (run_valid),
+      .in_ready (run_ready),
+      .in_data  (run_data),
+      .out_valid(rq_valid),
+      .out_ready(rq_ready),
+      .out_data (rq_data),
+      .count    ()
+  );
+
+  wire [16:0] rq_pos = rq_data[16:0];
+  wire [16:0] rq_len = rq_data[33:17];
+  wire        rq_last = rq_data[34];
+
+  // chunk issue
+  reg          x_valid;
+  reg  [ 16:0] x_pos;
+  reg  [ 16:0] x_rem;
+  reg          x_last;
+  reg          x2_valid;
+  reg  [511:0] x2_data;
+  reg  [  5:0] x2_delta;
+  reg  [ 16:0] x2_dest;
+  reg  [  5:0] x2_bytes;
+  reg  [ 16:0] lr_avail;
+  reg  [ 16:0] lr_done;
+  reg          lr_closed;
+
+  // the chunk in flight is counted as a whole word, so a chunk is issued only with 64 bytes free
+  wire [ 16:0] lr_held = lr_avail - {lit_rd_pos[16:5], 5'd0};
+  wire         lr_room = lit_discard || (lr_held <= LIT_ROOM);
+  wire         x_big = (x_rem > CHUNK);
+  wire [ 16:0] x_chunk = x_big ? CHUNK : x_rem;
+  wire [ 16:0] x_end = x_pos + x_chunk - 17'd1;
+  wire         x_words = (x_chunk == 17'd0) || (x_end[16:5] < in_words);
+  wire         x_go = x_valid && !x2_valid && lr_room && x_words;
+  wire         x_finish = x_go && !x_big;
+  wire [ 16:0] x_dest = lr_avail;
+
+  assign rq_ready      = !x_valid || x_finish;
+  assign ext_word      = x_pos[16:5];
+  assign ext_need      = (x_valid && x_rem != 17'd0) || (rq_valid && rq_len != 17'd0);
+  assign ext_need_word = (x_valid && x_rem != 17'd0) ? x_pos[16:5] : rq_pos[16:5];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_valid   <= 1'b0;
+      x2_valid  <= 1'b0;
+      lr_avail  <= 17'd0;
+      lr_done   <= 17'd0;
+      lr_closed <= 1'b0;
+    end else if (start) begin
+      x_valid   <= 1'b0;
+      x2_valid  <= 1'b0;
+      lr_avail  <= 17'd0;
+      lr_done   <= 17'd0;
+      lr_closed <= 1'b0;
+    end else begin
+      if (rq_valid && rq_ready) begin
+        x_valid <= 1'b1;
+      end else if (x_finish) begin
+        x_valid <= 1'b0;
+      end
+      x2_valid <= x_go && (x_chunk != 17'd0) && !lit_discard;
+      if (x_go) begin
+        lr_avail <= lr_avail + x_chunk;
+      end
+      if (x2_valid) begin
+        lr_done <= x2_dest + {11'd0, x2_bytes};
+      end
+      if (x_finish && x_last) begin
+        lr_closed <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rq_valid && rq_ready) begin
+      x_pos  <= rq_pos;
+      x_rem  <= rq_len;
+      x_last <= rq_last;
+    end else if (x_go) begin
+      x_pos <= x_pos + x_chunk;
+      x_rem <= x_rem - x_chunk;
+    end
+    if (x_go) begin
+      x2_data  <= ext_data;
+      x2_delta <= {1'b0, x_pos[4:0]} - {1'b0, x_dest[4:0]};
+      x2_dest  <= x_dest;
+      x2_bytes <= x_chunk[5:0];
+    end
+  end
+
+  // append to the literal ring at its fill point
+  reg  [255:0] lr_ring  [0:RING-1];
+  wire [1023:0] x2_twice = {x2_data, x2_data};
+  wire [511:0] x2_rot = x2_twice[{x2_delta, 3'b000}+:512];
+  wire [RING_W-1:0] x2_lo = x2_dest[RING_W+4:5];
+  wire [RING_W-1:0] x2_hi = x2_lo + 1'b1;
+  wire [  6:0] x2_first = {2'b00, x2_dest[4:0]};
+  wire [  6:0] x2_stop = x2_first + {1'b0, x2_bytes};
+
+  integer lane;
+  always @(posedge clk) begin
+    if (x2_valid) begin
+      for (lane = 0; lane < 64; lane = lane + 1) begin
+        if (lane[6:0] >= x2_first && lane[6:0] < x2_stop) begin
+          if (lane < 32) begin
+            lr_ring[x2_lo][lane*8+:8] <= x2_rot[lane*8+:8];
+          end else begin
+            lr_ring[x2_hi][(lane-32)*8+:8] <= x2_rot[lane*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+  assign lit_avail  = lr_done;
+  assign lit_closed = lr_closed;
+
+  wire [RING_W-1:0] lr_rd_lo = lit_rd_pos[RING_W+4:5];
+  wire [RING_W-1:0] lr_rd_hi = lr_rd_lo + 1'b1;
+
+  assign lit_win = {lr_ring[lr_rd_hi], lr_ring[lr_rd_lo]};
+
+endmodule
