@@ -272,6 +272,7 @@ module en_lzd (
       .rst_n       (rst_n),
       .start       (bk_start),
       .ulen        (bk_ulen),
+      .in_done     (in_done),
       .sel_valid   (sel_valid),
       .sel_ready   (sel_ready),
       .sel_lane    (sel_lane),

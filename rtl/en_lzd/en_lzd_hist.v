@@ -3,6 +3,7 @@ module en_lzd_hist (
     input  wire         rst_n,
     input  wire         start,
     input  wire [ 16:0] ulen,
+    input  wire         in_done,
     input  wire         sel_valid,
     output wire         sel_ready,
     input  wire [ 12:0] sel_lane,
@@ -136,7 +137,7 @@ module en_lzd_hist (
   wire [ 11:0] dr_fill_row = d_out[16:5];
   wire         dr_is_last = (dr_row == dr_last_row);
   wire         dr_ok_end = d_done && (d_err == EN_LZD_OK);
-  wire         dr_have = dr_is_last ? dr_ok_end : (dr_row < dr_fill_row);
+  wire         dr_have = dr_is_last ? (dr_ok_end && in_done) : (dr_row < dr_fill_row);
   wire         dr_in_rec = (dr_row + 12'd7 >= dr_fill_row);
   wire [  2:0] dr_mac = dr_row[2:0];
   wire         dr_mac_free = !cp_rd[dr_mac] && !wr_go[dr_mac];
@@ -146,8 +147,8 @@ module en_lzd_hist (
   wire         dr_go = of_room && !dr_stop && !(d_done && d_err != EN_LZD_OK) && dr_have &&
       (dr_in_rec || dr_mac_free);
   wire         dr_ram_rd = dr_go && !dr_in_rec;
-  wire         dr_err_go = d_done && (d_err != EN_LZD_OK) && !dr_err_sent && !dr_s1_valid &&
-      of_room;
+  wire         dr_err_go = d_done && (d_err != EN_LZD_OK) && in_done && !dr_err_sent &&
+      !dr_s1_valid && of_room;
   wire [ 16:0] dr_tail = ulen - {dr_row[11:0], 5'd0};
 
   always @(posedge clk or negedge rst_n) begin
