@@ -87,7 +87,7 @@ module en_lzd (
   // input words
   wire [ 11:0] in_words;
   wire [ 16:0] parse_pos;
-  wire [ 23:0] parse_bytes;
+  wire [ 39:0] parse_bytes;
   wire [ 11:0] ext_word;
   wire [511:0] ext_data;
   wire [ 11:0] ext_need_word;
@@ -116,9 +116,10 @@ module en_lzd (
   );
 
   // parser
-  wire        seg_valid;
+  wire [ 1:0] seg_valid;
   wire        seg_ready;
-  wire [37:0] seg_data;
+  wire [37:0] seg_data0;
+  wire [37:0] seg_data1;
   wire        run_valid;
   wire        run_ready;
   wire [34:0] run_data;
@@ -134,7 +135,8 @@ module en_lzd (
       .parse_bytes(parse_bytes),
       .seg_valid  (seg_valid),
       .seg_ready  (seg_ready),
-      .seg_data   (seg_data),
+      .seg_data0  (seg_data0),
+      .seg_data1  (seg_data1),
       .run_valid  (run_valid),
       .run_ready  (run_ready),
       .run_data   (run_data),
@@ -191,7 +193,8 @@ module en_lzd (
       .start     (bk_start),
       .seg_valid (seg_valid),
       .seg_ready (seg_ready),
-      .seg_data  (seg_data),
+      .seg_data0 (seg_data0),
+      .seg_data1 (seg_data1),
       .pass_ready(pass_ready),
       .pass_valid(pass_valid),
       .pass_lane (pass_lane),

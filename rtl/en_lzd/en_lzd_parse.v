@@ -6,10 +6,11 @@ module en_lzd_parse (
     input  wire [16:0] ulen,
     input  wire [11:0] in_words,
     output wire [16:0] parse_pos,
-    input  wire [23:0] parse_bytes,
-    output wire        seg_valid,
+    input  wire [39:0] parse_bytes,
+    output wire [ 1:0] seg_valid,
     input  wire        seg_ready,
-    output wire [37:0] seg_data,
+    output wire [37:0] seg_data0,
+    output wire [37:0] seg_data1,
     output wire        run_valid,
     input  wire        run_ready,
     output wire [34:0] run_data,
@@ -21,12 +22,14 @@ module en_lzd_parse (
   `include "en_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam [2:0] ST_TOKEN = 3'd0;
-  localparam [2:0] ST_LLEXT = 3'd1;
-  localparam [2:0] ST_OFFSET = 3'd2;
-  localparam [2:0] ST_MLEXT = 3'd3;
-  localparam [2:0] ST_END = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_HEAD = 3'd0;
+  localparam [2:0] ST_BODY = 3'd1;
+  localparam [2:0] ST_LLEXT = 3'd2;
+  localparam [2:0] ST_LIT = 3'd3;
+  localparam [2:0] ST_MLEXT = 3'd4;
+  localparam [2:0] ST_MATCH = 3'd5;
+  localparam [2:0] ST_END = 3'd6;
+  localparam [2:0] ST_DONE = 3'd7;
 
   localparam [1:0] SEG_LIT = 2'd0;
   localparam [1:0] SEG_MATCH = 2'd1;
@@ -38,6 +41,7 @@ module en_lzd_parse (
 
   reg  [ 2:0] pr_state;
   reg  [16:0] pr_pos;
+  reg  [16:0] pr_rem;
   reg  [ 3:0] pr_nm;
   reg  [16:0] pr_acc;
   reg  [15:0] pr_off;
@@ -45,114 +49,133 @@ module en_lzd_parse (
   reg  [16:0] pr_room;
   reg  [ 2:0] pr_err;
 
-  wire [ 7:0] pr_b0 = parse_bytes[7:0];
-  wire [ 7:0] pr_b1 = parse_bytes[15:8];
-  wire [ 7:0] pr_b2 = parse_bytes[23:16];
+  wire [ 7:0] w0 = parse_bytes[7:0];
+  wire [ 7:0] w1 = parse_bytes[15:8];
+  wire [ 7:0] w2 = parse_bytes[23:16];
+  wire [ 7:0] w3 = parse_bytes[31:24];
+  wire [ 7:0] w4 = parse_bytes[39:32];
 
-  wire [16:0] pr_pos1 = pr_pos + 17'd1;
-  wire [16:0] pr_pos2 = pr_pos + 17'd2;
-  wire [16:0] pr_pos3 = pr_pos + 17'd3;
+  wire        st_head = (pr_state == ST_HEAD);
+  wire        st_body = (pr_state == ST_BODY);
+  wire        st_lit = (pr_state == ST_LIT);
+  wire        st_match = (pr_state == ST_MATCH);
+  wire        st_ext = (pr_state == ST_LLEXT) || (pr_state == ST_MLEXT);
+  wire        nm15 = (pr_nm == NIBBLE_EXT);
 
-  wire        pr_at_end = (pr_pos >= clen);
-  wire        pr_avail0 = (pr_pos[16:5] < in_words);
-  wire        pr_avail1 = (pr_pos1[16:5] < in_words);
-  wire        pr_avail2 = (pr_pos2[16:5] < in_words);
-
-  // token fields
-  wire        pr_nl15 = (pr_b0[7:4] == NIBBLE_EXT);
-  wire        pr_ext_cut = pr_nl15 && (pr_pos1 >= clen);
-  wire        pr_tok_ready = pr_avail0 && (!pr_nl15 || pr_ext_cut || pr_avail1);
-  wire        pr_nm15 = (pr_nm == NIBBLE_EXT);
+  // bytes needed this cycle, capped at the end of the payload
+  wire [ 2:0] need_off = st_body ? (nm15 ? 3'd4 : 3'd3) : st_head ? 3'd1 : 3'd0;
+  wire        need_cap = ({14'd0, need_off} >= pr_rem);
+  wire [16:0] need_pos = need_cap ? clen - 17'd1 : pr_pos + {14'd0, need_off};
+  wire        avail = st_lit || st_match || (need_pos[16:5] < in_words);
 
   // saturating length sums
-  wire [17:0] pr_acc_run = {1'b0, pr_acc} + 18'd255;
-  wire [17:0] pr_acc_end = {1'b0, pr_acc} + {10'd0, pr_b0};
-  wire [16:0] pr_acc_next = pr_acc_run[17] ? LEN_MAX : pr_acc_run[16:0];
-  wire [16:0] pr_acc_last = pr_acc_end[17] ? LEN_MAX : pr_acc_end[16:0];
+  wire [17:0] acc_run = {1'b0, pr_acc} + 18'd255;
+  wire [17:0] acc_end = {1'b0, pr_acc} + {10'd0, w0};
+  wire [16:0] acc_next = acc_run[17] ? LEN_MAX : acc_run[16:0];
+  wire [16:0] acc_last = acc_end[17] ? LEN_MAX : acc_end[16:0];
 
-  // literal run once its length is known
-  reg         pr_lit_known;
-  reg  [16:0] pr_ll;
-  reg  [16:0] pr_lpos;
+  // match part
+  wire        m_valid = st_body || st_match;
+  wire [15:0] m_off = st_match ? pr_off : {w1, w0};
+  wire [16:0] m_ml = st_match ? pr_acc : nm15 ? 17'd19 + {9'd0, w2} : {13'd0, pr_nm} + 17'd4;
+  wire        m_cut = st_body && ((pr_rem < 17'd2) || (nm15 && pr_rem < 17'd3));
+  wire        m_ext = st_body && nm15 && (w2 == BYTE_RUN);
+  wire        m_zero = (m_off == 16'd0);
+  wire        m_far = ({1'b0, m_off} > pr_out);
+  wire        m_long = (m_ml > pr_room);
+  wire        m_fail = m_valid && (m_zero || m_far || m_long);
+  wire [16:0] m_used = st_body ? m_ml : 17'd0;
+
+  // token part
+  wire [ 1:0] tk = st_body ? (nm15 ? 2'd3 : 2'd2) : 2'd0;
+  wire [ 7:0] t_tok = (tk == 2'd0) ? w0 : (tk == 2'd2) ? w2 : w3;
+  wire [ 7:0] t_ext_byte = (tk == 2'd0) ? w1 : (tk == 2'd2) ? w3 : w4;
+  wire        t_valid = st_head || st_body;
+  wire        t_nl15 = (t_tok[7:4] == NIBBLE_EXT);
+  wire        t_missing = (pr_rem <= {15'd0, tk});
+  wire        t_extcut = t_nl15 && (pr_rem <= {15'd0, tk} + 17'd1);
+  wire        t_ext = t_nl15 && (t_ext_byte == BYTE_RUN);
+
+  // literal part
+  wire [16:0] l_ll = st_lit ? pr_acc : t_nl15 ? 17'd15 + {9'd0, t_ext_byte} : {13'd0, t_tok[7:4]};
+  wire [ 2:0] l_hdr = st_lit ? 3'd0 : {1'b0, tk} + 3'd1 + {2'd0, t_nl15};
+  wire [17:0] l_span = {1'b0, l_ll} + {15'd0, l_hdr};
+  wire [17:0] l_grow = {1'b0, l_ll} + {1'b0, m_used};
+  wire        l_long = (l_grow > {1'b0, pr_room});
+  wire        l_cut = (l_span > {1'b0, pr_rem});
+  wire        l_final = (l_span == {1'b0, pr_rem});
+  wire        l_exact = (l_grow == {1'b0, pr_room});
+  wire        l_zero = (l_ll == 17'd0);
+  wire [16:0] l_lpos = pr_pos + {14'd0, l_hdr};
+
+  // decision of the cycle
+  reg         go_err;
+  reg  [ 2:0] go_code;
+  reg         go_match;
+  reg         go_lit;
+  reg         go_llext;
 
   always @(*) begin
-    pr_lit_known = 1'b0;
-    pr_ll        = {13'd0, pr_b0[7:4]};
-    pr_lpos      = pr_pos1;
-    if (pr_state == ST_TOKEN) begin
-      pr_lit_known = !pr_at_end && pr_tok_ready && !pr_ext_cut && !(pr_nl15 && pr_b1 == BYTE_RUN);
-      if (pr_nl15) begin
-        pr_ll   = 17'd15 + {9'd0, pr_b1};
-        pr_lpos = pr_pos2;
+    go_err   = 1'b0;
+    go_code  = EN_LZD_OK;
+    go_match = 1'b0;
+    go_lit   = 1'b0;
+    go_llext = 1'b0;
+    if (avail && (st_head || st_body || st_lit || st_match)) begin
+      if (m_cut) begin
+        go_err  = 1'b1;
+        go_code = EN_LZD_INPUT_SHORT;
+      end else if (m_ext) begin
+        go_err = 1'b0;
+      end else if (m_fail) begin
+        go_err  = 1'b1;
+        go_code = m_zero ? EN_LZD_OFFSET_ZERO : m_far ? EN_LZD_OFFSET_FAR : EN_LZD_OUTPUT_LONG;
+      end else if (st_match) begin
+        go_match = 1'b1;
+      end else if (t_valid && (t_missing || t_extcut)) begin
+        go_err  = 1'b1;
+        go_code = EN_LZD_INPUT_SHORT;
+      end else if (t_valid && t_ext) begin
+        go_match = st_body;
+        go_llext = 1'b1;
+      end else if (l_long) begin
+        go_err  = 1'b1;
+        go_code = EN_LZD_OUTPUT_LONG;
+      end else if (l_cut) begin
+        go_err  = 1'b1;
+        go_code = EN_LZD_INPUT_SHORT;
+      end else begin
+        go_match = st_body;
+        go_lit   = 1'b1;
       end
-    end else if (pr_state == ST_LLEXT) begin
-      pr_lit_known = !pr_at_end && pr_avail0 && (pr_b0 != BYTE_RUN);
-      pr_ll        = pr_acc_last;
     end
   end
 
-  wire [17:0] pr_q_full = {1'b0, pr_lpos} + {1'b0, pr_ll};
-  wire [16:0] pr_q = pr_q_full[16:0];
-  wire        pr_lit_long = (pr_ll > pr_room);
-  wire        pr_lit_cut = (pr_q_full > {1'b0, clen});
-  wire        pr_lit_zero = (pr_ll == 17'd0);
-  wire        pr_lit_ok = pr_lit_known && !pr_lit_long && !pr_lit_cut;
-  wire        pr_lit_final = (pr_q == clen);
-  wire [16:0] pr_room_lit = pr_room - pr_ll;
+  // pushes wait for room in both queues
+  wire push_lit = go_lit && !l_zero;
+  wire st_end = (pr_state == ST_END);
+  wire room_ok = seg_ready && (run_ready || !(push_lit || st_end));
+  wire stall = !room_ok && (go_match || push_lit || st_end);
 
-  // match once its length is known
-  wire        pr_off_cut = ({1'b0, pr_pos2} + {17'd0, pr_nm15}) > {1'b0, clen};
-  wire        pr_off_ready = pr_nm15 ? pr_avail2 : pr_avail1;
-  reg         pr_match_known;
-  reg  [16:0] pr_ml;
-  reg  [15:0] pr_moff;
-  reg  [16:0] pr_mnext;
-
-  always @(*) begin
-    pr_match_known = 1'b0;
-    pr_ml          = {13'd0, pr_nm} + 17'd4;
-    pr_moff        = {pr_b1, pr_b0};
-    pr_mnext       = pr_pos2;
-    if (pr_state == ST_OFFSET) begin
-      pr_match_known = !pr_off_cut && pr_off_ready && !(pr_nm15 && pr_b2 == BYTE_RUN);
-      if (pr_nm15) begin
-        pr_ml    = 17'd19 + {9'd0, pr_b2};
-        pr_mnext = pr_pos3;
-      end
-    end else if (pr_state == ST_MLEXT) begin
-      pr_match_known = !pr_at_end && pr_avail0 && (pr_b0 != BYTE_RUN);
-      pr_ml          = pr_acc_last;
-      pr_moff        = pr_off;
-      pr_mnext       = pr_pos1;
-    end
-  end
-
-  wire pr_off_zero = (pr_moff == 16'd0);
-  wire pr_off_far = ({1'b0, pr_moff} > pr_out);
-  wire pr_match_long = (pr_ml > pr_room);
-  wire pr_match_ok = pr_match_known && !pr_off_zero && !pr_off_far && !pr_match_long;
-
-  // pushes
-  wire pr_push_lit = pr_lit_ok && !pr_lit_zero;
-  wire pr_push_end = (pr_state == ST_END);
-  wire pr_lit_go = pr_lit_ok && (pr_lit_zero || (seg_ready && run_ready));
-  wire pr_match_go = pr_match_ok && seg_ready;
-  wire pr_end_go = pr_push_end && seg_ready && run_ready;
-
-  assign seg_valid = (pr_push_lit && run_ready) || pr_match_ok || (pr_push_end && run_ready);
-  assign seg_data = pr_push_end ? {pr_err, 16'd0, 17'd0, SEG_END} :
-                    pr_match_ok ? {3'd0, pr_moff, pr_ml, SEG_MATCH} :
-                    {3'd0, 16'd0, pr_ll, SEG_LIT};
-  assign run_valid = (pr_push_lit || pr_push_end) && seg_ready;
-  assign run_data = pr_push_end ? {1'b1, 17'd0, 17'd0} : {1'b0, pr_ll, pr_lpos};
+  assign seg_valid[0] = go_match && !stall;
+  assign seg_valid[1] = ((push_lit && !stall) || (st_end && room_ok));
+  assign seg_data0 = {3'd0, m_off, m_ml, SEG_MATCH};
+  assign seg_data1 = st_end ? {pr_err, 16'd0, 17'd0, SEG_END} : {3'd0, 16'd0, l_ll, SEG_LIT};
+  assign run_valid = (push_lit && !stall) || (st_end && room_ok);
+  assign run_data = st_end ? {1'b1, 17'd0, 17'd0} : {1'b0, l_ll, l_lpos};
   assign parse_pos = pr_pos;
   assign parse_done = (pr_state == ST_DONE);
 
-  // state
+  wire [16:0] adv_pos = pr_pos + l_span[16:0];
+  wire [16:0] adv_rem = pr_rem - l_span[16:0];
+  wire [16:0] ext_pos = pr_pos + {15'd0, tk} + 17'd2;
+  wire [16:0] ext_rem = pr_rem - {15'd0, tk} - 17'd2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pr_state <= ST_DONE;
       pr_pos   <= 17'd0;
+      pr_rem   <= 17'd0;
       pr_nm    <= 4'd0;
       pr_acc   <= 17'd0;
       pr_off   <= 16'd0;
@@ -160,83 +183,67 @@ module en_lzd_parse (
       pr_room  <= 17'd0;
       pr_err   <= EN_LZD_OK;
     end else if (start) begin
-      pr_state <= ST_TOKEN;
+      pr_state <= ST_HEAD;
       pr_pos   <= 17'd0;
+      pr_rem   <= clen;
       pr_out   <= 17'd0;
       pr_room  <= ulen;
       pr_err   <= EN_LZD_OK;
-    end else begin
-      case (pr_state)
-        ST_TOKEN, ST_LLEXT: begin
-          if (pr_at_end || (pr_state == ST_TOKEN && pr_tok_ready && pr_ext_cut)) begin
-            pr_err   <= EN_LZD_INPUT_SHORT;
-            pr_state <= ST_END;
-          end else if (pr_state == ST_TOKEN && pr_tok_ready && pr_nl15 && pr_b1 == BYTE_RUN) begin
-            pr_acc   <= 17'd270;
-            pr_nm    <= pr_b0[3:0];
-            pr_pos   <= pr_pos2;
-            pr_state <= ST_LLEXT;
-          end else if (pr_state == ST_LLEXT && pr_avail0 && pr_b0 == BYTE_RUN) begin
-            pr_acc <= pr_acc_next;
-            pr_pos <= pr_pos1;
-          end else if (pr_lit_known && pr_lit_long) begin
-            pr_err   <= EN_LZD_OUTPUT_LONG;
-            pr_state <= ST_END;
-          end else if (pr_lit_known && pr_lit_cut) begin
-            pr_err   <= EN_LZD_INPUT_SHORT;
-            pr_state <= ST_END;
-          end else if (pr_lit_go) begin
-            if (pr_state == ST_TOKEN) begin
-              pr_nm <= pr_b0[3:0];
-            end
-            pr_out  <= pr_out + pr_ll;
-            pr_room <= pr_room_lit;
-            pr_pos  <= pr_q;
-            if (pr_lit_final) begin
-              pr_err   <= (pr_room_lit == 17'd0) ? EN_LZD_OK : EN_LZD_OUTPUT_SHORT;
-              pr_state <= ST_END;
-            end else begin
-              pr_state <= ST_OFFSET;
-            end
-          end
+    end else if (st_ext) begin
+      if (pr_rem == 17'd0) begin
+        pr_err   <= EN_LZD_INPUT_SHORT;
+        pr_state <= ST_END;
+      end else if (avail) begin
+        pr_pos <= pr_pos + 17'd1;
+        pr_rem <= pr_rem - 17'd1;
+        if (w0 == BYTE_RUN) begin
+          pr_acc <= acc_next;
+        end else begin
+          pr_acc   <= acc_last;
+          pr_state <= (pr_state == ST_LLEXT) ? ST_LIT : ST_MATCH;
         end
-        ST_OFFSET, ST_MLEXT: begin
-          if ((pr_state == ST_OFFSET && pr_off_cut) || (pr_state == ST_MLEXT && pr_at_end)) begin
-            pr_err   <= EN_LZD_INPUT_SHORT;
-            pr_state <= ST_END;
-          end else if (pr_state == ST_OFFSET && pr_off_ready && pr_nm15 && pr_b2 == BYTE_RUN) begin
-            pr_acc   <= 17'd274;
-            pr_off   <= {pr_b1, pr_b0};
-            pr_pos   <= pr_pos3;
-            pr_state <= ST_MLEXT;
-          end else if (pr_state == ST_MLEXT && pr_avail0 && pr_b0 == BYTE_RUN) begin
-            pr_acc <= pr_acc_next;
-            pr_pos <= pr_pos1;
-          end else if (pr_match_known && pr_off_zero) begin
-            pr_err   <= EN_LZD_OFFSET_ZERO;
-            pr_state <= ST_END;
-          end else if (pr_match_known && pr_off_far) begin
-            pr_err   <= EN_LZD_OFFSET_FAR;
-            pr_state <= ST_END;
-          end else if (pr_match_known && pr_match_long) begin
-            pr_err   <= EN_LZD_OUTPUT_LONG;
-            pr_state <= ST_END;
-          end else if (pr_match_go) begin
-            pr_out   <= pr_out + pr_ml;
-            pr_room  <= pr_room - pr_ml;
-            pr_pos   <= pr_mnext;
-            pr_state <= ST_TOKEN;
-          end
+      end
+    end else if (st_end) begin
+      if (room_ok) begin
+        pr_state <= ST_DONE;
+      end
+    end else if (go_err) begin
+      pr_err   <= go_code;
+      pr_state <= ST_END;
+    end else if (m_ext && avail) begin
+      pr_acc   <= 17'd274;
+      pr_off   <= m_off;
+      pr_pos   <= pr_pos + 17'd3;
+      pr_rem   <= pr_rem - 17'd3;
+      pr_state <= ST_MLEXT;
+    end else if (!stall) begin
+      if (go_match) begin
+        pr_out  <= pr_out + m_ml;
+        pr_room <= pr_room - m_ml;
+      end
+      if (go_llext) begin
+        pr_acc   <= 17'd270;
+        pr_nm    <= t_tok[3:0];
+        pr_pos   <= ext_pos;
+        pr_rem   <= ext_rem;
+        pr_state <= ST_LLEXT;
+      end else if (go_lit) begin
+        pr_out  <= pr_out + l_grow[16:0];
+        pr_room <= pr_room - l_grow[16:0];
+        pr_pos  <= adv_pos;
+        pr_rem  <= adv_rem;
+        if (!st_lit) begin
+          pr_nm <= t_tok[3:0];
         end
-        ST_END: begin
-          if (pr_end_go) begin
-            pr_state <= ST_DONE;
-          end
+        if (l_final) begin
+          pr_err   <= l_exact ? EN_LZD_OK : EN_LZD_OUTPUT_SHORT;
+          pr_state <= ST_END;
+        end else begin
+          pr_state <= ST_BODY;
         end
-        default: begin
-          pr_state <= ST_DONE;
-        end
-      endcase
+      end else if (go_match) begin
+        pr_state <= ST_HEAD;
+      end
     end
   end
 

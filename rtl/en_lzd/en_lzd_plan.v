@@ -2,9 +2,10 @@ module en_lzd_plan (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        start,
-    input  wire        seg_valid,
+    input  wire [ 1:0] seg_valid,
     output wire        seg_ready,
-    input  wire [37:0] seg_data,
+    input  wire [37:0] seg_data0,
+    input  wire [37:0] seg_data1,
     input  wire        pass_ready,
     output reg         pass_valid,
     output reg  [12:0] pass_lane,
@@ -37,7 +38,8 @@ module en_lzd_plan (
   reg  [PTR_W-1:0] sq_wr;
   reg  [ 1:0] sq_pop;
 
-  wire        sq_push = seg_valid && seg_ready;
+  wire [ 1:0] sq_push = seg_valid;
+  wire [ 1:0] sq_push_count = {1'b0, sq_push[0]} + {1'b0, sq_push[1]};
   wire [37:0] sq_e0 = sq_mem[sq_rd];
   wire [37:0] sq_e1 = sq_mem[sq_rd+3'd1];
   wire [37:0] sq_e2 = sq_mem[sq_rd+3'd2];
@@ -45,7 +47,8 @@ module en_lzd_plan (
   wire        sq_v1 = (sq_count > 4'd1);
   wire        sq_v2 = (sq_count > 4'd2);
 
-  assign seg_ready = (sq_count != DEPTH[3:0]);
+  // room for two entries keeps the ready free of the valid
+  assign seg_ready = (sq_count <= DEPTH[3:0] - 4'd2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,17 +56,20 @@ module en_lzd_plan (
       sq_rd    <= {PTR_W{1'b0}};
       sq_wr    <= {PTR_W{1'b0}};
     end else begin
-      sq_count <= sq_count + {3'd0, sq_push} - {2'd0, sq_pop};
+      sq_count <= sq_count + {2'd0, sq_push_count} - {2'd0, sq_pop};
       sq_rd    <= sq_rd + {1'b0, sq_pop};
-      if (sq_push) begin
-        sq_wr <= sq_wr + 1'b1;
-      end
+      sq_wr    <= sq_wr + {1'b0, sq_push_count};
     end
   end
 
   always @(posedge clk) begin
-    if (sq_push) begin
-      sq_mem[sq_wr] <= seg_data;
+    if (sq_push[0]) begin
+      sq_mem[sq_wr] <= seg_data0;
+    end else if (sq_push[1]) begin
+      sq_mem[sq_wr] <= seg_data1;
+    end
+    if (sq_push == 2'b11) begin
+      sq_mem[sq_wr+3'd1] <= seg_data1;
     end
   end
 
