@@ -87,7 +87,7 @@ module en_lzd (
   // input words
   wire [ 11:0] in_words;
   wire [ 16:0] parse_pos;
-  wire [ 39:0] parse_bytes;
+  wire [175:0] parse_bytes;
   wire [ 11:0] ext_word;
   wire [511:0] ext_data;
   wire [ 11:0] ext_need_word;
@@ -116,13 +116,12 @@ module en_lzd (
   );
 
   // parser
-  wire [ 1:0] seg_valid;
-  wire        seg_ready;
-  wire [37:0] seg_data0;
-  wire [37:0] seg_data1;
-  wire        run_valid;
-  wire        run_ready;
-  wire [34:0] run_data;
+  wire [  3:0] seg_valid;
+  wire         seg_ready;
+  wire [151:0] seg_data;
+  wire         run_valid;
+  wire         run_ready;
+  wire [ 68:0] run_data;
 
   en_lzd_parse u_parse (
       .clk        (clk),
@@ -135,8 +134,7 @@ module en_lzd (
       .parse_bytes(parse_bytes),
       .seg_valid  (seg_valid),
       .seg_ready  (seg_ready),
-      .seg_data0  (seg_data0),
-      .seg_data1  (seg_data1),
+      .seg_data   (seg_data),
       .run_valid  (run_valid),
       .run_ready  (run_ready),
       .run_data   (run_data),
@@ -193,8 +191,7 @@ module en_lzd (
       .start     (bk_start),
       .seg_valid (seg_valid),
       .seg_ready (seg_ready),
-      .seg_data0 (seg_data0),
-      .seg_data1 (seg_data1),
+      .seg_data  (seg_data),
       .pass_ready(pass_ready),
       .pass_valid(pass_valid),
       .pass_lane (pass_lane),

@@ -12,7 +12,7 @@ module en_lzd_in (
     output wire [ 11:0] in_words,
     output wire         in_done,
     input  wire [ 16:0] parse_pos,
-    output wire [ 39:0] parse_bytes,
+    output wire [175:0] parse_bytes,
     input  wire [ 11:0] ext_word,
     output wire [511:0] ext_data
 );
@@ -64,7 +64,7 @@ module en_lzd_in (
   wire [     511:0] in_parse_win = {in_ring[in_parse_hi], in_ring[in_parse_lo]};
   wire [     511:0] in_parse_shift = in_parse_win >> {parse_pos[4:0], 3'b000};
 
-  assign parse_bytes = in_parse_shift[39:0];
+  assign parse_bytes = in_parse_shift[175:0];
 
   // extractor words
   wire [SLOT_W-1:0] in_ext_lo = ext_word[SLOT_W-1:0];

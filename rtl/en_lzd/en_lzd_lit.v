@@ -4,7 +4,7 @@ module en_lzd_lit (
     input  wire         start,
     input  wire         run_valid,
     output wire         run_ready,
-    input  wire [ 34:0] run_data,
+    input  wire [ 68:0] run_data,
     input  wire [ 11:0] in_words,
     output wire [ 11:0] ext_word,
     input  wire [511:0] ext_data,
@@ -25,10 +25,10 @@ module en_lzd_lit (
   // run queue
   wire        rq_valid;
   wire        rq_ready;
-  wire [34:0] rq_data;
+  wire [68:0] rq_data;
 
   en_fifo #(
-      .WIDTH(35),
+      .WIDTH(69),
       .DEPTH(4)
   ) u_run_fifo (
       .clk      (clk),
@@ -42,15 +42,20 @@ module en_lzd_lit (
       .count    ()
   );
 
-  wire [16:0] rq_pos = rq_data[16:0];
-  wire [16:0] rq_len = rq_data[33:17];
-  wire        rq_last = rq_data[34];
+  wire [16:0] rq_pos_a = rq_data[16:0];
+  wire [16:0] rq_len_a = rq_data[33:17];
+  wire [16:0] rq_pos_b = rq_data[50:34];
+  wire [16:0] rq_len_b = rq_data[67:51];
+  wire        rq_last = rq_data[68];
+  wire        rq_has_a = (rq_len_a != 17'd0);
 
   // chunk issue
   reg          x_valid;
   reg  [ 16:0] x_pos;
   reg  [ 16:0] x_rem;
   reg          x_last;
+  reg  [ 16:0] x_next_pos;
+  reg  [ 16:0] x_next_len;
   reg          x2_valid;
   reg  [511:0] x2_data;
   reg  [  5:0] x2_delta;
@@ -69,12 +74,17 @@ module en_lzd_lit (
   wire         x_words = (x_chunk == 17'd0) || (x_end[16:5] < in_words);
   wire         x_go = x_valid && !x2_valid && lr_room && x_words;
   wire         x_finish = x_go && !x_big;
+  wire         x_more = (x_next_len != 17'd0);
   wire [ 16:0] x_dest = lr_avail;
 
-  assign rq_ready      = !x_valid || x_finish;
+  wire         x_cur = x_valid && (x_rem != 17'd0);
+  wire         rq_any = rq_valid && (rq_has_a || rq_len_b != 17'd0);
+
+  assign rq_ready      = !x_valid || (x_finish && !x_more);
   assign ext_word      = x_pos[16:5];
-  assign ext_need      = (x_valid && x_rem != 17'd0) || (rq_valid && rq_len != 17'd0);
-  assign ext_need_word = (x_valid && x_rem != 17'd0) ? x_pos[16:5] : rq_pos[16:5];
+  assign ext_need      = x_cur || (x_valid && x_more) || rq_any;
+  assign ext_need_word = x_cur ? x_pos[16:5] : (x_valid && x_more) ? x_next_pos[16:5] :
+      rq_has_a ? rq_pos_a[16:5] : rq_pos_b[16:5];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,7 +102,7 @@ module en_lzd_lit (
     end else begin
       if (rq_valid && rq_ready) begin
         x_valid <= 1'b1;
-      end else if (x_finish) begin
+      end else if (x_finish && !x_more) begin
         x_valid <= 1'b0;
       end
       x2_valid <= x_go && (x_chunk != 17'd0) && !lit_discard;
@@ -102,7 +112,7 @@ module en_lzd_lit (
       if (x2_valid) begin
         lr_done <= x2_dest + {11'd0, x2_bytes};
       end
-      if (x_finish && x_last) begin
+      if (x_finish && !x_more && x_last) begin
         lr_closed <= 1'b1;
       end
     end
@@ -110,9 +120,15 @@ module en_lzd_lit (
 
   always @(posedge clk) begin
     if (rq_valid && rq_ready) begin
-      x_pos  <= rq_pos;
-      x_rem  <= rq_len;
-      x_last <= rq_last;
+      x_pos      <= rq_has_a ? rq_pos_a : rq_pos_b;
+      x_rem      <= rq_has_a ? rq_len_a : rq_len_b;
+      x_next_pos <= rq_pos_b;
+      x_next_len <= rq_has_a ? rq_len_b : 17'd0;
+      x_last     <= rq_last;
+    end else if (x_finish && x_more) begin
+      x_pos      <= x_next_pos;
+      x_rem      <= x_next_len;
+      x_next_len <= 17'd0;
     end else if (x_go) begin
       x_pos <= x_pos + x_chunk;
       x_rem <= x_rem - x_chunk;

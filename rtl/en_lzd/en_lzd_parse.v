@@ -6,14 +6,13 @@ module en_lzd_parse (
     input  wire [16:0] ulen,
     input  wire [11:0] in_words,
     output wire [16:0] parse_pos,
-    input  wire [39:0] parse_bytes,
-    output wire [ 1:0] seg_valid,
+    input  wire [175:0] parse_bytes,
+    output wire [ 3:0] seg_valid,
     input  wire        seg_ready,
-    output wire [37:0] seg_data0,
-    output wire [37:0] seg_data1,
+    output wire [151:0] seg_data,
     output wire        run_valid,
     input  wire        run_ready,
-    output wire [34:0] run_data,
+    output wire [68:0] run_data,
     output wire        parse_done
 );
 
@@ -151,18 +150,53 @@ module en_lzd_parse (
     end
   end
 
+  // second sequence of a body cycle, taken only where no check of it can fail
+  wire [ 7:0] dw        [0:17];
+  genvar j;
+  generate
+    for (j = 0; j < 18; j = j + 1) begin : g_dw
+      assign dw[j] = nm15 ? parse_bytes[(j+4)*8+:8] : parse_bytes[(j+3)*8+:8];
+    end
+  endgenerate
+
+  wire [ 3:0] d_ll1 = t_tok[7:4];
+  wire [ 3:0] d_nm1 = t_tok[3:0];
+  wire [ 4:0] d_at = {1'b0, d_ll1};
+  wire [15:0] d_off2 = {dw[d_at+5'd1], dw[d_at]};
+  wire [ 7:0] d_tok2 = dw[d_at+5'd2];
+  wire [ 3:0] d_ll2 = d_tok2[7:4];
+  wire [16:0] d_ml2 = {13'd0, d_nm1} + 17'd4;
+  wire [16:0] d_far_pos = pr_pos + 17'd21;
+  wire        d_big = (pr_room[16:7] != 10'd0) && (pr_rem[16:6] != 11'd0);
+  wire        d_avail = (d_far_pos[16:5] < in_words);
+  wire        d_ok = st_body && d_big && d_avail && go_lit && !t_nl15 && (d_nm1 != NIBBLE_EXT) &&
+      (d_off2 != 16'd0) && ({1'b0, d_off2} <= pr_out) && (d_ll2 != NIBBLE_EXT);
+  wire [ 5:0] d_span = {4'd0, tk} + 6'd4 + {2'd0, d_ll1} + {2'd0, d_ll2};
+  wire [16:0] d_lpos1 = pr_pos + {15'd0, tk} + 17'd1;
+  wire [16:0] d_lpos2 = pr_pos + {15'd0, tk} + 17'd4 + {13'd0, d_ll1};
+  wire [16:0] d_grow = m_ml + {13'd0, d_ll1} + d_ml2 + {13'd0, d_ll2};
+
   // pushes wait for room in both queues
   wire push_lit = go_lit && !l_zero;
   wire st_end = (pr_state == ST_END);
-  wire room_ok = seg_ready && (run_ready || !(push_lit || st_end));
+  wire run_any = d_ok ? (d_ll1 != 4'd0 || d_ll2 != 4'd0) : (push_lit || st_end);
+  wire room_ok = seg_ready && (run_ready || !run_any);
   wire stall = !room_ok && (go_match || push_lit || st_end);
+  wire step = !stall;
 
-  assign seg_valid[0] = go_match && !stall;
-  assign seg_valid[1] = ((push_lit && !stall) || (st_end && room_ok));
-  assign seg_data0 = {3'd0, m_off, m_ml, SEG_MATCH};
-  assign seg_data1 = st_end ? {pr_err, 16'd0, 17'd0, SEG_END} : {3'd0, 16'd0, l_ll, SEG_LIT};
-  assign run_valid = (push_lit && !stall) || (st_end && room_ok);
-  assign run_data = st_end ? {1'b1, 17'd0, 17'd0} : {1'b0, l_ll, l_lpos};
+  assign seg_valid[0] = go_match && step;
+  assign seg_valid[1] = (push_lit && step) || (st_end && room_ok);
+  assign seg_valid[2] = d_ok && step;
+  assign seg_valid[3] = d_ok && step && (d_ll2 != 4'd0);
+  assign seg_data[37:0] = {3'd0, m_off, m_ml, SEG_MATCH};
+  assign seg_data[75:38] = st_end ? {pr_err, 16'd0, 17'd0, SEG_END} :
+      {3'd0, 16'd0, l_ll, SEG_LIT};
+  assign seg_data[113:76] = {3'd0, d_off2, d_ml2, SEG_MATCH};
+  assign seg_data[151:114] = {3'd0, 16'd0, 13'd0, d_ll2, SEG_LIT};
+  assign run_valid = run_any && room_ok;
+  assign run_data = st_end ? {1'b1, 34'd0, 34'd0} :
+      d_ok ? {1'b0, 13'd0, d_ll2, d_lpos2, 13'd0, d_ll1, d_lpos1} :
+      {1'b0, 34'd0, l_ll, l_lpos};
   assign parse_pos = pr_pos;
   assign parse_done = (pr_state == ST_DONE);
 
@@ -227,6 +261,12 @@ module en_lzd_parse (
         pr_pos   <= ext_pos;
         pr_rem   <= ext_rem;
         pr_state <= ST_LLEXT;
+      end else if (d_ok) begin
+        pr_out  <= pr_out + d_grow;
+        pr_room <= pr_room - d_grow;
+        pr_pos  <= d_lpos2 + {13'd0, d_ll2};
+        pr_rem  <= pr_rem - {11'd0, d_span};
+        pr_nm   <= d_tok2[3:0];
       end else if (go_lit) begin
         pr_out  <= pr_out + l_grow[16:0];
         pr_room <= pr_room - l_grow[16:0];

@@ -2,10 +2,9 @@ module en_lzd_plan (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        start,
-    input  wire [ 1:0] seg_valid,
-    output wire        seg_ready,
-    input  wire [37:0] seg_data0,
-    input  wire [37:0] seg_data1,
+    input  wire [  3:0] seg_valid,
+    output wire         seg_ready,
+    input  wire [151:0] seg_data,
     input  wire        pass_ready,
     output reg         pass_valid,
     output reg  [12:0] pass_lane,
@@ -25,30 +24,30 @@ module en_lzd_plan (
     output reg  [ 2:0] pass_err
 );
 
-  localparam integer DEPTH = 8;
-  localparam integer PTR_W = 3;
+  localparam integer DEPTH = 16;
+  localparam integer PTR_W = 4;
   localparam [1:0] SEG_LIT = 2'd0;
   localparam [1:0] SEG_MATCH = 2'd1;
   localparam [1:0] SEG_END = 2'd2;
 
   // segment queue, three entries visible
   reg  [37:0] sq_mem  [0:DEPTH-1];
-  reg  [ 3:0] sq_count;
+  reg  [ 4:0] sq_count;
   reg  [PTR_W-1:0] sq_rd;
   reg  [PTR_W-1:0] sq_wr;
   reg  [ 1:0] sq_pop;
 
-  wire [ 1:0] sq_push = seg_valid;
-  wire [ 1:0] sq_push_count = {1'b0, sq_push[0]} + {1'b0, sq_push[1]};
+  wire [ 2:0] sq_push_count = {2'd0, seg_valid[0]} + {2'd0, seg_valid[1]} +
+      {2'd0, seg_valid[2]} + {2'd0, seg_valid[3]};
   wire [37:0] sq_e0 = sq_mem[sq_rd];
-  wire [37:0] sq_e1 = sq_mem[sq_rd+3'd1];
-  wire [37:0] sq_e2 = sq_mem[sq_rd+3'd2];
-  wire        sq_v0 = (sq_count != 4'd0);
-  wire        sq_v1 = (sq_count > 4'd1);
-  wire        sq_v2 = (sq_count > 4'd2);
+  wire [37:0] sq_e1 = sq_mem[sq_rd+4'd1];
+  wire [37:0] sq_e2 = sq_mem[sq_rd+4'd2];
+  wire        sq_v0 = (sq_count != 5'd0);
+  wire        sq_v1 = (sq_count > 5'd1);
+  wire        sq_v2 = (sq_count > 5'd2);
 
-  // room for two entries keeps the ready free of the valid
-  assign seg_ready = (sq_count <= DEPTH[3:0] - 4'd2);
+  // room for four entries keeps the ready free of the valid
+  assign seg_ready = (sq_count <= 5'd12);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,22 +55,31 @@ module en_lzd_plan (
       sq_rd    <= {PTR_W{1'b0}};
       sq_wr    <= {PTR_W{1'b0}};
     end else begin
-      sq_count <= sq_count + {2'd0, sq_push_count} - {2'd0, sq_pop};
-      sq_rd    <= sq_rd + {1'b0, sq_pop};
+      sq_count <= sq_count + {2'd0, sq_push_count} - {3'd0, sq_pop};
+      sq_rd    <= sq_rd + {2'd0, sq_pop};
       sq_wr    <= sq_wr + {1'b0, sq_push_count};
     end
   end
 
-  always @(posedge clk) begin
-    if (sq_push[0]) begin
-      sq_mem[sq_wr] <= seg_data0;
-    end else if (sq_push[1]) begin
-      sq_mem[sq_wr] <= seg_data1;
-    end
-    if (sq_push == 2'b11) begin
-      sq_mem[sq_wr+3'd1] <= seg_data1;
+  // valid entries are written in order at the next free places
+  reg [PTR_W-1:0] sq_slot[0:3];
+  integer entry;
+  always @(*) begin
+    sq_slot[0] = sq_wr;
+    for (entry = 1; entry < 4; entry = entry + 1) begin
+      sq_slot[entry] = sq_slot[entry-1] + {{(PTR_W - 1) {1'b0}}, seg_valid[entry-1]};
     end
   end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < 4; entry = entry + 1) begin
+      if (seg_valid[entry]) begin
+        sq_mem[sq_slot[entry]] <= seg_data[entry*38+:38];
+      end
+    end
+  end
+
+
 
   // planner state
   reg  [16:0] pl_out;
