@@ -49,6 +49,13 @@ module en_lzd_lit (
   wire        rq_last = rq_data[68];
   wire        rq_has_a = (rq_len_a != 17'd0);
 
+  // two short runs close together leave in one chunk
+  wire [17:0] rq_len_ab = {1'b0, rq_len_a} + {1'b0, rq_len_b};
+  wire [16:0] rq_end_b = rq_pos_b + rq_len_b - 17'd1;
+  wire [11:0] rq_word_a1 = rq_pos_a[16:5] + 12'd1;
+  wire        rq_pair = rq_has_a && (rq_len_b != 17'd0) && (rq_len_ab <= {1'b0, CHUNK}) &&
+      (rq_end_b[16:5] <= rq_word_a1);
+
   // chunk issue
   reg          x_valid;
   reg  [ 16:0] x_pos;
@@ -56,9 +63,12 @@ module en_lzd_lit (
   reg          x_last;
   reg  [ 16:0] x_next_pos;
   reg  [ 16:0] x_next_len;
+  reg          x_pair;
   reg          x2_valid;
   reg  [511:0] x2_data;
   reg  [  5:0] x2_delta;
+  reg  [  5:0] x2_delta_b;
+  reg  [  6:0] x2_split;
   reg  [ 16:0] x2_dest;
   reg  [  5:0] x2_bytes;
   reg  [ 16:0] lr_avail;
@@ -68,14 +78,15 @@ module en_lzd_lit (
   // the chunk in flight is counted as a whole word, so a chunk is issued only with 64 bytes free
   wire [ 16:0] lr_held = lr_avail - {lit_rd_pos[16:5], 5'd0};
   wire         lr_room = lit_discard || (lr_held <= LIT_ROOM);
-  wire         x_big = (x_rem > CHUNK);
-  wire [ 16:0] x_chunk = x_big ? CHUNK : x_rem;
-  wire [ 16:0] x_end = x_pos + x_chunk - 17'd1;
+  wire         x_big = !x_pair && (x_rem > CHUNK);
+  wire [ 16:0] x_chunk = x_pair ? x_rem + x_next_len : x_big ? CHUNK : x_rem;
+  wire [ 16:0] x_end = x_pair ? x_next_pos + x_next_len - 17'd1 : x_pos + x_chunk - 17'd1;
   wire         x_words = (x_chunk == 17'd0) || (x_end[16:5] < in_words);
-  wire         x_go = x_valid && !x2_valid && lr_room && x_words;
+  wire         x_go = x_valid && lr_room && x_words;
   wire         x_finish = x_go && !x_big;
-  wire         x_more = (x_next_len != 17'd0);
+  wire         x_more = !x_pair && (x_next_len != 17'd0);
   wire [ 16:0] x_dest = lr_avail;
+  wire [ 16:0] x_gap_b = x_next_pos - {x_pos[16:5], 5'd0};
 
   wire         x_cur = x_valid && (x_rem != 17'd0);
   wire         rq_any = rq_valid && (rq_has_a || rq_len_b != 17'd0);
@@ -124,19 +135,23 @@ module en_lzd_lit (
       x_rem      <= rq_has_a ? rq_len_a : rq_len_b;
       x_next_pos <= rq_pos_b;
       x_next_len <= rq_has_a ? rq_len_b : 17'd0;
+      x_pair     <= rq_pair;
       x_last     <= rq_last;
     end else if (x_finish && x_more) begin
       x_pos      <= x_next_pos;
       x_rem      <= x_next_len;
       x_next_len <= 17'd0;
+      x_pair     <= 1'b0;
     end else if (x_go) begin
       x_pos <= x_pos + x_chunk;
       x_rem <= x_rem - x_chunk;
     end
     if (x_go) begin
       x2_data  <= ext_data;
-      x2_delta <= {1'b0, x_pos[4:0]} - {1'b0, x_dest[4:0]};
-      x2_dest  <= x_dest;
+      x2_delta   <= {1'b0, x_pos[4:0]} - {1'b0, x_dest[4:0]};
+      x2_delta_b <= x_gap_b[5:0] - {1'b0, x_dest[4:0]} - x_rem[5:0];
+      x2_split   <= x_pair ? {2'b00, x_dest[4:0]} + {1'b0, x_rem[5:0]} : 7'd127;
+      x2_dest    <= x_dest;
       x2_bytes <= x_chunk[5:0];
     end
   end
@@ -144,7 +159,16 @@ module en_lzd_lit (
   // append to the literal ring at its fill point
   reg  [255:0] lr_ring  [0:RING-1];
   wire [1023:0] x2_twice = {x2_data, x2_data};
-  wire [511:0] x2_rot = x2_twice[{x2_delta, 3'b000}+:512];
+  wire [511:0] x2_rot_a = x2_twice[{x2_delta, 3'b000}+:512];
+  wire [511:0] x2_rot_b = x2_twice[{x2_delta_b, 3'b000}+:512];
+  reg  [511:0] x2_rot;
+
+  integer part;
+  always @(*) begin
+    for (part = 0; part < 64; part = part + 1) begin
+      x2_rot[part*8+:8] = (part[6:0] < x2_split) ? x2_rot_a[part*8+:8] : x2_rot_b[part*8+:8];
+    end
+  end
   wire [RING_W-1:0] x2_lo = x2_dest[RING_W+4:5];
   wire [RING_W-1:0] x2_hi = x2_lo + 1'b1;
   wire [  6:0] x2_first = {2'b00, x2_dest[4:0]};
