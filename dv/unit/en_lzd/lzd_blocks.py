@@ -315,6 +315,38 @@ def case_short(rnd):
     return blocks
 
 
+def case_pairs(rnd):
+    blocks = [short_block(rnd, BLOCK, near) for near in (60, 30, 0)]
+    writer = Writer(rnd)
+    writer.literals(8)
+    while writer.produced() < BLOCK - 40:
+        writer.literals(rnd.randrange(2))
+        writer.match(rnd.choice([4, 5, 6, 7, 8]), 4)
+    writer.literals(16)
+    blocks.append(good(*writer.finish()))
+    return blocks
+
+
+def case_far(rnd):
+    # offsets on and beside multiples of a history row and of a macro period, up to the largest
+    steps = [32 * k + d for k in range(1, 17) for d in (-1, 0, 1)]
+    steps += [256 * k + d for k in (2, 4, 8, 16, 32, 64, 128, 255) for d in (-1, 0, 1)]
+    steps += [8191, 8192, 8193, 16384, 32768, 65535]
+    blocks = []
+    for _ in range(6):
+        writer = Writer(rnd)
+        writer.literals(rnd.randrange(1, 200))
+        while writer.produced() < BLOCK - 400:
+            writer.literals(rnd.randrange(0, 20))
+            offset = rnd.choice(steps)
+            if offset > writer.produced():
+                offset = writer.produced() - rnd.randrange(min(64, writer.produced()))
+            writer.match(offset, rnd.choice([4, 5, 15, 16, 17, 31, 32, 33, 64, rnd.randrange(4, 300)]))
+        writer.literals(BLOCK - writer.produced() if rnd.randrange(2) else 16)
+        blocks.append(good(*writer.finish()))
+    return blocks
+
+
 def filler(rnd):
     # a good block behind every malformed one
     choice = rnd.randrange(3)
@@ -455,7 +487,7 @@ def corrupt(rnd, block):
 
 def case_fuzz(rnd):
     blocks = []
-    for _ in range(150):
+    for _ in range(400):
         base = filler(rnd)
         blocks.append(corrupt(rnd, base))
         if rnd.randrange(2):
@@ -490,7 +522,7 @@ def case_rate(rnd):
 
 
 CASES = dict(corpus=case_corpus, sizes=case_sizes, lengths=case_lengths, offsets=case_offsets,
-             short=case_short, errors=case_errors, fuzz=case_fuzz, hold=case_hold, reset=case_reset,
+             short=case_short, pairs=case_pairs, far=case_far, errors=case_errors, fuzz=case_fuzz, hold=case_hold, reset=case_reset,
              rate=case_rate)
 
 

@@ -73,6 +73,7 @@ module tb_en_lzd;
   real            min_rate;
   real            min_seq_rate;
   int             max_bubbles;
+  int             burst;
 
   task automatic load_vectors();
     int fd;
@@ -143,6 +144,10 @@ module tb_en_lzd;
   int out_index;
   int out_pos;
   int reset_left;
+  bit held_valid;
+  bit burst_ready;
+  int burst_left;
+  logic [265:0] held_word;
 
   function automatic logic [255:0] byte_mask(int count);
     logic [255:0] mask;
@@ -286,6 +291,14 @@ module tb_en_lzd;
     if (!rst_n && cycle > 2 && (lblk_ready || ldin_ready || ldout_valid))
       fail("ready or valid high during reset");
 
+    // offered word held until taken
+    if (rst_n && held_valid && !ldout_valid) fail("ldout_valid dropped before the word was taken");
+    if (rst_n && held_valid && ldout_valid &&
+        {ldout_data, ldout_bytes, ldout_last, ldout_err} != held_word)
+      fail("ldout word changed before it was taken");
+    held_valid = rst_n && ldout_valid && !ldout_ready;
+    held_word  = {ldout_data, ldout_bytes, ldout_last, ldout_err};
+
     // payload in
     if (ldin_take) begin
       b = word_block[in_ptr];
@@ -330,7 +343,15 @@ module tb_en_lzd;
     if (out_index < lblk_index && out_index < block_count && hold > 0 &&
         cycle - lblk_cycle[out_index] < hold)
       ldout_ready <= 1'b0;
+    else if (burst > 0) ldout_ready <= burst_ready;
     else ldout_ready <= ($urandom_range(99) >= ready_pct);
+
+    // ready in runs of random length
+    if (burst_left == 0) begin
+      burst_ready = !burst_ready;
+      burst_left  = $urandom_range(burst, 1);
+    end
+    burst_left--;
     if (out_index < lblk_index && out_index < block_count && hold > 0 &&
         cycle - lblk_cycle[out_index] == hold) begin
       release_cycle[out_index] = cycle;
@@ -405,6 +426,7 @@ module tb_en_lzd;
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
     if (!$value$plusargs("min_seq_rate=%f", min_seq_rate)) min_seq_rate = 0.0;
     if (!$value$plusargs("max_bubbles=%d", max_bubbles)) max_bubbles = -1;
+    if (!$value$plusargs("burst=%d", burst)) burst = 0;
     load_vectors();
     lblk_cycle    = new[block_count];
     last_cycle    = new[block_count];
@@ -425,6 +447,9 @@ module tb_en_lzd;
     out_index   = 0;
     out_pos     = 0;
     done        = 1'b0;
+    held_valid  = 1'b0;
+    burst_ready = 1'b0;
+    burst_left  = 0;
     lblk_clen   = '0;
     lblk_ulen   = '0;
     ldin_data   = '0;
