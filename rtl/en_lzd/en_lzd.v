@@ -21,20 +21,18 @@ module en_lzd (
     output wire [  2:0] ldout_err
 );
 
-  localparam [1:0] BK_IDLE = 2'd0;
-  localparam [1:0] BK_START = 2'd1;
-  localparam [1:0] BK_RUN = 2'd2;
-
   // block state
-  reg  [ 1:0] bk_state;
+  reg         bk_run;
   reg         bk_ready;
   reg  [16:0] bk_clen;
   reg  [16:0] bk_ulen;
   reg         bk_out_done;
 
+  // the units start in the cycle the block is taken and load its lengths from the port
   wire        bk_take = lblk_valid && bk_ready;
-  wire        bk_start = (bk_state == BK_START);
-  wire        bk_run = (bk_state == BK_RUN);
+  wire        bk_start = bk_take;
+  wire [16:0] bk_clen_now = bk_take ? lblk_clen : bk_clen;
+  wire [16:0] bk_ulen_now = bk_take ? lblk_ulen : bk_ulen;
   wire        bk_out_last = ldout_valid && ldout_ready && ldout_last;
 
   wire        in_done;
@@ -49,31 +47,23 @@ module en_lzd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bk_state    <= BK_IDLE;
+      bk_run      <= 1'b0;
       bk_ready    <= 1'b0;
       bk_out_done <= 1'b0;
+    end else if (bk_take) begin
+      bk_run      <= 1'b1;
+      bk_ready    <= 1'b0;
+      bk_out_done <= 1'b0;
+    end else if (bk_run) begin
+      if (bk_out_last) begin
+        bk_out_done <= 1'b1;
+      end
+      if (bk_finish) begin
+        bk_run   <= 1'b0;
+        bk_ready <= 1'b1;
+      end
     end else begin
-      case (bk_state)
-        BK_IDLE: begin
-          bk_ready <= !bk_take;
-          if (bk_take) begin
-            bk_state <= BK_START;
-          end
-        end
-        BK_START: begin
-          bk_state    <= BK_RUN;
-          bk_out_done <= 1'b0;
-        end
-        default: begin
-          if (bk_out_last) begin
-            bk_out_done <= 1'b1;
-          end
-          if (bk_finish) begin
-            bk_state <= BK_IDLE;
-            bk_ready <= 1'b1;
-          end
-        end
-      endcase
+      bk_ready <= 1'b1;
     end
   end
 
@@ -127,8 +117,8 @@ module en_lzd (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (bk_start),
-      .clen       (bk_clen),
-      .ulen       (bk_ulen),
+      .clen       (bk_clen_now),
+      .ulen       (bk_ulen_now),
       .in_words   (in_words),
       .parse_pos  (parse_pos),
       .parse_bytes(parse_bytes),
@@ -271,7 +261,7 @@ module en_lzd (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (bk_start),
-      .ulen        (bk_ulen),
+      .ulen        (bk_ulen_now),
       .in_done     (in_done),
       .sel_valid   (sel_valid),
       .sel_ready   (sel_ready),

@@ -290,7 +290,7 @@ module en_lzd_hist (
 
   wire [11:0] d_row = {1'b0, d_lane[12:1]};
   wire [ 2:0] d_slot = d_row[2:0];
-  wire        d_row_full = d_valid && !d_end && d_lane[0] && (d_je == 5'd16);
+  wire        d_row_full = d_valid && d_lane[0] && (d_je == 5'd16);
 
   // recent rows and the written flags
   integer slot;
@@ -326,7 +326,7 @@ module en_lzd_hist (
   end
 
   always @(posedge clk) begin
-    if (d_valid && !d_end) begin
+    if (d_valid) begin
       for (bpos = 0; bpos < LANE; bpos = bpos + 1) begin
         if (d_en[bpos]) begin
           rec_row[d_slot][{d_lane[0], bpos[3:0]}*8+:8] <= d_bytes[bpos*8+:8];

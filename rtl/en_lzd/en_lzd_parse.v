@@ -179,24 +179,27 @@ module en_lzd_parse (
   // pushes wait for room in both queues
   wire push_lit = go_lit && !l_zero;
   wire st_end = (pr_state == ST_END);
-  wire run_any = d_ok ? (d_ll1 != 4'd0 || d_ll2 != 4'd0) : (push_lit || st_end);
+  wire run_any = d_ok ? (d_ll1 != 4'd0 || d_ll2 != 4'd0) : (push_lit || st_end || (go_lit && l_final));
   wire room_ok = seg_ready && (run_ready || !run_any);
   wire stall = !room_ok && (go_match || push_lit || st_end);
   wire step = !stall;
 
   assign seg_valid[0] = go_match && step;
   assign seg_valid[1] = (push_lit && step) || (st_end && room_ok);
-  assign seg_valid[2] = d_ok && step;
+  wire final_end = go_lit && l_final && step;
+
+  assign seg_valid[2] = (d_ok && step) || final_end;
   assign seg_valid[3] = d_ok && step && (d_ll2 != 4'd0);
   assign seg_data[37:0] = {3'd0, m_off, m_ml, SEG_MATCH};
   assign seg_data[75:38] = st_end ? {pr_err, 16'd0, 17'd0, SEG_END} :
       {3'd0, 16'd0, l_ll, SEG_LIT};
-  assign seg_data[113:76] = {3'd0, d_off2, d_ml2, SEG_MATCH};
+  assign seg_data[113:76] = d_ok ? {3'd0, d_off2, d_ml2, SEG_MATCH} :
+      {(l_exact ? EN_LZD_OK : EN_LZD_OUTPUT_SHORT), 16'd0, 17'd0, SEG_END};
   assign seg_data[151:114] = {3'd0, 16'd0, 13'd0, d_ll2, SEG_LIT};
   assign run_valid = run_any && room_ok;
   assign run_data = st_end ? {1'b1, 34'd0, 34'd0} :
       d_ok ? {1'b0, 13'd0, d_ll2, d_lpos2, 13'd0, d_ll1, d_lpos1} :
-      {1'b0, 34'd0, l_ll, l_lpos};
+      {l_final, 34'd0, l_ll, l_lpos};
   assign parse_pos = pr_pos;
   assign parse_done = (pr_state == ST_DONE);
 
@@ -276,8 +279,7 @@ module en_lzd_parse (
           pr_nm <= t_tok[3:0];
         end
         if (l_final) begin
-          pr_err   <= l_exact ? EN_LZD_OK : EN_LZD_OUTPUT_SHORT;
-          pr_state <= ST_END;
+          pr_state <= ST_DONE;
         end else begin
           pr_state <= ST_BODY;
         end

@@ -111,6 +111,11 @@ module en_lzd_plan (
   wire [ 4:0] pl_c2 = pl_t2 ? (pl_f2 ? pl_len2[4:0] : pl_room2) : 5'd0;
 
   wire        pl_is_end = (pl_k0 == SEG_END);
+
+  // an end right behind the last piece closes this pass
+  wire        pl_end1 = !pl_is_end && pl_f0 && !pl_t1 && sq_v1 && (pl_k1 == SEG_END);
+  wire        pl_end2 = pl_t1 && pl_f1 && !pl_t2 && sq_v2 && (pl_k2 == SEG_END);
+  wire        pl_end = pl_is_end || pl_end1 || pl_end2;
   wire        pl_go = pl_run && sq_v0 && (!pass_valid || pass_ready);
   wire [ 4:0] pl_used = pl_is_end ? 5'd0 : pl_c0 + pl_c1 + pl_c2;
   wire [ 4:0] pl_lit0 = (pl_k0 == SEG_LIT) ? pl_c0 : 5'd0;
@@ -131,8 +136,10 @@ module en_lzd_plan (
     if (pl_go) begin
       if (pl_is_end) begin
         sq_pop = 2'd1;
-      end else if (pl_t2) begin
-        sq_pop = pl_f2 ? 2'd3 : 2'd2;
+      end else if (pl_end1) begin
+        sq_pop = 2'd2;
+      end else if (pl_end2 || pl_t2) begin
+        sq_pop = (pl_end2 || pl_f2) ? 2'd3 : 2'd2;
       end else if (pl_t1) begin
         sq_pop = pl_f1 ? 2'd2 : 2'd1;
       end else begin
@@ -156,7 +163,7 @@ module en_lzd_plan (
     end else if (pl_go) begin
       pl_out <= pl_out + {12'd0, pl_used};
       pl_lit <= pl_lit + {12'd0, pl_nlit};
-      if (pl_is_end) begin
+      if (pl_end) begin
         pl_run  <= 1'b0;
         pl_part <= 1'b0;
       end else if (pl_t2) begin
@@ -192,8 +199,8 @@ module en_lzd_plan (
       pass_je    <= pl_j0 + pl_used;
       pass_lit   <= pl_lit;
       pass_nlit  <= pl_nlit;
-      pass_end   <= pl_is_end;
-      pass_err   <= sq_e0[37:35];
+      pass_end   <= pl_end;
+      pass_err   <= pl_end1 ? sq_e1[37:35] : pl_end2 ? sq_e2[37:35] : sq_e0[37:35];
       pass_m1v   <= pl_m0 || pl_m1 || pl_m2;
       pass_m2v   <= (pl_m0 && (pl_m1 || pl_m2)) || (pl_m1 && pl_m2);
       pass_m1j   <= pl_m0 ? pl_j0[3:0] : pl_m1 ? pl_j1[3:0] : pl_j2[3:0];
