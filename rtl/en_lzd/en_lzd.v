@@ -22,24 +22,24 @@ module en_lzd (
 );
 
   // block state
-  reg         bk_run;
-  reg         bk_ready;
-  reg  [16:0] bk_clen;
-  reg  [16:0] bk_ulen;
-  reg         bk_out_done;
+  reg bk_run;
+  reg bk_ready;
+  reg [16:0] bk_clen;
+  reg [16:0] bk_ulen;
+  reg bk_out_done;
 
   // the units start in the cycle the block is taken and load its lengths from the port
-  wire        bk_take = lblk_valid && bk_ready;
-  wire        bk_start = bk_take;
+  wire bk_take = lblk_valid && bk_ready;
+  wire bk_start = bk_take;
   wire [16:0] bk_clen_now = bk_take ? lblk_clen : bk_clen;
   wire [16:0] bk_ulen_now = bk_take ? lblk_ulen : bk_ulen;
-  wire        bk_out_last = ldout_valid && ldout_ready && ldout_last;
+  wire bk_out_last = ldout_valid && ldout_ready && ldout_last;
 
-  wire        in_done;
-  wire        parse_done;
-  wire        lit_closed;
-  wire        ext_need;
-  wire        hist_done;
+  wire in_done;
+  wire parse_done;
+  wire lit_closed;
+  wire ext_need;
+  wire hist_done;
   wire        bk_finish = bk_run && (bk_out_done || bk_out_last) && in_done && parse_done &&
       lit_closed && hist_done && !ext_need;
 
@@ -75,16 +75,16 @@ module en_lzd (
   end
 
   // input words
-  wire [ 11:0] in_words;
-  wire [ 16:0] parse_pos;
+  wire [11:0] in_words;
+  wire [16:0] parse_pos;
   wire [175:0] parse_bytes;
-  wire [ 11:0] ext_word;
+  wire [3:0] ext_word;
   wire [511:0] ext_data;
-  wire [ 11:0] ext_need_word;
-  wire [ 11:0] parse_word = parse_pos[16:5];
+  wire [11:0] ext_need_word;
+  wire [11:0] parse_word = parse_pos[16:5];
   wire [ 11:0] in_retire = parse_done ? (ext_need ? ext_need_word : in_words) :
       (ext_need && ext_need_word < parse_word) ? ext_need_word : parse_word;
-  wire         in_drop = parse_done && !ext_need;
+  wire in_drop = parse_done && !ext_need;
 
   en_lzd_in u_in (
       .clk        (clk),
@@ -99,7 +99,7 @@ module en_lzd (
       .retire_word(in_retire),
       .in_words   (in_words),
       .in_done    (in_done),
-      .parse_pos  (parse_pos),
+      .parse_pos  (parse_pos[8:0]),
       .parse_bytes(parse_bytes),
       .ext_word   (ext_word),
       .ext_data   (ext_data)
@@ -132,7 +132,7 @@ module en_lzd (
   );
 
   // literal stream
-  wire [ 16:0] lit_rd_pos;
+  wire [ 11:0] lit_rd_word;
   wire [511:0] lit_win;
   wire [ 16:0] lit_avail;
   wire         lit_discard;
@@ -149,7 +149,7 @@ module en_lzd (
       .ext_data     (ext_data),
       .ext_need     (ext_need),
       .ext_need_word(ext_need_word),
-      .lit_rd_pos   (lit_rd_pos),
+      .lit_rd_word  (lit_rd_word),
       .lit_win      (lit_win),
       .lit_avail    (lit_avail),
       .lit_discard  (lit_discard),
@@ -213,8 +213,8 @@ module en_lzd (
   wire [ 2:0] sel_err;
   wire [31:0] sel_src;
   wire [95:0] sel_idx;
-  wire [11:0] sel_row1;
-  wire [11:0] sel_row2;
+  wire [10:0] sel_row1;
+  wire [10:0] sel_row2;
   wire [ 3:0] sel_ram;
   wire        sel_conflict;
 
@@ -279,7 +279,7 @@ module en_lzd (
       .sel_ram     (sel_ram),
       .sel_conflict(sel_conflict),
       .lit_avail   (lit_avail),
-      .lit_rd_pos  (lit_rd_pos),
+      .lit_rd_word (lit_rd_word),
       .lit_win     (lit_win),
       .lit_discard (lit_discard),
       .ldout_valid (ldout_valid),

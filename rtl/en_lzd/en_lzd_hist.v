@@ -15,12 +15,12 @@ module en_lzd_hist (
     input  wire [  2:0] sel_err,
     input  wire [ 31:0] sel_src,
     input  wire [ 95:0] sel_idx,
-    input  wire [ 11:0] sel_row1,
-    input  wire [ 11:0] sel_row2,
+    input  wire [ 10:0] sel_row1,
+    input  wire [ 10:0] sel_row2,
     input  wire [  3:0] sel_ram,
     input  wire         sel_conflict,
     input  wire [ 16:0] lit_avail,
-    output wire [ 16:0] lit_rd_pos,
+    output wire [ 11:0] lit_rd_word,
     input  wire [511:0] lit_win,
     output wire         lit_discard,
     output wire         ldout_valid,
@@ -45,35 +45,35 @@ module en_lzd_hist (
   localparam [1:0] SRC_F1 = 2'd1;
 
   // recent rows, one per macro, and their write state
-  reg  [255:0] rec_row    [0:MACROS-1];
-  reg  [  7:0] rec_addr   [0:MACROS-1];
+  reg  [     255:0] rec_row                                           [0:MACROS-1];
+  reg  [       7:0] rec_addr                                          [0:MACROS-1];
   reg  [MACROS-1:0] rec_done;
 
   // issue checks
-  reg          c_phase;
-  reg  [ 16:0] c_lit_next;
-  wire [ 11:0] c_row = {1'b0, sel_lane[12:1]};
-  wire [ 11:0] c_old = c_row - 12'd4;
-  wire         c_old_pend = (c_row >= 12'd4) && !rec_done[c_old[2:0]];
-  wire [ 17:0] c_lit_end = {1'b0, sel_lit} + {13'd0, sel_nlit};
-  wire         c_lit_wait = (c_lit_end > {1'b0, lit_avail});
-  wire         c_ok = sel_valid && !c_old_pend && !c_lit_wait;
-  wire         c_split = sel_conflict && !c_phase;
-  wire         c_issue = c_ok && !c_split;
-  wire         c_first = c_ok && c_split;
-  wire         c_read1 = c_ok && (!sel_conflict || !c_phase);
-  wire         c_read2 = c_ok && (!sel_conflict || c_phase);
+  reg               c_phase;
+  reg  [      11:0] c_lit_word;
+  wire [      11:0] c_row = sel_lane[12:1];
+  wire [       2:0] c_old = c_row[2:0] - 3'd4;
+  wire              c_old_pend = (c_row >= 12'd4) && !rec_done[c_old];
+  wire [      17:0] c_lit_end = {1'b0, sel_lit} + {13'd0, sel_nlit};
+  wire              c_lit_wait = (c_lit_end > {1'b0, lit_avail});
+  wire              c_ok = sel_valid && !c_old_pend && !c_lit_wait;
+  wire              c_split = sel_conflict && !c_phase;
+  wire              c_issue = c_ok && !c_split;
+  wire              c_first = c_ok && c_split;
+  wire              c_read1 = c_ok && (!sel_conflict || !c_phase);
+  wire              c_read2 = c_ok && (!sel_conflict || c_phase);
 
-  assign sel_ready  = c_issue;
-  assign lit_rd_pos = c_lit_next;
+  assign sel_ready   = c_issue;
+  assign lit_rd_word = c_lit_word;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_phase    <= 1'b0;
-      c_lit_next <= 17'd0;
+      c_lit_word <= 12'd0;
     end else if (start) begin
       c_phase    <= 1'b0;
-      c_lit_next <= 17'd0;
+      c_lit_word <= 12'd0;
     end else begin
       if (c_first) begin
         c_phase <= 1'b1;
@@ -81,18 +81,18 @@ module en_lzd_hist (
         c_phase <= 1'b0;
       end
       if (c_issue) begin
-        c_lit_next <= c_lit_end[16:0];
+        c_lit_word <= c_lit_end[16:5];
       end
     end
   end
 
   // copy reads
-  wire [11:0] c_row1b = sel_row1 + 12'd1;
-  wire [11:0] c_row2b = sel_row2 + 12'd1;
-  reg  [MACROS-1:0] cp_rd;
-  reg  [       7:0] cp_addr [0:MACROS-1];
+  wire    [      10:0] c_row1b = sel_row1 + 11'd1;
+  wire    [      10:0] c_row2b = sel_row2 + 11'd1;
+  reg     [MACROS-1:0] cp_rd;
+  reg     [       7:0] cp_addr                    [0:MACROS-1];
 
-  integer mac;
+  integer              mac;
   always @(*) begin
     for (mac = 0; mac < MACROS; mac = mac + 1) begin
       cp_rd[mac]   = 1'b0;
@@ -120,36 +120,36 @@ module en_lzd_hist (
   wire [MACROS-1:0] wr_go = ~rec_done & ~cp_rd;
 
   // drain issue
-  reg  [ 11:0] dr_row;
-  reg          dr_s1_valid;
-  reg          dr_s1_ram;
-  reg  [  2:0] dr_s1_mac;
-  reg  [255:0] dr_s1_data;
-  reg  [  5:0] dr_s1_bytes;
-  reg          dr_s1_last;
-  reg          dr_err_sent;
-  reg  [ 16:0] d_out;
-  reg          d_done;
-  reg  [  2:0] d_err;
+  reg [11:0] dr_row;
+  reg dr_s1_valid;
+  reg dr_s1_ram;
+  reg [2:0] dr_s1_mac;
+  reg [255:0] dr_s1_data;
+  reg [5:0] dr_s1_bytes;
+  reg dr_s1_last;
+  reg dr_err_sent;
+  reg [16:0] d_out;
+  reg d_done;
+  reg [2:0] d_err;
 
-  wire [ 17:0] dr_ulen_pad = {1'b0, ulen} + 18'd31;
-  wire [ 11:0] dr_last_row = dr_ulen_pad[16:5] - 12'd1;
-  wire [ 11:0] dr_fill_row = d_out[16:5];
-  wire         dr_is_last = (dr_row == dr_last_row);
-  wire         dr_ok_end = d_done && (d_err == EN_LZD_OK);
-  wire         dr_have = dr_is_last ? (dr_ok_end && in_done) : (dr_row < dr_fill_row);
-  wire         dr_in_rec = (dr_row + 12'd7 >= dr_fill_row);
-  wire [  2:0] dr_mac = dr_row[2:0];
-  wire         dr_mac_free = !cp_rd[dr_mac] && !wr_go[dr_mac];
-  wire [  2:0] of_count;
-  wire         of_room = ({1'b0, of_count} + {3'd0, dr_s1_valid}) < OUT_DEPTH[3:0];
-  wire         dr_stop = dr_row > dr_last_row;
+  wire [16:0] dr_ulen_last = ulen - 17'd1;
+  wire [11:0] dr_last_row = dr_ulen_last[16:5];
+  wire [11:0] dr_fill_row = d_out[16:5];
+  wire dr_is_last = (dr_row == dr_last_row);
+  wire dr_ok_end = d_done && (d_err == EN_LZD_OK);
+  wire dr_have = dr_is_last ? (dr_ok_end && in_done) : (dr_row < dr_fill_row);
+  wire dr_in_rec = (dr_row + 12'd7 >= dr_fill_row);
+  wire [2:0] dr_mac = dr_row[2:0];
+  wire dr_mac_free = !cp_rd[dr_mac] && !wr_go[dr_mac];
+  wire [2:0] of_count;
+  wire of_room = ({1'b0, of_count} + {3'd0, dr_s1_valid}) < OUT_DEPTH[3:0];
+  wire dr_stop = dr_row > dr_last_row;
   wire         dr_go = of_room && !dr_stop && !(d_done && d_err != EN_LZD_OK) && dr_have &&
       (dr_in_rec || dr_mac_free);
-  wire         dr_ram_rd = dr_go && !dr_in_rec;
+  wire dr_ram_rd = dr_go && !dr_in_rec;
   wire         dr_err_go = d_done && (d_err != EN_LZD_OK) && in_done && !dr_err_sent &&
       !dr_s1_valid && of_room;
-  wire [ 16:0] dr_tail = ulen - {dr_row[11:0], 5'd0};
+  wire [5:0] dr_tail = {1'b0, dr_ulen_last[4:0]} + 6'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,7 +176,7 @@ module en_lzd_hist (
       dr_s1_ram   <= !dr_in_rec;
       dr_s1_mac   <= dr_mac;
       dr_s1_data  <= rec_row[dr_mac];
-      dr_s1_bytes <= dr_is_last ? dr_tail[5:0] : 6'd32;
+      dr_s1_bytes <= dr_is_last ? dr_tail : 6'd32;
       dr_s1_last  <= dr_is_last;
     end
   end
@@ -207,21 +207,21 @@ module en_lzd_hist (
   endgenerate
 
   // data stage registers
-  reg          d_valid;
-  reg          d_cap;
-  reg          d_hold_use;
-  reg  [ 12:0] d_lane;
-  reg  [  3:0] d_js;
-  reg  [  4:0] d_je;
-  reg          d_end;
-  reg  [  2:0] d_end_err;
-  reg  [ 31:0] d_src;
-  reg  [ 95:0] d_idx;
-  reg  [ 11:0] d_row1;
-  reg  [ 11:0] d_row2;
-  reg  [  3:0] d_ram;
-  reg  [511:0] d_lwin;
-  reg  [511:0] d_hold;
+  reg         d_valid;
+  reg         d_cap;
+  reg         d_hold_use;
+  reg [ 11:0] d_lane;
+  reg [  3:0] d_js;
+  reg [  4:0] d_je;
+  reg         d_end;
+  reg [  2:0] d_end_err;
+  reg [ 31:0] d_src;
+  reg [ 95:0] d_idx;
+  reg [  2:0] d_row1;
+  reg [  2:0] d_row2;
+  reg [  3:0] d_ram;
+  reg [511:0] d_lwin;
+  reg [511:0] d_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,27 +239,27 @@ module en_lzd_hist (
   always @(posedge clk) begin
     if (c_ok) begin
       d_hold_use <= sel_conflict;
-      d_lane     <= sel_lane;
+      d_lane     <= sel_lane[11:0];
       d_js       <= sel_js;
       d_je       <= sel_je;
       d_end      <= sel_end;
       d_end_err  <= sel_err;
       d_src      <= sel_src;
       d_idx      <= sel_idx;
-      d_row1     <= sel_row1;
-      d_row2     <= sel_row2;
+      d_row1     <= sel_row1[2:0];
+      d_row2     <= sel_row2[2:0];
       d_ram      <= sel_ram;
       d_lwin     <= lit_win;
     end
   end
 
   // fetched windows
-  wire [11:0] d_row1b = d_row1 + 12'd1;
-  wire [11:0] d_row2b = d_row2 + 12'd1;
-  wire [255:0] d_f1a = d_ram[0] ? ram_rdata[d_row1[2:0]] : rec_row[d_row1[2:0]];
-  wire [255:0] d_f1b = d_ram[1] ? ram_rdata[d_row1b[2:0]] : rec_row[d_row1b[2:0]];
-  wire [255:0] d_f2a = d_ram[2] ? ram_rdata[d_row2[2:0]] : rec_row[d_row2[2:0]];
-  wire [255:0] d_f2b = d_ram[3] ? ram_rdata[d_row2b[2:0]] : rec_row[d_row2b[2:0]];
+  wire [  2:0] d_row1b = d_row1 + 3'd1;
+  wire [  2:0] d_row2b = d_row2 + 3'd1;
+  wire [255:0] d_f1a = d_ram[0] ? ram_rdata[d_row1] : rec_row[d_row1];
+  wire [255:0] d_f1b = d_ram[1] ? ram_rdata[d_row1b] : rec_row[d_row1b];
+  wire [255:0] d_f2a = d_ram[2] ? ram_rdata[d_row2] : rec_row[d_row2];
+  wire [255:0] d_f2b = d_ram[3] ? ram_rdata[d_row2b] : rec_row[d_row2b];
   wire [511:0] d_f1_live = {d_f1b, d_f1a};
   wire [511:0] d_f1 = d_hold_use ? d_hold : d_f1_live;
   wire [511:0] d_f2 = {d_f2b, d_f2a};
@@ -272,8 +272,8 @@ module en_lzd_hist (
 
   // lane bytes
   reg [127:0] d_bytes;
-  reg [ 15:0] d_en;
-  reg [  5:0] d_sel_idx;
+  reg [15:0] d_en;
+  reg [5:0] d_sel_idx;
 
   integer pos;
   always @(*) begin
@@ -288,13 +288,13 @@ module en_lzd_hist (
     end
   end
 
-  wire [11:0] d_row = {1'b0, d_lane[12:1]};
-  wire [ 2:0] d_slot = d_row[2:0];
-  wire        d_row_full = d_valid && d_lane[0] && (d_je == 5'd16);
+  wire    [10:0] d_row = d_lane[11:1];
+  wire    [ 2:0] d_slot = d_row[2:0];
+  wire           d_row_full = d_valid && d_lane[0] && (d_je == 5'd16);
 
   // recent rows and the written flags
-  integer slot;
-  integer bpos;
+  integer        slot;
+  integer        bpos;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_done <= {MACROS{1'b1}};
@@ -344,7 +344,11 @@ module en_lzd_hist (
   wire [OUT_W-1:0] of_in_data;
   wire             of_in_valid = dr_s1_valid || dr_err_go;
   wire [OUT_W-1:0] of_out_data;
-  wire [255:0]     of_word = dr_s1_ram ? ram_rdata[dr_s1_mac] : dr_s1_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // the drain counts its words in flight against the fill, so the fifo never refuses one
+  wire             of_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [    255:0] of_word = dr_s1_ram ? ram_rdata[dr_s1_mac] : dr_s1_data;
 
   assign of_in_data = dr_s1_valid ? {EN_LZD_OK, dr_s1_last, dr_s1_bytes, of_word} :
       {d_err, 1'b1, 6'd0, 256'd0};
@@ -356,7 +360,7 @@ module en_lzd_hist (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (of_in_valid),
-      .in_ready (),
+      .in_ready (of_in_ready),
       .in_data  (of_in_data),
       .out_valid(ldout_valid),
       .out_ready(ldout_ready),

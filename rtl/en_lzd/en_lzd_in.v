@@ -11,9 +11,9 @@ module en_lzd_in (
     input  wire [ 11:0] retire_word,
     output wire [ 11:0] in_words,
     output wire         in_done,
-    input  wire [ 16:0] parse_pos,
+    input  wire [  8:0] parse_pos,
     output wire [175:0] parse_bytes,
-    input  wire [ 11:0] ext_word,
+    input  wire [  3:0] ext_word,
     output wire [511:0] ext_data
 );
 
@@ -21,14 +21,14 @@ module en_lzd_in (
   localparam integer SLOT_W = 4;
   localparam integer WORD_W = 12;
 
-  reg  [  WORD_W-1:0] in_count;
-  reg                 in_last_seen;
-  reg  [       255:0] in_ring         [0:SLOTS-1];
+  reg  [WORD_W-1:0] in_count;
+  reg               in_last_seen;
+  reg  [     255:0] in_ring                                 [0:SLOTS-1];
 
-  wire [  WORD_W-1:0] in_held = in_count - retire_word;
-  wire                in_room = (in_held < SLOTS[WORD_W-1:0]);
-  wire                in_take = ldin_valid && ldin_ready;
-  wire                in_store = in_take && !drop;
+  wire [WORD_W-1:0] in_held = in_count - retire_word;
+  wire              in_room = (in_held < SLOTS[WORD_W-1:0]);
+  wire              in_take = ldin_valid && ldin_ready;
+  wire              in_store = in_take && !drop;
 
   assign ldin_ready = busy && !in_last_seen && (drop || in_room);
   assign in_words   = in_count;
@@ -59,15 +59,14 @@ module en_lzd_in (
   end
 
   // parser bytes at pos, pos + 1 and pos + 2
-  wire [SLOT_W-1:0] in_parse_lo = parse_pos[SLOT_W+4:5];
+  wire [SLOT_W-1:0] in_parse_lo = parse_pos[8:5];
   wire [SLOT_W-1:0] in_parse_hi = in_parse_lo + 1'b1;
   wire [     511:0] in_parse_win = {in_ring[in_parse_hi], in_ring[in_parse_lo]};
-  wire [     511:0] in_parse_shift = in_parse_win >> {parse_pos[4:0], 3'b000};
 
-  assign parse_bytes = in_parse_shift[175:0];
+  assign parse_bytes = in_parse_win[{1'b0, parse_pos[4:0], 3'b000}+:176];
 
   // extractor words
-  wire [SLOT_W-1:0] in_ext_lo = ext_word[SLOT_W-1:0];
+  wire [SLOT_W-1:0] in_ext_lo = ext_word;
   wire [SLOT_W-1:0] in_ext_hi = in_ext_lo + 1'b1;
 
   assign ext_data = {in_ring[in_ext_hi], in_ring[in_ext_lo]};

@@ -6,11 +6,11 @@ module en_lzd_lit (
     output wire         run_ready,
     input  wire [ 68:0] run_data,
     input  wire [ 11:0] in_words,
-    output wire [ 11:0] ext_word,
+    output wire [  3:0] ext_word,
     input  wire [511:0] ext_data,
     output wire         ext_need,
     output wire [ 11:0] ext_need_word,
-    input  wire [ 16:0] lit_rd_pos,
+    input  wire [ 11:0] lit_rd_word,
     output wire [511:0] lit_win,
     output wire [ 16:0] lit_avail,
     input  wire         lit_discard,
@@ -26,6 +26,10 @@ module en_lzd_lit (
   wire        rq_valid;
   wire        rq_ready;
   wire [68:0] rq_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // the run queue is read as it fills, its count is not needed
+  wire [ 2:0] rq_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   en_fifo #(
       .WIDTH(69),
@@ -39,61 +43,68 @@ module en_lzd_lit (
       .out_valid(rq_valid),
       .out_ready(rq_ready),
       .out_data (rq_data),
-      .count    ()
+      .count    (rq_count)
   );
 
   wire [16:0] rq_pos_a = rq_data[16:0];
   wire [16:0] rq_len_a = rq_data[33:17];
   wire [16:0] rq_pos_b = rq_data[50:34];
   wire [16:0] rq_len_b = rq_data[67:51];
-  wire        rq_last = rq_data[68];
-  wire        rq_has_a = (rq_len_a != 17'd0);
+  wire rq_last = rq_data[68];
+  wire rq_has_a = (rq_len_a != 17'd0);
 
   // two short runs close together leave in one chunk
   wire [17:0] rq_len_ab = {1'b0, rq_len_a} + {1'b0, rq_len_b};
+  // verilator lint_off UNUSEDSIGNAL
+  // only the words of run ends are compared
   wire [16:0] rq_end_b = rq_pos_b + rq_len_b - 17'd1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [11:0] rq_word_b = rq_end_b[16:5];
   wire [11:0] rq_word_a1 = rq_pos_a[16:5] + 12'd1;
   wire        rq_pair = rq_has_a && (rq_len_b != 17'd0) && (rq_len_ab <= {1'b0, CHUNK}) &&
-      (rq_end_b[16:5] <= rq_word_a1);
+      (rq_word_b <= rq_word_a1);
 
   // chunk issue
-  reg          x_valid;
-  reg  [ 16:0] x_pos;
-  reg  [ 16:0] x_rem;
-  reg          x_last;
-  reg  [ 16:0] x_next_pos;
-  reg  [ 16:0] x_next_len;
-  reg          x_pair;
-  reg          x2_valid;
-  reg  [511:0] x2_data;
-  reg  [  5:0] x2_delta;
-  reg  [  5:0] x2_delta_b;
-  reg  [  6:0] x2_split;
-  reg  [ 16:0] x2_dest;
-  reg  [  5:0] x2_bytes;
-  reg  [ 16:0] lr_avail;
-  reg  [ 16:0] lr_done;
-  reg          lr_closed;
+  reg x_valid;
+  reg [16:0] x_pos;
+  reg [16:0] x_rem;
+  reg x_last;
+  reg [16:0] x_next_pos;
+  reg [16:0] x_next_len;
+  reg x_pair;
+  reg x2_valid;
+  reg [511:0] x2_data;
+  reg [5:0] x2_delta;
+  reg [5:0] x2_delta_b;
+  reg [6:0] x2_split;
+  reg [16:0] x2_dest;
+  reg [5:0] x2_bytes;
+  reg [16:0] lr_avail;
+  reg [16:0] lr_done;
+  reg lr_closed;
 
   // the chunk in flight is counted as a whole word, so a chunk is issued only with 64 bytes free
-  wire [ 16:0] lr_held = lr_avail - {lit_rd_pos[16:5], 5'd0};
-  wire         lr_room = lit_discard || (lr_held <= LIT_ROOM);
-  wire         x_big = !x_pair && (x_rem > CHUNK);
-  wire [ 16:0] x_chunk = x_pair ? x_rem + x_next_len : x_big ? CHUNK : x_rem;
-  wire [ 16:0] x_end = x_pair ? x_next_pos + x_next_len - 17'd1 : x_pos + x_chunk - 17'd1;
-  wire         x_words = (x_chunk == 17'd0) || (x_end[16:5] < in_words);
-  wire         x_go = x_valid && lr_room && x_words;
-  wire         x_finish = x_go && !x_big;
-  wire         x_more = !x_pair && (x_next_len != 17'd0);
-  wire [ 16:0] x_dest = lr_avail;
-  wire [ 16:0] x_gap_b = x_next_pos - {x_pos[16:5], 5'd0};
+  wire [16:0] lr_held = lr_avail - {lit_rd_word, 5'd0};
+  wire lr_room = lit_discard || (lr_held <= LIT_ROOM);
+  wire x_big = !x_pair && (x_rem > CHUNK);
+  wire [16:0] x_chunk = x_pair ? x_rem + x_next_len : x_big ? CHUNK : x_rem;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [16:0] x_end = x_pair ? x_next_pos + x_next_len - 17'd1 : x_pos + x_chunk - 17'd1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [11:0] x_end_word = x_end[16:5];
+  wire x_words = (x_chunk == 17'd0) || (x_end_word < in_words);
+  wire x_go = x_valid && lr_room && x_words;
+  wire x_finish = x_go && !x_big;
+  wire x_more = !x_pair && (x_next_len != 17'd0);
+  wire [16:0] x_dest = lr_avail;
+  wire [5:0] x_gap_b = x_next_pos[5:0] - {x_pos[5], 5'd0};
 
-  wire         x_cur = x_valid && (x_rem != 17'd0);
-  wire         rq_any = rq_valid && (rq_has_a || rq_len_b != 17'd0);
+  wire x_cur = x_valid && (x_rem != 17'd0);
+  wire rq_any = rq_valid && (rq_has_a || rq_len_b != 17'd0);
 
-  assign rq_ready      = !x_valid || (x_finish && !x_more);
-  assign ext_word      = x_pos[16:5];
-  assign ext_need      = x_cur || (x_valid && x_more) || rq_any;
+  assign rq_ready = !x_valid || (x_finish && !x_more);
+  assign ext_word = x_pos[8:5];
+  assign ext_need = x_cur || (x_valid && x_more) || rq_any;
   assign ext_need_word = x_cur ? x_pos[16:5] : (x_valid && x_more) ? x_next_pos[16:5] :
       rq_has_a ? rq_pos_a[16:5] : rq_pos_b[16:5];
 
@@ -149,7 +160,7 @@ module en_lzd_lit (
     if (x_go) begin
       x2_data  <= ext_data;
       x2_delta   <= {1'b0, x_pos[4:0]} - {1'b0, x_dest[4:0]};
-      x2_delta_b <= x_gap_b[5:0] - {1'b0, x_dest[4:0]} - x_rem[5:0];
+      x2_delta_b <= x_gap_b - {1'b0, x_dest[4:0]} - x_rem[5:0];
       x2_split   <= x_pair ? {2'b00, x_dest[4:0]} + {1'b0, x_rem[5:0]} : 7'd127;
       x2_dest    <= x_dest;
       x2_bytes <= x_chunk[5:0];
@@ -157,11 +168,11 @@ module en_lzd_lit (
   end
 
   // append to the literal ring at its fill point
-  reg  [255:0] lr_ring  [0:RING-1];
+  reg [255:0] lr_ring[0:RING-1];
   wire [1023:0] x2_twice = {x2_data, x2_data};
-  wire [511:0] x2_rot_a = x2_twice[{x2_delta, 3'b000}+:512];
-  wire [511:0] x2_rot_b = x2_twice[{x2_delta_b, 3'b000}+:512];
-  reg  [511:0] x2_rot;
+  wire [511:0] x2_rot_a = x2_twice[{1'b0, x2_delta, 3'b000}+:512];
+  wire [511:0] x2_rot_b = x2_twice[{1'b0, x2_delta_b, 3'b000}+:512];
+  reg [511:0] x2_rot;
 
   integer part;
   always @(*) begin
@@ -171,8 +182,8 @@ module en_lzd_lit (
   end
   wire [RING_W-1:0] x2_lo = x2_dest[RING_W+4:5];
   wire [RING_W-1:0] x2_hi = x2_lo + 1'b1;
-  wire [  6:0] x2_first = {2'b00, x2_dest[4:0]};
-  wire [  6:0] x2_stop = x2_first + {1'b0, x2_bytes};
+  wire [6:0] x2_first = {2'b00, x2_dest[4:0]};
+  wire [6:0] x2_stop = x2_first + {1'b0, x2_bytes};
 
   integer lane;
   always @(posedge clk) begin
@@ -192,7 +203,7 @@ module en_lzd_lit (
   assign lit_avail  = lr_done;
   assign lit_closed = lr_closed;
 
-  wire [RING_W-1:0] lr_rd_lo = lit_rd_pos[RING_W+4:5];
+  wire [RING_W-1:0] lr_rd_lo = lit_rd_word[RING_W-1:0];
   wire [RING_W-1:0] lr_rd_hi = lr_rd_lo + 1'b1;
 
   assign lit_win = {lr_ring[lr_rd_hi], lr_ring[lr_rd_lo]};

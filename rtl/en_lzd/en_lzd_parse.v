@@ -1,19 +1,19 @@
 module en_lzd_parse (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        start,
-    input  wire [16:0] clen,
-    input  wire [16:0] ulen,
-    input  wire [11:0] in_words,
-    output wire [16:0] parse_pos,
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         start,
+    input  wire [ 16:0] clen,
+    input  wire [ 16:0] ulen,
+    input  wire [ 11:0] in_words,
+    output wire [ 16:0] parse_pos,
     input  wire [175:0] parse_bytes,
-    output wire [ 3:0] seg_valid,
-    input  wire        seg_ready,
+    output wire [  3:0] seg_valid,
+    input  wire         seg_ready,
     output wire [151:0] seg_data,
-    output wire        run_valid,
-    input  wire        run_ready,
-    output wire [68:0] run_data,
-    output wire        parse_done
+    output wire         run_valid,
+    input  wire         run_ready,
+    output wire [ 68:0] run_data,
+    output wire         parse_done
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -64,7 +64,10 @@ module en_lzd_parse (
   // bytes needed this cycle, capped at the end of the payload
   wire [ 2:0] need_off = st_body ? (nm15 ? 3'd4 : 3'd3) : st_head ? 3'd1 : 3'd0;
   wire        need_cap = ({14'd0, need_off} >= pr_rem);
+  // verilator lint_off UNUSEDSIGNAL
+  // only the word of the last byte needed is compared
   wire [16:0] need_pos = need_cap ? clen - 17'd1 : pr_pos + {14'd0, need_off};
+  // verilator lint_on UNUSEDSIGNAL
   wire        avail = st_lit || st_match || (need_pos[16:5] < in_words);
 
   // saturating length sums
@@ -151,7 +154,7 @@ module en_lzd_parse (
   end
 
   // second sequence of a body cycle, taken only where no check of it can fail
-  wire [ 7:0] dw        [0:17];
+  wire [7:0] dw[0:17];
   genvar j;
   generate
     for (j = 0; j < 18; j = j + 1) begin : g_dw
@@ -159,19 +162,22 @@ module en_lzd_parse (
     end
   endgenerate
 
-  wire [ 3:0] d_ll1 = t_tok[7:4];
-  wire [ 3:0] d_nm1 = t_tok[3:0];
-  wire [ 4:0] d_at = {1'b0, d_ll1};
+  wire [3:0] d_ll1 = t_tok[7:4];
+  wire [3:0] d_nm1 = t_tok[3:0];
+  wire [4:0] d_at = {1'b0, d_ll1};
   wire [15:0] d_off2 = {dw[d_at+5'd1], dw[d_at]};
-  wire [ 7:0] d_tok2 = dw[d_at+5'd2];
-  wire [ 3:0] d_ll2 = d_tok2[7:4];
+  wire [7:0] d_tok2 = dw[d_at+5'd2];
+  wire [3:0] d_ll2 = d_tok2[7:4];
   wire [16:0] d_ml2 = {13'd0, d_nm1} + 17'd4;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the word of the last byte needed is compared
   wire [16:0] d_far_pos = pr_pos + 17'd21;
-  wire        d_big = (pr_room[16:7] != 10'd0) && (pr_rem[16:6] != 11'd0);
-  wire        d_avail = (d_far_pos[16:5] < in_words);
+  // verilator lint_on UNUSEDSIGNAL
+  wire d_big = (pr_room[16:7] != 10'd0) && (pr_rem[16:6] != 11'd0);
+  wire d_avail = (d_far_pos[16:5] < in_words);
   wire        d_ok = st_body && d_big && d_avail && go_lit && !t_nl15 && (d_nm1 != NIBBLE_EXT) &&
       (d_off2 != 16'd0) && ({1'b0, d_off2} <= pr_out) && (d_ll2 != NIBBLE_EXT);
-  wire [ 5:0] d_span = {4'd0, tk} + 6'd4 + {2'd0, d_ll1} + {2'd0, d_ll2};
+  wire [5:0] d_span = {4'd0, tk} + 6'd4 + {2'd0, d_ll1} + {2'd0, d_ll2};
   wire [16:0] d_lpos1 = pr_pos + {15'd0, tk} + 17'd1;
   wire [16:0] d_lpos2 = pr_pos + {15'd0, tk} + 17'd4 + {13'd0, d_ll1};
   wire [16:0] d_grow = m_ml + {13'd0, d_ll1} + d_ml2 + {13'd0, d_ll2};
@@ -191,8 +197,7 @@ module en_lzd_parse (
   assign seg_valid[2] = (d_ok && step) || final_end;
   assign seg_valid[3] = d_ok && step && (d_ll2 != 4'd0);
   assign seg_data[37:0] = {3'd0, m_off, m_ml, SEG_MATCH};
-  assign seg_data[75:38] = st_end ? {pr_err, 16'd0, 17'd0, SEG_END} :
-      {3'd0, 16'd0, l_ll, SEG_LIT};
+  assign seg_data[75:38] = st_end ? {pr_err, 16'd0, 17'd0, SEG_END} : {3'd0, 16'd0, l_ll, SEG_LIT};
   assign seg_data[113:76] = d_ok ? {3'd0, d_off2, d_ml2, SEG_MATCH} :
       {(l_exact ? EN_LZD_OK : EN_LZD_OUTPUT_SHORT), 16'd0, 17'd0, SEG_END};
   assign seg_data[151:114] = {3'd0, 16'd0, 13'd0, d_ll2, SEG_LIT};

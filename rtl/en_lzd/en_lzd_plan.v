@@ -1,27 +1,27 @@
 module en_lzd_plan (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        start,
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         start,
     input  wire [  3:0] seg_valid,
     output wire         seg_ready,
     input  wire [151:0] seg_data,
-    input  wire        pass_ready,
-    output reg         pass_valid,
-    output reg  [12:0] pass_lane,
-    output reg  [ 3:0] pass_js,
-    output reg  [ 4:0] pass_je,
-    output reg         pass_m1v,
-    output reg  [ 3:0] pass_m1j,
-    output reg  [ 4:0] pass_m1c,
-    output reg  [15:0] pass_m1off,
-    output reg         pass_m2v,
-    output reg  [ 3:0] pass_m2j,
-    output reg  [ 4:0] pass_m2c,
-    output reg  [15:0] pass_m2off,
-    output reg  [16:0] pass_lit,
-    output reg  [ 4:0] pass_nlit,
-    output reg         pass_end,
-    output reg  [ 2:0] pass_err
+    input  wire         pass_ready,
+    output reg          pass_valid,
+    output reg  [ 12:0] pass_lane,
+    output reg  [  3:0] pass_js,
+    output reg  [  4:0] pass_je,
+    output reg          pass_m1v,
+    output reg  [  3:0] pass_m1j,
+    output reg  [  4:0] pass_m1c,
+    output reg  [ 15:0] pass_m1off,
+    output reg          pass_m2v,
+    output reg  [  3:0] pass_m2j,
+    output reg  [  4:0] pass_m2c,
+    output reg  [ 15:0] pass_m2off,
+    output reg  [ 16:0] pass_lit,
+    output reg  [  4:0] pass_nlit,
+    output reg          pass_end,
+    output reg  [  2:0] pass_err
 );
 
   localparam integer DEPTH = 16;
@@ -31,27 +31,27 @@ module en_lzd_plan (
   localparam [1:0] SEG_END = 2'd2;
 
   // segment queue, three entries visible
-  reg  [37:0] sq_mem  [0:DEPTH-1];
-  reg  [ 4:0] sq_count;
-  reg  [PTR_W-1:0] sq_rd;
-  reg  [PTR_W-1:0] sq_wr;
-  reg  [ 1:0] sq_pop;
+  reg [37:0] sq_mem[0:DEPTH-1];
+  reg [4:0] sq_count;
+  reg [PTR_W-1:0] sq_rd;
+  reg [PTR_W-1:0] sq_wr;
+  reg [1:0] sq_pop;
 
   wire [ 2:0] sq_push_count = {2'd0, seg_valid[0]} + {2'd0, seg_valid[1]} +
       {2'd0, seg_valid[2]} + {2'd0, seg_valid[3]};
   wire [37:0] sq_e0 = sq_mem[sq_rd];
   wire [37:0] sq_e1 = sq_mem[sq_rd+4'd1];
   wire [37:0] sq_e2 = sq_mem[sq_rd+4'd2];
-  wire        sq_v0 = (sq_count != 5'd0);
-  wire        sq_v1 = (sq_count > 5'd1);
-  wire        sq_v2 = (sq_count > 5'd2);
+  wire sq_v0 = (sq_count != 5'd0);
+  wire sq_v1 = (sq_count > 5'd1);
+  wire sq_v2 = (sq_count > 5'd2);
 
   // room for four entries keeps the ready free of the valid
   assign seg_ready = (sq_count <= 5'd12);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_count <= 4'd0;
+      sq_count <= 5'd0;
       sq_rd    <= {PTR_W{1'b0}};
       sq_wr    <= {PTR_W{1'b0}};
     end else begin
@@ -82,54 +82,54 @@ module en_lzd_plan (
 
 
   // planner state
-  reg  [16:0] pl_out;
-  reg  [16:0] pl_lit;
-  reg  [16:0] pl_rem;
-  reg         pl_part;
-  reg         pl_run;
+  reg [16:0] pl_out;
+  reg [16:0] pl_lit;
+  reg [16:0] pl_rem;
+  reg pl_part;
+  reg pl_run;
 
-  wire [ 1:0] pl_k0 = sq_e0[1:0];
-  wire [ 1:0] pl_k1 = sq_e1[1:0];
-  wire [ 1:0] pl_k2 = sq_e2[1:0];
+  wire [1:0] pl_k0 = sq_e0[1:0];
+  wire [1:0] pl_k1 = sq_e1[1:0];
+  wire [1:0] pl_k2 = sq_e2[1:0];
   wire [16:0] pl_len0 = pl_part ? pl_rem : sq_e0[18:2];
   wire [16:0] pl_len1 = sq_e1[18:2];
   wire [16:0] pl_len2 = sq_e2[18:2];
-  wire [ 4:0] pl_room0 = 5'd16 - {1'b0, pl_out[3:0]};
+  wire [4:0] pl_room0 = 5'd16 - {1'b0, pl_out[3:0]};
 
   // pieces of the pass
-  wire        pl_f0 = (pl_len0 <= {12'd0, pl_room0});
-  wire [ 4:0] pl_c0 = pl_f0 ? pl_len0[4:0] : pl_room0;
-  wire [ 4:0] pl_room1 = pl_room0 - pl_c0;
-  wire        pl_t1 = pl_f0 && (pl_room1 != 5'd0) && sq_v1 && (pl_k1 != SEG_END);
-  wire        pl_f1 = (pl_len1 <= {12'd0, pl_room1});
-  wire [ 4:0] pl_c1 = pl_t1 ? (pl_f1 ? pl_len1[4:0] : pl_room1) : 5'd0;
-  wire [ 4:0] pl_room2 = pl_room1 - pl_c1;
-  wire        pl_three_match = (pl_k0 == SEG_MATCH) && (pl_k1 == SEG_MATCH) && (pl_k2 == SEG_MATCH);
+  wire pl_f0 = (pl_len0 <= {12'd0, pl_room0});
+  wire [4:0] pl_c0 = pl_f0 ? pl_len0[4:0] : pl_room0;
+  wire [4:0] pl_room1 = pl_room0 - pl_c0;
+  wire pl_t1 = pl_f0 && (pl_room1 != 5'd0) && sq_v1 && (pl_k1 != SEG_END);
+  wire pl_f1 = (pl_len1 <= {12'd0, pl_room1});
+  wire [4:0] pl_c1 = pl_t1 ? (pl_f1 ? pl_len1[4:0] : pl_room1) : 5'd0;
+  wire [4:0] pl_room2 = pl_room1 - pl_c1;
+  wire pl_three_match = (pl_k0 == SEG_MATCH) && (pl_k1 == SEG_MATCH) && (pl_k2 == SEG_MATCH);
   wire        pl_t2 = pl_t1 && pl_f1 && (pl_room2 != 5'd0) && sq_v2 && (pl_k2 != SEG_END) &&
       !pl_three_match;
-  wire        pl_f2 = (pl_len2 <= {12'd0, pl_room2});
-  wire [ 4:0] pl_c2 = pl_t2 ? (pl_f2 ? pl_len2[4:0] : pl_room2) : 5'd0;
+  wire pl_f2 = (pl_len2 <= {12'd0, pl_room2});
+  wire [4:0] pl_c2 = pl_t2 ? (pl_f2 ? pl_len2[4:0] : pl_room2) : 5'd0;
 
-  wire        pl_is_end = (pl_k0 == SEG_END);
+  wire pl_is_end = (pl_k0 == SEG_END);
 
   // an end right behind the last piece closes this pass
-  wire        pl_end1 = !pl_is_end && pl_f0 && !pl_t1 && sq_v1 && (pl_k1 == SEG_END);
-  wire        pl_end2 = pl_t1 && pl_f1 && !pl_t2 && sq_v2 && (pl_k2 == SEG_END);
-  wire        pl_end = pl_is_end || pl_end1 || pl_end2;
-  wire        pl_go = pl_run && sq_v0 && (!pass_valid || pass_ready);
-  wire [ 4:0] pl_used = pl_is_end ? 5'd0 : pl_c0 + pl_c1 + pl_c2;
-  wire [ 4:0] pl_lit0 = (pl_k0 == SEG_LIT) ? pl_c0 : 5'd0;
-  wire [ 4:0] pl_lit1 = (pl_k1 == SEG_LIT) ? pl_c1 : 5'd0;
-  wire [ 4:0] pl_lit2 = (pl_k2 == SEG_LIT) ? pl_c2 : 5'd0;
-  wire [ 4:0] pl_nlit = pl_is_end ? 5'd0 : pl_lit0 + pl_lit1 + pl_lit2;
+  wire pl_end1 = !pl_is_end && pl_f0 && !pl_t1 && sq_v1 && (pl_k1 == SEG_END);
+  wire pl_end2 = pl_t1 && pl_f1 && !pl_t2 && sq_v2 && (pl_k2 == SEG_END);
+  wire pl_end = pl_is_end || pl_end1 || pl_end2;
+  wire pl_go = pl_run && sq_v0 && (!pass_valid || pass_ready);
+  wire [4:0] pl_used = pl_is_end ? 5'd0 : pl_c0 + pl_c1 + pl_c2;
+  wire [4:0] pl_lit0 = (pl_k0 == SEG_LIT) ? pl_c0 : 5'd0;
+  wire [4:0] pl_lit1 = (pl_k1 == SEG_LIT) ? pl_c1 : 5'd0;
+  wire [4:0] pl_lit2 = (pl_k2 == SEG_LIT) ? pl_c2 : 5'd0;
+  wire [4:0] pl_nlit = pl_is_end ? 5'd0 : pl_lit0 + pl_lit1 + pl_lit2;
 
   // first and second match among the pieces
-  wire [ 4:0] pl_j0 = {1'b0, pl_out[3:0]};
-  wire [ 4:0] pl_j1 = pl_j0 + pl_c0;
-  wire [ 4:0] pl_j2 = pl_j1 + pl_c1;
-  wire        pl_m0 = !pl_is_end && (pl_k0 == SEG_MATCH);
-  wire        pl_m1 = pl_t1 && (pl_k1 == SEG_MATCH);
-  wire        pl_m2 = pl_t2 && (pl_k2 == SEG_MATCH);
+  wire [4:0] pl_j0 = {1'b0, pl_out[3:0]};
+  wire [3:0] pl_j1 = pl_out[3:0] + pl_c0[3:0];
+  wire [3:0] pl_j2 = pl_j1 + pl_c1[3:0];
+  wire pl_m0 = !pl_is_end && (pl_k0 == SEG_MATCH);
+  wire pl_m1 = pl_t1 && (pl_k1 == SEG_MATCH);
+  wire pl_m2 = pl_t2 && (pl_k2 == SEG_MATCH);
 
   always @(*) begin
     sq_pop = 2'd0;
@@ -203,10 +203,10 @@ module en_lzd_plan (
       pass_err   <= pl_end1 ? sq_e1[37:35] : pl_end2 ? sq_e2[37:35] : sq_e0[37:35];
       pass_m1v   <= pl_m0 || pl_m1 || pl_m2;
       pass_m2v   <= (pl_m0 && (pl_m1 || pl_m2)) || (pl_m1 && pl_m2);
-      pass_m1j   <= pl_m0 ? pl_j0[3:0] : pl_m1 ? pl_j1[3:0] : pl_j2[3:0];
+      pass_m1j   <= pl_m0 ? pl_j0[3:0] : pl_m1 ? pl_j1 : pl_j2;
       pass_m1c   <= pl_m0 ? pl_c0 : pl_m1 ? pl_c1 : pl_c2;
       pass_m1off <= pl_m0 ? sq_e0[34:19] : pl_m1 ? sq_e1[34:19] : sq_e2[34:19];
-      pass_m2j   <= (pl_m0 && pl_m1) ? pl_j1[3:0] : pl_j2[3:0];
+      pass_m2j   <= (pl_m0 && pl_m1) ? pl_j1 : pl_j2;
       pass_m2c   <= (pl_m0 && pl_m1) ? pl_c1 : pl_c2;
       pass_m2off <= (pl_m0 && pl_m1) ? sq_e1[34:19] : sq_e2[34:19];
     end

@@ -1,39 +1,39 @@
 module en_lzd_sel (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         start,
-    input  wire         pass_valid,
-    output wire         pass_ready,
-    input  wire [ 12:0] pass_lane,
-    input  wire [  3:0] pass_js,
-    input  wire [  4:0] pass_je,
-    input  wire         pass_m1v,
-    input  wire [  3:0] pass_m1j,
-    input  wire [  4:0] pass_m1c,
-    input  wire [ 15:0] pass_m1off,
-    input  wire         pass_m2v,
-    input  wire [  3:0] pass_m2j,
-    input  wire [  4:0] pass_m2c,
-    input  wire [ 15:0] pass_m2off,
-    input  wire [ 16:0] pass_lit,
-    input  wire [  4:0] pass_nlit,
-    input  wire         pass_end,
-    input  wire [  2:0] pass_err,
-    input  wire         sel_ready,
-    output reg          sel_valid,
-    output reg  [ 12:0] sel_lane,
-    output reg  [  3:0] sel_js,
-    output reg  [  4:0] sel_je,
-    output reg  [ 16:0] sel_lit,
-    output reg  [  4:0] sel_nlit,
-    output reg          sel_end,
-    output reg  [  2:0] sel_err,
-    output reg  [ 31:0] sel_src,
-    output reg  [ 95:0] sel_idx,
-    output reg  [ 11:0] sel_row1,
-    output reg  [ 11:0] sel_row2,
-    output reg  [  3:0] sel_ram,
-    output reg          sel_conflict
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        start,
+    input  wire        pass_valid,
+    output wire        pass_ready,
+    input  wire [12:0] pass_lane,
+    input  wire [ 3:0] pass_js,
+    input  wire [ 4:0] pass_je,
+    input  wire        pass_m1v,
+    input  wire [ 3:0] pass_m1j,
+    input  wire [ 4:0] pass_m1c,
+    input  wire [15:0] pass_m1off,
+    input  wire        pass_m2v,
+    input  wire [ 3:0] pass_m2j,
+    input  wire [ 4:0] pass_m2c,
+    input  wire [15:0] pass_m2off,
+    input  wire [16:0] pass_lit,
+    input  wire [ 4:0] pass_nlit,
+    input  wire        pass_end,
+    input  wire [ 2:0] pass_err,
+    input  wire        sel_ready,
+    output reg         sel_valid,
+    output reg  [12:0] sel_lane,
+    output reg  [ 3:0] sel_js,
+    output reg  [ 4:0] sel_je,
+    output reg  [16:0] sel_lit,
+    output reg  [ 4:0] sel_nlit,
+    output reg         sel_end,
+    output reg  [ 2:0] sel_err,
+    output reg  [31:0] sel_src,
+    output reg  [95:0] sel_idx,
+    output reg  [10:0] sel_row1,
+    output reg  [10:0] sel_row2,
+    output reg  [ 3:0] sel_ram,
+    output reg         sel_conflict
 );
 
   localparam integer LANE = 16;
@@ -56,58 +56,58 @@ module en_lzd_sel (
     end
   endfunction
 
-  reg          b1_valid;
-  wire         b1_load = !b1_valid || !sel_valid || sel_ready;
-  wire         b2_load = !sel_valid || sel_ready;
+  reg  b1_valid;
+  wire b1_load = !b1_valid || !sel_valid || sel_ready;
+  wire b2_load = !sel_valid || sel_ready;
 
   assign pass_ready = b1_load;
 
   // stage 1: piece membership, literal counts and pattern phases
-  reg  [ 12:0] b1_lane;
-  reg  [  3:0] b1_js;
-  reg  [  4:0] b1_je;
-  reg  [ 16:0] b1_lit;
-  reg  [  4:0] b1_nlit;
-  reg          b1_end;
-  reg  [  2:0] b1_err;
-  reg  [ 15:0] b1_in;
-  reg  [ 15:0] b1_m1;
-  reg  [ 15:0] b1_m2;
-  reg  [ 79:0] b1_li;
-  reg  [ 63:0] b1_k1;
-  reg  [ 63:0] b1_k2;
-  reg  [ 15:0] b1_self1;
-  reg  [ 15:0] b1_self2;
-  reg  [ 63:0] b1_u1;
-  reg  [ 63:0] b1_u2;
-  reg  [ 16:0] b1_s1;
-  reg  [ 16:0] b1_s2;
+  reg     [12:0] b1_lane;
+  reg     [ 3:0] b1_js;
+  reg     [ 4:0] b1_je;
+  reg     [16:0] b1_lit;
+  reg     [ 4:0] b1_nlit;
+  reg            b1_end;
+  reg     [ 2:0] b1_err;
+  reg     [15:0] b1_in;
+  reg     [15:0] b1_m1;
+  reg     [15:0] b1_m2;
+  reg     [79:0] b1_li;
+  reg     [63:0] b1_k1;
+  reg     [63:0] b1_k2;
+  reg     [15:0] b1_self1;
+  reg     [15:0] b1_self2;
+  reg     [63:0] b1_u1;
+  reg     [63:0] b1_u2;
+  reg     [16:0] b1_s1;
+  reg     [16:0] b1_s2;
 
-  wire [ 16:0] a_base = {pass_lane, 4'd0};
-  wire         a_near1 = (pass_m1off < 16'd16);
-  wire         a_near2 = (pass_m2off < 16'd16);
+  wire    [16:0] a_base = {pass_lane, 4'd0};
+  wire           a_near1 = (pass_m1off < 16'd16);
+  wire           a_near2 = (pass_m2off < 16'd16);
 
-  reg  [ 15:0] a_in;
-  reg  [ 15:0] a_m1;
-  reg  [ 15:0] a_m2;
-  reg  [ 79:0] a_li;
-  reg  [ 63:0] a_k1;
-  reg  [ 63:0] a_k2;
-  reg  [ 15:0] a_self1;
-  reg  [ 15:0] a_self2;
-  reg  [ 63:0] a_u1;
-  reg  [ 63:0] a_u2;
+  reg     [15:0] a_in;
+  reg     [15:0] a_m1;
+  reg     [15:0] a_m2;
+  reg     [79:0] a_li;
+  reg     [63:0] a_k1;
+  reg     [63:0] a_k2;
+  reg     [15:0] a_self1;
+  reg     [15:0] a_self2;
+  reg     [63:0] a_u1;
+  reg     [63:0] a_u2;
 
-  integer lane;
-  reg [4:0] a_pos;
-  reg [4:0] a_d1;
-  reg [4:0] a_d2;
-  reg [4:0] a_before1;
-  reg [4:0] a_before2;
-  reg [3:0] a_ph1;
-  reg [3:0] a_ph2;
-  reg [5:0] a_ref1;
-  reg [5:0] a_ref2;
+  integer        lane;
+  reg     [ 4:0] a_pos;
+  reg     [ 4:0] a_d1;
+  reg     [ 4:0] a_d2;
+  reg     [ 4:0] a_before1;
+  reg     [ 4:0] a_before2;
+  reg     [ 3:0] a_ph1;
+  reg     [ 3:0] a_ph2;
+  reg     [ 5:0] a_ref1;
+  reg     [ 5:0] a_ref2;
 
   always @(*) begin
     a_in    = 16'd0;
@@ -180,18 +180,19 @@ module en_lzd_sel (
   end
 
   // stage 2: final source of every byte, fetch rows and macro conflicts
-  reg  [31:0] c_src;
-  reg  [95:0] c_idx;
-  reg  [ 1:0] c_m1_src   [0:LANE-1];
-  reg  [ 5:0] c_m1_idx   [0:LANE-1];
-  reg  [ 5:0] c_lit_idx  [0:LANE-1];
-  reg         c_f1;
-  reg         c_f2;
+  reg     [31:0] c_src;
+  reg     [95:0] c_idx;
+  reg     [ 1:0] c_m1_src [0:LANE-1];
+  reg     [ 5:0] c_m1_idx [0:LANE-1];
+  reg     [ 5:0] c_lit_idx[0:LANE-1];
+  reg            c_f1;
+  reg            c_f2;
 
-  integer pos;
-  reg [3:0] c_u;
+  integer        pos;
+  reg     [ 3:0] c_u;
 
   always @(*) begin
+    c_u   = 4'd0;
     c_src = 32'd0;
     c_idx = 96'd0;
     c_f1  = 1'b0;
@@ -238,25 +239,21 @@ module en_lzd_sel (
     end
   end
 
-  wire [11:0] c_row = {1'b0, b1_lane[12:1]};
+  wire [11:0] c_row = b1_lane[12:1];
   wire [11:0] c_row1a = b1_s1[16:5];
   wire [11:0] c_row1b = c_row1a + 12'd1;
   wire [11:0] c_row2a = b1_s2[16:5];
   wire [11:0] c_row2b = c_row2a + 12'd1;
-  wire        c_ram1a = c_f1 && (c_row1a + 12'd3 < c_row);
-  wire        c_ram1b = c_f1 && (b1_s1[4:0] > 5'd16) && (c_row1b + 12'd3 < c_row);
-  wire        c_ram2a = c_f2 && (c_row2a + 12'd3 < c_row);
-  wire        c_ram2b = c_f2 && (b1_s2[4:0] > 5'd16) && (c_row2b + 12'd3 < c_row);
+  wire c_ram1a = c_f1 && (c_row1a + 12'd3 < c_row);
+  wire c_ram1b = c_f1 && (b1_s1[4:0] > 5'd16) && (c_row1b + 12'd3 < c_row);
+  wire c_ram2a = c_f2 && (c_row2a + 12'd3 < c_row);
+  wire c_ram2b = c_f2 && (b1_s2[4:0] > 5'd16) && (c_row2b + 12'd3 < c_row);
 
   // two rows of one macro at different addresses cannot be read in one cycle
-  wire        c_clash_aa = c_ram1a && c_ram2a && (c_row1a[2:0] == c_row2a[2:0]) &&
-      (c_row1a != c_row2a);
-  wire        c_clash_ab = c_ram1a && c_ram2b && (c_row1a[2:0] == c_row2b[2:0]) &&
-      (c_row1a != c_row2b);
-  wire        c_clash_ba = c_ram1b && c_ram2a && (c_row1b[2:0] == c_row2a[2:0]) &&
-      (c_row1b != c_row2a);
-  wire        c_clash_bb = c_ram1b && c_ram2b && (c_row1b[2:0] == c_row2b[2:0]) &&
-      (c_row1b != c_row2b);
+  wire c_clash_aa = c_ram1a && c_ram2a && (c_row1a[2:0] == c_row2a[2:0]) && (c_row1a != c_row2a);
+  wire c_clash_ab = c_ram1a && c_ram2b && (c_row1a[2:0] == c_row2b[2:0]) && (c_row1a != c_row2b);
+  wire c_clash_ba = c_ram1b && c_ram2a && (c_row1b[2:0] == c_row2a[2:0]) && (c_row1b != c_row2a);
+  wire c_clash_bb = c_ram1b && c_ram2b && (c_row1b[2:0] == c_row2b[2:0]) && (c_row1b != c_row2b);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,8 +276,8 @@ module en_lzd_sel (
       sel_err      <= b1_err;
       sel_src      <= c_src;
       sel_idx      <= c_idx;
-      sel_row1     <= c_row1a;
-      sel_row2     <= c_row2a;
+      sel_row1     <= c_row1a[10:0];
+      sel_row2     <= c_row2a[10:0];
       sel_ram      <= {c_ram2b, c_ram2a, c_ram1b, c_ram1a};
       sel_conflict <= c_clash_aa || c_clash_ab || c_clash_ba || c_clash_bb;
     end
