@@ -440,6 +440,36 @@ def malformed(rnd):
         cases.append(bad(payload, o + 1, OUTPUT_SHORT))
         cases.append(bad(payload, BLOCK, OUTPUT_SHORT))
 
+    # faults right behind minimum-length sequences, where a pair would be taken
+    for literals in (0, 1):
+        for run in (1, 2, 3, 8):
+            writer = Writer(rnd)
+            writer.literals(16)
+            for _ in range(run):
+                writer.literals(rnd.randrange(2))
+                writer.match(rnd.randrange(1, 9), 4)
+            writer.literals(literals)
+            o = writer.produced()
+            writer.token(literals, 4)
+            base = bytes(writer.payload)
+            tail = b"\x50" + rnd.randbytes(5)
+            cases.append(bad(base + b"\x00\x00" + tail, o + 9, OFFSET_ZERO))
+            cases.append(bad(base + bytes(((o + 1) & 0xFF, (o + 1) >> 8)) + tail, o + 9, OFFSET_FAR))
+            cases.append(bad(base + b"\x01\x00" + tail, o + 3, OUTPUT_LONG))
+            cases.append(bad(base + b"\x01", o + 9, INPUT_SHORT))
+            cases.append(bad(base + b"\x01\x00", o + 9, INPUT_SHORT))
+            cases.append(bad(base[:-literals - 1] if literals else base[:-1], o + 9, INPUT_SHORT))
+            if literals:
+                cases.append(bad(base[:-1], o + 9, INPUT_SHORT))
+                cases.append(bad(base, o - 1, OUTPUT_LONG))
+            cases.append(bad(base + b"\x01\x00\x10", o + 9, INPUT_SHORT))
+
+    # one-byte payloads
+    cases.append(bad(b"\x00", 1, OUTPUT_SHORT))
+    cases.append(bad(b"\xf0", 1, INPUT_SHORT))
+    cases.append(bad(b"\x40", 4, INPUT_SHORT))
+    cases.append(bad(b"\x10", 1, INPUT_SHORT))
+
     # length fields that overflow 17 bits
     cases.append(bad(b"\xf0" + b"\xff" * 600 + b"\x05" + rnd.randbytes(100), BLOCK, OUTPUT_LONG))
     cases.append(bad(b"\x4f" + rnd.randbytes(4) + b"\x01\x00" + b"\xff" * 600 + b"\x05" + b"\x50"
@@ -460,9 +490,15 @@ def malformed(rnd):
 
 def case_errors(rnd):
     blocks = []
-    for case in malformed(rnd):
+    cases = malformed(rnd)
+    for case in cases:
         blocks.append(case)
         blocks.append(filler(rnd))
+
+    # malformed blocks back to back
+    for case in rnd.sample(cases, 12):
+        blocks.append(case)
+    blocks.append(filler(rnd))
     return blocks
 
 
