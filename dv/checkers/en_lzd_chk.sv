@@ -1,0 +1,264 @@
+module en_lzd_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         lblk_valid,
+    input logic         lblk_ready,
+    input logic [ 16:0] lblk_ulen,
+    input logic         ldin_valid,
+    input logic         ldin_ready,
+    input logic         ldin_last,
+    input logic         ldout_valid,
+    input logic         ldout_ready,
+    input logic [266:0] ldout_payload,
+    input logic [  3:0] seg_valid,
+    input logic         seg_ready,
+    input logic         run_valid,
+    input logic         run_ready,
+    input logic [ 11:0] in_count,
+    input logic [ 11:0] in_retire,
+    input logic [ 16:0] lit_fill,
+    input logic [ 11:0] lit_rd_word,
+    input logic [  4:0] seg_count,
+    input logic         d_valid,
+    input logic [ 11:0] d_lane,
+    input logic [  3:0] d_js,
+    input logic [  4:0] d_je,
+    input logic [ 16:0] d_out,
+    input logic [  7:0] rec_done,
+    input logic [  7:0] copy_rd,
+    input logic [ 63:0] copy_addr,
+    input logic [  7:0] write_go,
+    input logic [ 63:0] write_addr,
+    input logic         drain_rd,
+    input logic         drain_go,
+    input logic         drain_last,
+    input logic [ 11:0] drain_row,
+    input logic [ 11:0] drain_fill_row,
+    input logic         done
+);
+
+  `include "en_defs.vh"
+
+  localparam int WORD_BYTES = 32;
+  localparam int IN_SLOTS = 16;
+  localparam int LIT_BYTES = 256;
+  localparam int SEG_DEPTH = 16;
+  localparam int ROWS = 2048;
+
+  logic [5:0] out_bytes;
+  logic       out_last;
+  logic [2:0] out_err;
+
+  assign out_bytes = ldout_payload[261:256];
+  assign out_last  = ldout_payload[262];
+  assign out_err   = ldout_payload[265:263];
+
+  // block bookkeeping
+  logic            blk_open;
+  logic            blk_input;
+  logic [    16:0] blk_ulen;
+  logic [    17:0] blk_bytes;
+  logic [ROWS-1:0] row_written;
+
+  wire             lblk_take = lblk_valid && lblk_ready;
+  wire             ldin_take = ldin_valid && ldin_ready;
+  wire             ldout_take = ldout_valid && ldout_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_open  <= 1'b0;
+      blk_input <= 1'b0;
+      blk_bytes <= '0;
+    end else begin
+      if (lblk_take) begin
+        blk_open  <= 1'b1;
+        blk_input <= 1'b1;
+        blk_ulen  <= lblk_ulen;
+        blk_bytes <= '0;
+      end
+      if (ldin_take && ldin_last) blk_input <= 1'b0;
+      if (ldout_take) begin
+        blk_bytes <= blk_bytes + 18'(out_bytes);
+        if (out_last) blk_open <= 1'b0;
+      end
+    end
+  end
+
+  // rows of the block that reached the macros
+  always @(posedge clk) begin
+    if (lblk_take) begin
+      row_written <= '0;
+    end else begin
+      for (int macro = 0; macro < 8; macro++) begin
+        if (write_go[macro]) row_written[{write_addr[macro*8+:8], 3'(macro)}] <= 1'b1;
+      end
+    end
+  end
+
+  // handshakes
+  a_ldout_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldout_valid && !ldout_ready |=> ldout_valid && $stable(
+      ldout_payload
+  ))
+  else $error("en_lzd: ldout dropped or changed before ready");
+
+  a_reset_not_ready :
+  assert property (@(posedge clk) !rst_n |-> !lblk_ready)
+  else $error("en_lzd: lblk_ready during reset");
+
+  a_lblk_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) lblk_ready |-> !blk_open)
+  else $error("en_lzd: lblk_ready before the previous block drained");
+
+  a_ldin_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) ldin_ready |-> blk_input)
+  else $error("en_lzd: ldin_ready outside a block's payload");
+
+  a_ldout_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) ldout_valid |-> blk_open)
+  else $error("en_lzd: ldout word outside a block");
+
+  // words and the last word
+  a_full_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldout_valid && !out_last |-> out_bytes == 6'(WORD_BYTES) && out_err == EN_LZD_OK)
+  else $error("en_lzd: word before the last with %0d bytes or an error code", out_bytes);
+
+  a_last_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldout_valid && out_last |-> out_bytes <= 6'(WORD_BYTES) && out_err <= EN_LZD_OUTPUT_SHORT)
+  else $error("en_lzd: last word with %0d bytes, code %0d", out_bytes, out_err);
+
+  a_failed_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldout_valid && out_last && out_err != EN_LZD_OK |-> out_bytes == 6'd0)
+  else $error("en_lzd: failed block ends with %0d bytes", out_bytes);
+
+  a_block_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldout_take |-> blk_bytes + 18'(out_bytes) <= 18'(blk_ulen) &&
+      (!out_last || out_err != EN_LZD_OK || blk_bytes + 18'(out_bytes) == 18'(blk_ulen)))
+  else $error("en_lzd: block delivers more or fewer bytes than ulen");
+
+  a_one_last :
+  assert property (@(posedge clk) disable iff (!rst_n) ldout_take && out_last |=> !ldout_valid)
+  else $error("en_lzd: word after the last word of a block");
+
+  // queues and rings
+  a_seg_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid != 4'd0 |-> seg_ready && seg_count <= 5'(SEG_DEPTH - 4))
+  else $error("en_lzd: segment pushed without room");
+
+  a_run_room :
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid |-> run_ready)
+  else $error("en_lzd: literal run pushed without room");
+
+  a_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) in_count - in_retire <= 12'(IN_SLOTS))
+  else $error("en_lzd: input ring holds more than %0d words", IN_SLOTS);
+
+  a_lit_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lit_fill - {lit_rd_word, 5'd0} <= 17'(LIT_BYTES))
+  else $error("en_lzd: literal ring overrun");
+
+  // passes land in order and never on a row still waiting for its macro, and the end of a full
+  // block sits at 65536, so positions compare modulo 65536
+  a_pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> {d_lane, d_js} == d_out[15:0])
+  else $error("en_lzd: pass at %0d while %0d bytes are out", {d_lane, d_js}, d_out);
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_js == 4'd0 && !d_lane[0] |-> rec_done[d_lane[3:1]])
+  else $error("en_lzd: row %0d overwritten before it was written", d_lane[11:1] - 11'd8);
+
+  // one access per macro, and reads of written rows only
+  a_macro_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (copy_rd & write_go) == 8'd0 && !(drain_rd && (copy_rd[drain_row[2:0]] ||
+      write_go[drain_row[2:0]])))
+  else $error("en_lzd: two accesses to one macro");
+
+  logic copy_unwritten;
+  always_comb begin
+    copy_unwritten = 1'b0;
+    for (int macro = 0; macro < 8; macro++) begin
+      if (copy_rd[macro] && !row_written[{copy_addr[macro*8+:8], 3'(macro)}]) copy_unwritten = 1'b1;
+    end
+  end
+
+  a_copy_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !copy_unwritten)
+  else $error("en_lzd: copy reads a row that is not in the macros");
+
+  a_drain_written :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_rd |-> row_written[drain_row[10:0]])
+  else $error("en_lzd: drain reads row %0d that is not in the macros", drain_row);
+
+  // drain order
+  a_drain_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_go |-> drain_last ? done : drain_row < drain_fill_row)
+  else $error("en_lzd: row %0d drained before it was complete", drain_row);
+
+endmodule
+
+bind en_lzd en_lzd_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lblk_valid(lblk_valid),
+    .lblk_ready(lblk_ready),
+    .lblk_ulen(lblk_ulen),
+    .ldin_valid(ldin_valid),
+    .ldin_ready(ldin_ready),
+    .ldin_last(ldin_last),
+    .ldout_valid(ldout_valid),
+    .ldout_ready(ldout_ready),
+    .ldout_payload({ldout_err, ldout_last, ldout_bytes, ldout_data}),
+    .seg_valid(seg_valid),
+    .seg_ready(seg_ready),
+    .run_valid(run_valid),
+    .run_ready(run_ready),
+    .in_count(u_in.in_count),
+    .in_retire(in_retire),
+    .lit_fill(u_lit.lr_avail),
+    .lit_rd_word(lit_rd_word),
+    .seg_count(u_plan.sq_count),
+    .d_valid(u_hist.d_valid),
+    .d_lane(u_hist.d_lane),
+    .d_js(u_hist.d_js),
+    .d_je(u_hist.d_je),
+    .d_out(u_hist.d_out),
+    .rec_done(u_hist.rec_done),
+    .copy_rd(u_hist.cp_rd),
+    .copy_addr({
+      u_hist.cp_addr[7],
+      u_hist.cp_addr[6],
+      u_hist.cp_addr[5],
+      u_hist.cp_addr[4],
+      u_hist.cp_addr[3],
+      u_hist.cp_addr[2],
+      u_hist.cp_addr[1],
+      u_hist.cp_addr[0]
+    }),
+    .write_go(u_hist.wr_go),
+    .write_addr({
+      u_hist.rec_addr[7],
+      u_hist.rec_addr[6],
+      u_hist.rec_addr[5],
+      u_hist.rec_addr[4],
+      u_hist.rec_addr[3],
+      u_hist.rec_addr[2],
+      u_hist.rec_addr[1],
+      u_hist.rec_addr[0]
+    }),
+    .drain_rd(u_hist.dr_ram_rd),
+    .drain_go(u_hist.dr_go),
+    .drain_last(u_hist.dr_is_last),
+    .drain_row(u_hist.dr_row),
+    .drain_fill_row(u_hist.dr_fill_row),
+    .done(u_hist.d_done)
+);
