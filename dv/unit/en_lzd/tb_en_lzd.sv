@@ -74,6 +74,7 @@ module tb_en_lzd;
   real            min_seq_rate;
   int             max_bubbles;
   int             burst;
+  bit             overlap;
 
   task automatic load_vectors();
     int fd;
@@ -125,6 +126,7 @@ module tb_en_lzd;
   longint last_cycle   [];
   longint release_cycle[];
   longint first_cycle  [];
+  longint in_end_cycle [];
   int     words_taken  [];
   int     in_taken     [];
   bit     mismatch     [];
@@ -304,6 +306,7 @@ module tb_en_lzd;
       b = word_block[in_ptr];
       if (b >= lblk_index) fail($sformatf("block %0d: payload taken before its lblk", b));
       in_taken[b]++;
+      if (in_taken[b] == in_count[b]) in_end_cycle[b] = cycle;
       in_ptr++;
       progress = cycle;
     end
@@ -386,6 +389,8 @@ module tb_en_lzd;
       seq_rate = real'(seq_count[b]) / real'(span);
       if (status[b] == EN_LZD_OK && rate < lowest) lowest = rate;
       if (status[b] == EN_LZD_OK && seq_rate < lowest_seq) lowest_seq = seq_rate;
+      if (overlap && status[b] == EN_LZD_OK && ulen[b] >= 4096 && first_cycle[b] >= in_end_cycle[b])
+        fail($sformatf("block %0d: first word taken after the whole payload", b));
       if (hold > 0 && release_cycle[b] != 0) begin
         bubbles = (last_cycle[b] - first_cycle[b] + 1) - words_taken[b];
         if (bubbles > most_bubbles) most_bubbles = bubbles;
@@ -427,11 +432,13 @@ module tb_en_lzd;
     if (!$value$plusargs("min_seq_rate=%f", min_seq_rate)) min_seq_rate = 0.0;
     if (!$value$plusargs("max_bubbles=%d", max_bubbles)) max_bubbles = -1;
     if (!$value$plusargs("burst=%d", burst)) burst = 0;
+    overlap = $test$plusargs("overlap");
     load_vectors();
     lblk_cycle    = new[block_count];
     last_cycle    = new[block_count];
     release_cycle = new[block_count];
     first_cycle   = new[block_count];
+    in_end_cycle  = new[block_count];
     words_taken   = new[block_count];
     in_taken      = new[block_count];
     mismatch      = new[block_count];
