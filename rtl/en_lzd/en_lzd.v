@@ -82,9 +82,25 @@ module en_lzd (
   wire [511:0] ext_data;
   wire [11:0] ext_need_word;
   wire [11:0] parse_word = parse_pos[16:5];
-  wire [ 11:0] in_retire = parse_done ? (ext_need ? ext_need_word : in_words) :
+  wire [ 11:0] in_free = parse_done ? (ext_need ? ext_need_word : in_words) :
       (ext_need && ext_need_word < parse_word) ? ext_need_word : parse_word;
-  wire in_drop = parse_done && !ext_need;
+
+  // the free point and the drop decision reach ldin_ready a cycle late, which only holds back room
+  reg [11:0] in_retire;
+  reg in_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_retire <= 12'd0;
+      in_drop   <= 1'b0;
+    end else if (bk_start) begin
+      in_retire <= 12'd0;
+      in_drop   <= 1'b0;
+    end else begin
+      in_retire <= in_free;
+      in_drop   <= parse_done && !ext_need;
+    end
+  end
 
   en_lzd_in u_in (
       .clk        (clk),
