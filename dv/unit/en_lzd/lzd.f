@@ -3,4 +3,5 @@
 -f rtl/en_lzd.f
 dv/checkers/en_fifo_chk.sv
 dv/checkers/en_ram_sp_chk.sv
+dv/checkers/en_lzd_chk.sv
 dv/unit/en_lzd/tb_en_lzd.sv
