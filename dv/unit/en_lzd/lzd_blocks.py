@@ -344,6 +344,18 @@ def case_far(rnd):
             writer.match(offset, rnd.choice([4, 5, 15, 16, 17, 31, 32, 33, 64, rnd.randrange(4, 300)]))
         writer.literals(BLOCK - writer.produced() if rnd.randrange(2) else 16)
         blocks.append(good(*writer.finish()))
+
+    # the largest offsets a 64 KiB block can hold, with and without the library's end rules
+    for offset, tail in ((BLOCK - 12, 8), (BLOCK - 4, 0)):
+        writer = Writer(rnd)
+        writer.literals(300)
+        while writer.produced() < offset - 300:
+            writer.literals(rnd.randrange(0, 8))
+            writer.match(rnd.randrange(1, writer.produced() + 1), rnd.randrange(4, 200))
+        writer.literals(offset - writer.produced())
+        writer.match(offset, 4)
+        writer.literals(tail)
+        blocks.append((relaxed if tail == 0 else good)(*writer.finish()))
     return blocks
 
 
