@@ -177,11 +177,26 @@ module en_lzd_parse (
   wire d_avail = (d_far_pos[16:5] < in_words);
   wire        d_ok = st_body && d_big && d_avail && go_lit && !t_nl15 && (d_nm1 != NIBBLE_EXT) &&
       (d_off2 != 16'd0) && ({1'b0, d_off2} <= pr_out) && (d_ll2 != NIBBLE_EXT);
-  wire [5:0] d_span = {4'd0, tk} + 6'd4 + {2'd0, d_ll1} + {2'd0, d_ll2};
   wire [16:0] d_lpos1 = pr_pos + {15'd0, tk} + 17'd1;
   wire [16:0] d_lpos2 = pr_pos + {15'd0, tk} + 17'd4 + {13'd0, d_ll1};
-  wire [16:0] d_grow = m_ml + {13'd0, d_ll1} + d_ml2 + {13'd0, d_ll2};
+  wire [16:0] d_grow_early = m_ml + {13'd0, d_ll1} + d_ml2;
+  wire [16:0] d_out_early = pr_out + d_grow_early;
+  wire [16:0] d_room_early = pr_room - d_grow_early;
+  wire [16:0] d_rem_early = pr_rem - {15'd0, tk} - 17'd4 - {13'd0, d_ll1};
 
+  // the second literal count is the latest term, so it is added through a carry select
+  wire [5:0] d_pos_low = {1'b0, d_lpos2[4:0]} + {2'd0, d_ll2};
+  wire [5:0] d_out_low = {1'b0, d_out_early[4:0]} + {2'd0, d_ll2};
+  wire [5:0] d_room_low = {1'b0, d_room_early[4:0]} - {2'd0, d_ll2};
+  wire [5:0] d_rem_low = {1'b0, d_rem_early[4:0]} - {2'd0, d_ll2};
+  wire [11:0] d_pos_up = d_lpos2[16:5] + 12'd1;
+  wire [11:0] d_out_up = d_out_early[16:5] + 12'd1;
+  wire [11:0] d_room_down = d_room_early[16:5] - 12'd1;
+  wire [11:0] d_rem_down = d_rem_early[16:5] - 12'd1;
+  wire [16:0] d_pos_next = {d_pos_low[5] ? d_pos_up : d_lpos2[16:5], d_pos_low[4:0]};
+  wire [16:0] d_out_next = {d_out_low[5] ? d_out_up : d_out_early[16:5], d_out_low[4:0]};
+  wire [16:0] d_room_next = {d_room_low[5] ? d_room_down : d_room_early[16:5], d_room_low[4:0]};
+  wire [16:0] d_rem_next = {d_rem_low[5] ? d_rem_down : d_rem_early[16:5], d_rem_low[4:0]};
   // pushes wait for room in both queues
   wire push_lit = go_lit && !l_zero;
   wire st_end = (pr_state == ST_END);
@@ -270,10 +285,10 @@ module en_lzd_parse (
         pr_rem   <= ext_rem;
         pr_state <= ST_LLEXT;
       end else if (d_ok) begin
-        pr_out  <= pr_out + d_grow;
-        pr_room <= pr_room - d_grow;
-        pr_pos  <= d_lpos2 + {13'd0, d_ll2};
-        pr_rem  <= pr_rem - {11'd0, d_span};
+        pr_out  <= d_out_next;
+        pr_room <= d_room_next;
+        pr_pos  <= d_pos_next;
+        pr_rem  <= d_rem_next;
         pr_nm   <= d_tok2[3:0];
       end else if (go_lit) begin
         pr_out  <= pr_out + l_grow[16:0];
