@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Write the blocks of one en_lzd test case with their expected output and status."""
-# covers: REQ-LZD-002 REQ-LZD-003
+# covers: REQ-LZD-002 REQ-LZD-003 REQ-LZD-011 REQ-LZD-017 REQ-LZD-018
 import argparse
 import os
 import random
@@ -282,7 +282,7 @@ def case_offsets(rnd):
     return blocks
 
 
-def short_block(rnd, size, near):
+def short_block(rnd, size, near, longer=8):
     # runs of minimum-length sequences: 0 or 1 literal and a 4-byte match
     writer = Writer(rnd)
     writer.literals(64)
@@ -295,7 +295,8 @@ def short_block(rnd, size, near):
             offset = rnd.randrange(9, 65)
         else:
             offset = rnd.randrange(1, writer.produced() + 1)
-        writer.match(min(offset, writer.produced()), 4 if rnd.randrange(8) else rnd.randrange(5, 9))
+        length = 4 if longer == 0 or rnd.randrange(longer) else rnd.randrange(5, 9)
+        writer.match(min(offset, writer.produced()), length)
     writer.literals(16)
     return good(*writer.finish())
 
@@ -316,7 +317,7 @@ def case_short(rnd):
 
 
 def case_pairs(rnd):
-    blocks = [short_block(rnd, BLOCK, near) for near in (60, 30, 0)]
+    blocks = [short_block(rnd, BLOCK, near, longer=0) for near in (60, 30, 0)]
     writer = Writer(rnd)
     writer.literals(8)
     while writer.produced() < BLOCK - 40:

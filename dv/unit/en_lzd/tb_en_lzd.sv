@@ -1,4 +1,5 @@
-// covers: REQ-LZD-001 REQ-LZD-003 REQ-LZD-004
+// covers: REQ-LZD-001 REQ-LZD-003 REQ-LZD-004 REQ-LZD-010 REQ-LZD-011 REQ-LZD-012 REQ-LZD-013
+// covers: REQ-LZD-014 REQ-LZD-015 REQ-LZD-016 REQ-LZD-019 REQ-LZD-020 REQ-LZD-021
 
 module tb_en_lzd;
 
@@ -130,6 +131,7 @@ module tb_en_lzd;
   int     words_taken  [];
   int     in_taken     [];
   bit     mismatch     [];
+  bit     last_offered [];
   int     aborts_due;
   int     aborts_done;
   bit     done;
@@ -218,11 +220,10 @@ module tb_en_lzd;
         fail($sformatf("block %0d: status %0d, expected %0d", b, ldout_err, status[b]));
       if (status[b] == EN_LZD_OK && out_pos != ulen[b])
         fail($sformatf("block %0d: %0d bytes, expected %0d", b, out_pos, ulen[b]));
+      if (status[b] == EN_LZD_OK && count == 0)
+        fail($sformatf("block %0d: last word of a good block carries no bytes", b));
       if (status[b] != EN_LZD_OK && count != 0)
         fail($sformatf("block %0d: failed block ends with %0d bytes", b, count));
-      if (in_taken[b] != in_count[b])
-        fail($sformatf(
-             "block %0d: ended with %0d of %0d payload words taken", b, in_taken[b], in_count[b]));
       if (abort_at[b] >= 0)
         fail($sformatf("block %0d: ended before its reset at cycle %0d", b, abort_at[b]));
       last_cycle[b] = cycle;
@@ -309,6 +310,18 @@ module tb_en_lzd;
       if (in_taken[b] == in_count[b]) in_end_cycle[b] = cycle;
       in_ptr++;
       progress = cycle;
+    end
+
+    // the whole payload is taken before the last word is offered
+    if (rst_n && ldout_valid && ldout_last && out_index < block_count && !last_offered[out_index]) begin
+      last_offered[out_index] = 1'b1;
+      if (in_taken[out_index] != in_count[out_index])
+        fail($sformatf(
+             "block %0d: last word offered with %0d of %0d payload words taken",
+             out_index,
+             in_taken[out_index],
+             in_count[out_index]
+             ));
     end
 
     // block in
@@ -442,6 +455,7 @@ module tb_en_lzd;
     words_taken   = new[block_count];
     in_taken      = new[block_count];
     mismatch      = new[block_count];
+    last_offered  = new[block_count];
     aborts_due    = 0;
     for (int b = 0; b < block_count; b++) if (abort_at[b] >= 0) aborts_due++;
     aborts_done = 0;
