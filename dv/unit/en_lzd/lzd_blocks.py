@@ -360,6 +360,28 @@ def case_far(rnd):
     return blocks
 
 
+def case_span(rnd):
+    # each match takes the largest offset not yet used that reaches the output start
+    import bisect
+    free = list(range(1, BLOCK - 3))
+    blocks = []
+    for _ in range(10):
+        writer = Writer(rnd)
+        writer.literals(rnd.randrange(1, 64))
+        while writer.produced() < BLOCK - 17 and free:
+            writer.literals(rnd.randrange(2))
+            place = bisect.bisect_right(free, writer.produced()) - 1
+            if place < 0:
+                offset = rnd.randrange(1, writer.produced() + 1)
+            else:
+                offset = free.pop(place)
+            writer.match(offset, 4)
+        writer.literals(BLOCK - writer.produced())
+        blocks.append(good(*writer.finish()))
+    print("offsets 1 to %d used, %d above left out" % (free[0] - 1 if free else BLOCK - 4, len(free)))
+    return blocks
+
+
 def filler(rnd):
     # a good block behind every malformed one
     choice = rnd.randrange(3)
@@ -563,6 +585,15 @@ def case_reset(rnd):
     block = bad(base + b"\x00\x00\x00", writer.produced() + 20, OFFSET_ZERO)
     block["abort"] = 100
     blocks += [block, filler(rnd)]
+
+    # resets at random points, always before the block can have ended
+    for case in rnd.sample(malformed(rnd), 10) + [filler(rnd) for _ in range(20)]:
+        words = len(case["payload"]) // 32
+        if case["err"] == OK:
+            words = max(words, case["ulen"] // 32)
+        if words >= 4:
+            case["abort"] = rnd.randrange(0, words - 2)
+        blocks += [case, filler(rnd)]
     return blocks
 
 
@@ -571,7 +602,7 @@ def case_rate(rnd):
 
 
 CASES = dict(corpus=case_corpus, sizes=case_sizes, lengths=case_lengths, offsets=case_offsets,
-             short=case_short, pairs=case_pairs, far=case_far, errors=case_errors, fuzz=case_fuzz, hold=case_hold, reset=case_reset,
+             short=case_short, pairs=case_pairs, far=case_far, span=case_span, errors=case_errors, fuzz=case_fuzz, hold=case_hold, reset=case_reset,
              rate=case_rate)
 
 
