@@ -40,12 +40,14 @@ module en_lzd_parse (
 
   reg  [ 2:0] pr_state;
   reg  [16:0] pr_pos;
-  reg  [16:0] pr_rem;
+  reg  [16:0] pr_rem_base;
+  reg  [16:0] pr_rem_step;
   reg  [ 3:0] pr_nm;
   reg  [16:0] pr_acc;
   reg  [15:0] pr_off;
-  reg  [16:0] pr_out;
-  reg  [16:0] pr_room;
+  reg  [16:0] pr_out_base;
+  reg  [16:0] pr_room_base;
+  reg  [16:0] pr_grow_step;
   reg  [ 2:0] pr_err;
 
   wire [ 7:0] w0 = parse_bytes[7:0];
@@ -53,6 +55,11 @@ module en_lzd_parse (
   wire [ 7:0] w2 = parse_bytes[23:16];
   wire [ 7:0] w3 = parse_bytes[31:24];
   wire [ 7:0] w4 = parse_bytes[39:32];
+
+  // the counters take last cycle's step here, off the path from the parse bytes
+  wire [16:0] pr_rem = pr_rem_base - pr_rem_step;
+  wire [16:0] pr_out = pr_out_base + pr_grow_step;
+  wire [16:0] pr_room = pr_room_base - pr_grow_step;
 
   wire        st_head = (pr_state == ST_HEAD);
   wire        st_body = (pr_state == ST_BODY);
@@ -179,24 +186,13 @@ module en_lzd_parse (
       (d_off2 != 16'd0) && ({1'b0, d_off2} <= pr_out) && (d_ll2 != NIBBLE_EXT);
   wire [16:0] d_lpos1 = pr_pos + {15'd0, tk} + 17'd1;
   wire [16:0] d_lpos2 = pr_pos + {15'd0, tk} + 17'd4 + {13'd0, d_ll1};
-  wire [16:0] d_grow_early = m_ml + {13'd0, d_ll1} + d_ml2;
-  wire [16:0] d_out_early = pr_out + d_grow_early;
-  wire [16:0] d_room_early = pr_room - d_grow_early;
-  wire [16:0] d_rem_early = pr_rem - {15'd0, tk} - 17'd4 - {13'd0, d_ll1};
+  wire [5:0] d_span = {4'd0, tk} + 6'd4 + {2'd0, d_ll1} + {2'd0, d_ll2};
+  wire [16:0] d_grow = m_ml + {13'd0, d_ll1} + d_ml2 + {13'd0, d_ll2};
 
   // the second literal count is the latest term, so it is added through a carry select
   wire [5:0] d_pos_low = {1'b0, d_lpos2[4:0]} + {2'd0, d_ll2};
-  wire [5:0] d_out_low = {1'b0, d_out_early[4:0]} + {2'd0, d_ll2};
-  wire [5:0] d_room_low = {1'b0, d_room_early[4:0]} - {2'd0, d_ll2};
-  wire [5:0] d_rem_low = {1'b0, d_rem_early[4:0]} - {2'd0, d_ll2};
   wire [11:0] d_pos_up = d_lpos2[16:5] + 12'd1;
-  wire [11:0] d_out_up = d_out_early[16:5] + 12'd1;
-  wire [11:0] d_room_down = d_room_early[16:5] - 12'd1;
-  wire [11:0] d_rem_down = d_rem_early[16:5] - 12'd1;
   wire [16:0] d_pos_next = {d_pos_low[5] ? d_pos_up : d_lpos2[16:5], d_pos_low[4:0]};
-  wire [16:0] d_out_next = {d_out_low[5] ? d_out_up : d_out_early[16:5], d_out_low[4:0]};
-  wire [16:0] d_room_next = {d_room_low[5] ? d_room_down : d_room_early[16:5], d_room_low[4:0]};
-  wire [16:0] d_rem_next = {d_rem_low[5] ? d_rem_down : d_rem_early[16:5], d_rem_low[4:0]};
   // pushes wait for room in both queues
   wire push_lit = go_lit && !l_zero;
   wire st_end = (pr_state == ST_END);
@@ -223,88 +219,97 @@ module en_lzd_parse (
   assign parse_pos = pr_pos;
   assign parse_done = (pr_state == ST_DONE);
 
-  wire [16:0] adv_pos = pr_pos + l_span[16:0];
-  wire [16:0] adv_rem = pr_rem - l_span[16:0];
+  wire [ 9:0] adv_low = {1'b0, pr_pos[8:0]} + {1'b0, l_span[8:0]};
+  wire [ 7:0] adv_up = pr_pos[16:9] + 8'd1 + l_span[16:9];
+  wire [ 7:0] adv_keep = pr_pos[16:9] + l_span[16:9];
+  wire [16:0] adv_pos = {adv_low[9] ? adv_up : adv_keep, adv_low[8:0]};
   wire [16:0] ext_pos = pr_pos + {15'd0, tk} + 17'd2;
-  wire [16:0] ext_rem = pr_rem - {15'd0, tk} - 17'd2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pr_state <= ST_DONE;
       pr_pos   <= 17'd0;
-      pr_rem   <= 17'd0;
+      pr_rem_base  <= 17'd0;
+      pr_rem_step  <= 17'd0;
       pr_nm    <= 4'd0;
       pr_acc   <= 17'd0;
       pr_off   <= 16'd0;
-      pr_out   <= 17'd0;
-      pr_room  <= 17'd0;
+      pr_out_base  <= 17'd0;
+      pr_room_base <= 17'd0;
+      pr_grow_step <= 17'd0;
       pr_err   <= EN_LZD_OK;
     end else if (start) begin
       pr_state <= ST_HEAD;
-      pr_pos   <= 17'd0;
-      pr_rem   <= clen;
-      pr_out   <= 17'd0;
-      pr_room  <= ulen;
-      pr_err   <= EN_LZD_OK;
-    end else if (st_ext) begin
-      if (pr_rem == 17'd0) begin
-        pr_err   <= EN_LZD_INPUT_SHORT;
-        pr_state <= ST_END;
-      end else if (avail) begin
-        pr_pos <= pr_pos + 17'd1;
-        pr_rem <= pr_rem - 17'd1;
-        if (w0 == BYTE_RUN) begin
-          pr_acc <= acc_next;
-        end else begin
-          pr_acc   <= acc_last;
-          pr_state <= (pr_state == ST_LLEXT) ? ST_LIT : ST_MATCH;
+      pr_pos <= 17'd0;
+      pr_rem_base <= clen;
+      pr_rem_step <= 17'd0;
+      pr_out_base <= 17'd0;
+      pr_room_base <= ulen;
+      pr_grow_step <= 17'd0;
+      pr_err <= EN_LZD_OK;
+    end else begin
+      pr_rem_base  <= pr_rem;
+      pr_rem_step  <= 17'd0;
+      pr_out_base  <= pr_out;
+      pr_room_base <= pr_room;
+      pr_grow_step <= 17'd0;
+      if (st_ext) begin
+        if (pr_rem == 17'd0) begin
+          pr_err   <= EN_LZD_INPUT_SHORT;
+          pr_state <= ST_END;
+        end else if (avail) begin
+          pr_pos      <= pr_pos + 17'd1;
+          pr_rem_step <= 17'd1;
+          if (w0 == BYTE_RUN) begin
+            pr_acc <= acc_next;
+          end else begin
+            pr_acc   <= acc_last;
+            pr_state <= (pr_state == ST_LLEXT) ? ST_LIT : ST_MATCH;
+          end
         end
-      end
-    end else if (st_end) begin
-      if (room_ok) begin
-        pr_state <= ST_DONE;
-      end
-    end else if (go_err) begin
-      pr_err   <= go_code;
-      pr_state <= ST_END;
-    end else if (m_ext && avail) begin
-      pr_acc   <= 17'd274;
-      pr_off   <= m_off;
-      pr_pos   <= pr_pos + 17'd3;
-      pr_rem   <= pr_rem - 17'd3;
-      pr_state <= ST_MLEXT;
-    end else if (!stall) begin
-      if (go_match) begin
-        pr_out  <= pr_out + m_ml;
-        pr_room <= pr_room - m_ml;
-      end
-      if (go_llext) begin
-        pr_acc   <= 17'd270;
-        pr_nm    <= t_tok[3:0];
-        pr_pos   <= ext_pos;
-        pr_rem   <= ext_rem;
-        pr_state <= ST_LLEXT;
-      end else if (d_ok) begin
-        pr_out  <= d_out_next;
-        pr_room <= d_room_next;
-        pr_pos  <= d_pos_next;
-        pr_rem  <= d_rem_next;
-        pr_nm   <= d_tok2[3:0];
-      end else if (go_lit) begin
-        pr_out  <= pr_out + l_grow[16:0];
-        pr_room <= pr_room - l_grow[16:0];
-        pr_pos  <= adv_pos;
-        pr_rem  <= adv_rem;
-        if (!st_lit) begin
-          pr_nm <= t_tok[3:0];
-        end
-        if (l_final) begin
+      end else if (st_end) begin
+        if (room_ok) begin
           pr_state <= ST_DONE;
-        end else begin
-          pr_state <= ST_BODY;
         end
-      end else if (go_match) begin
-        pr_state <= ST_HEAD;
+      end else if (go_err) begin
+        pr_err   <= go_code;
+        pr_state <= ST_END;
+      end else if (m_ext && avail) begin
+        pr_acc      <= 17'd274;
+        pr_off      <= m_off;
+        pr_pos      <= pr_pos + 17'd3;
+        pr_rem_step <= 17'd3;
+        pr_state    <= ST_MLEXT;
+      end else if (!stall) begin
+        if (go_match) begin
+          pr_grow_step <= m_ml;
+        end
+        if (go_llext) begin
+          pr_acc      <= 17'd270;
+          pr_nm       <= t_tok[3:0];
+          pr_pos      <= ext_pos;
+          pr_rem_step <= {15'd0, tk} + 17'd2;
+          pr_state    <= ST_LLEXT;
+        end else if (d_ok) begin
+          pr_grow_step <= d_grow;
+          pr_pos       <= d_pos_next;
+          pr_rem_step  <= {11'd0, d_span};
+          pr_nm        <= d_tok2[3:0];
+        end else if (go_lit) begin
+          pr_grow_step <= l_grow[16:0];
+          pr_pos       <= adv_pos;
+          pr_rem_step  <= l_span[16:0];
+          if (!st_lit) begin
+            pr_nm <= t_tok[3:0];
+          end
+          if (l_final) begin
+            pr_state <= ST_DONE;
+          end else begin
+            pr_state <= ST_BODY;
+          end
+        end else if (go_match) begin
+          pr_state <= ST_HEAD;
+        end
       end
     end
   end
