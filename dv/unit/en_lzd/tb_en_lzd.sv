@@ -8,6 +8,7 @@ module tb_en_lzd;
   localparam integer WORD_BYTES = 32;
   localparam integer RESET_CYCLES = 3;
   localparam integer MAX_MESSAGES = 30;
+  localparam integer OUT_BITS = 256 + 6 + 1 + 3;
 
   logic         clk;
   logic         rst_n;
@@ -151,7 +152,7 @@ module tb_en_lzd;
   bit held_valid;
   bit burst_ready;
   int burst_left;
-  logic [265:0] held_word;
+  logic [OUT_BITS-1:0] held_word;
 
   function automatic logic [255:0] byte_mask(int count);
     logic [255:0] mask;
@@ -312,7 +313,7 @@ module tb_en_lzd;
       progress = cycle;
     end
 
-    // the whole payload is taken before the last word is offered
+    // payload complete before the last word
     if (rst_n && ldout_valid && ldout_last && out_index < block_count && !last_offered[out_index]) begin
       last_offered[out_index] = 1'b1;
       if (in_taken[out_index] != in_count[out_index])
@@ -368,6 +369,8 @@ module tb_en_lzd;
       burst_left  = $urandom_range(burst, 1);
     end
     burst_left--;
+
+    // end of the hold, by which the payload must be in
     if (out_index < lblk_index && out_index < block_count && hold > 0 &&
         cycle - lblk_cycle[out_index] == hold) begin
       release_cycle[out_index] = cycle;
