@@ -37,8 +37,24 @@ module en_lzd_plan (
   reg [PTR_W-1:0] sq_wr;
   reg [1:0] sq_pop;
 
-  wire [ 2:0] sq_push_count = {2'd0, seg_valid[0]} + {2'd0, seg_valid[1]} +
-      {2'd0, seg_valid[2]} + {2'd0, seg_valid[3]};
+  // segments are registered on entry, so the parser's late decision does not reach the count
+  reg [3:0] sq_in_valid;
+  reg [151:0] sq_in_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_in_valid <= 4'd0;
+    end else begin
+      sq_in_valid <= seg_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sq_in_data <= seg_data;
+  end
+
+  wire [ 2:0] sq_push_count = {2'd0, sq_in_valid[0]} + {2'd0, sq_in_valid[1]} +
+      {2'd0, sq_in_valid[2]} + {2'd0, sq_in_valid[3]};
   wire [37:0] sq_e0 = sq_mem[sq_rd];
   wire [37:0] sq_e1 = sq_mem[sq_rd+4'd1];
   wire [37:0] sq_e2 = sq_mem[sq_rd+4'd2];
@@ -46,8 +62,9 @@ module en_lzd_plan (
   wire sq_v1 = (sq_count > 5'd1);
   wire sq_v2 = (sq_count > 5'd2);
 
-  // room for four entries keeps the ready free of the valid
-  assign seg_ready = (sq_count <= 5'd12);
+  // room for the four entries in the input register and four more keeps the ready free of
+  // the valid
+  assign seg_ready = (sq_count <= 5'd8);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,14 +84,14 @@ module en_lzd_plan (
   always @(*) begin
     sq_slot[0] = sq_wr;
     for (entry = 1; entry < 4; entry = entry + 1) begin
-      sq_slot[entry] = sq_slot[entry-1] + {{(PTR_W - 1) {1'b0}}, seg_valid[entry-1]};
+      sq_slot[entry] = sq_slot[entry-1] + {{(PTR_W - 1) {1'b0}}, sq_in_valid[entry-1]};
     end
   end
 
   always @(posedge clk) begin
     for (entry = 0; entry < 4; entry = entry + 1) begin
-      if (seg_valid[entry]) begin
-        sq_mem[sq_slot[entry]] <= seg_data[entry*38+:38];
+      if (sq_in_valid[entry]) begin
+        sq_mem[sq_slot[entry]] <= sq_in_data[entry*38+:38];
       end
     end
   end
