@@ -140,8 +140,15 @@ module en_lzd_lit (
     end
   end
 
-  always @(posedge clk) begin
-    if (rq_valid && rq_ready) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_pos      <= 17'd0;
+      x_rem      <= 17'd0;
+      x_next_pos <= 17'd0;
+      x_next_len <= 17'd0;
+      x_pair     <= 1'b0;
+      x_last     <= 1'b0;
+    end else if (rq_valid && rq_ready) begin
       x_pos      <= rq_has_a ? rq_pos_a : rq_pos_b;
       x_rem      <= rq_has_a ? rq_len_a : rq_len_b;
       x_next_pos <= rq_pos_b;
@@ -157,6 +164,9 @@ module en_lzd_lit (
       x_pos <= x_pos + x_chunk;
       x_rem <= x_rem - x_chunk;
     end
+  end
+
+  always @(posedge clk) begin
     if (x_go) begin
       x2_data  <= ext_data;
       x2_delta   <= {1'b0, x_pos[4:0]} - {1'b0, x_dest[4:0]};
