@@ -161,11 +161,15 @@ module en_lzd_parse (
   end
 
   // second sequence of a body cycle, taken only where no check of it can fail
-  wire [7:0] dw[0:17];
+  wire [7:0] dw[0:31];
   genvar j;
   generate
-    for (j = 0; j < 18; j = j + 1) begin : g_dw
-      assign dw[j] = nm15 ? parse_bytes[(j+4)*8+:8] : parse_bytes[(j+3)*8+:8];
+    for (j = 0; j < 32; j = j + 1) begin : g_dw
+      if (j < 18) begin : g_byte
+        assign dw[j] = nm15 ? parse_bytes[(j+4)*8+:8] : parse_bytes[(j+3)*8+:8];
+      end else begin : g_pad
+        assign dw[j] = 8'd0;
+      end
     end
   endgenerate
 
