@@ -49,7 +49,7 @@ module tb_en_lzd;
   );
 
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #2 clk = ~clk;
 
   // blocks
   int             block_count;
@@ -482,12 +482,15 @@ module tb_en_lzd;
     ldout_ready = 1'b0;
 
     // the first block is offered during reset, so it is there in the first cycle after it
-    rst_n       = 1'b0;
+    rst_n       = 1'b1;
     reset_left  = 5;
     lblk_valid  = 1'b1;
     lblk_clen   = 17'(clen[0]);
     lblk_ulen   = 17'(ulen[0]);
     ldin_valid  = 1'b0;
+
+    // reset falls after time zero, so that a two-state simulator also sees its edge
+    #1 rst_n = 1'b0;
 
     wait (done);
     repeat (20) @(posedge clk);
