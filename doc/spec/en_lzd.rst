@@ -222,11 +222,18 @@ word, with payload words offered in every cycle and ``ldout_ready`` high. It is 
 by the unit test ``lzd_rate`` on eight 64 KiB blocks of the 2:1 generator, seeds 1 and 2,
 compressed by the lz4 library.
 
-=========================== ============ ==========================================
-Figure                      Target       Measured
-=========================== ============ ==========================================
-output bytes per cycle      at least 13  15.21 to 15.29 (lowest block 15.21)
-=========================== ============ ==========================================
+=========================== ============== ================================ ======================
+Figure                      Target         Measured                         Measured by
+=========================== ============== ================================ ======================
+output bytes per cycle      at least 13    15.21 to 15.29 (lowest block     ``lzd_rate``
+on 2:1 blocks                              15.21)
+clock at the slow corner,   480 MHz        met with 33 ps to spare          ``make synth``
+unit synthesis estimate     (2,083 ps)     (102,008 cells)                  on the unit
+=========================== ============== ================================ ======================
+
+The clock figure is the synthesis estimate of the unit alone, before placement, from
+``make synth TOP=en_lzd TOP_F=rtl/en_lzd.f``. Its latest paths run from the parser's position
+through the parse bytes to the length counters.
 
 On blocks of minimum-length sequences (``lzd_pairs``) the engine decodes 1.33 sequences per cycle
 on its slowest block.
