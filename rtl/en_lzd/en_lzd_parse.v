@@ -47,7 +47,9 @@ module en_lzd_parse (
   reg  [15:0] pr_off;
   reg  [16:0] pr_out_base;
   reg  [16:0] pr_room_base;
-  reg  [16:0] pr_grow_step;
+  reg  [16:0] pr_grow_match;
+  reg  [16:0] pr_grow_lit;
+  reg  [ 5:0] pr_grow_pair;
   reg  [ 2:0] pr_err;
 
   wire [ 7:0] w0 = parse_bytes[7:0];
@@ -58,8 +60,9 @@ module en_lzd_parse (
 
   // the counters take last cycle's step here, off the path from the parse bytes
   wire [16:0] pr_rem = pr_rem_base - pr_rem_step;
-  wire [16:0] pr_out = pr_out_base + pr_grow_step;
-  wire [16:0] pr_room = pr_room_base - pr_grow_step;
+  wire [16:0] pr_grow = pr_grow_match + pr_grow_lit + {11'd0, pr_grow_pair};
+  wire [16:0] pr_out = pr_out_base + pr_grow;
+  wire [16:0] pr_room = pr_room_base - pr_grow;
 
   wire        st_head = (pr_state == ST_HEAD);
   wire        st_body = (pr_state == ST_BODY);
@@ -191,7 +194,7 @@ module en_lzd_parse (
   wire [16:0] d_lpos1 = pr_pos + {15'd0, tk} + 17'd1;
   wire [16:0] d_lpos2 = pr_pos + {15'd0, tk} + 17'd4 + {13'd0, d_ll1};
   wire [5:0] d_span = {4'd0, tk} + 6'd4 + {2'd0, d_ll1} + {2'd0, d_ll2};
-  wire [16:0] d_grow = m_ml + {13'd0, d_ll1} + d_ml2 + {13'd0, d_ll2};
+  wire [5:0] d_pair = d_ml2[5:0] + {2'd0, d_ll2};
 
   // the second literal count is the latest term, so it is added through a carry select
   wire [5:0] d_pos_low = {1'b0, d_lpos2[4:0]} + {2'd0, d_ll2};
@@ -240,7 +243,9 @@ module en_lzd_parse (
       pr_off   <= 16'd0;
       pr_out_base  <= 17'd0;
       pr_room_base <= 17'd0;
-      pr_grow_step <= 17'd0;
+      pr_grow_match <= 17'd0;
+      pr_grow_lit <= 17'd0;
+      pr_grow_pair <= 6'd0;
       pr_err   <= EN_LZD_OK;
     end else if (start) begin
       pr_state <= ST_HEAD;
@@ -249,14 +254,18 @@ module en_lzd_parse (
       pr_rem_step <= 17'd0;
       pr_out_base <= 17'd0;
       pr_room_base <= ulen;
-      pr_grow_step <= 17'd0;
+      pr_grow_match <= 17'd0;
+      pr_grow_lit <= 17'd0;
+      pr_grow_pair <= 6'd0;
       pr_err <= EN_LZD_OK;
     end else begin
-      pr_rem_base  <= pr_rem;
-      pr_rem_step  <= 17'd0;
-      pr_out_base  <= pr_out;
-      pr_room_base <= pr_room;
-      pr_grow_step <= 17'd0;
+      pr_rem_base   <= pr_rem;
+      pr_rem_step   <= 17'd0;
+      pr_out_base   <= pr_out;
+      pr_room_base  <= pr_room;
+      pr_grow_match <= 17'd0;
+      pr_grow_lit   <= 17'd0;
+      pr_grow_pair  <= 6'd0;
       if (st_ext) begin
         if (pr_rem == 17'd0) begin
           pr_err   <= EN_LZD_INPUT_SHORT;
@@ -286,7 +295,7 @@ module en_lzd_parse (
         pr_state    <= ST_MLEXT;
       end else if (!stall) begin
         if (go_match) begin
-          pr_grow_step <= m_ml;
+          pr_grow_match <= m_ml;
         end
         if (go_llext) begin
           pr_acc      <= 17'd270;
@@ -295,14 +304,15 @@ module en_lzd_parse (
           pr_rem_step <= {15'd0, tk} + 17'd2;
           pr_state    <= ST_LLEXT;
         end else if (d_ok) begin
-          pr_grow_step <= d_grow;
+          pr_grow_lit  <= l_ll;
+          pr_grow_pair <= d_pair;
           pr_pos       <= d_pos_next;
           pr_rem_step  <= {11'd0, d_span};
           pr_nm        <= d_tok2[3:0];
         end else if (go_lit) begin
-          pr_grow_step <= l_grow[16:0];
-          pr_pos       <= adv_pos;
-          pr_rem_step  <= l_span[16:0];
+          pr_grow_lit <= l_ll;
+          pr_pos      <= adv_pos;
+          pr_rem_step <= l_span[16:0];
           if (!st_lit) begin
             pr_nm <= t_tok[3:0];
           end
