@@ -58,7 +58,7 @@ module en_lzd_in (
     end
   end
 
-  // parser bytes at pos, pos + 1 and pos + 2
+  // parse window of 22 bytes
   wire [SLOT_W-1:0] in_parse_lo = parse_pos[8:5];
   wire [SLOT_W-1:0] in_parse_hi = in_parse_lo + 1'b1;
   wire [     511:0] in_parse_win = {in_ring[in_parse_hi], in_ring[in_parse_lo]};

@@ -62,7 +62,7 @@ module en_lzd_sel (
 
   assign pass_ready = b1_load;
 
-  // stage 1: piece membership, literal counts and pattern phases
+  // piece membership, literal counts and pattern phases
   reg     [12:0] b1_lane;
   reg     [ 3:0] b1_js;
   reg     [ 4:0] b1_je;
@@ -179,7 +179,7 @@ module en_lzd_sel (
     end
   end
 
-  // stage 2: final source of every byte, fetch rows and macro conflicts
+  // final source of every byte, fetch rows and macro conflicts
   reg     [31:0] c_src;
   reg     [95:0] c_idx;
   reg     [ 1:0] c_m1_src [0:LANE-1];
