@@ -22,6 +22,13 @@ module en_lzd_lit (
   localparam [16:0] CHUNK = 17'd32;
   localparam [16:0] LIT_ROOM = 17'd192;
 
+  // run entry fields
+  localparam integer RUN_POS_A = 0;
+  localparam integer RUN_LEN_A = 17;
+  localparam integer RUN_POS_B = 34;
+  localparam integer RUN_LEN_B = 51;
+  localparam integer RUN_LAST = 68;
+
   // run queue
   wire        rq_valid;
   wire        rq_ready;
@@ -46,11 +53,11 @@ module en_lzd_lit (
       .count    (rq_count)
   );
 
-  wire [16:0] rq_pos_a = rq_data[16:0];
-  wire [16:0] rq_len_a = rq_data[33:17];
-  wire [16:0] rq_pos_b = rq_data[50:34];
-  wire [16:0] rq_len_b = rq_data[67:51];
-  wire rq_last = rq_data[68];
+  wire [16:0] rq_pos_a = rq_data[RUN_POS_A+:17];
+  wire [16:0] rq_len_a = rq_data[RUN_LEN_A+:17];
+  wire [16:0] rq_pos_b = rq_data[RUN_POS_B+:17];
+  wire [16:0] rq_len_b = rq_data[RUN_LEN_B+:17];
+  wire rq_last = rq_data[RUN_LAST];
   wire rq_has_a = (rq_len_a != 17'd0);
 
   // two short runs close together leave in one chunk

@@ -203,7 +203,8 @@ module en_lzd_parse (
   // pushes wait for room in both queues
   wire push_lit = go_lit && !l_zero;
   wire st_end = (pr_state == ST_END);
-  wire run_any = d_ok ? (d_ll1 != 4'd0 || d_ll2 != 4'd0) : (push_lit || st_end || (go_lit && l_final));
+  wire run_last = go_lit && l_final;
+  wire run_any = d_ok ? (d_ll1 != 4'd0 || d_ll2 != 4'd0) : (push_lit || st_end || run_last);
   wire room_ok = seg_ready && (run_ready || !run_any);
   wire stall = !room_ok && (go_match || push_lit || st_end);
   wire step = !stall;

@@ -30,6 +30,16 @@ module en_lzd_plan (
   localparam [1:0] SEG_MATCH = 2'd1;
   localparam [1:0] SEG_END = 2'd2;
 
+  // segment entry fields
+  localparam integer SEG_W = 38;
+  localparam integer KIND_HI = 1;
+  localparam integer LEN_LO = 2;
+  localparam integer LEN_HI = 18;
+  localparam integer OFF_LO = 19;
+  localparam integer OFF_HI = 34;
+  localparam integer ERR_LO = 35;
+  localparam integer ERR_HI = 37;
+
   // segment queue, three entries visible
   reg [37:0] sq_mem[0:DEPTH-1];
   reg [4:0] sq_count;
@@ -91,7 +101,7 @@ module en_lzd_plan (
   always @(posedge clk) begin
     for (entry = 0; entry < 4; entry = entry + 1) begin
       if (sq_in_valid[entry]) begin
-        sq_mem[sq_slot[entry]] <= sq_in_data[entry*38+:38];
+        sq_mem[sq_slot[entry]] <= sq_in_data[entry*SEG_W+:SEG_W];
       end
     end
   end
@@ -105,12 +115,18 @@ module en_lzd_plan (
   reg pl_part;
   reg pl_run;
 
-  wire [1:0] pl_k0 = sq_e0[1:0];
-  wire [1:0] pl_k1 = sq_e1[1:0];
-  wire [1:0] pl_k2 = sq_e2[1:0];
-  wire [16:0] pl_len0 = pl_part ? pl_rem : sq_e0[18:2];
-  wire [16:0] pl_len1 = sq_e1[18:2];
-  wire [16:0] pl_len2 = sq_e2[18:2];
+  wire [1:0] pl_k0 = sq_e0[KIND_HI:0];
+  wire [1:0] pl_k1 = sq_e1[KIND_HI:0];
+  wire [1:0] pl_k2 = sq_e2[KIND_HI:0];
+  wire [16:0] pl_len0 = pl_part ? pl_rem : sq_e0[LEN_HI:LEN_LO];
+  wire [16:0] pl_len1 = sq_e1[LEN_HI:LEN_LO];
+  wire [16:0] pl_len2 = sq_e2[LEN_HI:LEN_LO];
+  wire [15:0] pl_off0 = sq_e0[OFF_HI:OFF_LO];
+  wire [15:0] pl_off1 = sq_e1[OFF_HI:OFF_LO];
+  wire [15:0] pl_off2 = sq_e2[OFF_HI:OFF_LO];
+  wire [2:0] pl_err0 = sq_e0[ERR_HI:ERR_LO];
+  wire [2:0] pl_err1 = sq_e1[ERR_HI:ERR_LO];
+  wire [2:0] pl_err2 = sq_e2[ERR_HI:ERR_LO];
   wire [4:0] pl_room0 = 5'd16 - {1'b0, pl_out[3:0]};
 
   // pieces of the pass
@@ -211,21 +227,21 @@ module en_lzd_plan (
 
   always @(posedge clk) begin
     if (pl_go) begin
-      pass_lane  <= pl_out[16:4];
-      pass_js    <= pl_out[3:0];
-      pass_je    <= pl_j0 + pl_used;
-      pass_lit   <= pl_lit;
-      pass_nlit  <= pl_nlit;
-      pass_end   <= pl_end;
-      pass_err   <= pl_end1 ? sq_e1[37:35] : pl_end2 ? sq_e2[37:35] : sq_e0[37:35];
-      pass_m1v   <= pl_m0 || pl_m1 || pl_m2;
-      pass_m2v   <= (pl_m0 && (pl_m1 || pl_m2)) || (pl_m1 && pl_m2);
-      pass_m1j   <= pl_m0 ? pl_j0[3:0] : pl_m1 ? pl_j1 : pl_j2;
-      pass_m1c   <= pl_m0 ? pl_c0 : pl_m1 ? pl_c1 : pl_c2;
-      pass_m1off <= pl_m0 ? sq_e0[34:19] : pl_m1 ? sq_e1[34:19] : sq_e2[34:19];
-      pass_m2j   <= (pl_m0 && pl_m1) ? pl_j1 : pl_j2;
-      pass_m2c   <= (pl_m0 && pl_m1) ? pl_c1 : pl_c2;
-      pass_m2off <= (pl_m0 && pl_m1) ? sq_e1[34:19] : sq_e2[34:19];
+      pass_lane <= pl_out[16:4];
+      pass_js <= pl_out[3:0];
+      pass_je <= pl_j0 + pl_used;
+      pass_lit <= pl_lit;
+      pass_nlit <= pl_nlit;
+      pass_end <= pl_end;
+      pass_err <= pl_end1 ? pl_err1 : pl_end2 ? pl_err2 : pl_err0;
+      pass_m1v <= pl_m0 || pl_m1 || pl_m2;
+      pass_m2v <= (pl_m0 && (pl_m1 || pl_m2)) || (pl_m1 && pl_m2);
+      pass_m1j <= pl_m0 ? pl_j0[3:0] : pl_m1 ? pl_j1 : pl_j2;
+      pass_m1c <= pl_m0 ? pl_c0 : pl_m1 ? pl_c1 : pl_c2;
+      pass_m1off <= pl_m0 ? pl_off0 : pl_m1 ? pl_off1 : pl_off2;
+      pass_m2j <= (pl_m0 && pl_m1) ? pl_j1 : pl_j2;
+      pass_m2c <= (pl_m0 && pl_m1) ? pl_c1 : pl_c2;
+      pass_m2off <= (pl_m0 && pl_m1) ? pl_off1 : pl_off2;
     end
   end
 
