@@ -14,6 +14,7 @@ module en_lzd_chk (
     input logic         seg_ready,
     input logic         run_valid,
     input logic         run_ready,
+    input logic [ 68:0] run_data,
     input logic [ 11:0] in_count,
     input logic [ 11:0] in_retire,
     input logic [ 16:0] lit_fill,
@@ -155,6 +156,25 @@ module en_lzd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) run_valid |-> run_ready)
   else $error("en_lzd: literal run pushed without room");
 
+  // two runs of one entry leave as one chunk, so they must fit one
+  logic [16:0] run_pos_a;
+  logic [16:0] run_len_a;
+  logic [16:0] run_pos_b;
+  logic [16:0] run_len_b;
+  logic [16:0] run_end_b;
+
+  assign run_pos_a = run_data[16:0];
+  assign run_len_a = run_data[33:17];
+  assign run_pos_b = run_data[50:34];
+  assign run_len_b = run_data[67:51];
+  assign run_end_b = run_pos_b + run_len_b - 17'd1;
+
+  a_run_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_valid && run_len_a != 17'd0 && run_len_b != 17'd0 |->
+      run_len_a + run_len_b <= 17'd32 && run_end_b[16:5] <= run_pos_a[16:5] + 12'd1)
+  else $error("en_lzd: two literal runs of one entry do not fit one chunk");
+
   a_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n) in_count - in_retire <= 12'(IN_SLOTS))
   else $error("en_lzd: input ring holds more than %0d words", IN_SLOTS);
@@ -222,6 +242,7 @@ bind en_lzd en_lzd_chk u_chk (
     .seg_ready(seg_ready),
     .run_valid(run_valid),
     .run_ready(run_ready),
+    .run_data(run_data),
     .in_count(u_in.in_count),
     .in_retire(in_retire),
     .lit_fill(u_lit.lr_avail),

@@ -60,16 +60,9 @@ module en_lzd_lit (
   wire rq_last = rq_data[RUN_LAST];
   wire rq_has_a = (rq_len_a != 17'd0);
 
-  // two short runs close together leave in one chunk
-  wire [17:0] rq_len_ab = {1'b0, rq_len_a} + {1'b0, rq_len_b};
-  // verilator lint_off UNUSEDSIGNAL
-  // only the words of run ends are compared
-  wire [16:0] rq_end_b = rq_pos_b + rq_len_b - 17'd1;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [11:0] rq_word_b = rq_end_b[16:5];
-  wire [11:0] rq_word_a1 = rq_pos_a[16:5] + 12'd1;
-  wire        rq_pair = rq_has_a && (rq_len_b != 17'd0) && (rq_len_ab <= {1'b0, CHUNK}) &&
-      (rq_word_b <= rq_word_a1);
+  // the parser fills both runs of an entry only where they lie within two input words and hold
+  // 32 bytes at most, so such a pair always leaves as one chunk
+  wire rq_has_b = (rq_len_b != 17'd0);
 
   // chunk issue
   reg x_valid;
@@ -102,18 +95,16 @@ module en_lzd_lit (
   wire x_words = (x_chunk == 17'd0) || (x_end_word < in_words);
   wire x_go = x_valid && lr_room && x_words;
   wire x_finish = x_go && !x_big;
-  wire x_more = !x_pair && (x_next_len != 17'd0);
   wire [16:0] x_dest = lr_avail;
   wire [5:0] x_gap_b = x_next_pos[5:0] - {x_pos[5], 5'd0};
 
   wire x_cur = x_valid && (x_rem != 17'd0);
-  wire rq_any = rq_valid && (rq_has_a || rq_len_b != 17'd0);
+  wire rq_any = rq_valid && (rq_has_a || rq_has_b);
 
-  assign rq_ready = !x_valid || (x_finish && !x_more);
+  assign rq_ready = !x_valid || x_finish;
   assign ext_word = x_pos[8:5];
-  assign ext_need = x_cur || (x_valid && x_more) || rq_any;
-  assign ext_need_word = x_cur ? x_pos[16:5] : (x_valid && x_more) ? x_next_pos[16:5] :
-      rq_has_a ? rq_pos_a[16:5] : rq_pos_b[16:5];
+  assign ext_need = x_cur || rq_any;
+  assign ext_need_word = x_cur ? x_pos[16:5] : rq_has_a ? rq_pos_a[16:5] : rq_pos_b[16:5];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +122,7 @@ module en_lzd_lit (
     end else begin
       if (rq_valid && rq_ready) begin
         x_valid <= 1'b1;
-      end else if (x_finish && !x_more) begin
+      end else if (x_finish) begin
         x_valid <= 1'b0;
       end
       x2_valid <= x_go && (x_chunk != 17'd0) && !lit_discard;
@@ -141,7 +132,7 @@ module en_lzd_lit (
       if (x2_valid) begin
         lr_done <= x2_dest + {11'd0, x2_bytes};
       end
-      if (x_finish && !x_more && x_last) begin
+      if (x_finish && x_last) begin
         lr_closed <= 1'b1;
       end
     end
@@ -159,14 +150,9 @@ module en_lzd_lit (
       x_pos      <= rq_has_a ? rq_pos_a : rq_pos_b;
       x_rem      <= rq_has_a ? rq_len_a : rq_len_b;
       x_next_pos <= rq_pos_b;
-      x_next_len <= rq_has_a ? rq_len_b : 17'd0;
-      x_pair     <= rq_pair;
+      x_next_len <= rq_len_b;
+      x_pair     <= rq_has_a && rq_has_b;
       x_last     <= rq_last;
-    end else if (x_finish && x_more) begin
-      x_pos      <= x_next_pos;
-      x_rem      <= x_next_len;
-      x_next_len <= 17'd0;
-      x_pair     <= 1'b0;
     end else if (x_go) begin
       x_pos <= x_pos + x_chunk;
       x_rem <= x_rem - x_chunk;
