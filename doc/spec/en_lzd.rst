@@ -128,8 +128,8 @@ Literal stream
 ~~~~~~~~~~~~~~
 
 The extractor takes one run entry at a time and copies up to 32 bytes per cycle from the input ring
-into the literal ring at its fill point. Two runs of one entry that lie within two input words and
-hold 32 bytes at most leave as one chunk. A chunk is issued only while the literal ring has 64
+into the literal ring at its fill point. The two runs of an entry from a two-sequence cycle hold at
+most 28 bytes and lie within two input words, so they leave as one chunk. A chunk is issued only while the literal ring has 64
 bytes free, so the chunk in flight never overruns the passes that still read the ring.
 
 Passes
