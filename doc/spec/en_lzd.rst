@@ -227,14 +227,14 @@ Figure                      Target         Measured                         Meas
 =========================== ============== ================================ ======================
 output bytes per cycle      at least 13    15.21 to 15.29 (lowest block     ``lzd_rate``
 on 2:1 blocks                              15.21)
-clock at the slow corner,   480 MHz        met with 37 ps to spare          ``make synth``
-unit synthesis estimate     (2,083 ps)     (101,760 cells)                  on the unit
+clock at the slow corner,   480 MHz        met with 68 ps to spare          ``make synth``
+unit synthesis estimate     (2,083 ps)     (101,783 cells)                  on the unit
 =========================== ============== ================================ ======================
 
 The clock figure is the synthesis estimate of the unit alone, before placement, from
-``make synth TOP=en_lzd TOP_F=rtl/en_lzd.f``. Its latest paths are the planner's loop from the
-segment queue to the output position and the parser's loop from its position through the parse
-bytes.
+``make synth TOP=en_lzd TOP_F=rtl/en_lzd.f``. Its latest paths are the parser's loop from its
+position through the parse bytes and the planner's loop from the segment queue to the output
+position.
 
 On blocks of minimum-length sequences (``lzd_pairs``) the engine decodes 1.33 sequences per cycle
 on its slowest block.
