@@ -48,7 +48,8 @@ OPERATORS = [
     ("!", ""),
 ]
 # the tests that run against a mutant of each unit, as name patterns of scripts/run_tests.py
-TESTS = {"common": "common_", "en_lzc": "lzc_", "en_tier": "tier_", "top": "top_rs42_u4k"}
+TESTS = {"common": "common_", "en_lzc": "lzc_", "en_lzd": "lzd_", "en_tier": "tier_",
+         "top": "top_rs42_u4k"}
 CONTROL = re.compile(r"valid|ready|state|count|cnt|ptr|busy|err|last|grant|req|full|empty|"
                      r"credit|stall|done|start|pending|abort|_en\b|enable")
 SKIP = re.compile(r"^\s*(//|input|output|inout|localparam|parameter|`|wire\s|reg\s|integer\s|"
@@ -170,7 +171,8 @@ def run_row(row):
 
 def run(options):
     units = set(open(UNITS).read().split()) if os.path.exists(UNITS) else set()
-    rows = [r for r in read_table() if r["unit"] in units]
+    rows = [r for r in read_table() if r["unit"] in units
+            and (not options.unit or r["unit"] == options.unit)]
     if not rows:
         sys.exit("mutants: no rows for the units in dv/mutants/units.txt")
     waived = {}
@@ -241,7 +243,7 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw every row of this kind, to replace a row that left the table")
-    parser.add_argument("--unit", help="draw only from the lines of this unit, for its share")
+    parser.add_argument("--unit", help="draw or run only the rows of this unit")
     parser.add_argument("-j", "--jobs", type=int, default=4)
     options = parser.parse_args()
     {"draw": draw, "run": run, "prove": prove}[options.command](options)
