@@ -11,5 +11,6 @@ rtl/common/en_crc32c_32p.v
 rtl/common/en_gf_mul.v
 rtl/common/en_arb_rr.v
 rtl/common/en_arb_wrr.v
+rtl/common/en_onehot_mux.v
 rtl/common/en_pack.v
 rtl/common/en_realign.v

@@ -11,6 +11,7 @@ rtl/common/en_crc32c_32.v
 rtl/common/en_crc32c_32p.v
 rtl/common/en_gf_mul.v
 rtl/common/en_arb_rr.v
+rtl/common/en_onehot_mux.v
 rtl/common/en_arb_wrr.v
 rtl/common/en_pack.v
 rtl/common/en_realign.v
@@ -21,6 +22,7 @@ rtl/en_host/en_host.v
 rtl/en_dma/en_dma_split.v
 rtl/en_dma/en_dma_tagq.v
 rtl/en_dma/en_dma_rd_issue.v
+rtl/en_dma/en_dma_rd_buf.v
 rtl/en_dma/en_dma_rd_pack.v
 rtl/en_dma/en_dma_sgl.v
 rtl/en_dma/en_dma_wr.v

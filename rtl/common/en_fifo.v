@@ -75,7 +75,10 @@ module en_fifo #(
       reg [1:0] fifo_buf_count;
       reg [1:0] fifo_buf_head;
       reg [1:0] fifo_buf_tail;
-      reg [WIDTH-1:0] fifo_buf[0:2];
+      reg [WIDTH-1:0] fifo_buf_0;
+      reg [WIDTH-1:0] fifo_buf_1;
+      reg [WIDTH-1:0] fifo_buf_2;
+      reg [WIDTH-1:0] fifo_buf_head_data;
       wire [WIDTH-1:0] fifo_rd_data;
 
       // the output buffer has room for every read in flight, so out_ready never reaches the ram
@@ -135,14 +138,27 @@ module en_fifo #(
         end
       end
 
+      // the two-bit pointers also encode 3, which names no entry, so every select is spelled out
       always @(posedge clk) begin
         if (fifo_fetch_s1) begin
-          fifo_buf[fifo_buf_tail] <= fifo_rd_data;
+          case (fifo_buf_tail)
+            2'd0:    fifo_buf_0 <= fifo_rd_data;
+            2'd1:    fifo_buf_1 <= fifo_rd_data;
+            default: fifo_buf_2 <= fifo_rd_data;
+          endcase
         end
       end
 
+      always @* begin
+        case (fifo_buf_head)
+          2'd0:    fifo_buf_head_data = fifo_buf_0;
+          2'd1:    fifo_buf_head_data = fifo_buf_1;
+          default: fifo_buf_head_data = fifo_buf_2;
+        endcase
+      end
+
       assign out_valid = (fifo_buf_count != 2'd0);
-      assign out_data  = fifo_buf[fifo_buf_head];
+      assign out_data  = fifo_buf_head_data;
 
     end
   endgenerate

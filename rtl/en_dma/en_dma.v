@@ -6,7 +6,8 @@ module en_dma #(
     parameter         [RD_CLIENTS*CREDIT_W-1:0] RD_CREDITS = {RD_CLIENTS{8'd32}},
     parameter         [       WR_CLIENTS*4-1:0] WR_IDS     = {4'd2, 4'd1, 4'd0},
     parameter         [                    3:0] SGL_ID     = 4'd2,
-    parameter integer                           WR_STAGE   = 32
+    parameter integer                           WR_STAGE   = 32,
+    parameter integer                           RD_CAP     = 16
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -107,8 +108,13 @@ module en_dma #(
 
   localparam integer RC = RD_CLIENTS + 1;
   localparam integer RC_W = $clog2(RC);
-  localparam integer TQ_W = 25 + RC_W;
+  localparam integer SLOT_W = $clog2(EN_RD_OUTST);
+  localparam integer TQ_W = 10 + SLOT_W + RC_W;
+  localparam integer QUEUE_W = 29 + SLOT_W;
   localparam integer SGL_BEATS = 8;
+  localparam integer SGL_CAP = 4;
+  localparam [RC*8-1:0] CAPS = {SGL_CAP[7:0], {RD_CLIENTS{RD_CAP[7:0]}}};
+  localparam [RC*CREDIT_W-1:0] CREDITS = {SGL_BEATS[CREDIT_W-1:0], RD_CREDITS};
   localparam [2:0] AXI_SIZE_64 = 3'd6;
   localparam [1:0] AXI_BURST_INCR = 2'b01;
   localparam [3:0] AXI_CACHE = 4'b0011;
@@ -156,32 +162,49 @@ module en_dma #(
   assign rd_dat_eop   = all_dat_eop[RD_CLIENTS-1:0];
   assign rd_dat_err   = all_dat_err[RD_CLIENTS-1:0];
 
-  wire            tq_push_valid;
-  wire [     3:0] tq_push_id;
-  wire [TQ_W-1:0] tq_push_data;
-  wire            tq_push_ready;
-  wire [    15:0] tq_id_empty;
-  wire [     3:0] tq_look_id;
-  wire [TQ_W-1:0] tq_look_data;
-  wire            tq_pop;
-  wire            inj_valid;
-  wire            inj_last_unused;
-  wire            tq_look_valid_unused;
-  wire [     6:0] tq_count_unused;
-  wire            skid_overrun_unused;
-  wire [     6:0] sgl_bytes_unused = all_dat_bytes[RD_CLIENTS*7+:7];
-  wire [     3:0] inj_id;
-  wire            inj_take;
-  wire            rd_err_valid;
-  wire [     3:0] rd_err_job;
-  wire            rd_done_valid;
-  wire [     3:0] rd_done_job;
+  wire                  tq_push_valid;
+  wire [           3:0] tq_push_id;
+  wire [      TQ_W-1:0] tq_push_data;
+  wire                  tq_push_ready;
+  wire [          15:0] tq_id_empty;
+  wire [           3:0] tq_look_id;
+  wire [      TQ_W-1:0] tq_look_data;
+  wire                  tq_pop;
+  wire                  inj_valid;
+  wire                  inj_last_unused;
+  wire                  tq_look_valid_unused;
+  wire [           6:0] tq_count_unused;
+  wire                  skid_overrun_unused;
+  wire [           6:0] sgl_bytes_unused = all_dat_bytes[RD_CLIENTS*7+:7];
+  wire [           3:0] inj_id;
+  wire                  inj_take;
+  wire                  rd_err_valid;
+  wire [           3:0] rd_err_job;
+  wire                  rd_done_valid;
+  wire [           3:0] rd_done_job;
+  wire                  slot_ready;
+  wire [    SLOT_W-1:0] slot_id;
+  wire                  slot_take;
+  wire [        RC-1:0] queue_room;
+  wire [        RC-1:0] queue_push;
+  wire [RC*QUEUE_W-1:0] queue_data;
+  wire                  buf_valid;
+  wire [      RC_W-1:0] buf_client;
+  wire [           5:0] buf_lo;
+  wire [           6:0] buf_bytes;
+  wire                  buf_eop;
+  wire                  buf_err;
+  wire [         511:0] buf_data;
+  wire                  buf_done;
+  wire [           3:0] buf_job;
 
   en_dma_rd_issue #(
       .CLIENTS (RC),
       .CREDIT_W(CREDIT_W),
       .IDS     ({SGL_ID, RD_IDS}),
-      .CREDITS ({SGL_BEATS[CREDIT_W-1:0], RD_CREDITS}),
+      .CREDITS (CREDITS),
+      .SLOT_W  (SLOT_W),
+      .QUEUE_W (QUEUE_W),
       .TQ_W    (TQ_W)
   ) u_rd_issue (
       .clk          (clk),
@@ -193,8 +216,13 @@ module en_dma #(
       .cmd_job      (all_cmd_job),
       .cmd_tagged   (all_cmd_tagged),
       .cmd_eop      ({sgl_rd_eop, rd_cmd_eop}),
-      .credit_ret   ({sgl_credit, rd_credit}),
       .job_err      (job_err),
+      .slot_ready   (slot_ready),
+      .slot_id      (slot_id),
+      .slot_take    (slot_take),
+      .queue_room   (queue_room),
+      .queue_push   (queue_push),
+      .queue_data   (queue_data),
       .tq_push_valid(tq_push_valid),
       .tq_push_id   (tq_push_id),
       .tq_push_data (tq_push_data),
@@ -230,10 +258,16 @@ module en_dma #(
       .tag_count (tq_count_unused)
   );
 
-  en_dma_rd_pack #(
-      .CLIENTS(RC),
-      .TQ_W   (TQ_W)
-  ) u_rd_pack (
+  en_dma_rd_buf #(
+      .CLIENTS (RC),
+      .CREDIT_W(CREDIT_W),
+      .CREDITS (CREDITS),
+      .CAPS    (CAPS),
+      .SLOTS   (EN_RD_OUTST),
+      .SLOT_W  (SLOT_W),
+      .QUEUE_W (QUEUE_W),
+      .TQ_W    (TQ_W)
+  ) u_rd_buf (
       .clk         (clk),
       .rst_n       (rst_n),
       .m_axi_rid   (m_axi_rid),
@@ -247,13 +281,45 @@ module en_dma #(
       .tq_look_id  (tq_look_id),
       .tq_look_data(tq_look_data),
       .tq_pop      (tq_pop),
+      .slot_ready  (slot_ready),
+      .slot_id     (slot_id),
+      .slot_take   (slot_take),
+      .queue_push  (queue_push),
+      .queue_data  (queue_data),
+      .queue_room  (queue_room),
+      .credit_ret  ({sgl_credit, rd_credit}),
+      .err_valid   (rd_err_valid),
+      .err_job     (rd_err_job),
+      .out_valid   (buf_valid),
+      .out_client  (buf_client),
+      .out_lo      (buf_lo),
+      .out_bytes   (buf_bytes),
+      .out_eop     (buf_eop),
+      .out_err     (buf_err),
+      .out_data    (buf_data),
+      .out_done    (buf_done),
+      .out_job     (buf_job)
+  );
+
+  en_dma_rd_pack #(
+      .CLIENTS(RC)
+  ) u_rd_pack (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (buf_valid),
+      .in_client   (buf_client),
+      .in_lo       (buf_lo),
+      .in_bytes    (buf_bytes),
+      .in_eop      (buf_eop),
+      .in_err      (buf_err),
+      .in_data     (buf_data),
+      .in_done     (buf_done),
+      .in_job      (buf_job),
       .dat_valid   (all_dat_valid),
       .dat_data    (all_dat_data),
       .dat_bytes   (all_dat_bytes),
       .dat_eop     (all_dat_eop),
       .dat_err     (all_dat_err),
-      .err_valid   (rd_err_valid),
-      .err_job     (rd_err_job),
       .done_valid  (rd_done_valid),
       .done_job    (rd_done_job),
       .skid_overrun(skid_overrun_unused)

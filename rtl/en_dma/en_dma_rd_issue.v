@@ -3,59 +3,67 @@ module en_dma_rd_issue #(
     parameter integer                        CREDIT_W = 8,
     parameter         [       CLIENTS*4-1:0] IDS      = {4'd2, 4'd6, 4'd5, 4'd4, 4'd3, 4'd1, 4'd0},
     parameter         [CLIENTS*CREDIT_W-1:0] CREDITS  = {CLIENTS{8'd32}},
-    parameter integer                        TQ_W     = 25 + $clog2(CLIENTS)
+    parameter integer                        SLOT_W   = 6,
+    parameter integer                        QUEUE_W  = 29 + SLOT_W,
+    parameter integer                        TQ_W     = 10 + SLOT_W + $clog2(CLIENTS)
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire [   CLIENTS-1:0] cmd_valid,
-    output wire [   CLIENTS-1:0] cmd_ready,
-    input  wire [CLIENTS*64-1:0] cmd_addr,
-    input  wire [CLIENTS*24-1:0] cmd_len,
-    input  wire [ CLIENTS*4-1:0] cmd_job,
-    input  wire [   CLIENTS-1:0] cmd_tagged,
-    input  wire [   CLIENTS-1:0] cmd_eop,
-    input  wire [   CLIENTS-1:0] credit_ret,
-    input  wire [          15:0] job_err,
-    output wire                  tq_push_valid,
-    output wire [           3:0] tq_push_id,
-    output wire [      TQ_W-1:0] tq_push_data,
-    input  wire                  tq_push_ready,
-    input  wire [          15:0] tq_id_empty,
-    output reg                   inj_valid,
-    output wire [           3:0] inj_id,
-    output wire                  inj_last,
-    input  wire                  inj_take,
-    output wire [           3:0] m_axi_arid,
-    output wire [          63:0] m_axi_araddr,
-    output wire [           7:0] m_axi_arlen,
-    output wire                  m_axi_arvalid,
-    input  wire                  m_axi_arready
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [        CLIENTS-1:0] cmd_valid,
+    output wire [        CLIENTS-1:0] cmd_ready,
+    input  wire [     CLIENTS*64-1:0] cmd_addr,
+    input  wire [     CLIENTS*24-1:0] cmd_len,
+    input  wire [      CLIENTS*4-1:0] cmd_job,
+    input  wire [        CLIENTS-1:0] cmd_tagged,
+    input  wire [        CLIENTS-1:0] cmd_eop,
+    input  wire [               15:0] job_err,
+    input  wire                       slot_ready,
+    input  wire [         SLOT_W-1:0] slot_id,
+    output wire                       slot_take,
+    input  wire [        CLIENTS-1:0] queue_room,
+    output wire [        CLIENTS-1:0] queue_push,
+    output wire [CLIENTS*QUEUE_W-1:0] queue_data,
+    output wire                       tq_push_valid,
+    output wire [                3:0] tq_push_id,
+    output wire [           TQ_W-1:0] tq_push_data,
+    input  wire                       tq_push_ready,
+    input  wire [               15:0] tq_id_empty,
+    output reg                        inj_valid,
+    output wire [                3:0] inj_id,
+    output wire                       inj_last,
+    input  wire                       inj_take,
+    output wire [                3:0] m_axi_arid,
+    output wire [               63:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready
 );
 
   localparam integer CL_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
   localparam integer META_W = 6;
   localparam integer AR_W = 4 + 58 + 4;
+  localparam integer SEL_W = CL_W + 4 + 58 + 4 + 4 + 1 + 1;
 
   // burst descriptors ready for arbitration
-  reg  [         CLIENTS-1:0] desc_valid;
-  reg  [      CLIENTS*58-1:0] desc_beat;
-  reg  [       CLIENTS*4-1:0] desc_count;
-  reg  [       CLIENTS*6-1:0] desc_lo;
-  reg  [       CLIENTS*7-1:0] desc_hi;
-  reg  [         CLIENTS-1:0] desc_last;
-  reg  [         CLIENTS-1:0] desc_eop;
-  reg  [       CLIENTS*4-1:0] desc_job;
-  reg  [         CLIENTS-1:0] desc_tagged;
-  reg  [       CLIENTS*5-1:0] desc_out;
-  reg  [       CLIENTS*6-1:0] pack_pos;
-  reg  [CLIENTS*CREDIT_W-1:0] credit;
+  reg  [      CLIENTS-1:0] desc_valid;
+  reg  [   CLIENTS*58-1:0] desc_beat;
+  reg  [    CLIENTS*4-1:0] desc_count;
+  reg  [    CLIENTS*6-1:0] desc_lo;
+  reg  [    CLIENTS*7-1:0] desc_hi;
+  reg  [      CLIENTS-1:0] desc_last;
+  reg  [      CLIENTS-1:0] desc_eop;
+  reg  [    CLIENTS*4-1:0] desc_job;
+  reg  [      CLIENTS-1:0] desc_tagged;
+  reg  [    CLIENTS*5-1:0] desc_out;
+  reg  [    CLIENTS*6-1:0] pack_pos;
 
-  wire [         CLIENTS-1:0] issue_req;
-  wire [         CLIENTS-1:0] issue_grant;
-  wire [         CLIENTS-1:0] desc_fail;
-  wire                        issue = |issue_req;
-  wire [         CLIENTS-1:0] issue_hot = issue_grant & issue_req;
-  wire                        ar_ready;
+  wire [      CLIENTS-1:0] issue_req;
+  wire [      CLIENTS-1:0] issue_grant;
+  wire [      CLIENTS-1:0] desc_fail;
+  wire                     issue = |issue_req;
+  wire [      CLIENTS-1:0] issue_hot = issue_grant & issue_req;
+  wire                     ar_ready;
+  wire [CLIENTS*SEL_W-1:0] sel_in;
 
   genvar c;
   generate
@@ -127,9 +135,8 @@ module en_dma_rd_issue #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          desc_valid[c]                <= 1'b0;
-          pack_pos[c*6+:6]             <= 6'd0;
-          credit[c*CREDIT_W+:CREDIT_W] <= CREDITS[c*CREDIT_W+:CREDIT_W];
+          desc_valid[c]    <= 1'b0;
+          pack_pos[c*6+:6] <= 6'd0;
         end else begin
           if (split_valid && split_ready) begin
             desc_valid[c]    <= 1'b1;
@@ -137,9 +144,6 @@ module en_dma_rd_issue #(
           end else if (issue_hot[c]) begin
             desc_valid[c] <= 1'b0;
           end
-          credit[c*CREDIT_W+:CREDIT_W] <= credit[c*CREDIT_W+:CREDIT_W] +
-              {{(CREDIT_W - 1) {1'b0}}, credit_ret[c]} -
-              (issue_hot[c] ? {{(CREDIT_W - 5) {1'b0}}, desc_out[c*5+:5]} : {CREDIT_W{1'b0}});
         end
       end
 
@@ -159,9 +163,34 @@ module en_dma_rd_issue #(
 
       // a failed job's burst is served locally, once its id has nothing outstanding
       assign desc_fail[c] = desc_tagged[c] && job_err[desc_job[c*4+:4]];
-      assign issue_req[c] = desc_valid[c] && tq_push_ready && !inj_valid &&
-          (credit[c*CREDIT_W+:CREDIT_W] >= {{(CREDIT_W - 5) {1'b0}}, desc_out[c*5+:5]}) &&
-          (desc_fail[c] ? tq_id_empty[IDS[c*4+:4]] : ar_ready);
+      assign issue_req[c] = desc_valid[c] && tq_push_ready && slot_ready && queue_room[c] &&
+          !inj_valid && (desc_fail[c] ? tq_id_empty[IDS[c*4+:4]] : ar_ready);
+
+      // burst entry of the client's drain queue
+      assign queue_push[c] = issue_hot[c];
+      assign queue_data[c*QUEUE_W+:QUEUE_W] = {
+        desc_out[c*5+:5],
+        desc_tagged[c],
+        desc_job[c*4+:4],
+        desc_last[c],
+        desc_eop[c],
+        desc_hi[c*7+:7],
+        desc_lo[c*6+:6],
+        desc_count[c*4+:4],
+        slot_id
+      };
+
+      // fields for the tag and the address channel
+      localparam [CL_W-1:0] INDEX = c;
+      assign sel_in[c*SEL_W+:SEL_W] = {
+        INDEX,
+        IDS[c*4+:4],
+        desc_beat[c*58+:58],
+        desc_count[c*4+:4],
+        desc_job[c*4+:4],
+        desc_tagged[c],
+        desc_fail[c]
+      };
     end
   endgenerate
 
@@ -176,46 +205,22 @@ module en_dma_rd_issue #(
   );
 
   // granted descriptor
-  reg     [CL_W-1:0] sel_client;
-  reg     [     3:0] sel_id;
-  reg     [    57:0] sel_beat;
-  reg     [     3:0] sel_count;
-  reg     [     5:0] sel_lo;
-  reg     [     6:0] sel_hi;
-  reg                sel_last;
-  reg                sel_eop;
-  reg     [     3:0] sel_job;
-  reg                sel_tagged;
-  reg                sel_fail;
-  integer            k;
-  always @* begin
-    sel_client = {CL_W{1'b0}};
-    sel_id     = 4'd0;
-    sel_beat   = 58'd0;
-    sel_count  = 4'd0;
-    sel_lo     = 6'd0;
-    sel_hi     = 7'd0;
-    sel_last   = 1'b0;
-    sel_eop    = 1'b0;
-    sel_job    = 4'd0;
-    sel_tagged = 1'b0;
-    sel_fail   = 1'b0;
-    for (k = 0; k < CLIENTS; k = k + 1) begin
-      if (issue_grant[k]) begin
-        sel_client = sel_client | k[CL_W-1:0];
-        sel_id     = sel_id | IDS[k*4+:4];
-        sel_beat   = sel_beat | desc_beat[k*58+:58];
-        sel_count  = sel_count | desc_count[k*4+:4];
-        sel_lo     = sel_lo | desc_lo[k*6+:6];
-        sel_hi     = sel_hi | desc_hi[k*7+:7];
-        sel_last   = sel_last | desc_last[k];
-        sel_eop    = sel_eop | desc_eop[k];
-        sel_job    = sel_job | desc_job[k*4+:4];
-        sel_tagged = sel_tagged | desc_tagged[k];
-        sel_fail   = sel_fail | desc_fail[k];
-      end
-    end
-  end
+  wire [CL_W-1:0] sel_client;
+  wire [     3:0] sel_id;
+  wire [    57:0] sel_beat;
+  wire [     3:0] sel_count;
+  wire [     3:0] sel_job;
+  wire            sel_tagged;
+  wire            sel_fail;
+
+  en_onehot_mux #(
+      .N    (CLIENTS),
+      .WIDTH(SEL_W)
+  ) u_sel (
+      .sel (issue_grant),
+      .data(sel_in),
+      .out ({sel_client, sel_id, sel_beat, sel_count, sel_job, sel_tagged, sel_fail})
+  );
 
   // address channel
   wire [AR_W-1:0] ar_out;
@@ -242,9 +247,8 @@ module en_dma_rd_issue #(
   // burst tag
   assign tq_push_valid = issue;
   assign tq_push_id = sel_id;
-  assign tq_push_data = {
-    sel_client, sel_lo, sel_hi, sel_count, sel_eop, sel_last, sel_job, sel_tagged, sel_fail
-  };
+  assign tq_push_data = {sel_client, slot_id, sel_count, sel_job, sel_tagged, sel_fail};
+  assign slot_take = issue;
 
   // zero beats of a local burst
   reg [3:0] inj_left;

@@ -1,146 +1,39 @@
 module en_dma_rd_pack #(
     parameter integer CLIENTS = 7,
-    parameter integer TQ_W    = 25 + $clog2(CLIENTS)
+    parameter integer CL_W    = (CLIENTS > 1) ? $clog2(CLIENTS) : 1
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
-    input  wire [            3:0] m_axi_rid,
-    input  wire [          511:0] m_axi_rdata,
-    input  wire [            1:0] m_axi_rresp,
-    input  wire                   m_axi_rvalid,
-    output reg                    m_axi_rready,
-    input  wire                   inj_valid,
-    input  wire [            3:0] inj_id,
-    output wire                   inj_take,
-    output wire [            3:0] tq_look_id,
-    input  wire [       TQ_W-1:0] tq_look_data,
-    output wire                   tq_pop,
+    input  wire                   in_valid,
+    input  wire [       CL_W-1:0] in_client,
+    input  wire [            5:0] in_lo,
+    input  wire [            6:0] in_bytes,
+    input  wire                   in_eop,
+    input  wire                   in_err,
+    input  wire [          511:0] in_data,
+    input  wire                   in_done,
+    input  wire [            3:0] in_job,
     output reg  [    CLIENTS-1:0] dat_valid,
     output reg  [CLIENTS*512-1:0] dat_data,
     output reg  [  CLIENTS*7-1:0] dat_bytes,
     output reg  [    CLIENTS-1:0] dat_eop,
     output reg  [    CLIENTS-1:0] dat_err,
-    output reg                    err_valid,
-    output reg  [            3:0] err_job,
     output reg                    done_valid,
     output reg  [            3:0] done_job,
     output wire                   skid_overrun
 );
 
-  localparam integer CL_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
-
-  // tag fields
-  localparam integer TQ_LOCAL = 0;
-  localparam integer TQ_TAGGED = 1;
-  localparam integer TQ_JOB = 2;
-  localparam integer TQ_LAST = 6;
-  localparam integer TQ_EOP = 7;
-  localparam integer TQ_COUNT = 8;
-  localparam integer TQ_HI = 12;
-  localparam integer TQ_LO = 19;
-  localparam integer TQ_CLIENT = 25;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_rready <= 1'b0;
-    end else begin
-      m_axi_rready <= 1'b1;
-    end
-  end
-
-  // s1: capture r or a local beat
-  wire         r_take = m_axi_rvalid && m_axi_rready;
-  wire         rresp_low_unused = m_axi_rresp[0];
-  reg          s1_valid;
-  reg  [  3:0] s1_id;
-  reg          s1_err;
-  reg  [511:0] s1_data;
-
-  assign inj_take = inj_valid && !r_take;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= r_take || inj_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_id   <= r_take ? m_axi_rid : inj_id;
-    s1_err  <= r_take ? m_axi_rresp[1] : 1'b1;
-    s1_data <= m_axi_rdata;
-  end
-
-  // s2: burst tag of the beat
-  reg  [     3:0] beat_index                                 [0:15];
-  wire [     3:0] s1_index = beat_index[s1_id];
-  wire [     3:0] tag_count = tq_look_data[TQ_COUNT+:4];
-  wire            tag_local = tq_look_data[TQ_LOCAL];
-  wire            tag_tagged = tq_look_data[TQ_TAGGED];
-  wire [     3:0] tag_job = tq_look_data[TQ_JOB+:4];
-  wire [     6:0] tag_hi = tq_look_data[TQ_HI+:7];
-  wire [     5:0] tag_lo = tq_look_data[TQ_LO+:6];
-  wire [CL_W-1:0] tag_client = tq_look_data[TQ_CLIENT+:CL_W];
-  wire            s1_final = (s1_index == tag_count);
-  wire            s1_bad = s1_err || tag_local;
-  wire [     5:0] s1_lo = (s1_index == 4'd0) ? tag_lo : 6'd0;
-  wire [     6:0] s1_hi = s1_final ? tag_hi : 7'd64;
-
-  assign tq_look_id = s1_id;
-  assign tq_pop     = s1_valid && s1_final;
-
-  reg                s2_valid;
-  reg     [CL_W-1:0] s2_client;
-  reg     [     5:0] s2_lo;
-  reg     [     6:0] s2_bytes;
-  reg                s2_eop;
-  reg                s2_err;
-  reg     [   511:0] s2_data;
-  reg                s2_done;
-  reg     [     3:0] s2_job;
-
-  integer            i;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid  <= 1'b0;
-      err_valid <= 1'b0;
-      s2_done   <= 1'b0;
-      for (i = 0; i < 16; i = i + 1) begin
-        beat_index[i] <= 4'd0;
-      end
-    end else begin
-      s2_valid  <= s1_valid;
-      err_valid <= s1_valid && s1_err && tag_tagged && !tag_local;
-      s2_done   <= s1_valid && s1_final && tag_tagged && tq_look_data[TQ_LAST];
-      if (s1_valid) begin
-        beat_index[s1_id] <= s1_final ? 4'd0 : (s1_index + 4'd1);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_client <= tag_client;
-    s2_lo     <= s1_lo;
-    s2_bytes  <= s1_hi - {1'b0, s1_lo};
-    s2_eop    <= s1_final && tq_look_data[TQ_EOP];
-    s2_err    <= s1_bad;
-    s2_data   <= s1_bad ? 512'd0 : s1_data;
-    err_job   <= tag_job;
-    s2_job    <= tag_job;
-  end
-
   // s3: packing position of the client
   reg     [CLIENTS*6-1:0] pack_pos;
-  reg     [          5:0] s2_pos;
+  reg     [          5:0] in_pos;
   integer                 source;
   always @* begin
-    s2_pos = 6'd0;
+    in_pos = 6'd0;
     for (source = 0; source < CLIENTS; source = source + 1) begin
-      if (s2_client == source[CL_W-1:0]) s2_pos = pack_pos[source*6+:6];
+      if (in_client == source[CL_W-1:0]) in_pos = pack_pos[source*6+:6];
     end
   end
-  wire [     6:0] s2_sum = {1'b0, s2_pos} + s2_bytes;
+  wire [     6:0] in_sum = {1'b0, in_pos} + in_bytes;
 
   reg             s3_valid;
   reg  [CL_W-1:0] s3_client;
@@ -159,26 +52,26 @@ module en_dma_rd_pack #(
       s3_done  <= 1'b0;
       pack_pos <= {(CLIENTS * 6) {1'b0}};
     end else begin
-      s3_valid <= s2_valid;
-      s3_done  <= s2_done;
-      if (s2_valid) begin
-        pack_pos[s2_client*6+:6] <= s2_eop ? 6'd0 : s2_sum[5:0];
+      s3_valid <= in_valid;
+      s3_done  <= in_done;
+      if (in_valid) begin
+        pack_pos[in_client*6+:6] <= in_eop ? 6'd0 : in_sum[5:0];
       end
     end
   end
 
   integer lane;
   always @(posedge clk) begin
-    s3_client <= s2_client;
-    s3_shift  <= s2_pos - s2_lo;
+    s3_client <= in_client;
+    s3_shift  <= in_pos - in_lo;
     for (lane = 0; lane < 64; lane = lane + 1) begin
-      s3_keep[lane] <= (lane[5:0] < s2_pos);
+      s3_keep[lane] <= (lane[5:0] < in_pos);
     end
-    s3_sum  <= s2_sum;
-    s3_eop  <= s2_eop;
-    s3_err  <= s2_err;
-    s3_data <= s2_data;
-    s3_job  <= s2_job;
+    s3_sum  <= in_sum;
+    s3_eop  <= in_eop;
+    s3_err  <= in_err;
+    s3_data <= in_data;
+    s3_job  <= in_job;
   end
 
   // s4: rotate the beat to its lanes

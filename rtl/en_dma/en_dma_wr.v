@@ -49,29 +49,31 @@ module en_dma_wr #(
   localparam integer WQ_DEPTH = 8;
   localparam integer WOUT_DEPTH = 4;
   localparam integer WOUT_W = 512 + 64 + 1;
+  localparam integer SEL_W = CL_W + 4 + 58 + 4 + 6 + 7 + 1 + 4 + 1 + 1;
 
-  wire [    CLIENTS-1:0] issue_req;
-  wire [    CLIENTS-1:0] issue_grant;
-  wire [    CLIENTS-1:0] issue_hot = issue_grant & issue_req;
-  wire                   issue = |issue_req;
-  wire [    CLIENTS-1:0] desc_fail;
-  wire                   aw_ready;
-  wire                   tq_push_ready;
-  wire [           15:0] tq_id_empty;
+  wire [      CLIENTS-1:0] issue_req;
+  wire [      CLIENTS-1:0] issue_grant;
+  wire [      CLIENTS-1:0] issue_hot = issue_grant & issue_req;
+  wire                     issue = |issue_req;
+  wire [      CLIENTS-1:0] desc_fail;
+  wire                     aw_ready;
+  wire                     tq_push_ready;
+  wire [             15:0] tq_id_empty;
+  wire [CLIENTS*SEL_W-1:0] sel_in;
 
-  wire [ CLIENTS*58-1:0] desc_beat;
-  wire [  CLIENTS*4-1:0] desc_count;
-  wire [  CLIENTS*6-1:0] desc_lo;
-  wire [  CLIENTS*7-1:0] desc_hi;
-  wire [    CLIENTS-1:0] desc_last;
-  wire [  CLIENTS*4-1:0] desc_job;
-  wire [    CLIENTS-1:0] desc_tagged;
+  wire [   CLIENTS*58-1:0] desc_beat;
+  wire [    CLIENTS*4-1:0] desc_count;
+  wire [    CLIENTS*6-1:0] desc_lo;
+  wire [    CLIENTS*7-1:0] desc_hi;
+  wire [      CLIENTS-1:0] desc_last;
+  wire [    CLIENTS*4-1:0] desc_job;
+  wire [      CLIENTS-1:0] desc_tagged;
 
   // w engine controls per client
-  wire [    CLIENTS-1:0] ram_rd_en;
-  wire [    CLIENTS-1:0] skip_en;
-  wire [            4:0] skip_beats;
-  wire [CLIENTS*512-1:0] ram_rd_data;
+  wire [      CLIENTS-1:0] ram_rd_en;
+  wire [      CLIENTS-1:0] skip_en;
+  wire [              4:0] skip_beats;
+  wire [  CLIENTS*512-1:0] ram_rd_data;
 
   genvar c;
   generate
@@ -249,6 +251,20 @@ module en_dma_wr #(
       assign desc_fail[c] = desc_tagged[c] && job_err[desc_job[c*4+:4]];
       assign issue_req[c] = desc_valid && (staged_count >= issue_beats) && aw_ready &&
           (desc_fail[c] ? tq_id_empty[IDS[c*4+:4]] : tq_push_ready);
+
+      localparam [CL_W-1:0] INDEX = c;
+      assign sel_in[c*SEL_W+:SEL_W] = {
+        INDEX,
+        IDS[c*4+:4],
+        desc_beat[c*58+:58],
+        desc_count[c*4+:4],
+        desc_lo[c*6+:6],
+        desc_hi[c*7+:7],
+        desc_last[c],
+        desc_job[c*4+:4],
+        desc_tagged[c],
+        desc_fail[c]
+      };
     end
   endgenerate
 
@@ -262,43 +278,37 @@ module en_dma_wr #(
       .advance(issue)
   );
 
-  reg     [CL_W-1:0] sel_client;
-  reg     [     3:0] sel_id;
-  reg     [    57:0] sel_beat;
-  reg     [     3:0] sel_count;
-  reg     [     5:0] sel_lo;
-  reg     [     6:0] sel_hi;
-  reg                sel_last;
-  reg     [     3:0] sel_job;
-  reg                sel_tagged;
-  reg                sel_fail;
-  integer            k;
-  always @* begin
-    sel_client = {CL_W{1'b0}};
-    sel_id     = 4'd0;
-    sel_beat   = 58'd0;
-    sel_count  = 4'd0;
-    sel_lo     = 6'd0;
-    sel_hi     = 7'd0;
-    sel_last   = 1'b0;
-    sel_job    = 4'd0;
-    sel_tagged = 1'b0;
-    sel_fail   = 1'b0;
-    for (k = 0; k < CLIENTS; k = k + 1) begin
-      if (issue_grant[k]) begin
-        sel_client = sel_client | k[CL_W-1:0];
-        sel_id     = sel_id | IDS[k*4+:4];
-        sel_beat   = sel_beat | desc_beat[k*58+:58];
-        sel_count  = sel_count | desc_count[k*4+:4];
-        sel_lo     = sel_lo | desc_lo[k*6+:6];
-        sel_hi     = sel_hi | desc_hi[k*7+:7];
-        sel_last   = sel_last | desc_last[k];
-        sel_job    = sel_job | desc_job[k*4+:4];
-        sel_tagged = sel_tagged | desc_tagged[k];
-        sel_fail   = sel_fail | desc_fail[k];
-      end
-    end
-  end
+  // granted descriptor
+  wire [CL_W-1:0] sel_client;
+  wire [     3:0] sel_id;
+  wire [    57:0] sel_beat;
+  wire [     3:0] sel_count;
+  wire [     5:0] sel_lo;
+  wire [     6:0] sel_hi;
+  wire            sel_last;
+  wire [     3:0] sel_job;
+  wire            sel_tagged;
+  wire            sel_fail;
+
+  en_onehot_mux #(
+      .N    (CLIENTS),
+      .WIDTH(SEL_W)
+  ) u_sel (
+      .sel(issue_grant),
+      .data(sel_in),
+      .out({
+        sel_client,
+        sel_id,
+        sel_beat,
+        sel_count,
+        sel_lo,
+        sel_hi,
+        sel_last,
+        sel_job,
+        sel_tagged,
+        sel_fail
+      })
+  );
 
   // outstanding bursts per id
   wire [TQ_W-1:0] tq_look_data;

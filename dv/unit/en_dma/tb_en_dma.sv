@@ -569,16 +569,16 @@ module tb_en_dma;
   end
 
   always @(posedge clk) begin
-    if (debug > 1 && dut.u_rd_pack.s2_valid)
+    if (debug > 1 && dut.u_rd_pack.in_valid)
       $display(
           "%0d: s2 client %0d lo %0d bytes %0d eop %0d err %0d pos %0d",
           cycle,
-          dut.u_rd_pack.s2_client,
-          dut.u_rd_pack.s2_lo,
-          dut.u_rd_pack.s2_bytes,
-          dut.u_rd_pack.s2_eop,
-          dut.u_rd_pack.s2_err,
-          dut.u_rd_pack.s2_pos
+          dut.u_rd_pack.in_client,
+          dut.u_rd_pack.in_lo,
+          dut.u_rd_pack.in_bytes,
+          dut.u_rd_pack.in_eop,
+          dut.u_rd_pack.in_err,
+          dut.u_rd_pack.in_pos
       );
     if (debug > 1 && rvalid)
       $display("%0d: r id %0d resp %0d last %0d data %h", cycle, rid, rresp, rlast, rdata);
