@@ -17,10 +17,12 @@ Structure
 Module            Contents
 ================= ==================================================================================
 en_dma            top level, constant AXI fields, walker and job wiring
-en_dma_rd_issue   per-client command FIFO and burst splitter, credit stage, round-robin arbiter, AR
-                  queue and the zero-beat source for failed jobs
-en_dma_rd_pack    R capture, tag lookup, per-client packing position, byte rotation, merge with the
-                  client's residue and the client outputs
+en_dma_rd_issue   per-client command FIFO and burst splitter, packed-beat count, round-robin arbiter,
+                  AR queue and the zero-beat source for failed jobs
+en_dma_rd_buf     R capture, tag lookup, read buffer of 64 burst slots, drain queues, credits and
+                  the drain arbiter
+en_dma_rd_pack    per-client packing position, byte rotation, merge with the client's residue and
+                  the client outputs
 en_dma_wr         write command split, data staging, round-robin arbiter, AW queue, W engine and
                   B handling
 en_dma_split      burst splitter shared by the read and write paths
@@ -51,12 +53,15 @@ RD_CREDITS   32 each initial credit of each read client, client 0 in the low bit
 WR_IDS       2,1,0   AXI ID of each write client
 SGL_ID       2       AXI ID of the walker
 WR_STAGE     32      staging depth per write client in 64-byte beats
+RD_CAP       16      read bursts a client may hold in the read buffer, from issue until its last beat
+                     is drained
 ============ ======= ===============================================================================
 
 A burst can complete one packed beat more than it reads, so a client whose credit is below 17 gets
 bursts of at most credit - 1 beats, and every credit must be at least 2. The walker has 8 credits
-of its own. en_top can add clients by widening the vectors, for example the
-en_get clients with IDs 7 to 15.
+and a cap of 4 bursts of its own. en_top can add clients by widening the vectors, for example the
+en_get clients with IDs 7 to 15. The descriptor selects of the read and write arbiters use the
+common one-hot multiplexer ``en_onehot_mux``.
 
 Ports
 -----
@@ -145,23 +150,45 @@ stage works out how many packed beats the burst will complete. Each client keeps
 position, the byte lane at which its next byte will land. For a burst of n bytes the count is
 floor((position + n) / 64), plus one if the burst ends a packet on a partial beat.
 
-A client may issue when its credit covers that count, a tag is free and the AR queue has room. A
-round-robin arbiter picks one client per cycle, the client's credit drops by the count and its
-credit rises by one for every ``rd_credit`` pulse. Because the count is exact, a client never
-holds more beats than its initial credit. ``m_axi_rready`` is high from the first cycle after
-reset, and returning data never stalls. Large credits are needed for bandwidth only. A client
-that reads one beat per cycle at a memory latency of L cycles needs about L + 16 credits.
+A client may issue a burst when a slot of the read buffer is free, the client holds fewer than
+RD_CAP bursts, a tag is free and the AR queue has room. A round-robin arbiter picks one client per
+cycle. The client's credit plays no part in the issue, so a slow client can keep up to RD_CAP
+bursts outstanding and the read clients together reach 64. ``m_axi_rready`` is high from the first
+cycle after reset, and returning data never stalls.
 
-One packer serves every read client, because the beats of different IDs interleave on R. A
-client's packing state is only its position and a 64-byte residue, so the byte rotator exists
-once. The return path has five stages. The R beat is registered, then the head tag of its ID gives the
-client, the byte range of the beat and the end flags. The third stage reads and advances the
-client's packing position, the fourth rotates the beat so its first byte lands at that position,
-and the fifth merges the rotated beat with the client's residue. A beat is emitted whenever the
-residue fills up, and at the end of a packet the remainder is emitted with ``rd_dat_eop``. A beat
-that ends a packet past a full beat emits two beats in one cycle, so every client has one spare
-output register. Arrivals for one client never exceed one more than the cycles they span, so the
-spare is always enough. The first beat reaches ``rd_dat`` five cycles after its R beat.
+The read buffer holds one slot of 16 beats for every burst, 64 slots and 64 KiB in all. A burst
+takes its slot at issue, and the slot number travels in its tag and in an entry of the client's
+drain queue, which keeps the client's bursts in issue order with their byte range, end flags and
+packed-beat count. An R beat is registered, the head tag of its ID gives the slot and the beat's
+place in it, and the beat is written in the next cycle. Responses of one ID arrive in issue order
+and every client has one ID, so a client's beats land in the order in which they leave. Each
+client therefore counts landed and drained beats, and its next beat is in the buffer whenever the
+two counts differ.
+
+The buffer is four en_ram_sp banks of 256 x 512 bits, and beat i of a slot is placed in bank i mod
+4. A landing beat is always written. The drain arbiter picks, per cycle, one client whose next beat
+has landed and does not sit in the bank being written, and reads that beat. Before the first beat
+of a burst leaves, the client's credit must cover the burst's packed-beat count, which is then
+subtracted, and the credit rises by one for every ``rd_credit`` pulse. Because the count is exact,
+a client never holds more beats than its initial credit. A slot is freed when the last beat of its
+burst has been read. The buffer holds the data in flight, so a credit only sets how far a client
+takes beats ahead of its own consumer. A client that reads one beat per cycle at a memory latency of
+L cycles needs about L / 16 + 1 bursts of cap.
+
+Slots held by one client are freed only as that client returns credit. A client whose consumer
+waits on another client's reads can therefore be held up only while other clients hold every slot.
+With RD_CAP at 16, the four source streams together reach 64 slots, and any three of them leave
+at least 16 slots for the fourth.
+
+One packer serves every read client. A client's packing state is only its position and a 64-byte
+residue, so the byte rotator exists once. After the buffer read, the packing stage reads and
+advances the client's packing position, the next stage rotates the beat so its first byte lands at
+that position, and the last merges the rotated beat with the client's residue. A beat is emitted
+whenever the residue fills up, and at the end of a packet the remainder is emitted with
+``rd_dat_eop``. A beat that ends a packet past a full beat emits two beats in one cycle, so every
+client has one spare output register. The buffer sends at most one beat per cycle, so the spare is
+always enough. When the client has credit and the bank is free, the first beat reaches ``rd_dat``
+eight cycles after its R beat.
 
 Writes
 ------
@@ -201,8 +228,8 @@ is accepted, and while the walker still has reads of the job to queue.
 SLVERR or DECERR on a tagged burst, or a ``split_short`` pulse, sets the job's error flag until the
 next ``job_start``. Untagged commands never mark a job. From then on en_dma issues no burst of the
 failed job on the bus. Once the client's ID has nothing outstanding, a read burst of the job is
-served locally with zero beats flagged err, through the same tags and packing and under the same
-credit rule, so the client sees the same beat count and eop as with real data. The arbiter issues
+served locally with zero beats flagged err, through the same tags, slots and packing and under the
+same credit rule, so the client sees the same beat count and eop as with real data. The arbiter issues
 no read burst while local beats are pending, so R gaps appear for them. A write burst of the job
 waits for its staged data and for its ID to have nothing outstanding, skips its staged beats and
 completes its command with err. Data returned with an error response is replaced by zeros and
@@ -215,6 +242,9 @@ Memories
 Memory          Size                             Implementation
 =============== ================================ ==============================================
 write staging   3 x 32 x 512 bits                en_ram_1r1w, one per write client
+read buffer     64 x 16 x 512 bits               4 x en_ram_sp (8 x fakeram7_256x256)
+beat errors     64 x 16 bits                     flops
+drain queues    7 x 16 x 35 bits                 en_fifo (flops), 4 entries for the walker
 read residue    7 x 512 bits                     flops
 burst tags      2 x 64 entries                   flops
 walker beats    8 x 386 bits                     en_fifo (flops)
@@ -246,6 +276,9 @@ Requirements
   commands receives at least 0.9 beats per cycle.
 - REQ-DMA-014: with a fixed memory latency of 120 cycles and no stalls, two write clients streaming
   4 KiB commands reach at least 0.85 W beats per cycle while the reads of REQ-DMA-013 run.
+- REQ-DMA-015: a read burst is issued whenever a buffer slot and a tag are free and its client holds
+  fewer than RD_CAP bursts, whatever the client's credit, so read clients that consume slowly reach
+  64 read bursts outstanding at a memory latency of 400 cycles.
 - REQ-DMA-020: a write of more than 32 bytes starting 64-byte aligned, or of up to 32 bytes inside
   one 64-byte line, writes exactly its bytes, and ``wstrb`` is clear on every other lane.
 - REQ-DMA-021: ``wr_done_valid`` pulses once per write command, in command order per client, and
@@ -279,8 +312,10 @@ memory with a configurable latency, random ready deassertion, out-of-order respo
 with interleaved beats, and SLVERR and DECERR by address range. It checks every byte against the
 memory model, every burst for length, alignment, 4 KiB crossing and the outstanding limits, and the
 final error flag of every job. The checker ``en_dma_chk`` binds the handshake, burst shape, credit,
-order and busy rules as assertions, and ``en_dma_tagq_chk`` compares every tag lookup with a
-reference queue per ID.
+order and busy rules as assertions, ``en_dma_tagq_chk`` compares every tag lookup with a
+reference queue per ID, and ``en_dma_rd_buf_chk`` checks that a slot is taken only while free and
+freed only while taken, that busy slots match the bursts in the drain queues, and that no bank is
+read and written in one cycle.
 
 ========== ============================================================================
 Test       Scenario
@@ -293,6 +328,8 @@ perf       latency 120, no stalls, REQ-DMA-013 and REQ-DMA-014
 slow       latency 100 to 220 cycles, 40% stalls, slow credit return
 fast       latency 1 to 4 cycles, no stalls
 deep       latency 300 to 500 cycles with small commands, so 64 reads and 64 writes are in flight
+slots      latency 400, 16 KiB reads on every client, 30% credit return, fails below 64 reads
+           outstanding (REQ-DMA-015)
 ========== ============================================================================
 
 The proof in ``formal/en_dma`` runs en_dma_tagq with 4 tags, 2 IDs and 1-bit data. One ID and

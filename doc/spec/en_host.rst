@@ -306,8 +306,21 @@ Drain bound
 
 - REQ-HOST-018: when the DMA and the units answer at once, a queue with DRAIN set or ENABLE clear
   has no job in flight 28 cycles later. This is proved by bounded model checking to a depth of 64
-  cycles from reset for QUEUES = 8 and SLOTS = 2, which covers every drain that starts by cycle 36,
-  and checked in simulation with a bound of 20000 cycles.
+  cycles from reset for QUEUES = 8 and SLOTS = 2, which covers every drain that starts by cycle 36.
+
+With a real memory the time to drain grows with the work ahead of the queue's last job. When DRAIN
+is set or ENABLE is cleared, let J be the number of jobs in flight in the block, W the sum of their
+len fields in bytes and L the memory latency in cycles, the largest of reads and writes including
+any jitter. Jobs pass en_split, en_merge and en_stripe in admission order, so every job that can
+delay the queue's jobs is among the J. This is the bound of REQ-CALL-030.
+
+- REQ-HOST-019: a queue with DRAIN set or ENABLE clear has no job in flight
+  D = 8,192 + 8 * J * L + W / 4 cycles later, with J, W and L taken when the drain starts.
+
+The eight latencies per job cover the SQ fetch, free-ring refill, list fetch and first source read
+and the B responses of the shard, parity, record and CQ writes, taken one after another. W / 4
+allows half the rate of one compressor. ``en_host_chk`` computes D in the first cycle of every drain
+with jobs in flight. It takes L from the plusarg ``+latency``, and 120 without it.
 
 Timing
 ------

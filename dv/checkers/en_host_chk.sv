@@ -1,6 +1,6 @@
 module en_host_chk #(
     parameter int QUEUES = 64,
-    parameter int DRAIN_BOUND = 20000
+    parameter int MEM_LATENCY = 120
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +29,10 @@ module en_host_chk #(
     input logic adm_ready,
     input logic [3:0] adm_job,
     input logic [63:0] adm_sgl,
+    input logic [31:0] adm_len,
+    input logic job_start_valid,
+    input logic [3:0] job_start_job,
+    input logic [15:0] cpl_slot_free,
     input logic [QUEUES-1:0] cfg_q_drain,
     input logic [QUEUES-1:0] cfg_q_enable,
     input logic [QUEUES*5-1:0] sts_q_inflight,
@@ -36,7 +40,6 @@ module en_host_chk #(
 );
 
   logic forward_open;
-  int   drain_count  [QUEUES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) forward_open <= 1'b0;
@@ -98,18 +101,63 @@ module en_host_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sts_jobs <= 5'd16)
   else $error("en_host: %0d jobs in flight", sts_jobs);
 
-  // a drained or disabled queue empties within the bound
+  // drain bound from the work in flight
+  localparam longint DrainBase = 8192;
+  localparam longint DrainTrips = 8;
+  localparam longint DrainBytesPerCycle = 4;
+
+  longint latency;
+  longint job_len[16];
+  longint work_bytes;
+  longint work_jobs;
+  longint drain_bound;
+  longint drain_count[QUEUES];
+  longint drain_limit[QUEUES];
+
+  initial begin
+    if (!$value$plusargs("latency=%d", latency)) latency = MEM_LATENCY;
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_start_valid) job_len[job_start_job] <= 0;
+    if (adm_valid && adm_ready) job_len[adm_job] <= longint'(adm_len);
+  end
+
+  always_comb begin
+    work_bytes = 0;
+    work_jobs  = 0;
+    for (int j = 0; j < 16; j++) begin
+      if (!cpl_slot_free[j]) begin
+        work_bytes += job_len[j];
+        work_jobs++;
+      end
+    end
+    drain_bound = DrainBase + work_jobs * DrainTrips * latency + work_bytes / DrainBytesPerCycle;
+  end
+
   for (genvar q = 0; q < QUEUES; q++) begin : g_drain
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) drain_count[q] <= 0;
-      else if ((cfg_q_drain[q] || !cfg_q_enable[q]) && sts_q_inflight[q*5+:5] != 5'd0)
+      if (!rst_n) begin
+        drain_count[q] <= 0;
+        drain_limit[q] <= 0;
+      end else if ((cfg_q_drain[q] || !cfg_q_enable[q]) && sts_q_inflight[q*5+:5] != 5'd0) begin
         drain_count[q] <= drain_count[q] + 1;
-      else drain_count[q] <= 0;
+        if (drain_count[q] == 0) drain_limit[q] <= drain_bound;
+      end else begin
+        drain_count[q] <= 0;
+      end
     end
 
     a_drain_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) drain_count[q] < DRAIN_BOUND)
-    else $error("en_host: queue %0d still has jobs %0d cycles after drain", q, DRAIN_BOUND);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_count[q] == 0 || drain_count[q] < drain_limit[q])
+    else
+      $error(
+          "en_host: queue %0d still has jobs %0d cycles after drain (bound %0d)",
+          q,
+          drain_count[q],
+          drain_limit[q]
+      );
   end
 
 endmodule
@@ -117,35 +165,39 @@ endmodule
 bind en_host en_host_chk #(
     .QUEUES(QUEUES)
 ) u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .treg_valid    (treg_valid),
-    .treg_done     (treg_done),
-    .creg_valid    (creg_valid),
-    .creg_done     (creg_done),
-    .rd_cmd_valid  (rd_cmd_valid),
-    .rd_cmd_ready  (rd_cmd_ready),
-    .rd_cmd_addr   (rd_cmd_addr),
-    .wr_cmd_valid  (wr_cmd_valid),
-    .wr_cmd_ready  (wr_cmd_ready),
-    .wr_cmd_addr   (wr_cmd_addr),
-    .wr_cmd_len    (wr_cmd_len),
-    .wr_dat_valid  (wr_dat_valid),
-    .wr_dat_ready  (wr_dat_ready),
-    .wr_dat_data   (wr_dat_data),
-    .adm_valid     (adm_valid),
-    .adm_ready     (adm_ready),
-    .adm_job       (adm_job),
-    .adm_sgl       (adm_sgl),
-    .cfg_q_drain   (cfg_q_drain),
-    .cfg_q_enable  (cfg_q_enable),
-    .sts_q_inflight(sts_q_inflight),
-    .sts_jobs      (sts_jobs)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .treg_valid     (treg_valid),
+    .treg_done      (treg_done),
+    .creg_valid     (creg_valid),
+    .creg_done      (creg_done),
+    .rd_cmd_valid   (rd_cmd_valid),
+    .rd_cmd_ready   (rd_cmd_ready),
+    .rd_cmd_addr    (rd_cmd_addr),
+    .wr_cmd_valid   (wr_cmd_valid),
+    .wr_cmd_ready   (wr_cmd_ready),
+    .wr_cmd_addr    (wr_cmd_addr),
+    .wr_cmd_len     (wr_cmd_len),
+    .wr_dat_valid   (wr_dat_valid),
+    .wr_dat_ready   (wr_dat_ready),
+    .wr_dat_data    (wr_dat_data),
+    .adm_valid      (adm_valid),
+    .adm_ready      (adm_ready),
+    .adm_job        (adm_job),
+    .adm_sgl        (adm_sgl),
+    .adm_len        (adm_len),
+    .job_start_valid(job_start_valid),
+    .job_start_job  (job_start_job),
+    .cpl_slot_free  (cpl_slot_free),
+    .cfg_q_drain    (cfg_q_drain),
+    .cfg_q_enable   (cfg_q_enable),
+    .sts_q_inflight (sts_q_inflight),
+    .sts_jobs       (sts_jobs)
 );

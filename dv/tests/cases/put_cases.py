@@ -520,8 +520,8 @@ def msi():
     return case
 
 
-def disable_inflight(length=16384):
-    case = Case("disable_inflight", "a queue disabled while its jobs have many reads in flight")
+def disable_inflight(length=1 << 20):
+    case = Case("disable_inflight", "a queue disabled while its jobs have 64 reads in flight")
     basic(case, 8, 3, 2, buffers=80, size=4)
     for index in range(6):
         case.put(0, gen.gen_2to1(length, 2400 + index))
@@ -530,7 +530,7 @@ def disable_inflight(length=16384):
     # disable with three jobs reading, then ring the doorbell for three more
     page = 0x1000
     case.wait(page + 0x38, 0x1F00, 3 << 8)
-    case.wait_reads(6)
+    case.wait_reads(64)
     case.reg(page + 0x14, 0)
     case.check(page + 0x38, 0x1F04, 3 << 8)
     case.doorbell(0)

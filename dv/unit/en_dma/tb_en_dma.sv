@@ -1,4 +1,4 @@
-// covers: REQ-DMA-001 REQ-DMA-002 REQ-DMA-003 REQ-DMA-004 REQ-DMA-005 REQ-DMA-006 REQ-DMA-007 REQ-DMA-008 REQ-DMA-010 REQ-DMA-011 REQ-DMA-012 REQ-DMA-013 REQ-DMA-014 REQ-DMA-020 REQ-DMA-021 REQ-DMA-022 REQ-DMA-023 REQ-DMA-030 REQ-DMA-031 REQ-DMA-040 REQ-DMA-041 REQ-DMA-042 REQ-DMA-043 REQ-DMA-044 REQ-DMA-045 REQ-DMA-050
+// covers: REQ-DMA-001 REQ-DMA-002 REQ-DMA-003 REQ-DMA-004 REQ-DMA-005 REQ-DMA-006 REQ-DMA-007 REQ-DMA-008 REQ-DMA-010 REQ-DMA-011 REQ-DMA-012 REQ-DMA-013 REQ-DMA-014 REQ-DMA-015 REQ-DMA-020 REQ-DMA-021 REQ-DMA-022 REQ-DMA-023 REQ-DMA-030 REQ-DMA-031 REQ-DMA-040 REQ-DMA-041 REQ-DMA-042 REQ-DMA-043 REQ-DMA-044 REQ-DMA-045 REQ-DMA-050
 module tb_en_dma;
 
   localparam int RdClients = 6;
@@ -14,6 +14,7 @@ module tb_en_dma;
   localparam int ModeClean = 1;
   localparam int ModeSmall = 2;
   localparam int ModePerf = 3;
+  localparam int ModeWide = 4;
 
   logic                     clk;
   logic                     rst_n;
@@ -262,6 +263,7 @@ module tb_en_dma;
   int credit_pct;
   int valid_pct;
   int short_job;
+  int peak_min;
   bit short_sent = 0;
   int errors = 0;
   longint cycle = 0;
@@ -308,7 +310,7 @@ module tb_en_dma;
         left_in_packet--;
         shape = $urandom_range(99);
         if (mode == ModeSmall) r.len = $urandom_range(80, 1);
-        else if (mode == ModePerf) r.len = 16384;
+        else if (mode == ModePerf || mode == ModeWide) r.len = 16384;
         else if (shape < 40) r.len = $urandom_range(64, 1);
         else if (shape < 80) r.len = $urandom_range(600, 1);
         else if (shape < 95) r.len = $urandom_range(5000, 1);
@@ -771,6 +773,7 @@ module tb_en_dma;
     if (!$value$plusargs("err=%d", err_pct)) err_pct = 4;
     if (!$value$plusargs("credit=%d", credit_pct)) credit_pct = 70;
     if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 70;
+    if (!$value$plusargs("peak=%d", peak_min)) peak_min = 0;
     void'($value$plusargs("lat_min=%d", mem.lat_min));
     void'($value$plusargs("lat_max=%d", mem.lat_max));
     if ($value$plusargs("stall=%d", mem.ar_stall_pct)) begin
@@ -961,7 +964,9 @@ module tb_en_dma;
         fail($sformatf("job %0d err %0d expected %0d", j, job_err[j], fails[j]));
     end
     if (mem.errors != 0) fail($sformatf("%0d memory protocol errors", mem.errors));
-    if (mode == ModeClean || mode == ModePerf) begin
+    if (mem.reads_max < peak_min)
+      fail($sformatf("read bursts outstanding peaked at %0d, below %0d", mem.reads_max, peak_min));
+    if (mode == ModeClean || mode == ModePerf || mode == ModeWide) begin
       if (err_beats + err_dones + err_segs != 0 || job_err != 0) fail("error seen in a clean run");
     end
     $display("reads max %0d, writes max %0d outstanding, %0d r beats, %0d w beats, %0d cycles",
