@@ -165,8 +165,9 @@ and every client has one ID, so a client's beats land in the order in which they
 client therefore counts landed and drained beats, and its next beat is in the buffer whenever the
 two counts differ.
 
-The buffer is four en_ram_sp banks of 256 x 512 bits, and beat i of a slot is placed in bank i mod
-4. A landing beat is always written. The drain arbiter picks, per cycle, one client whose next beat
+The buffer is four en_ram_sp banks of 256 x 512 bits. Beat i of slot s is placed in bank
+(i + s) mod 4, so the beats of a burst and the single beats of short bursts spread over the banks.
+A landing beat is always written. The drain arbiter picks, per cycle, one client whose next beat
 has landed and does not sit in the bank being written, and reads that beat. Before the first beat
 of a burst leaves, the client's credit must cover the burst's packed-beat count, which is then
 subtracted, and the credit rises by one for every ``rd_credit`` pulse. Because the count is exact,

@@ -19,7 +19,7 @@ module en_dma_rd_buf_chk #(
     input logic               w_valid,
     input logic [        1:0] w_bank,
     input logic               drain,
-    input logic [        3:0] pick_beat
+    input logic [        1:0] pick_bank
 );
 
   default clocking cb @(posedge clk);
@@ -48,13 +48,14 @@ module en_dma_rd_buf_chk #(
   else $error("en_dma_rd_buf: %0d slots busy for %0d queued bursts", $countones(slot_busy), held);
 
   a_push_one :
-  assert property ($onehot0(queue_push) && (queue_push & ~queue_room) == '0 &&
-                   (|queue_push == slot_take))
+  assert property ($onehot0(
+      queue_push
+  ) && (queue_push & ~queue_room) == '0 && (|queue_push == slot_take))
   else $error("en_dma_rd_buf: burst pushed without room or slot");
 
   // a landing beat and a drained beat never share a bank
   a_bank_free :
-  assert property (w_valid && drain |-> w_bank != pick_beat[1:0])
+  assert property (w_valid && drain |-> w_bank != pick_bank)
   else $error("en_dma_rd_buf: read and write of bank %0d in one cycle", w_bank);
 
   a_grant :
@@ -84,5 +85,5 @@ bind en_dma_rd_buf en_dma_rd_buf_chk #(
     .w_valid     (w_valid),
     .w_bank      (w_bank),
     .drain       (drain),
-    .pick_beat   (pick_beat)
+    .pick_bank   (pick_bank)
 );

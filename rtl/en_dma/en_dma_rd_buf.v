@@ -47,7 +47,7 @@ module en_dma_rd_buf #(
   localparam integer BANK_W = $clog2(BANK_DEPTH);
   localparam integer BEAT_W = SLOT_W + 4;
   localparam integer COUNT_W = 12;
-  localparam integer PICK_W = CL_W + SLOT_W + 4 + 6 + 7 + 1 + 1 + 4;
+  localparam integer PICK_W = CL_W + SLOT_W + 4 + 2 + 6 + 7 + 1 + 1 + 4;
 
   // tag fields
   localparam integer TQ_LOCAL = 0;
@@ -141,7 +141,7 @@ module en_dma_rd_buf #(
   end
 
   always @(posedge clk) begin
-    w_bank   <= s1_index[1:0];
+    w_bank   <= s1_index[1:0] + tag_slot[1:0];
     w_addr   <= {tag_slot, s1_index[3:2]};
     w_beat   <= {tag_slot, s1_index};
     w_err    <= s1_bad;
@@ -210,7 +210,8 @@ module en_dma_rd_buf #(
       wire              first = (beat == 4'd0);
       wire              credit_ok = !first || (credit >= {{(CREDIT_W - 5) {1'b0}}, head_out});
       wire              landed = (arrived != drained);
-      wire              bank_busy = w_valid && (w_bank == beat[1:0]);
+      wire [       1:0] bank = beat[1:0] + head_slot[1:0];
+      wire              bank_busy = w_valid && (w_bank == bank);
 
       assign drain_final[c] = (beat == head_count);
       assign drain_req[c] = head_valid && landed && credit_ok && !bank_busy;
@@ -218,6 +219,7 @@ module en_dma_rd_buf #(
         INDEX,
         head_slot,
         beat,
+        bank,
         first ? head_lo : 6'd0,
         drain_final[c] ? head_hi : 7'd64,
         drain_final[c] && head_eop,
@@ -260,6 +262,7 @@ module en_dma_rd_buf #(
   wire [  CL_W-1:0] pick_client;
   wire [SLOT_W-1:0] pick_slot;
   wire [       3:0] pick_beat;
+  wire [       1:0] pick_bank;
   wire [       5:0] pick_lo;
   wire [       6:0] pick_hi;
   wire              pick_eop;
@@ -270,9 +273,19 @@ module en_dma_rd_buf #(
       .N    (CLIENTS),
       .WIDTH(PICK_W)
   ) u_pick (
-      .sel (drain_grant),
+      .sel(drain_grant),
       .data(pick_in),
-      .out ({pick_client, pick_slot, pick_beat, pick_lo, pick_hi, pick_eop, pick_done, pick_job})
+      .out({
+        pick_client,
+        pick_slot,
+        pick_beat,
+        pick_bank,
+        pick_lo,
+        pick_hi,
+        pick_eop,
+        pick_done,
+        pick_job
+      })
   );
 
   wire                 release_slot = |(drain_grant & drain_final);
@@ -317,14 +330,14 @@ module en_dma_rd_buf #(
     end
   end
 
-  // beat buffer, banked by beat so a landing beat and a drained beat rarely meet
+  // beat buffer, banked by beat and slot so a landing beat and a drained beat rarely meet
   wire [BANKS*512-1:0] bank_rdata;
 
   genvar b;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire write_here = w_valid && (w_bank == b);
-      wire read_here = drain && (pick_beat[1:0] == b);
+      wire read_here = drain && (pick_bank == b);
 
       en_ram_sp #(
           .WIDTH(512),
@@ -367,7 +380,7 @@ module en_dma_rd_buf #(
   end
 
   always @(posedge clk) begin
-    d1_bank   <= pick_beat[1:0];
+    d1_bank   <= pick_bank;
     d1_beat   <= {pick_slot, pick_beat};
     d1_client <= pick_client;
     d1_lo     <= pick_lo;
