@@ -144,6 +144,13 @@ module en_host_chk #(
         drain_count[q] <= drain_count[q] + 1;
         if (drain_count[q] == 0) drain_limit[q] <= drain_bound;
       end else begin
+        if (drain_count[q] != 0)
+          $display(
+              "en_host: queue %0d drained in %0d cycles, bound %0d",
+              q,
+              drain_count[q],
+              drain_limit[q]
+          );
         drain_count[q] <= 0;
       end
     end
