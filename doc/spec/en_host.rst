@@ -320,7 +320,8 @@ delay the queue's jobs is among the J. This is the bound of REQ-CALL-030.
 The eight latencies per job cover the SQ fetch, free-ring refill, list fetch and first source read
 and the B responses of the shard, parity, record and CQ writes, taken one after another. W / 4
 allows half the rate of one compressor. ``en_host_chk`` computes D in the first cycle of every drain
-with jobs in flight. It takes L from the plusarg ``+latency``, and 120 without it.
+with jobs in flight. It learns a job's len at admission, so D rises when one of the J jobs is
+admitted after the drain has started. L comes from the plusarg ``+latency``, and is 120 without it.
 
 Timing
 ------

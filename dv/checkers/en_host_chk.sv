@@ -108,11 +108,9 @@ module en_host_chk #(
 
   longint latency;
   longint job_len[16];
-  longint work_bytes;
-  longint work_jobs;
-  longint drain_bound;
   longint drain_count[QUEUES];
   longint drain_limit[QUEUES];
+  logic [15:0] drain_jobs[QUEUES];
 
   initial begin
     if (!$value$plusargs("latency=%d", latency)) latency = MEM_LATENCY;
@@ -123,26 +121,28 @@ module en_host_chk #(
     if (adm_valid && adm_ready) job_len[adm_job] <= longint'(adm_len);
   end
 
-  always_comb begin
-    work_bytes = 0;
-    work_jobs  = 0;
-    for (int j = 0; j < 16; j++) begin
-      if (!cpl_slot_free[j]) begin
-        work_bytes += job_len[j];
-        work_jobs++;
-      end
-    end
-    drain_bound = DrainBase + work_jobs * DrainTrips * latency + work_bytes / DrainBytesPerCycle;
-  end
+  // a job fetched but not yet admitted adds its len once it is admitted
+  function automatic longint bound_of(logic [15:0] jobs);
+    longint bytes = 0;
+    for (int j = 0; j < 16; j++) if (jobs[j]) bytes += job_len[j];
+    return DrainBase + $countones(jobs) * DrainTrips * latency + bytes / DrainBytesPerCycle;
+  endfunction
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_drain
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         drain_count[q] <= 0;
         drain_limit[q] <= 0;
+        drain_jobs[q]  <= '0;
       end else if ((cfg_q_drain[q] || !cfg_q_enable[q]) && sts_q_inflight[q*5+:5] != 5'd0) begin
         drain_count[q] <= drain_count[q] + 1;
-        if (drain_count[q] == 0) drain_limit[q] <= drain_bound;
+        if (drain_count[q] == 0) begin
+          drain_jobs[q]  <= ~cpl_slot_free;
+          drain_limit[q] <= bound_of(~cpl_slot_free);
+        end else begin
+          drain_jobs[q] <= drain_jobs[q] & ~cpl_slot_free;
+          if (bound_of(drain_jobs[q]) > drain_limit[q]) drain_limit[q] <= bound_of(drain_jobs[q]);
+        end
       end else begin
         if (drain_count[q] != 0)
           $display(
