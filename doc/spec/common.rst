@@ -28,6 +28,7 @@ en_crc32c_adv              state term of a CRC32C update (used by the three abov
 en_gf_mul                  GF(2^8) multiplier, polynomial 0x11D
 en_arb_rr                  round-robin arbiter
 en_arb_wrr                 weighted round-robin arbiter
+en_onehot_mux              selects one of N words by a one-hot select
 en_pack                    byte packer, variable-length input words to full output words
 en_realign                 moves a payload that starts at any lane of a beat to lane 0
 ========================== ===============================================================
@@ -330,6 +331,23 @@ advance  in    1             the granted requester was served in this cycle
   max(weight, 1) cycles with advance high, after which the pointer moves past it.
 - REQ-COM-055: when the en_arb_wrr holder drops its request, the grant goes to the first requester
   after the holder in cyclic order, and the holder's count starts again at its next grant.
+
+One-hot multiplexer
+-------------------
+
+en_onehot_mux is combinational. Its output is the OR of every input word whose select bit is set,
+so it is one AND-OR level per bit and needs no encoder. A user drives it with an arbiter's grant.
+
+====== ===== ========= ===========================================
+Port   Dir   Width     Description
+====== ===== ========= ===========================================
+sel    in    N         one-hot or zero
+data   in    N x WIDTH word i at bits i x WIDTH upwards
+out    out   WIDTH     the selected word, zero when sel is zero
+====== ===== ========= ===========================================
+
+- REQ-COM-080: en_onehot_mux out equals word i of data when sel has only bit i set, and zero when
+  sel is zero.
 
 Byte packer
 -----------
