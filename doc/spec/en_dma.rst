@@ -280,6 +280,8 @@ Requirements
 - REQ-DMA-015: a read burst is issued whenever a buffer slot and a tag are free and its client holds
   fewer than RD_CAP bursts, whatever the client's credit, so read clients that consume slowly reach
   64 read bursts outstanding at a memory latency of 400 cycles.
+- REQ-DMA-016: a read client that returns no credit holds at most RD_CAP slots, and the reads of the
+  other clients and the walker complete meanwhile.
 - REQ-DMA-020: a write of more than 32 bytes starting 64-byte aligned, or of up to 32 bytes inside
   one 64-byte line, writes exactly its bytes, and ``wstrb`` is clear on every other lane.
 - REQ-DMA-021: ``wr_done_valid`` pulses once per write command, in command order per client, and
@@ -331,6 +333,8 @@ fast       latency 1 to 4 cycles, no stalls
 deep       latency 300 to 500 cycles with small commands, so 64 reads and 64 writes are in flight
 slots      latency 400, 16 KiB reads on every client, 30% credit return, fails below 64 reads
            outstanding (REQ-DMA-015)
+hold       as slots, with client 3 returning no credit for 150,000 cycles, by which time every
+           other client and the walker must have all their data (REQ-DMA-016)
 ========== ============================================================================
 
 The proof in ``formal/en_dma`` runs en_dma_tagq with 4 tags, 2 IDs and 1-bit data. One ID and

@@ -1,4 +1,4 @@
-// covers: REQ-DMA-001 REQ-DMA-002 REQ-DMA-003 REQ-DMA-004 REQ-DMA-005 REQ-DMA-006 REQ-DMA-007 REQ-DMA-008 REQ-DMA-010 REQ-DMA-011 REQ-DMA-012 REQ-DMA-013 REQ-DMA-014 REQ-DMA-015 REQ-DMA-020 REQ-DMA-021 REQ-DMA-022 REQ-DMA-023 REQ-DMA-030 REQ-DMA-031 REQ-DMA-040 REQ-DMA-041 REQ-DMA-042 REQ-DMA-043 REQ-DMA-044 REQ-DMA-045 REQ-DMA-050
+// covers: REQ-DMA-001 REQ-DMA-002 REQ-DMA-003 REQ-DMA-004 REQ-DMA-005 REQ-DMA-006 REQ-DMA-007 REQ-DMA-008 REQ-DMA-010 REQ-DMA-011 REQ-DMA-012 REQ-DMA-013 REQ-DMA-014 REQ-DMA-015 REQ-DMA-016 REQ-DMA-020 REQ-DMA-021 REQ-DMA-022 REQ-DMA-023 REQ-DMA-030 REQ-DMA-031 REQ-DMA-040 REQ-DMA-041 REQ-DMA-042 REQ-DMA-043 REQ-DMA-044 REQ-DMA-045 REQ-DMA-050
 module tb_en_dma;
 
   localparam int RdClients = 6;
@@ -264,6 +264,8 @@ module tb_en_dma;
   int valid_pct;
   int short_job;
   int peak_min;
+  int hold_client;
+  int hold_cycles;
   bit short_sent = 0;
   int errors = 0;
   longint cycle = 0;
@@ -519,7 +521,7 @@ module tb_en_dma;
     if (rst_n) begin
       for (int c = 0; c < RdClients; c++) begin
         rd_credit[c] <= 0;
-        if (held[c] > 0 && pick(credit_pct)) begin
+        if (held[c] > 0 && pick(credit_pct) && !(c == hold_client && cycle < hold_cycles)) begin
           held[c]--;
           rd_credit[c] <= 1;
         end
@@ -750,6 +752,21 @@ module tb_en_dma;
         end
       end
       if (sgl_cmd_valid && sgl_cmd_ready) busy_due[sgl_cmd_job] = 1;
+
+      // a client that returns no credit must not hold up the others
+      if (hold_client >= 0 && cycle == hold_cycles) begin
+        for (int c = 0; c < RdClients; c++) begin
+          if (c != hold_client && expect_rd[c].size() != 0)
+            fail($sformatf(
+                 "client %0d still waits for %0d bytes while client %0d holds its credit",
+                 c,
+                 expect_rd[c].size(),
+                 hold_client
+                 ));
+        end
+        if (sgl_index < scmds.size()) fail("lists still pending while a client holds its credit");
+        $display("%0d: client %0d releases its credit", cycle, hold_client);
+      end
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
     end
   end
@@ -774,6 +791,8 @@ module tb_en_dma;
     if (!$value$plusargs("credit=%d", credit_pct)) credit_pct = 70;
     if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 70;
     if (!$value$plusargs("peak=%d", peak_min)) peak_min = 0;
+    if (!$value$plusargs("hold_client=%d", hold_client)) hold_client = -1;
+    if (!$value$plusargs("hold_cycles=%d", hold_cycles)) hold_cycles = 0;
     void'($value$plusargs("lat_min=%d", mem.lat_min));
     void'($value$plusargs("lat_max=%d", mem.lat_max));
     if ($value$plusargs("stall=%d", mem.ar_stall_pct)) begin
