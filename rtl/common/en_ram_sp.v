@@ -118,7 +118,6 @@ module en_ram_sp #(
 
         assign rdata = ram_read_s1 ? ram_rd_sel : ram_hold_s1;
       end else begin : g_nohold
-        wire ram_read_unused = ram_read_s1;
         assign rdata = ram_rd_sel;
       end
 
