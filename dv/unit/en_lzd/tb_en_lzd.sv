@@ -303,6 +303,10 @@ module tb_en_lzd;
     held_valid = rst_n && ldout_valid && !ldout_ready;
     held_word  = {ldout_data, ldout_bytes, ldout_last, ldout_err};
 
+    // payload ready only inside a started block
+    if (rst_n && ldin_ready && (in_ptr >= in_words.size() || word_block[in_ptr] >= lblk_index))
+      fail("ldin_ready high outside the payload of a started block");
+
     // payload in
     if (ldin_take) begin
       b = word_block[in_ptr];
