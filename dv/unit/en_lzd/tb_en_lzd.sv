@@ -303,6 +303,10 @@ module tb_en_lzd;
     held_valid = rst_n && ldout_valid && !ldout_ready;
     held_word  = {ldout_data, ldout_bytes, ldout_last, ldout_err};
 
+    // block ready only when idle
+    if (rst_n && lblk_ready && out_index < lblk_index)
+      fail($sformatf("lblk_ready high while block %0d is in progress", out_index));
+
     // payload ready only inside a started block
     if (rst_n && ldin_ready && (in_ptr >= in_words.size() || word_block[in_ptr] >= lblk_index))
       fail("ldin_ready high outside the payload of a started block");
