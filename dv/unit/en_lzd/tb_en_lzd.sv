@@ -180,9 +180,9 @@ module tb_en_lzd;
       if (out_pos % WORD_BYTES == 0) begin
         expect_word = out_words[out_start[b]+out_pos/WORD_BYTES];
         mask = byte_mask(count);
-        if (((ldout_data ^ expect_word) & mask) != '0) begin
+        if (((ldout_data ^ expect_word) & mask) !== '0) begin
           for (int i = 0; i < count; i++)
-          if (ldout_data[i*8+:8] != expect_word[i*8+:8]) begin
+          if (ldout_data[i*8+:8] !== expect_word[i*8+:8]) begin
             fail($sformatf(
                  "block %0d: byte %0d is %02h, expected %02h",
                  b,
@@ -196,7 +196,7 @@ module tb_en_lzd;
         end
       end else begin
         for (int i = 0; i < count; i++)
-        if (ldout_data[i*8+:8] != expected_byte(b, out_pos + i)) begin
+        if (ldout_data[i*8+:8] !== expected_byte(b, out_pos + i)) begin
           fail($sformatf(
                "block %0d: byte %0d is %02h, expected %02h",
                b,
@@ -217,7 +217,7 @@ module tb_en_lzd;
     if (words_taken[b] == 0) first_cycle[b] = cycle;
     words_taken[b]++;
     if (ldout_last) begin
-      if (ldout_err != 3'(status[b]))
+      if (ldout_err !== 3'(status[b]))
         fail($sformatf("block %0d: status %0d, expected %0d", b, ldout_err, status[b]));
       if (status[b] == EN_LZD_OK && out_pos != ulen[b])
         fail($sformatf("block %0d: %0d bytes, expected %0d", b, out_pos, ulen[b]));
@@ -298,10 +298,16 @@ module tb_en_lzd;
     // offered word held until taken
     if (rst_n && held_valid && !ldout_valid) fail("ldout_valid dropped before the word was taken");
     if (rst_n && held_valid && ldout_valid &&
-        {ldout_data, ldout_bytes, ldout_last, ldout_err} != held_word)
+        {ldout_data, ldout_bytes, ldout_last, ldout_err} !== held_word)
       fail("ldout word changed before it was taken");
     held_valid = rst_n && ldout_valid && !ldout_ready;
     held_word  = {ldout_data, ldout_bytes, ldout_last, ldout_err};
+
+    // no unknown value on the handshakes or in an offered word
+    if (rst_n && cycle > 2 && $isunknown({lblk_ready, ldin_ready, ldout_valid}))
+      fail("unknown value on a ready or valid output");
+    if (rst_n && ldout_valid === 1'b1 && $isunknown({ldout_bytes, ldout_last, ldout_err}))
+      fail("unknown value in ldout_bytes, ldout_last or ldout_err");
 
     // block ready only when idle
     if (rst_n && lblk_ready && out_index < lblk_index)
