@@ -2,6 +2,7 @@
 """Write the blocks of one en_lzd test case with their expected output and status."""
 # covers: REQ-LZD-002 REQ-LZD-003 REQ-LZD-011 REQ-LZD-017 REQ-LZD-018
 import argparse
+import bisect
 import os
 import random
 import sys
@@ -362,7 +363,6 @@ def case_far(rnd):
 
 def case_span(rnd):
     # each match takes the largest offset not yet used that reaches the output start
-    import bisect
     free = list(range(1, BLOCK - 3))
     blocks = []
     for _ in range(10):
