@@ -13,8 +13,12 @@ module fakeregfile_64x64 (
   logic [63:0] mem[64];
 
   // the output is unknown except in the cycle after a read, so no user can rely on it holding
+  // a read of the word written in the same cycle returns unknown bits, since the library leaves it
+  // undefined
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && wen_in && (raddr_in == waddr_in)) begin
+      rdata_out <= (mem[raddr_in] & ~wmask_in) | ({64{1'bx}} & wmask_in);
+    end else if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end else begin
       rdata_out <= 'x;

@@ -112,26 +112,58 @@ module en_lzc_table (
     end
   end
 
-  // table banks, lookup and insert in the same cycle so the read returns the entry before it
-  wire [ENTRY_W-1:0] table_rd_data_s3[0:BANKS-1];
+  // table banks, each insert written in the cycle after its lookup
+  // the macros leave a read of the word being written undefined, so a lookup of the entry that the
+  // previous window writes in the same cycle is not read and takes the written entry instead
+  wire [ENTRY_W-1:0] table_rd_data_s3  [0:BANKS-1];
+  reg  [  BANKS-1:0] table_wr_valid_s3;
+  reg  [ SLOT_W-1:0] table_wr_slot_s3  [0:BANKS-1];
+  reg  [ENTRY_W-1:0] table_wr_entry_s3 [0:BANKS-1];
+  reg  [  BANKS-1:0] table_fwd_s3;
+  reg  [ENTRY_W-1:0] table_fwd_entry_s3[0:BANKS-1];
 
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire               table_access_s2 = table_valid_s2 && !lzc_stall && table_bank_used_s2[bank];
+      wire table_access_s2 = table_valid_s2 && !lzc_stall && table_bank_used_s2[bank];
+      wire               table_hit_s2 = table_wr_valid_s3[bank] &&
+          (table_wr_slot_s3[bank] == table_slot_s2[bank]);
       wire [ENTRY_W-1:0] table_bank_data_s3;
-      assign table_rd_data_s3[bank] = table_bank_data_s3;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          table_wr_valid_s3[bank] <= 1'b0;
+          table_fwd_s3[bank]      <= 1'b0;
+        end else begin
+          table_wr_valid_s3[bank] <= table_access_s2;
+          if (table_access_s2) begin
+            table_fwd_s3[bank] <= table_hit_s2;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (table_access_s2) begin
+          table_wr_slot_s3[bank]   <= table_slot_s2[bank];
+          table_wr_entry_s3[bank]  <= table_entry_s2[bank];
+          table_fwd_entry_s3[bank] <= table_wr_entry_s3[bank];
+        end
+      end
+
+      assign table_rd_data_s3[bank] = table_fwd_s3[bank] ? table_fwd_entry_s3[bank] :
+          table_bank_data_s3;
+
       en_ram_1r1w #(
           .WIDTH(ENTRY_W),
           .DEPTH(256)
       ) u_bank (
           .clk    (clk),
-          .rd_en  (table_access_s2),
+          .rd_en  (table_access_s2 && !table_hit_s2),
           .rd_addr(table_slot_s2[bank]),
           .rd_data(table_bank_data_s3),
-          .wr_en  (table_access_s2),
-          .wr_addr(table_slot_s2[bank]),
-          .wr_data(table_entry_s2[bank])
+          .wr_en  (table_wr_valid_s3[bank]),
+          .wr_addr(table_wr_slot_s3[bank]),
+          .wr_data(table_wr_entry_s3[bank])
       );
     end
   endgenerate
