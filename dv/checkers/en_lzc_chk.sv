@@ -19,7 +19,7 @@ module en_lzc_chk (
     input logic          seq_fifo_ready,
     // verilator lint_off UNUSEDSIGNAL
     // only the match lengths and offsets of the entry are checked
-    input logic [ 119:0] seq_fifo_data,
+    input logic [ 208:0] seq_fifo_data,
     // verilator lint_on UNUSEDSIGNAL
     input logic          piece_fifo_valid,
     input logic          piece_fifo_ready,
@@ -59,6 +59,9 @@ module en_lzc_chk (
   localparam int SEQ0_MATCH = 35;
   localparam int SEQ1_OFFSET = 69;
   localparam int SEQ1_MATCH = 85;
+  localparam int SEQ0_LIT = 2;
+  localparam int SEQ1_LIT = 52;
+  localparam int SEQ0_INLINE = 120;
 
   // handshakes
   a_binfo_held :
@@ -236,6 +239,19 @@ module en_lzc_chk (
       seq_fifo_valid && seq_fifo_data[1:0] == 2'd2 |->
       seq_fifo_data[SEQ1_MATCH+:17] >= 17'd4 && seq_fifo_data[SEQ1_OFFSET+:16] != 16'd0)
   else $error("en_lzc: second sequence of the window is malformed");
+
+  // the encoder sends the second sequence of a window with the first, from the entry alone
+  a_seq1_short :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fifo_valid && seq_fifo_data[1:0] == 2'd2 |->
+      seq_fifo_data[SEQ1_LIT+:17] <= 17'd3 && seq_fifo_data[SEQ1_MATCH+:17] <= 17'd7)
+  else $error("en_lzc: second sequence of the window too long to go with the first");
+
+  a_seq0_inline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fifo_valid && seq_fifo_data[1:0] != 2'd0 && seq_fifo_data[SEQ0_INLINE] |->
+      seq_fifo_data[SEQ0_LIT+:17] <= 17'd8)
+  else $error("en_lzc: inline literals of the first sequence exceed 8 bytes");
 
   // source beats of a block
   int unsigned beat_count;

@@ -35,7 +35,7 @@ module en_lzc #(
   `include "en_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer SEQ_W = 120;
+  localparam integer SEQ_W = 209;
   localparam integer SEQ_DEPTH = 16;
   localparam [4:0] SEQ_LIMIT = 5'd15;
   localparam [1:0] ST_IDLE = 2'd0;
@@ -260,6 +260,7 @@ module en_lzc #(
   // parse, s6 to s9
   wire             lzc_seq_valid_s9;
   wire [SEQ_W-1:0] lzc_seq_data_s9;
+  wire             lzc_raw_known;
 
   en_lzc_parse u_parse (
       .clk             (clk),
@@ -276,7 +277,8 @@ module en_lzc #(
       .lzc_shift_s5    (lzc_base_s5[4:0]),
       .lzc_rd_data_s6  (lzc_rd_data_s6),
       .lzc_seq_valid_s9(lzc_seq_valid_s9),
-      .lzc_seq_data_s9 (lzc_seq_data_s9)
+      .lzc_seq_data_s9 (lzc_seq_data_s9),
+      .lzc_raw_known   (lzc_raw_known)
   );
 
   // sequences, with a stall while the fifo has room for one entry only
@@ -338,6 +340,7 @@ module en_lzc #(
       .rst_n         (rst_n),
       .lzc_start     (lzc_start),
       .lzc_len       (lzc_len),
+      .lzc_raw_known (lzc_raw_known),
       .lzc_seq_valid (seq_enc_valid),
       .lzc_seq_data  (seq_enc_data),
       .lzc_seq_ready (seq_enc_ready),

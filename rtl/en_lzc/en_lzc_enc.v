@@ -3,8 +3,9 @@ module en_lzc_enc (
     input  wire         rst_n,
     input  wire         lzc_start,
     input  wire [ 16:0] lzc_len,
+    input  wire         lzc_raw_known,
     input  wire         lzc_seq_valid,
-    input  wire [119:0] lzc_seq_data,
+    input  wire [208:0] lzc_seq_data,
     output wire         lzc_seq_ready,
     output wire         lzc_copy_req,
     output wire [ 10:0] lzc_copy_row,
@@ -22,9 +23,12 @@ module en_lzc_enc (
   localparam integer POS_W = 16;
   localparam integer HEAD_BYTES = 10;
   localparam integer TAIL_BYTES = 11;
+  localparam integer EXTRA_BYTES = 6;
+  localparam integer END_BYTES = TAIL_BYTES + EXTRA_BYTES;
   localparam integer LIT_BYTES = 32;
-  localparam integer CHUNK_BYTES = HEAD_BYTES + LIT_BYTES + TAIL_BYTES;
-  localparam integer PIECE_W = HEAD_BYTES * 8 + 4 + 5 + 6 + TAIL_BYTES * 8 + 4 + 1;
+  localparam integer CHUNK_BYTES = HEAD_BYTES + LIT_BYTES + END_BYTES;
+  localparam integer PIECE_S1_W = HEAD_BYTES * 8 + 4 + 5 + 6 + TAIL_BYTES * 8 + 4 + 1;
+  localparam integer PIECE_W = HEAD_BYTES * 8 + 4 + 5 + 6 + END_BYTES * 8 + 5 + 1;
   localparam integer PF_DEPTH = 4;
   localparam [1:0] PH_HEAD = 2'd0;
   localparam [1:0] PH_LEXT = 2'd1;
@@ -38,6 +42,9 @@ module en_lzc_enc (
   localparam integer ENTRY_SEQ1 = 52;
   localparam integer ENTRY_LAST = 102;
   localparam integer ENTRY_FINAL = 103;
+  localparam integer ENTRY_INLINE = 120;
+  localparam integer ENTRY_LIT0 = 121;
+  localparam integer ENTRY_LIT1 = 185;
   localparam integer SEQ_W = 50;
   localparam integer SEQ_OFFSET = 17;
   localparam integer SEQ_MATCH = 33;
@@ -92,6 +99,27 @@ module en_lzc_enc (
   wire [LEN_W-1:0] enc_match_len = enc_final_part ? {LEN_W{1'b0}} : enc_seq[SEQ_MATCH+:LEN_W];
   wire [1:0] enc_parts_all = enc_ends + {1'b0, enc_last};
 
+  // the second sequence of a window has at most 3 literals and a match of at most 7 bytes
+  wire enc_inline = !enc_final_part && (enc_parts == 2'd0) && lzc_seq_data[ENTRY_INLINE];
+  wire [63:0] enc_inline_data = lzc_seq_data[ENTRY_LIT0+:64];
+  wire [1:0] enc_lit1_len = lzc_seq_data[ENTRY_SEQ1+:2];
+  wire [3:0] enc_match1_len = lzc_seq_data[ENTRY_SEQ1+SEQ_MATCH+:4];
+  wire [15:0] enc_offset1 = lzc_seq_data[ENTRY_SEQ1+SEQ_OFFSET+:POS_W];
+  wire [23:0] enc_lit1 = lzc_seq_data[ENTRY_LIT1+:24];
+  wire [3:0] enc_span1 = {2'd0, enc_lit1_len} + enc_match1_len;
+  reg [EXTRA_BYTES*8-1:0] enc_second;
+
+  always @(*) begin
+    enc_second = {EXTRA_BYTES * 8{1'b0}};
+    enc_second[7:0] = {2'd0, enc_lit1_len, enc_match1_len - 4'd4};
+    case (enc_lit1_len)
+      2'd0: enc_second[8+:16] = enc_offset1;
+      2'd1: enc_second[8+:24] = {enc_offset1, enc_lit1[7:0]};
+      2'd2: enc_second[8+:32] = {enc_offset1, enc_lit1[15:0]};
+      default: enc_second[8+:40] = {enc_offset1, enc_lit1};
+    endcase
+  end
+
   reg [1:0] enc_phase;
   reg [LEN_W-1:0] enc_extra;
   reg [LEN_W-1:0] enc_lit_left;
@@ -102,7 +130,7 @@ module en_lzc_enc (
   wire [LEN_W-1:0] enc_final_size = enc_bytes + enc_lit_len + 17'd1;
 
   // once the payload cannot be shorter than the block, the rest is dropped and the block goes raw
-  wire enc_skip_now = enc_skip || (enc_bytes >= lzc_len) ||
+  wire enc_skip_now = enc_skip || lzc_raw_known || (enc_bytes >= lzc_len) ||
       (enc_final_part && (enc_phase == PH_HEAD) && (enc_final_size >= lzc_len));
 
   // piece builder
@@ -211,21 +239,35 @@ module en_lzc_enc (
     end
   end
 
+  // both sequences of a window leave in one piece
+  wire enc_dual = enc_seq_done && (enc_parts == 2'd0) && (enc_ends == 2'd2);
+  wire [2:0] enc_extra_count = (enc_dual && !enc_skip_now) ? {1'b0, enc_lit1_len} + 3'd3 : 3'd0;
+
   // s1, piece waiting for its literal read
   reg enc_valid_s1;
-  reg [PIECE_W-1:0] enc_piece_s1;
+  reg [PIECE_S1_W-1:0] enc_piece_s1;
   reg [10:0] enc_lit_row_s1;
   reg enc_lit_two_s1;
+  reg enc_inline_s1;
+  reg [63:0] enc_inline_data_s1;
+  reg [EXTRA_BYTES*8-1:0] enc_extra_s1;
+  reg [2:0] enc_extra_count_s1;
+  reg enc_inline_s2;
+  reg [63:0] enc_inline_data_s2;
   wire [5:0] enc_lit_count_s1 = enc_piece_s1[HEAD_BYTES*8+4+5+:6];
+  wire [3:0] enc_tail_count_s1 = enc_piece_s1[HEAD_BYTES*8+15+TAIL_BYTES*8+:4];
+  wire [TAIL_BYTES*8-1:0] enc_tail_s1 = enc_piece_s1[HEAD_BYTES*8+15+:TAIL_BYTES*8];
   reg enc_valid_s2;
   reg [PIECE_W-1:0] enc_piece_s2;
   wire [2:0] piece_count;
   wire piece_room = ({1'b0, piece_count} + {3'd0, enc_valid_s2}) < PF_LIMIT;
-  wire enc_move_s1 = enc_valid_s1 && piece_room && ((enc_lit_count_s1 == 6'd0) || lzc_copy_grant);
+  wire enc_copy_s1 = (enc_lit_count_s1 != 6'd0) && !enc_inline_s1;
+  wire enc_move_s1 = enc_valid_s1 && piece_room && (!enc_copy_s1 || lzc_copy_grant);
   wire enc_fire = lzc_seq_valid && (!enc_valid_s1 || enc_move_s1);
-  wire enc_entry_done = enc_seq_done && ({1'b0, enc_parts} + 3'd1 == {1'b0, enc_parts_all});
+  wire [2:0] enc_parts_done = {1'b0, enc_parts} + (enc_dual ? 3'd2 : 3'd1);
+  wire enc_entry_done = enc_seq_done && (enc_parts_done == {1'b0, enc_parts_all});
 
-  assign lzc_copy_req  = enc_valid_s1 && piece_room && (enc_lit_count_s1 != 6'd0);
+  assign lzc_copy_req  = enc_valid_s1 && piece_room && enc_copy_s1;
   assign lzc_copy_row  = enc_lit_row_s1;
   assign lzc_copy_two  = enc_lit_two_s1;
   assign lzc_seq_ready = enc_fire && enc_entry_done;
@@ -256,7 +298,7 @@ module en_lzc_enc (
         enc_extra <= enc_extra_next;
         enc_skip <= enc_skip_now;
         enc_bytes <= enc_bytes + {13'd0, enc_head_count} + {11'd0, enc_lit_count} +
-            {13'd0, enc_tail_count};
+            {13'd0, enc_tail_count} + {14'd0, enc_extra_count};
         if (enc_lit_go) begin
           enc_lit_left <= enc_lit_left_in - {11'd0, enc_lit_count};
           enc_lit_pos  <= enc_lit_pos_in + {10'd0, enc_lit_count};
@@ -265,8 +307,9 @@ module en_lzc_enc (
           enc_lit_pos  <= enc_pos;
         end
         if (enc_seq_done) begin
-          enc_pos   <= enc_pos + enc_lit_len[POS_W-1:0] + enc_match_len[POS_W-1:0];
-          enc_parts <= enc_entry_done ? 2'd0 : enc_parts + 2'd1;
+          enc_pos <= enc_pos + enc_lit_len[POS_W-1:0] + enc_match_len[POS_W-1:0] +
+              ((enc_dual && !enc_skip_now) ? {12'd0, enc_span1} : {POS_W{1'b0}});
+          enc_parts <= enc_entry_done ? 2'd0 : enc_parts_done[1:0];
         end
       end
       if (enc_fire) begin
@@ -285,15 +328,27 @@ module en_lzc_enc (
         enc_tail_count,
         enc_tail,
         enc_lit_count,
-        enc_lit_pos_in[4:0],
+        enc_inline ? 5'd0 : enc_lit_pos_in[4:0],
         enc_head_count,
         enc_head
       };
       enc_lit_row_s1 <= enc_lit_pos_in[15:5];
       enc_lit_two_s1 <= ({1'b0, enc_lit_pos_in[4:0]} + enc_lit_count) > 6'd32;
+      enc_inline_s1 <= enc_inline;
+      enc_inline_data_s1 <= enc_inline_data;
+      enc_extra_s1 <= enc_second;
+      enc_extra_count_s1 <= enc_extra_count;
     end
     if (enc_move_s1) begin
-      enc_piece_s2 <= enc_piece_s1;
+      enc_piece_s2 <= {
+        enc_piece_s1[PIECE_S1_W-1],
+        {1'b0, enc_tail_count_s1} + {2'd0, enc_extra_count_s1},
+        {{EXTRA_BYTES * 8{1'b0}}, enc_tail_s1} |
+            ({{TAIL_BYTES * 8{1'b0}}, enc_extra_s1} << {enc_tail_count_s1, 3'b000}),
+        enc_piece_s1[HEAD_BYTES*8+15-1:0]
+      };
+      enc_inline_s2 <= enc_inline_s1;
+      enc_inline_data_s2 <= enc_inline_data_s1;
     end
   end
 
@@ -312,7 +367,7 @@ module en_lzc_enc (
       .rst_n    (rst_n),
       .in_valid (enc_valid_s2),
       .in_ready (),
-      .in_data  ({lzc_copy_data, enc_piece_s2}),
+      .in_data  ({enc_inline_s2 ? {448'd0, enc_inline_data_s2} : lzc_copy_data, enc_piece_s2}),
       .out_valid(piece_out_valid),
       .out_ready(piece_out_ready),
       .out_data (piece_out_data),
@@ -325,15 +380,15 @@ module en_lzc_enc (
   wire [3:0] enc_head_count_s3 = piece_out_data[HEAD_BYTES*8+:4];
   wire [4:0] enc_lit_shift_s3 = piece_out_data[HEAD_BYTES*8+4+:5];
   wire [5:0] enc_lit_count_s3 = piece_out_data[HEAD_BYTES*8+9+:6];
-  wire [TAIL_BYTES*8-1:0] enc_tail_s3 = piece_out_data[HEAD_BYTES*8+15+:TAIL_BYTES*8];
-  wire [3:0] enc_tail_count_s3 = piece_out_data[HEAD_BYTES*8+15+TAIL_BYTES*8+:4];
+  wire [END_BYTES*8-1:0] enc_tail_s3 = piece_out_data[HEAD_BYTES*8+15+:END_BYTES*8];
+  wire [4:0] enc_tail_count_s3 = piece_out_data[HEAD_BYTES*8+15+END_BYTES*8+:5];
   wire enc_end_s3 = piece_out_data[PIECE_W-1];
   wire [511:0] enc_rows_s3 = piece_out_data[PIECE_W+:512];
   wire [511:0] enc_lit_all_s3 = enc_rows_s3 >> {enc_lit_shift_s3, 3'b000};
   reg [LIT_BYTES*8-1:0] enc_lit_s3;
   reg [CHUNK_BYTES*8-1:0] enc_chunk_s3;
   wire [5:0] enc_count_s3 = {2'd0, enc_head_count_s3} + enc_lit_count_s3 +
-      {2'd0, enc_tail_count_s3};
+      {1'b0, enc_tail_count_s3};
 
   always @(*) begin
     for (i = 0; i < LIT_BYTES; i = i + 1) begin
@@ -341,7 +396,7 @@ module en_lzc_enc (
     end
     enc_chunk_s3 = {{(CHUNK_BYTES - HEAD_BYTES) * 8{1'b0}}, enc_head_s3} |
         ({{(CHUNK_BYTES - LIT_BYTES) * 8{1'b0}}, enc_lit_s3} << {enc_head_count_s3, 3'b000}) |
-        ({{(CHUNK_BYTES - TAIL_BYTES) * 8{1'b0}}, enc_tail_s3} <<
+        ({{(CHUNK_BYTES - END_BYTES) * 8{1'b0}}, enc_tail_s3} <<
          {({3'd0, enc_head_count_s3} + {1'b0, enc_lit_count_s3}), 3'b000});
   end
 

@@ -5,6 +5,10 @@ import json
 import os
 import random
 import struct
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from enmodel import gen  # noqa: E402
 
 
 def text_log(rnd, size):
@@ -145,6 +149,14 @@ def case_blocks(name, rnd):
         return [records_288(rnd), records_288(rnd)]
     if name == "edges":
         return edges(rnd)
+    if name == "rate":
+        blocks = []
+        for _, data in gen.corpus_parts():
+            blocks += [data[start:start + size] for start in range(0, len(data), size)]
+        blocks.append(small_alphabet(rnd, size, b"abcdefgh"))
+        blocks.append(key_list(rnd, size))
+        blocks.append(records_288(rnd))
+        return blocks
     if name == "mixed":
         makers = [text_log, json_records, columnar, random_bytes, half]
         blocks = []

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Check the blocks en_lzc sent against the input, the lz4 library and the reference model."""
 # covers: REQ-LZC-001 REQ-LZC-002 REQ-LZC-003 REQ-LZC-005 REQ-LZC-006 REQ-LZC-008 REQ-LZC-009
-# covers: REQ-LZC-011
+# covers: REQ-LZC-011 REQ-LZC-014
 import argparse
 import os
 import struct
@@ -47,6 +47,7 @@ def main():
     parser.add_argument("build")
     parser.add_argument("--max-stalls", type=int, default=-1)
     parser.add_argument("--min-rate", type=float, default=0.0)
+    parser.add_argument("--max-overhead", type=int, default=-1)
     options = parser.parse_args()
     blocks = read_blocks(os.path.join(options.build, "blocks.bin"))
     results = read_output(os.path.join(options.build, "out.txt"))
@@ -90,6 +91,15 @@ def main():
             print("block %d: %d write buffer stalls, at most %d allowed" % (
                 number, result["stalls"], options.max_stalls))
             errors += 1
+        if options.max_overhead >= 0:
+            bound = (size + 7) // 8 + options.max_overhead + result["stalls"]
+            if result["cycles"] > bound:
+                print("block %d: %d cycles, at most %d allowed" % (number, result["cycles"], bound))
+                errors += 1
+            if result["stalls"] > (size + 31) // 32:
+                print("block %d: %d write buffer stalls, above one per row" % (number,
+                                                                              result["stalls"]))
+                errors += 1
         rate = size / max(1, result["cycles"])
         if rate < options.min_rate:
             print("block %d: %.2f bytes per cycle, below %.2f" % (number, rate, options.min_rate))

@@ -3,7 +3,7 @@
 module tb_en_lzc;
 
   localparam integer IN_BEATS = 32;
-  localparam integer MAX_BLOCKS = 64;
+  localparam integer MAX_BLOCKS = 96;
   localparam integer MAX_BEATS = 1024;
 
   logic         clk;
