@@ -32,6 +32,9 @@ module en_lzc_chk (
     input logic          fill_full,
     input logic [   1:0] pend_valid,
     input logic [   1:0] pend_write,
+    input logic [   1:0] pend_held,
+    input logic          hist_empty,
+    input logic          cur_raw,
     input logic          wr_take,
     input logic          wr_row_done,
     input logic          slot_free,
@@ -51,7 +54,12 @@ module en_lzc_chk (
     input logic          copy_grant,
     input logic [  10:0] copy_row,
     input logic          copy_two,
-    input logic [ 511:0] copy_data
+    input logic          copy_old,
+    input logic [ 511:0] copy_data,
+    input logic [  15:0] table_rd_en,
+    input logic [ 127:0] table_rd_addr,
+    input logic [  15:0] table_wr_en,
+    input logic [ 127:0] table_wr_addr
 );
 
   // sequence entry fields
@@ -113,10 +121,20 @@ module en_lzc_chk (
   assign pend_macro1 = pend_row[13:11];
   assign pend_same   = pend_valid == 2'b11 && pend_macro0 == pend_macro1;
 
+  // rows held back for an older raw block wait until it has been read past them
+  logic [1:0] pend_free;
+
+  assign pend_free = pend_valid & ~pend_held;
+
   a_stall_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buf_stall |-> pend_write == pend_valid || (pend_same && pend_write != 2'b00))
+      buf_stall |-> pend_write == pend_free ||
+      (pend_free == 2'b11 && pend_same && pend_write != 2'b00))
   else $error("en_lzc: pending rows not written in a stall cycle");
+
+  a_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> hist_empty)
+  else $error("en_lzc: block started with rows of the previous block still in the buffer");
 
   a_one_write_per_macro :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,8 +176,10 @@ module en_lzc_chk (
   // shadow of the block's history, every byte written so far
   localparam int ROWS = 2048;
 
-  logic        [255:0] shadow_data [ROWS];
-  logic        [ 31:0] shadow_known[ROWS];
+  logic        [255:0] shadow_data     [ROWS];
+  logic        [255:0] shadow_old      [ROWS];
+  logic        [ 31:0] shadow_old_known[ROWS];
+  logic        [ 31:0] shadow_known    [ROWS];
   int unsigned         shadow_row;
   logic                rd_check;
   logic        [511:0] rd_expect;
@@ -187,13 +207,20 @@ module en_lzc_chk (
         };
       end
       copy_check <= copy_grant;
-      if (copy_grant) begin
+      if (copy_grant && copy_old) begin
+        copy_expect <= {256'd0, shadow_old[copy_row]};
+        copy_mask   <= {256'd0, byte_mask(shadow_old_known[copy_row])};
+      end else if (copy_grant) begin
         copy_expect <= {shadow_data[11'(copy_row+1)], shadow_data[copy_row]};
         copy_mask <= {
           copy_two ? byte_mask(shadow_known[11'(copy_row+1)]) : 256'd0,
           byte_mask(shadow_known[copy_row])
         };
       end
+    end
+    if (rst_n && start && cur_raw) begin
+      shadow_old       <= shadow_data;
+      shadow_old_known <= shadow_known;
     end
     if (!rst_n || start) begin
       shadow_row <= 0;
@@ -226,6 +253,15 @@ module en_lzc_chk (
   a_row_parked :
   assert property (@(posedge clk) disable iff (!rst_n) wr_row_done && !slot_free |=> fill_full)
   else $error("en_lzc: completed row neither moved nor kept");
+
+  // position table, no bank reads the entry it writes in the same cycle
+  for (genvar bank = 0; bank < 16; bank++) begin : g_table
+    a_table_collision :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_rd_en[bank] && table_wr_en[bank] |->
+        table_rd_addr[bank*8+:8] != table_wr_addr[bank*8+:8])
+    else $error("en_lzc: table bank %0d reads the entry it writes", bank);
+  end
 
   // sequences have a match of 4 or more at an offset of 1 or more
   a_seq0_shape :
@@ -320,6 +356,9 @@ bind en_lzc en_lzc_chk u_chk (
     .fill_full(u_hist.hist_fill_full),
     .pend_valid(u_hist.hist_pend_valid),
     .pend_write(u_hist.hist_pend_write),
+    .pend_held(u_hist.hist_pend_held),
+    .hist_empty(lzc_hist_empty),
+    .cur_raw(lzc_cur_raw),
     .wr_take(u_hist.hist_wr_take),
     .wr_row_done(u_hist.hist_row_done),
     .slot_free(u_hist.hist_slot_free),
@@ -375,5 +414,78 @@ bind en_lzc en_lzc_chk u_chk (
     .copy_grant(u_hist.lzc_copy_grant),
     .copy_row(u_hist.lzc_copy_row),
     .copy_two(u_hist.lzc_copy_two),
-    .copy_data(u_hist.lzc_copy_data)
+    .copy_old(u_hist.lzc_copy_old),
+    .copy_data(u_hist.lzc_copy_data),
+    .table_rd_en({
+      u_table.g_bank[15].u_bank.rd_en,
+      u_table.g_bank[14].u_bank.rd_en,
+      u_table.g_bank[13].u_bank.rd_en,
+      u_table.g_bank[12].u_bank.rd_en,
+      u_table.g_bank[11].u_bank.rd_en,
+      u_table.g_bank[10].u_bank.rd_en,
+      u_table.g_bank[9].u_bank.rd_en,
+      u_table.g_bank[8].u_bank.rd_en,
+      u_table.g_bank[7].u_bank.rd_en,
+      u_table.g_bank[6].u_bank.rd_en,
+      u_table.g_bank[5].u_bank.rd_en,
+      u_table.g_bank[4].u_bank.rd_en,
+      u_table.g_bank[3].u_bank.rd_en,
+      u_table.g_bank[2].u_bank.rd_en,
+      u_table.g_bank[1].u_bank.rd_en,
+      u_table.g_bank[0].u_bank.rd_en
+    }),
+    .table_rd_addr({
+      u_table.g_bank[15].u_bank.rd_addr,
+      u_table.g_bank[14].u_bank.rd_addr,
+      u_table.g_bank[13].u_bank.rd_addr,
+      u_table.g_bank[12].u_bank.rd_addr,
+      u_table.g_bank[11].u_bank.rd_addr,
+      u_table.g_bank[10].u_bank.rd_addr,
+      u_table.g_bank[9].u_bank.rd_addr,
+      u_table.g_bank[8].u_bank.rd_addr,
+      u_table.g_bank[7].u_bank.rd_addr,
+      u_table.g_bank[6].u_bank.rd_addr,
+      u_table.g_bank[5].u_bank.rd_addr,
+      u_table.g_bank[4].u_bank.rd_addr,
+      u_table.g_bank[3].u_bank.rd_addr,
+      u_table.g_bank[2].u_bank.rd_addr,
+      u_table.g_bank[1].u_bank.rd_addr,
+      u_table.g_bank[0].u_bank.rd_addr
+    }),
+    .table_wr_en({
+      u_table.g_bank[15].u_bank.wr_en,
+      u_table.g_bank[14].u_bank.wr_en,
+      u_table.g_bank[13].u_bank.wr_en,
+      u_table.g_bank[12].u_bank.wr_en,
+      u_table.g_bank[11].u_bank.wr_en,
+      u_table.g_bank[10].u_bank.wr_en,
+      u_table.g_bank[9].u_bank.wr_en,
+      u_table.g_bank[8].u_bank.wr_en,
+      u_table.g_bank[7].u_bank.wr_en,
+      u_table.g_bank[6].u_bank.wr_en,
+      u_table.g_bank[5].u_bank.wr_en,
+      u_table.g_bank[4].u_bank.wr_en,
+      u_table.g_bank[3].u_bank.wr_en,
+      u_table.g_bank[2].u_bank.wr_en,
+      u_table.g_bank[1].u_bank.wr_en,
+      u_table.g_bank[0].u_bank.wr_en
+    }),
+    .table_wr_addr({
+      u_table.g_bank[15].u_bank.wr_addr,
+      u_table.g_bank[14].u_bank.wr_addr,
+      u_table.g_bank[13].u_bank.wr_addr,
+      u_table.g_bank[12].u_bank.wr_addr,
+      u_table.g_bank[11].u_bank.wr_addr,
+      u_table.g_bank[10].u_bank.wr_addr,
+      u_table.g_bank[9].u_bank.wr_addr,
+      u_table.g_bank[8].u_bank.wr_addr,
+      u_table.g_bank[7].u_bank.wr_addr,
+      u_table.g_bank[6].u_bank.wr_addr,
+      u_table.g_bank[5].u_bank.wr_addr,
+      u_table.g_bank[4].u_bank.wr_addr,
+      u_table.g_bank[3].u_bank.wr_addr,
+      u_table.g_bank[2].u_bank.wr_addr,
+      u_table.g_bank[1].u_bank.wr_addr,
+      u_table.g_bank[0].u_bank.wr_addr
+    })
 );

@@ -74,13 +74,22 @@ module en_lzc #(
   reg  [EN_BLOCK_W-1:0] lzc_len;
   reg  [          31:0] lzc_crc;
   wire                  lzc_stall;
-  wire                  lzc_raw_busy;
+  wire                  lzc_raw_full;
+  wire [           1:0] lzc_raw_count;
+  wire [          11:0] lzc_raw_next;
+  wire                  lzc_hist_empty;
+  reg                   lzc_cur_raw;
+  wire                  lzc_fin_raw;
   wire                  lzc_fin_room;
   wire                  lzc_enc_done;
   wire [          16:0] lzc_enc_total;
   wire                  lzc_start = blk_valid && blk_ready;
 
-  assign blk_ready = (lzc_state == ST_IDLE) && !lzc_raw_busy && lzc_fin_room;
+  // a raw block is sent from the history, so the next block may start while it drains but
+  // writes a history row only once the raw block has been read past it
+  wire                  lzc_hold_valid = lzc_raw_full || ((lzc_raw_count != 2'd0) && !lzc_cur_raw);
+
+  assign blk_ready = (lzc_state == ST_IDLE) && !lzc_raw_full && lzc_fin_room && lzc_hist_empty;
 
   // feed, one window per cycle with the windows on either side
   reg feed_beat_valid;
@@ -143,6 +152,16 @@ module en_lzc #(
       feed_prev <= 64'd0;
     end else if (feed_emit) begin
       feed_prev <= feed_cur;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lzc_cur_raw <= 1'b0;
+    end else if (lzc_start) begin
+      lzc_cur_raw <= 1'b0;
+    end else if (lzc_enc_done && lzc_fin_raw) begin
+      lzc_cur_raw <= 1'b1;
     end
   end
 
@@ -233,9 +252,22 @@ module en_lzc #(
   wire         lzc_raw_req;
   wire [ 10:0] lzc_raw_row;
 
+  // the raw copy and the encoder take turns, so neither starves the other
+  reg          lzc_raw_turn;
+  wire         lzc_pick_raw = lzc_raw_req && (!lzc_enc_req || lzc_raw_turn);
+  wire         lzc_copy_old = lzc_pick_raw && lzc_hold_valid;
+
   assign lzc_copy_req = lzc_enc_req || lzc_raw_req;
-  assign lzc_copy_row = lzc_raw_req ? lzc_raw_row : lzc_enc_row;
-  assign lzc_copy_two = !lzc_raw_req && lzc_enc_two;
+  assign lzc_copy_row = lzc_pick_raw ? lzc_raw_row : lzc_enc_row;
+  assign lzc_copy_two = !lzc_pick_raw && lzc_enc_two;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lzc_raw_turn <= 1'b0;
+    end else if (lzc_copy_grant && lzc_enc_req && lzc_raw_req) begin
+      lzc_raw_turn <= !lzc_pick_raw;
+    end
+  end
 
   en_lzc_hist u_hist (
       .clk            (clk),
@@ -243,9 +275,13 @@ module en_lzc #(
       .lzc_start      (lzc_start),
       .lzc_stall      (lzc_stall),
       .lzc_buf_stall  (lzc_buf_stall),
+      .lzc_hist_empty (lzc_hist_empty),
       .lzc_wr_valid   (feed_emit),
       .lzc_wr_lane    (feed_lane[1:0]),
+      .lzc_wr_last    (feed_last),
       .lzc_wr_data    (feed_cur),
+      .lzc_hold_valid (lzc_hold_valid),
+      .lzc_hold_row   (lzc_raw_next),
       .lzc_rd_valid_s5(lzc_valid_s5 && (lzc_chain_s5 != 16'd0)),
       .lzc_rd_row_s5  (lzc_base_s5[15:5]),
       .lzc_rd_two_s5  (lzc_base_s5[4:0] > 5'd8),
@@ -253,6 +289,7 @@ module en_lzc #(
       .lzc_copy_req   (lzc_copy_req),
       .lzc_copy_row   (lzc_copy_row),
       .lzc_copy_two   (lzc_copy_two),
+      .lzc_copy_old   (lzc_copy_old),
       .lzc_copy_grant (lzc_copy_grant),
       .lzc_copy_data  (lzc_copy_data)
   );
@@ -347,7 +384,7 @@ module en_lzc #(
       .lzc_copy_req  (lzc_enc_req),
       .lzc_copy_row  (lzc_enc_row),
       .lzc_copy_two  (lzc_enc_two),
-      .lzc_copy_grant(lzc_copy_grant && !lzc_raw_req),
+      .lzc_copy_grant(lzc_copy_grant && !lzc_pick_raw),
       .lzc_copy_data (lzc_copy_data),
       .lzc_row_valid (lzc_row_valid),
       .lzc_row_data  (lzc_row_data),
@@ -357,7 +394,7 @@ module en_lzc #(
   );
 
   // output buffer and block output
-  wire lzc_fin_raw = (lzc_enc_total >= lzc_len);
+  assign lzc_fin_raw = (lzc_enc_total >= lzc_len);
 
   en_lzc_out u_out (
       .clk          (clk),
@@ -372,10 +409,12 @@ module en_lzc #(
       .lzc_fin_raw  (lzc_fin_raw),
       .lzc_fin_crc  (~lzc_crc),
       .lzc_fin_room (lzc_fin_room),
-      .lzc_raw_busy (lzc_raw_busy),
+      .lzc_raw_full (lzc_raw_full),
+      .lzc_raw_count(lzc_raw_count),
+      .lzc_raw_next (lzc_raw_next),
       .lzc_raw_req  (lzc_raw_req),
       .lzc_raw_row  (lzc_raw_row),
-      .lzc_raw_grant(lzc_copy_grant && lzc_raw_req),
+      .lzc_raw_grant(lzc_copy_grant && lzc_pick_raw),
       .lzc_raw_data (lzc_copy_data[255:0]),
       .binfo_valid  (binfo_valid),
       .binfo_ready  (binfo_ready),

@@ -4,9 +4,13 @@ module en_lzc_hist (
     input  wire         lzc_start,
     input  wire         lzc_stall,
     output wire         lzc_buf_stall,
+    output wire         lzc_hist_empty,
     input  wire         lzc_wr_valid,
     input  wire [  1:0] lzc_wr_lane,
+    input  wire         lzc_wr_last,
     input  wire [ 63:0] lzc_wr_data,
+    input  wire         lzc_hold_valid,
+    input  wire [ 11:0] lzc_hold_row,
     input  wire         lzc_rd_valid_s5,
     input  wire [ 10:0] lzc_rd_row_s5,
     input  wire         lzc_rd_two_s5,
@@ -14,6 +18,7 @@ module en_lzc_hist (
     input  wire         lzc_copy_req,
     input  wire [ 10:0] lzc_copy_row,
     input  wire         lzc_copy_two,
+    input  wire         lzc_copy_old,
     output wire         lzc_copy_grant,
     output wire [511:0] lzc_copy_data
 );
@@ -23,23 +28,23 @@ module en_lzc_hist (
   localparam integer ROW_BITS = 256;
   localparam integer SLOTS = 2;
 
-  integer                s;
+  integer s;
 
   // write buffer, one filling row and two pending rows
-  reg     [     ROW_W:0] hist_fill_row;
-  reg     [ROW_BITS-1:0] hist_fill_data;
-  reg                    hist_fill_full;
-  reg     [   SLOTS-1:0] hist_pend_valid;
-  reg     [   ROW_W-1:0] hist_pend_row                                               [0:SLOTS-1];
-  reg     [ROW_BITS-1:0] hist_pend_data                                              [0:SLOTS-1];
+  reg [ROW_W:0] hist_fill_row;
+  reg [ROW_BITS-1:0] hist_fill_data;
+  reg hist_fill_full;
+  reg [SLOTS-1:0] hist_pend_valid;
+  reg [ROW_W-1:0] hist_pend_row[0:SLOTS-1];
+  reg [ROW_BITS-1:0] hist_pend_data[0:SLOTS-1];
 
-  wire                   hist_wr_take = lzc_wr_valid && !lzc_stall;
-  wire    [ROW_BITS-1:0] hist_fill_merged;
-  wire                   hist_row_done = hist_wr_take && (lzc_wr_lane == 2'd3);
-  wire                   hist_slot_free = !hist_pend_valid[0] || !hist_pend_valid[1];
-  wire                   hist_slot_pick = hist_pend_valid[0];
+  wire hist_wr_take = lzc_wr_valid && !lzc_stall;
+  wire [ROW_BITS-1:0] hist_fill_merged;
+  wire hist_row_done = hist_wr_take && ((lzc_wr_lane == 2'd3) || lzc_wr_last);
+  wire hist_slot_free = !hist_pend_valid[0] || !hist_pend_valid[1];
+  wire hist_slot_pick = hist_pend_valid[0];
 
-  wire    [ROW_BITS-1:0] hist_fill_fresh;
+  wire [ROW_BITS-1:0] hist_fill_fresh;
 
   genvar lane;
   generate
@@ -51,7 +56,8 @@ module en_lzc_hist (
     end
   endgenerate
 
-  assign lzc_buf_stall = hist_fill_full && !hist_slot_free;
+  assign lzc_buf_stall  = hist_fill_full && !hist_slot_free;
+  assign lzc_hist_empty = !hist_fill_full && (hist_pend_valid == {SLOTS{1'b0}});
 
   // rows read this cycle
   wire [ROW_W-1:0] hist_rd_row0 = lzc_rd_row_s5;
@@ -126,12 +132,15 @@ module en_lzc_hist (
   reg [MACROS-1:0] hist_rd_use;
   reg [MACROS-1:0] hist_wr_use;
   reg [SLOTS-1:0] hist_pend_write;
+  reg [SLOTS-1:0] hist_pend_held;
 
   // rows found in the buffer need no macro
   wire hist_rd_need0 = hist_rd_issue && !hist_rd_fwd0[ROW_BITS];
   wire hist_rd_need1 = hist_rd_issue && lzc_rd_two_s5 && !hist_rd_fwd1[ROW_BITS];
-  wire hist_copy_need0 = !hist_copy_fwd0[ROW_BITS];
-  wire hist_copy_need1 = lzc_copy_two && !hist_copy_fwd1[ROW_BITS];
+  wire hist_copy_hit0 = hist_copy_fwd0[ROW_BITS] && !lzc_copy_old;
+  wire hist_copy_hit1 = hist_copy_fwd1[ROW_BITS] && !lzc_copy_old;
+  wire hist_copy_need0 = !hist_copy_hit0;
+  wire hist_copy_need1 = lzc_copy_two && !hist_copy_hit1;
 
   always @(*) begin
     hist_rd_use = {MACROS{1'b0}};
@@ -145,8 +154,9 @@ module en_lzc_hist (
     // a macro takes one write per cycle, so a second pending row of the same macro waits
     hist_wr_use = {MACROS{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      hist_pend_write[s] = hist_pend_valid[s] && !hist_rd_use[hist_pend_row[s][2:0]] &&
-          !hist_wr_use[hist_pend_row[s][2:0]];
+      hist_pend_held[s] = lzc_hold_valid && ({1'b0, hist_pend_row[s]} >= lzc_hold_row);
+      hist_pend_write[s] = hist_pend_valid[s] && !hist_pend_held[s] &&
+          !hist_rd_use[hist_pend_row[s][2:0]] && !hist_wr_use[hist_pend_row[s][2:0]];
       if (hist_pend_write[s]) begin
         hist_wr_use[hist_pend_row[s][2:0]] = 1'b1;
       end
@@ -156,10 +166,10 @@ module en_lzc_hist (
   wire [MACROS-1:0] hist_busy = hist_rd_use | hist_wr_use;
 
   // a copy row that the window reads in the same cycle shares that read
-  wire hist_copy_share0 = (hist_rd_need0 && (lzc_copy_row == hist_rd_row0)) ||
-      (hist_rd_need1 && (lzc_copy_row == hist_rd_row1));
-  wire hist_copy_share1 = (hist_rd_need0 && (hist_copy_row1 == hist_rd_row0)) ||
-      (hist_rd_need1 && (hist_copy_row1 == hist_rd_row1));
+  wire hist_copy_share0 = !lzc_copy_old && ((hist_rd_need0 && (lzc_copy_row == hist_rd_row0)) ||
+      (hist_rd_need1 && (lzc_copy_row == hist_rd_row1)));
+  wire hist_copy_share1 = !lzc_copy_old && ((hist_rd_need0 && (hist_copy_row1 == hist_rd_row0)) ||
+      (hist_rd_need1 && (hist_copy_row1 == hist_rd_row1)));
   wire hist_copy_ok0 = !hist_copy_need0 || hist_copy_share0 || !hist_busy[lzc_copy_row[2:0]];
   wire hist_copy_ok1 = !hist_copy_need1 || hist_copy_share1 || !hist_busy[hist_copy_row1[2:0]];
 
@@ -197,8 +207,11 @@ module en_lzc_hist (
     end
   end
 
+  // a row starts from zero, so the unused tail of a block's last row is defined
   always @(posedge clk) begin
-    if (!hist_fill_full) begin
+    if (lzc_start || (hist_row_done && !hist_fill_full && hist_slot_free)) begin
+      hist_fill_data <= {ROW_BITS{1'b0}};
+    end else if (!hist_fill_full) begin
       hist_fill_data <= hist_fill_merged;
     end else if (hist_slot_free) begin
       hist_fill_data <= hist_fill_fresh;
@@ -224,8 +237,8 @@ module en_lzc_hist (
     if (lzc_copy_grant) begin
       hist_copy_macro0_s1 <= lzc_copy_row[2:0];
       hist_copy_macro1_s1 <= hist_copy_row1[2:0];
-      hist_copy_fwd0_s1   <= hist_copy_fwd0;
-      hist_copy_fwd1_s1   <= hist_copy_fwd1;
+      hist_copy_fwd0_s1   <= {hist_copy_hit0, hist_copy_fwd0[ROW_BITS-1:0]};
+      hist_copy_fwd1_s1   <= {hist_copy_hit1, hist_copy_fwd1[ROW_BITS-1:0]};
     end
   end
 

@@ -11,7 +11,9 @@ module en_lzc_out (
     input  wire         lzc_fin_raw,
     input  wire [ 31:0] lzc_fin_crc,
     output wire         lzc_fin_room,
-    output wire         lzc_raw_busy,
+    output wire         lzc_raw_full,
+    output wire [  1:0] lzc_raw_count,
+    output wire [ 11:0] lzc_raw_next,
     output wire         lzc_raw_req,
     output wire [ 10:0] lzc_raw_row,
     input  wire         lzc_raw_grant,
@@ -50,7 +52,7 @@ module en_lzc_out (
   reg     [ PTR_W-1:0] out_wr_ptr;
   reg     [ PTR_W-1:0] out_free_ptr;
   reg     [ PTR_W-1:0] out_blk_ptr;
-  reg                  out_raw_held;
+  reg     [       1:0] out_raw_held;
   wire    [ PTR_W-1:0] out_used = out_wr_ptr - out_free_ptr;
 
   // finished blocks
@@ -115,7 +117,11 @@ module en_lzc_out (
   assign info_out_ready = out_issue && out_last_word;
   assign lzc_raw_req    = out_want && info_raw;
   assign lzc_raw_row    = out_word[ROW_W-1:0];
-  assign lzc_raw_busy   = out_raw_held;
+  assign lzc_raw_count  = out_raw_held;
+  assign lzc_raw_full   = (out_raw_held == 2'd2);
+
+  // rows below this one are no longer needed by the oldest raw block still held
+  assign lzc_raw_next   = (out_sending && info_raw) ? out_word : 12'd0;
 
   // ring writes wait for space and for the macro the output reads
   wire out_wr_conflict = out_ring_read && (out_ring_row[2:0] == out_wr_ptr[2:0]);
@@ -132,12 +138,12 @@ module en_lzc_out (
       out_inflight      <= 1'b0;
       out_inflight_last <= 1'b0;
       out_inflight_raw  <= 1'b0;
-      out_raw_held      <= 1'b0;
+      out_raw_held      <= 2'd0;
     end else begin
-      if (lzc_fin_valid && lzc_fin_raw) begin
-        out_raw_held <= 1'b1;
-      end else if (out_issue && out_last_word && info_raw) begin
-        out_raw_held <= 1'b0;
+      if ((lzc_fin_valid && lzc_fin_raw) && !(out_issue && out_last_word && info_raw)) begin
+        out_raw_held <= out_raw_held + 2'd1;
+      end else if (!(lzc_fin_valid && lzc_fin_raw) && (out_issue && out_last_word && info_raw)) begin
+        out_raw_held <= out_raw_held - 2'd1;
       end
       if (lzc_fin_valid && lzc_fin_raw) begin
         out_wr_ptr <= out_blk_ptr;

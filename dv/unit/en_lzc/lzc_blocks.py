@@ -149,6 +149,9 @@ def case_blocks(name, rnd):
         return [records_288(rnd), records_288(rnd)]
     if name == "edges":
         return edges(rnd)
+    if name == "random":
+        return [random_bytes(rnd, size) for _ in range(6)] + [random_bytes(rnd, 3000)] + \
+            [random_bytes(rnd, size)]
     if name == "rate":
         blocks = []
         for _, data in gen.corpus_parts():

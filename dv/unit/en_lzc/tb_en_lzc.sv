@@ -1,4 +1,5 @@
-// covers: REQ-LZC-004 REQ-LZC-005 REQ-LZC-007 REQ-LZC-010 REQ-LZC-012 REQ-LZC-013
+// covers: REQ-LZC-004 REQ-LZC-005 REQ-LZC-007 REQ-LZC-010 REQ-LZC-012 REQ-LZC-013 REQ-LZC-015
+// covers: REQ-LZC-016
 
 module tb_en_lzc;
 
@@ -71,6 +72,8 @@ module tb_en_lzc;
   int             ready_pct;
   int             err_beats;
   longint         max_cycles;
+  int             min_overlap;
+  int             overlaps;
   string          in_path;
   string          out_path;
   int             out_fd;
@@ -117,6 +120,14 @@ module tb_en_lzc;
     if (rst_n && src_credit) returned <= returned + 1;
   end
 
+  longint words_taken;
+
+  function automatic longint raw_words_before(int b);
+    longint total = 0;
+    for (int i = 0; i < b; i++) total += (block_len[i] + 31) / 32;
+    return total;
+  endfunction
+
   task automatic send_block(int b);
     int n;
     bit bubble;
@@ -128,6 +139,8 @@ module tb_en_lzc;
     @(posedge clk);
     while (!blk_ready) @(posedge clk);
     blk_start_cycle[b] = cycle;
+    // with raw blocks, more than the output fifo still to come means the block overlaps a raw copy
+    if (raw_words_before(b) - words_taken > 8) overlaps++;
     blk_stalls[b] = buf_stalls;
     blk_valid <= 1'b0;
     for (int i = 0; i < n; i++) begin
@@ -184,6 +197,7 @@ module tb_en_lzc;
     if (rst_n && bdat_valid && bdat_ready) begin
       if (!in_block) fail("bdat without binfo");
       $fdisplay(out_fd, "%064h", bdat_data);
+      words_taken <= words_taken + 1;
       words = words + 1;
       if (bdat_last != (words == expect_words))
         fail($sformatf("block %0d: last on word %0d of %0d", received, words, expect_words));
@@ -201,6 +215,7 @@ module tb_en_lzc;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 0;
     if (!$value$plusargs("err=%d", err_beats)) err_beats = 0;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 4000000;
+    if (!$value$plusargs("overlap=%d", min_overlap)) min_overlap = 0;
     load_blocks();
     out_fd = $fopen(out_path, "w");
     cycle = 0;
@@ -209,6 +224,8 @@ module tb_en_lzc;
     returned = 0;
     sent = 0;
     received = 0;
+    overlaps = 0;
+    words_taken = 0;
     errors = 0;
     in_block = 1'b0;
     blk_valid = 1'b0;
@@ -228,6 +245,10 @@ module tb_en_lzc;
     while (received < block_count) @(posedge clk);
     repeat (10) @(posedge clk);
     if (returned != sent) fail($sformatf("%0d credits returned for %0d beats", returned, sent));
+    $display("%0d blocks started while an earlier raw payload was being sent", overlaps);
+    if (overlaps < min_overlap)
+      fail($sformatf("%0d blocks started during a raw payload, %0d expected", overlaps, min_overlap
+           ));
     for (int b = 0; b < block_count; b++)
     $display(
         "block %0d: %0d bytes in %0d cycles, %.2f bytes per cycle",
