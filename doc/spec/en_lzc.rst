@@ -197,9 +197,10 @@ feed             Holds the current beat and takes the next one from the input FI
                  history write buffer and updates the CRC.
 s1               Computes the 8 keys and hashes, and which positions are hashable and may
                  be accepted.
-s2               Picks the bank winners, issues the 16 table reads and writes in the same
-                 cycle, and reads and sets the valid bit of every bank's winner.
-s3               Takes the table data, compares the keys and computes the offsets.
+s2               Picks the bank winners, issues the 16 table reads, and reads and sets the
+                 valid bit of every bank's winner.
+s3               Writes the winners into the table, takes the table data, compares the keys
+                 and computes the offsets.
 s4               Decides C(w) and the history read address 8w - 8 - C(w).
 s5               Issues the history read of the two rows that hold the 24 source bytes and
                  captures the write buffer rows among them.
@@ -210,14 +211,27 @@ s7               Takes source bytes at or after position 8w - 8 from the target 
 s8               Parses the window with the state of the previous one and finds up to two
                  finished sequences.
 s9               Computes their literal counts and match lengths and pushes them, together
-                 with the final literal count on the last window, into the sequence FIFO.
+                 with the final literal count on the last window and the inline literals,
+                 into the sequence FIFO.
+s10 to s12       Add up the LZ4 size of the entries pushed so far and tell the encoder once
+                 it reaches N.
 ================ =========================================================================
 
-A window's lookups and inserts are issued in the same cycle. Because the table returns the old data
-on a read and write of one entry, and a write is visible to a read one cycle later, a lookup sees
-every insert of earlier windows and none of its own window, and no further forwarding is needed. The
-valid vector is 4,096 flops, cleared in one cycle when a block starts, while the table data is left
-in place.
+The table banks are register files of two fakeregfile_128x64 macros each, behind en_ram_1r1w. The
+platform's library does not define what a read returns while the same word is written, so a bank
+never reads and writes one entry in the same cycle. A window's inserts are written in s3, one cycle
+after its lookups. The next window's lookups are issued in that same cycle, and a lookup of the
+entry that the previous window is writing is not sent to the macro but takes the written entry from
+a forward register. A write is visible to every later read, so a lookup sees every insert of earlier
+windows and none of its own window. The valid vector is 4,096 flops, cleared in one cycle when a
+block starts, while the table data is left in place.
+
+A window ends at most two sequences. When it ends two, the second starts its literals where the
+first match ended in the same window, so it has at most 3 literals and a match of at most 7 bytes,
+all within the window. s8 also keeps the literal run of a match when it is at most 8 bytes long and
+lies in the window where the match starts and the one before it. The entry then carries those
+literal bytes (up to 8 for the first sequence and 3 for the second), and the encoder needs no
+history read for them.
 
 The pipeline stalls in two cases: no write buffer row is free, or the sequence FIFO (16 entries) has
 fewer than two free entries. When a stalled window has its history data in the macro outputs, a copy
@@ -247,27 +261,40 @@ full and both pending rows are still blocked, no row is free. The window pipelin
 cycle and no window read is issued, so every pending row is written, except that of two rows of one
 macro only the row of slot 0 is written. Such stalls occur when the history reads hit the macros of
 both pending rows for several windows in a row, for example when every window reads from a
-different record of a key table. The last row of a block stays in the buffer until the next block
-starts.
+different record of a key table. The last window of a block completes its row, even a partial one,
+so the block's last rows reach the macros soon after its last window, and a block starts only when
+the buffer is empty.
+
+Apart from rows held back for a raw block (see below), a stall cycle writes every pending row, and a
+row completes every fourth window, so there is at most one stall cycle per 32 input bytes. The
+window pipeline therefore never runs below 6.4 input bytes per cycle. The key-list block of the unit
+test stalls for 2 cycles.
 
 Sequence encoder
 ~~~~~~~~~~~~~~~~
 
-The encoder takes one sequence at a time from the sequence FIFO, through a register slice that keeps the FIFO read mux out of the encoder cycle, and cuts it into pieces of at most
-53 bytes: up to 10 bytes of token and literal length, up to 32 literal bytes, and up to 11 bytes of
-offset and match length. Length bytes are produced at up to eight bytes of 255 per piece. A sequence
-of up to 32 literals without length bytes takes one piece. The literals of a piece are read from the
-history as two adjacent rows, so any 32 contiguous bytes take one read. A packer joins the pieces
-into 32-byte words, which are written to the output buffer.
+The encoder takes the entries of the sequence FIFO through a register slice that keeps the FIFO
+read multiplexer out of the encoder cycle. It cuts each sequence into pieces of up to 10 bytes of
+token and literal length, up to 32 literal bytes, and up to 11 bytes of offset and match length.
+Length bytes are produced at up to eight bytes of 255 per piece. A sequence of up to 32 literals
+without length bytes takes one piece. The encoder produces one piece per cycle. When an entry holds
+two sequences, the whole second sequence (at most 6 bytes) is appended to the last piece of the
+first, so both leave in one cycle and a piece is at most 59 bytes long. The window pipeline produces
+at most one entry per cycle, so the encoder keeps up with it unless a sequence needs several pieces.
 
-The encoder produces at most one piece per cycle. Data whose sequences are on average shorter than
-a window therefore fill the sequence FIFO and stall the window pipeline. Literals are copied only
-after their sequence has ended, because the token in front of them holds the match length, so a
-block with a long literal run before its last match finishes some cycles after its last window.
+Inline literals come with the entry. Other literals are read from the history as two adjacent rows,
+so any 32 contiguous bytes take one read. A packer joins the pieces into 32-byte words, which are
+written to the output buffer. Literals are copied only after their sequence has ended, because the
+token in front of them holds the match length. A sequence with more than 32 literals or with more
+than eight length bytes therefore takes further cycles when it ends, which the 16 entries of the
+sequence FIFO absorb in the data measured below.
 
 The encoder counts the bytes of the pieces it has produced. Once that count reaches N, or the final
 sequence would bring it to N or more, the block is known to be raw, and the rest of its sequences
-are dropped without reading literals. The packer writes no word that starts at or beyond byte N.
+are dropped without reading literals. s10 to s12 compute the same size from the lengths alone and
+tell the encoder as soon as it reaches N, which ends the copying of literals that a raw block never
+sends. Both rules decide raw exactly when the LZ4 block is N bytes or longer. The packer writes no
+word that starts at or beyond byte N.
 
 Output buffer and raw blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -276,8 +303,41 @@ The output buffer is 64 KiB in 8 single-port macros of 256 x 256, used as a ring
 Every block starts on a new row. A read for bdat takes priority over a packer write to the same
 macro. The next block may be compressed while en_merge still reads an earlier compressed block, and
 the packer waits while the ring has no free row. A raw block gives its rows back to the ring at once
-and is sent from the history. The engine takes no new block while a raw block's bytes are still to
-be sent, or while the FIFO of finished blocks (4 entries) is full.
+and is sent from the history, one row per bdat word in increasing order.
+
+The next block may also start while a raw block is being sent. Its history rows then go to the same
+macro addresses as the raw block's rows, so a pending row of the new block is held back in the write
+buffer until the raw copy has read past that row. Held rows fill the buffer and stall the window
+pipeline while the raw copy is slower than the new block. The raw copy of an earlier block reads the
+macros only, never the buffer, which holds rows of the new block by then. The raw copy and the
+encoder share the copy read and take turns when both want it.
+
+At most two raw blocks are held: the one being sent and the last block when it also went raw. The
+engine takes no new block while two raw blocks are held, while the write buffer still holds a row,
+or while the FIFO of finished blocks (4 entries) is full.
+
+Throughput
+~~~~~~~~~~
+
+With a ready output, a block of N bytes takes at most ceil(N / 8) + 64 cycles from its blk transfer
+to its binfo, plus its write buffer stall cycles. The 64 cycles cover the pipeline and the pieces
+that follow the last window, such as the length bytes of a match that runs to the end of the block.
+The bound holds for every block of the corpus, the 8-letter block and the blocks of records
+repeating every 288 bytes. The encoder copies literals only after their match ends, so a block
+whose last sequences have a literal run of L bytes can take up to L / 32 further cycles, and a run
+of such sequences followed by a sequence in every window stalls the window pipeline once the
+sequence FIFO is full.
+
+================================= ========== =====================================================
+Block                             Cycles     Note
+================================= ========== =====================================================
+random bytes                      8,214      raw, no sequence
+2:1 generator                     8,216      7.98 bytes per cycle
+8 letters, uniformly random       8,215      about one sequence per window
+key list                          8,217      2 write buffer stall cycles
+zeros                             8,247      257 match length bytes after the last window
+records repeating every 288 bytes 8,254      288 literals and 256 length bytes at the end
+================================= ========== =====================================================
 
 Requirements
 ------------
@@ -301,10 +361,20 @@ Requirements
   bytes of the block already written at the rows it reads. A macro takes at most one pending row per
   cycle, and a pending row leaves the buffer only in a cycle in which its macro writes that row.
   When no buffer row is free, the window pipeline takes no window in that cycle, and every pending
-  row is written unless both pending rows belong to one macro, in which case one of them is written.
+  row that is not held back for a raw block is written, except that of two such rows on one macro
+  one is written.
 - REQ-LZC-011: a 64 KiB block of records repeating every 288 bytes is compressed without write
   buffer stalls, at no less than 7.9 input bytes per cycle from the blk transfer to binfo.
 - REQ-LZC-012: valid is held until ready, and the payload of binfo and bdat is stable while valid is
   high and ready low.
 - REQ-LZC-013: binfo of a block is offered only after the last bdat word of the previous block has
   been taken.
+- REQ-LZC-014: with a ready output, every 64 KiB block of the corpus, a block of uniformly random
+  bytes over 8 letters, a key-list block and a block of records repeating every 288 bytes takes at
+  most ceil(N / 8) + 64 cycles from the blk transfer to binfo, plus its write buffer stall cycles,
+  of which there is at most one per 32 bytes.
+- REQ-LZC-015: the next block starts while a raw block is still being sent, and a raw block's
+  payload is the block even when later blocks are compressed meanwhile. Four engines on random data
+  reach at least 26.04 input bytes per cycle in the PUT throughput run of 16 x 1 MiB objects at
+  RS(12,4), 16 KiB unit and 10% ready deassertion.
+- REQ-LZC-016: no table bank reads and writes the same entry in one cycle.
