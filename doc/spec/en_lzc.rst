@@ -305,16 +305,20 @@ macro. The next block may be compressed while en_merge still reads an earlier co
 the packer waits while the ring has no free row. A raw block gives its rows back to the ring at once
 and is sent from the history, one row per bdat word in increasing order.
 
-The next block may also start while a raw block is being sent. Its history rows then go to the same
-macro addresses as the raw block's rows, so a pending row of the new block is held back in the write
-buffer until the raw copy has read past that row. Held rows fill the buffer and stall the window
+The next block may start as soon as en_merge has taken the binfo of a raw block, while its payload
+is still being sent. Its history rows go to the same macro addresses as the raw block's rows, so a
+pending row of the new block is held back in the write buffer until the raw copy has read past that
+row. The engine does not take a block earlier, because en_split gives a block to the lowest-numbered
+ready engine, and a block given to an engine whose raw block en_merge has not reached yet would wait
+while another engine could have taken it. Held rows fill the buffer and stall the window
 pipeline while the raw copy is slower than the new block. The raw copy of an earlier block reads the
 macros only, never the buffer, which holds rows of the new block by then. The raw copy and the
 encoder share the copy read and take turns when both want it.
 
-At most two raw blocks are held: the one being sent and the last block when it also went raw. The
-engine takes no new block while two raw blocks are held, while the write buffer still holds a row,
-or while the FIFO of finished blocks (4 entries) is full.
+At most two raw blocks are held: the one being sent and the next block when it also went raw before
+the first one was sent. The engine takes no new block while it holds a raw block that is not being
+sent, while it holds two raw blocks, while the write buffer still holds a row, or while the FIFO of
+finished blocks (4 entries) is full.
 
 Throughput
 ~~~~~~~~~~
@@ -373,7 +377,7 @@ Requirements
   bytes over 8 letters, a key-list block and a block of records repeating every 288 bytes takes at
   most ceil(N / 8) + 64 cycles from the blk transfer to binfo, plus its write buffer stall cycles,
   of which there is at most one per 32 bytes.
-- REQ-LZC-015: the next block starts while a raw block is still being sent, and a raw block's
+- REQ-LZC-015: the next block can start while a raw block is still being sent, and a raw block's
   payload is the block even when later blocks are compressed meanwhile. Four engines on random data
   reach at least 26.04 input bytes per cycle in the PUT throughput run of 16 x 1 MiB objects at
   RS(12,4), 16 KiB unit and 10% ready deassertion.

@@ -68,28 +68,32 @@ module en_lzc #(
   assign src_credit = in_out_valid && in_out_ready;
 
   // block control
-  reg  [           1:0] lzc_state;
-  reg  [  EN_JOB_W-1:0] lzc_job;
-  reg  [  EN_TAG_W-1:0] lzc_tag;
-  reg  [EN_BLOCK_W-1:0] lzc_len;
-  reg  [          31:0] lzc_crc;
-  wire                  lzc_stall;
-  wire                  lzc_raw_full;
-  wire [           1:0] lzc_raw_count;
-  wire [          11:0] lzc_raw_next;
-  wire                  lzc_hist_empty;
-  reg                   lzc_cur_raw;
-  wire                  lzc_fin_raw;
-  wire                  lzc_fin_room;
-  wire                  lzc_enc_done;
-  wire [          16:0] lzc_enc_total;
-  wire                  lzc_start = blk_valid && blk_ready;
+  reg [1:0] lzc_state;
+  reg [EN_JOB_W-1:0] lzc_job;
+  reg [EN_TAG_W-1:0] lzc_tag;
+  reg [EN_BLOCK_W-1:0] lzc_len;
+  reg [31:0] lzc_crc;
+  wire lzc_stall;
+  wire lzc_raw_full;
+  wire lzc_raw_sending;
+  wire [1:0] lzc_raw_count;
+  wire [11:0] lzc_raw_next;
+  wire lzc_hist_empty;
+  reg lzc_cur_raw;
+  wire lzc_fin_raw;
+  wire lzc_fin_room;
+  wire lzc_enc_done;
+  wire [16:0] lzc_enc_total;
+  wire lzc_start = blk_valid && blk_ready;
 
-  // a raw block is sent from the history, so the next block may start while it drains but
-  // writes a history row only once the raw block has been read past it
-  wire                  lzc_hold_valid = lzc_raw_full || ((lzc_raw_count != 2'd0) && !lzc_cur_raw);
+  // a raw block is sent from the history, so the next block starts once it is being sent and
+  // writes a history row only after the raw copy has read past it
+  // starting earlier would let en_split hand this engine a block that waits for en_merge to reach
+  // the raw block, while another engine could take it at once
+  wire lzc_hold_valid = lzc_raw_full || ((lzc_raw_count != 2'd0) && !lzc_cur_raw);
+  wire lzc_raw_wait = (lzc_raw_count != 2'd0) && !((lzc_raw_count == 2'd1) && lzc_raw_sending);
 
-  assign blk_ready = (lzc_state == ST_IDLE) && !lzc_raw_full && lzc_fin_room && lzc_hist_empty;
+  assign blk_ready = (lzc_state == ST_IDLE) && !lzc_raw_wait && lzc_fin_room && lzc_hist_empty;
 
   // feed, one window per cycle with the windows on either side
   reg feed_beat_valid;
@@ -397,36 +401,37 @@ module en_lzc #(
   assign lzc_fin_raw = (lzc_enc_total >= lzc_len);
 
   en_lzc_out u_out (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lzc_row_valid(lzc_row_valid),
-      .lzc_row_data (lzc_row_data),
-      .lzc_row_ready(lzc_row_ready),
-      .lzc_fin_valid(lzc_enc_done),
-      .lzc_fin_job  (lzc_job),
-      .lzc_fin_tag  (lzc_tag),
-      .lzc_fin_slen (lzc_fin_raw ? lzc_len : lzc_enc_total),
-      .lzc_fin_raw  (lzc_fin_raw),
-      .lzc_fin_crc  (~lzc_crc),
-      .lzc_fin_room (lzc_fin_room),
-      .lzc_raw_full (lzc_raw_full),
-      .lzc_raw_count(lzc_raw_count),
-      .lzc_raw_next (lzc_raw_next),
-      .lzc_raw_req  (lzc_raw_req),
-      .lzc_raw_row  (lzc_raw_row),
-      .lzc_raw_grant(lzc_copy_grant && lzc_pick_raw),
-      .lzc_raw_data (lzc_copy_data[255:0]),
-      .binfo_valid  (binfo_valid),
-      .binfo_ready  (binfo_ready),
-      .binfo_job    (binfo_job),
-      .binfo_tag    (binfo_tag),
-      .binfo_slen   (binfo_slen),
-      .binfo_raw    (binfo_raw),
-      .binfo_crc    (binfo_crc),
-      .bdat_valid   (bdat_valid),
-      .bdat_ready   (bdat_ready),
-      .bdat_data    (bdat_data),
-      .bdat_last    (bdat_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lzc_row_valid  (lzc_row_valid),
+      .lzc_row_data   (lzc_row_data),
+      .lzc_row_ready  (lzc_row_ready),
+      .lzc_fin_valid  (lzc_enc_done),
+      .lzc_fin_job    (lzc_job),
+      .lzc_fin_tag    (lzc_tag),
+      .lzc_fin_slen   (lzc_fin_raw ? lzc_len : lzc_enc_total),
+      .lzc_fin_raw    (lzc_fin_raw),
+      .lzc_fin_crc    (~lzc_crc),
+      .lzc_fin_room   (lzc_fin_room),
+      .lzc_raw_full   (lzc_raw_full),
+      .lzc_raw_sending(lzc_raw_sending),
+      .lzc_raw_count  (lzc_raw_count),
+      .lzc_raw_next   (lzc_raw_next),
+      .lzc_raw_req    (lzc_raw_req),
+      .lzc_raw_row    (lzc_raw_row),
+      .lzc_raw_grant  (lzc_copy_grant && lzc_pick_raw),
+      .lzc_raw_data   (lzc_copy_data[255:0]),
+      .binfo_valid    (binfo_valid),
+      .binfo_ready    (binfo_ready),
+      .binfo_job      (binfo_job),
+      .binfo_tag      (binfo_tag),
+      .binfo_slen     (binfo_slen),
+      .binfo_raw      (binfo_raw),
+      .binfo_crc      (binfo_crc),
+      .bdat_valid     (bdat_valid),
+      .bdat_ready     (bdat_ready),
+      .bdat_data      (bdat_data),
+      .bdat_last      (bdat_last)
   );
 
 endmodule

@@ -12,6 +12,7 @@ module en_lzc_out (
     input  wire [ 31:0] lzc_fin_crc,
     output wire         lzc_fin_room,
     output wire         lzc_raw_full,
+    output wire         lzc_raw_sending,
     output wire [  1:0] lzc_raw_count,
     output wire [ 11:0] lzc_raw_next,
     output wire         lzc_raw_req,
@@ -108,20 +109,21 @@ module en_lzc_out (
   wire             out_issue = out_ring_read || (out_want && info_raw && lzc_raw_grant);
 
   // the next binfo waits until the previous payload has left
-  assign binfo_valid    = info_out_valid && !out_sending && !out_inflight && (word_count == 3'd0);
-  assign binfo_job      = info_job;
-  assign binfo_tag      = info_tag;
-  assign binfo_slen     = info_slen;
-  assign binfo_raw      = info_raw;
-  assign binfo_crc      = info_crc;
-  assign info_out_ready = out_issue && out_last_word;
-  assign lzc_raw_req    = out_want && info_raw;
-  assign lzc_raw_row    = out_word[ROW_W-1:0];
-  assign lzc_raw_count  = out_raw_held;
-  assign lzc_raw_full   = (out_raw_held == 2'd2);
+  assign binfo_valid     = info_out_valid && !out_sending && !out_inflight && (word_count == 3'd0);
+  assign binfo_job       = info_job;
+  assign binfo_tag       = info_tag;
+  assign binfo_slen      = info_slen;
+  assign binfo_raw       = info_raw;
+  assign binfo_crc       = info_crc;
+  assign info_out_ready  = out_issue && out_last_word;
+  assign lzc_raw_req     = out_want && info_raw;
+  assign lzc_raw_row     = out_word[ROW_W-1:0];
+  assign lzc_raw_count   = out_raw_held;
+  assign lzc_raw_full    = (out_raw_held == 2'd2);
+  assign lzc_raw_sending = out_sending && info_raw;
 
   // rows below this one are no longer needed by the oldest raw block still held
-  assign lzc_raw_next   = (out_sending && info_raw) ? out_word : 12'd0;
+  assign lzc_raw_next    = (out_sending && info_raw) ? out_word : 12'd0;
 
   // ring writes wait for space and for the macro the output reads
   wire out_wr_conflict = out_ring_read && (out_ring_row[2:0] == out_wr_ptr[2:0]);
