@@ -326,20 +326,25 @@ Throughput
 With a ready output, a block of N bytes takes at most ceil(N / 8) + 64 cycles from its blk transfer
 to its binfo, plus its write buffer stall cycles. The 64 cycles cover the pipeline and the pieces
 that follow the last window, such as the length bytes of a match that runs to the end of the block.
-The bound holds for every block of the corpus, the 8-letter block and the blocks of records
-repeating every 288 bytes. The encoder copies literals only after their match ends, so a block
-whose last sequences have a literal run of L bytes can take up to L / 32 further cycles, and a run
-of such sequences followed by a sequence in every window stalls the window pipeline once the
+The bound holds for every block of the corpus, the 8-letter block, the key-list block and the block
+of records repeating every 288 bytes. The encoder copies literals only after their match ends, so a
+block whose last sequences have a literal run of L bytes can take up to L / 32 further cycles, and a
+run of such sequences followed by a sequence in every window stalls the window pipeline once the
 sequence FIFO is full.
+
+The unit test ``lzc_rate`` measures every 64 KiB block of the corpus and the three blocks below
+with a ready output. The largest count of each kind is given.
 
 ================================= ========== =====================================================
 Block                             Cycles     Note
 ================================= ========== =====================================================
+logs, JSON, sorted column         8,216
+random column                     8,222      raw
 random bytes                      8,214      raw, no sequence
-2:1 generator                     8,216      7.98 bytes per cycle
+2:1 generator                     8,216
+zeros                             8,247      257 match length bytes after the last window
 8 letters, uniformly random       8,215      about one sequence per window
 key list                          8,217      2 write buffer stall cycles
-zeros                             8,247      257 match length bytes after the last window
 records repeating every 288 bytes 8,254      288 literals and 256 length bytes at the end
 ================================= ========== =====================================================
 
