@@ -330,7 +330,10 @@ The bound holds for every block of the corpus, the 8-letter block, the key-list 
 of records repeating every 288 bytes. The encoder copies literals only after their match ends, so a
 block whose last sequences have a literal run of L bytes can take up to L / 32 further cycles, and a
 run of such sequences followed by a sequence in every window stalls the window pipeline once the
-sequence FIFO is full.
+sequence FIFO is full. Literal runs of more than 8 bytes are read through the copy read, which
+yields to the window read. Data with a sequence in almost every window, most of them with such
+literal runs and far offsets, therefore fills the sequence FIFO. The second block of ``lzc_dr10``
+is such data and runs at 7.25 input bytes per cycle.
 
 The unit test ``lzc_rate`` measures every 64 KiB block of the corpus and the three blocks below
 with a ready output. The largest count of each kind is given.
