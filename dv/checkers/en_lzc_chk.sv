@@ -35,6 +35,8 @@ module en_lzc_chk (
     input logic [   1:0] pend_held,
     input logic          hist_empty,
     input logic          cur_raw,
+    input logic [   1:0] raw_count,
+    input logic          raw_sending,
     input logic          wr_take,
     input logic          wr_row_done,
     input logic          slot_free,
@@ -131,6 +133,16 @@ module en_lzc_chk (
       buf_stall |-> pend_write == pend_free ||
       (pend_free == 2'b11 && pend_same && pend_write != 2'b00))
   else $error("en_lzc: pending rows not written in a stall cycle");
+
+  // a block starts only when no held raw block waits for en_merge
+  a_start_raw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> raw_count == 2'd0 || (raw_count == 2'd1 && raw_sending))
+  else $error("en_lzc: block started while a raw block waits to be sent");
+
+  a_raw_count :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_count <= 2'd2)
+  else $error("en_lzc: more than two raw blocks held");
 
   a_start_empty :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> hist_empty)
@@ -359,6 +371,8 @@ bind en_lzc en_lzc_chk u_chk (
     .pend_held(u_hist.hist_pend_held),
     .hist_empty(lzc_hist_empty),
     .cur_raw(lzc_cur_raw),
+    .raw_count(lzc_raw_count),
+    .raw_sending(lzc_raw_sending),
     .wr_take(u_hist.hist_wr_take),
     .wr_row_done(u_hist.hist_row_done),
     .slot_free(u_hist.hist_slot_free),
