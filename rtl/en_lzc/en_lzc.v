@@ -35,7 +35,7 @@ module en_lzc #(
   `include "en_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer SEQ_W = 120;
+  localparam integer SEQ_W = 209;
   localparam integer SEQ_DEPTH = 16;
   localparam [4:0] SEQ_LIMIT = 5'd15;
   localparam [1:0] ST_IDLE = 2'd0;
@@ -68,19 +68,32 @@ module en_lzc #(
   assign src_credit = in_out_valid && in_out_ready;
 
   // block control
-  reg  [           1:0] lzc_state;
-  reg  [  EN_JOB_W-1:0] lzc_job;
-  reg  [  EN_TAG_W-1:0] lzc_tag;
-  reg  [EN_BLOCK_W-1:0] lzc_len;
-  reg  [          31:0] lzc_crc;
-  wire                  lzc_stall;
-  wire                  lzc_raw_busy;
-  wire                  lzc_fin_room;
-  wire                  lzc_enc_done;
-  wire [          16:0] lzc_enc_total;
-  wire                  lzc_start = blk_valid && blk_ready;
+  reg [1:0] lzc_state;
+  reg [EN_JOB_W-1:0] lzc_job;
+  reg [EN_TAG_W-1:0] lzc_tag;
+  reg [EN_BLOCK_W-1:0] lzc_len;
+  reg [31:0] lzc_crc;
+  wire lzc_stall;
+  wire lzc_raw_full;
+  wire lzc_raw_sending;
+  wire [1:0] lzc_raw_count;
+  wire [11:0] lzc_raw_next;
+  wire lzc_hist_empty;
+  reg lzc_cur_raw;
+  wire lzc_fin_raw;
+  wire lzc_fin_room;
+  wire lzc_enc_done;
+  wire [16:0] lzc_enc_total;
+  wire lzc_start = blk_valid && blk_ready;
 
-  assign blk_ready = (lzc_state == ST_IDLE) && !lzc_raw_busy && lzc_fin_room;
+  // a raw block is sent from the history, so the next block starts once it is being sent and
+  // writes a history row only after the raw copy has read past it
+  // starting earlier would let en_split hand this engine a block that waits for en_merge to reach
+  // the raw block, while another engine could take it at once
+  wire lzc_hold_valid = lzc_raw_full || ((lzc_raw_count != 2'd0) && !lzc_cur_raw);
+  wire lzc_raw_wait = (lzc_raw_count != 2'd0) && !((lzc_raw_count == 2'd1) && lzc_raw_sending);
+
+  assign blk_ready = (lzc_state == ST_IDLE) && !lzc_raw_wait && lzc_fin_room && lzc_hist_empty;
 
   // feed, one window per cycle with the windows on either side
   reg feed_beat_valid;
@@ -143,6 +156,16 @@ module en_lzc #(
       feed_prev <= 64'd0;
     end else if (feed_emit) begin
       feed_prev <= feed_cur;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lzc_cur_raw <= 1'b0;
+    end else if (lzc_start) begin
+      lzc_cur_raw <= 1'b0;
+    end else if (lzc_enc_done && lzc_fin_raw) begin
+      lzc_cur_raw <= 1'b1;
     end
   end
 
@@ -233,9 +256,22 @@ module en_lzc #(
   wire         lzc_raw_req;
   wire [ 10:0] lzc_raw_row;
 
+  // the raw copy and the encoder take turns, so neither starves the other
+  reg          lzc_raw_turn;
+  wire         lzc_pick_raw = lzc_raw_req && (!lzc_enc_req || lzc_raw_turn);
+  wire         lzc_copy_old = lzc_pick_raw && lzc_hold_valid;
+
   assign lzc_copy_req = lzc_enc_req || lzc_raw_req;
-  assign lzc_copy_row = lzc_raw_req ? lzc_raw_row : lzc_enc_row;
-  assign lzc_copy_two = !lzc_raw_req && lzc_enc_two;
+  assign lzc_copy_row = lzc_pick_raw ? lzc_raw_row : lzc_enc_row;
+  assign lzc_copy_two = !lzc_pick_raw && lzc_enc_two;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lzc_raw_turn <= 1'b0;
+    end else if (lzc_copy_grant && lzc_enc_req && lzc_raw_req) begin
+      lzc_raw_turn <= !lzc_pick_raw;
+    end
+  end
 
   en_lzc_hist u_hist (
       .clk            (clk),
@@ -243,9 +279,13 @@ module en_lzc #(
       .lzc_start      (lzc_start),
       .lzc_stall      (lzc_stall),
       .lzc_buf_stall  (lzc_buf_stall),
+      .lzc_hist_empty (lzc_hist_empty),
       .lzc_wr_valid   (feed_emit),
       .lzc_wr_lane    (feed_lane[1:0]),
+      .lzc_wr_last    (feed_last),
       .lzc_wr_data    (feed_cur),
+      .lzc_hold_valid (lzc_hold_valid),
+      .lzc_hold_row   (lzc_raw_next),
       .lzc_rd_valid_s5(lzc_valid_s5 && (lzc_chain_s5 != 16'd0)),
       .lzc_rd_row_s5  (lzc_base_s5[15:5]),
       .lzc_rd_two_s5  (lzc_base_s5[4:0] > 5'd8),
@@ -253,6 +293,7 @@ module en_lzc #(
       .lzc_copy_req   (lzc_copy_req),
       .lzc_copy_row   (lzc_copy_row),
       .lzc_copy_two   (lzc_copy_two),
+      .lzc_copy_old   (lzc_copy_old),
       .lzc_copy_grant (lzc_copy_grant),
       .lzc_copy_data  (lzc_copy_data)
   );
@@ -260,6 +301,7 @@ module en_lzc #(
   // parse, s6 to s9
   wire             lzc_seq_valid_s9;
   wire [SEQ_W-1:0] lzc_seq_data_s9;
+  wire             lzc_raw_known;
 
   en_lzc_parse u_parse (
       .clk             (clk),
@@ -276,7 +318,8 @@ module en_lzc #(
       .lzc_shift_s5    (lzc_base_s5[4:0]),
       .lzc_rd_data_s6  (lzc_rd_data_s6),
       .lzc_seq_valid_s9(lzc_seq_valid_s9),
-      .lzc_seq_data_s9 (lzc_seq_data_s9)
+      .lzc_seq_data_s9 (lzc_seq_data_s9),
+      .lzc_raw_known   (lzc_raw_known)
   );
 
   // sequences, with a stall while the fifo has room for one entry only
@@ -338,13 +381,14 @@ module en_lzc #(
       .rst_n         (rst_n),
       .lzc_start     (lzc_start),
       .lzc_len       (lzc_len),
+      .lzc_raw_known (lzc_raw_known),
       .lzc_seq_valid (seq_enc_valid),
       .lzc_seq_data  (seq_enc_data),
       .lzc_seq_ready (seq_enc_ready),
       .lzc_copy_req  (lzc_enc_req),
       .lzc_copy_row  (lzc_enc_row),
       .lzc_copy_two  (lzc_enc_two),
-      .lzc_copy_grant(lzc_copy_grant && !lzc_raw_req),
+      .lzc_copy_grant(lzc_copy_grant && !lzc_pick_raw),
       .lzc_copy_data (lzc_copy_data),
       .lzc_row_valid (lzc_row_valid),
       .lzc_row_data  (lzc_row_data),
@@ -354,37 +398,40 @@ module en_lzc #(
   );
 
   // output buffer and block output
-  wire lzc_fin_raw = (lzc_enc_total >= lzc_len);
+  assign lzc_fin_raw = (lzc_enc_total >= lzc_len);
 
   en_lzc_out u_out (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lzc_row_valid(lzc_row_valid),
-      .lzc_row_data (lzc_row_data),
-      .lzc_row_ready(lzc_row_ready),
-      .lzc_fin_valid(lzc_enc_done),
-      .lzc_fin_job  (lzc_job),
-      .lzc_fin_tag  (lzc_tag),
-      .lzc_fin_slen (lzc_fin_raw ? lzc_len : lzc_enc_total),
-      .lzc_fin_raw  (lzc_fin_raw),
-      .lzc_fin_crc  (~lzc_crc),
-      .lzc_fin_room (lzc_fin_room),
-      .lzc_raw_busy (lzc_raw_busy),
-      .lzc_raw_req  (lzc_raw_req),
-      .lzc_raw_row  (lzc_raw_row),
-      .lzc_raw_grant(lzc_copy_grant && lzc_raw_req),
-      .lzc_raw_data (lzc_copy_data[255:0]),
-      .binfo_valid  (binfo_valid),
-      .binfo_ready  (binfo_ready),
-      .binfo_job    (binfo_job),
-      .binfo_tag    (binfo_tag),
-      .binfo_slen   (binfo_slen),
-      .binfo_raw    (binfo_raw),
-      .binfo_crc    (binfo_crc),
-      .bdat_valid   (bdat_valid),
-      .bdat_ready   (bdat_ready),
-      .bdat_data    (bdat_data),
-      .bdat_last    (bdat_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lzc_row_valid  (lzc_row_valid),
+      .lzc_row_data   (lzc_row_data),
+      .lzc_row_ready  (lzc_row_ready),
+      .lzc_fin_valid  (lzc_enc_done),
+      .lzc_fin_job    (lzc_job),
+      .lzc_fin_tag    (lzc_tag),
+      .lzc_fin_slen   (lzc_fin_raw ? lzc_len : lzc_enc_total),
+      .lzc_fin_raw    (lzc_fin_raw),
+      .lzc_fin_crc    (~lzc_crc),
+      .lzc_fin_room   (lzc_fin_room),
+      .lzc_raw_full   (lzc_raw_full),
+      .lzc_raw_sending(lzc_raw_sending),
+      .lzc_raw_count  (lzc_raw_count),
+      .lzc_raw_next   (lzc_raw_next),
+      .lzc_raw_req    (lzc_raw_req),
+      .lzc_raw_row    (lzc_raw_row),
+      .lzc_raw_grant  (lzc_copy_grant && lzc_pick_raw),
+      .lzc_raw_data   (lzc_copy_data[255:0]),
+      .binfo_valid    (binfo_valid),
+      .binfo_ready    (binfo_ready),
+      .binfo_job      (binfo_job),
+      .binfo_tag      (binfo_tag),
+      .binfo_slen     (binfo_slen),
+      .binfo_raw      (binfo_raw),
+      .binfo_crc      (binfo_crc),
+      .bdat_valid     (bdat_valid),
+      .bdat_ready     (bdat_ready),
+      .bdat_data      (bdat_data),
+      .bdat_last      (bdat_last)
   );
 
 endmodule
