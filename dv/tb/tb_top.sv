@@ -573,15 +573,19 @@ module tb_top;
     STEP_WRITE,
     STEP_WAIT,
     STEP_READ,
-    STEP_READS
+    STEP_READS,
+    STEP_POKE
   } step_kind_e;
 
   typedef struct {
-    step_kind_e  kind;
-    logic [15:0] addr;
-    logic [31:0] value;
-    logic [31:0] mask;
-    logic [1:0]  resp;
+    step_kind_e   kind;
+    logic [15:0]  addr;
+    logic [31:0]  value;
+    logic [31:0]  mask;
+    logic [1:0]   resp;
+    logic [63:0]  line_addr;
+    logic [63:0]  line_mask;
+    logic [511:0] line_data;
   } step_t;
 
   typedef struct {
@@ -626,12 +630,25 @@ module tb_top;
     int a;
     int b;
     int c;
+    logic [63:0] line_addr;
+    logic [63:0] line_mask;
+    logic [511:0] line_data;
     list.delete();
     fd = open_file(name);
     while ($fgets(
         line, fd
     ) != 0) begin
-      if ($sscanf(line, "wr %h %h %d", a, b, c) == 3) begin
+      if ($sscanf(line, "poke %h %h %h", line_addr, line_mask, line_data) == 3) begin
+        s.kind      = STEP_POKE;
+        s.addr      = '0;
+        s.mask      = '0;
+        s.value     = '0;
+        s.resp      = 0;
+        s.line_addr = line_addr;
+        s.line_mask = line_mask;
+        s.line_data = line_data;
+        list.push_back(s);
+      end else if ($sscanf(line, "wr %h %h %d", a, b, c) == 3) begin
         s.kind  = STEP_WRITE;
         s.addr  = 16'(a);
         s.value = b;
@@ -752,6 +769,7 @@ module tb_top;
         STEP_WAIT:  wait_reg(steps[i].addr, steps[i].mask, steps[i].value);
         STEP_READ:  check_reg(steps[i].addr, steps[i].mask, steps[i].value);
         STEP_READS: wait_reads(int'(steps[i].value));
+        STEP_POKE:  u_mem.write_line(steps[i].line_addr, steps[i].line_mask, steps[i].line_data);
         default:    write_reg(steps[i].addr, steps[i].value, steps[i].resp);
       endcase
     end
@@ -1118,7 +1136,8 @@ module tb_top;
       hold_reset(8);
       load_memory();
       cq_reset();
-      release_reset();
+      if (FIRST_CYCLE) first_cycle_access();
+      else release_reset();
       check_reset_values();
     end
 
@@ -1148,7 +1167,7 @@ module tb_top;
       bytes = 0;
       foreach (cq_expect[i]) bytes += longint'(cq_expect[i].data[223:192]);
       rate = real'(bytes) / real'(last_cq - first_doorbell);
-      $display("perf: %0d input bytes in %0d cycles, %.2f bytes per cycle (target %0d)", bytes,
+      $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (target %0d)", bytes,
                last_cq - first_doorbell, rate, PERF_TARGET);
       if (rate < PERF_TARGET) fail("throughput below target");
     end

@@ -3,9 +3,11 @@
 import os
 import struct
 
+from .block import compress_object
 from .device import CQE_BYTES, REC_BYTES, SQE_BYTES, Command, Device
 from .memory import Memory
-from .stripe import cauchy
+from .readpath import REPORT_BYTES, Record
+from .stripe import UNIT_BYTES, cauchy, encode
 from .tier import STATUS_NAMES, TierEntry
 
 SQ_REGION = 0x0000_0000_1000_0000
@@ -13,13 +15,17 @@ FREE_REGION = 0x0000_0000_2000_0000
 SGL_REGION = 0x0000_0000_3000_0000
 DATA_REGION = 0x0000_0000_4000_0000
 RECORD_REGION = 0x0000_0000_5000_0000
+DEST_REGION = 0x0000_0000_8000_0000
 BUFFER_REGION = 0x0000_0001_0000_0000
 POOL_SPAN = 0x0000_0000_1000_0000
+STORE_REGION = 0x0000_0002_0000_0000
 
 CLOCK = 1_000_000_000_000
 CLK_INC = 136533
 NEVER = (1 << 63) - 1
 RECORD_FILL = 0xA5
+DEST_FILL = 0xC3
+REPORT_FILL = 0x5A
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -34,12 +40,14 @@ class Case:
         self.regs = []
         self.steps = []
         self.next = {SQ_REGION: SQ_REGION, FREE_REGION: FREE_REGION, SGL_REGION: SGL_REGION,
-                     DATA_REGION: DATA_REGION, RECORD_REGION: RECORD_REGION}
+                     DATA_REGION: DATA_REGION, RECORD_REGION: RECORD_REGION,
+                     DEST_REGION: DEST_REGION, STORE_REGION: STORE_REGION}
         self.count = [0] * 64
         self.cmd_id = 1
         self.sources = {}
         self.slow_ranges = []
         self.msi_queues = []
+        self.originals = {}
         self.reg(0x010, CLOCK & 0xFFFFFFFF)
         self.reg(0x014, CLOCK >> 32)
         self.reg(0x018, CLK_INC)
@@ -175,6 +183,99 @@ class Case:
         self.count[queue] += 1
         return slot
 
+    # read path
+    def destination(self, length, segments=None, spare=0, fill=True):
+        """A destination list for length bytes; segments are (gap, length) pairs, the last one
+        repeats. The whole area must read unchanged except where a GET writes."""
+        if segments is None:
+            segments = [(0, length)]
+        entries = []
+        cursor = 64
+        offset = index = 0
+        while offset < length:
+            gap, size = segments[min(index, len(segments) - 1)]
+            size = min(size, length - offset)
+            cursor += gap
+            entries.append((cursor, size))
+            cursor += size
+            offset += size
+            index += 1
+        for _ in range(spare):
+            entries.append((cursor + 64, 4096))
+            cursor += 4096 + 64
+        end = cursor + 64
+        base = self.alloc(DEST_REGION, end, 4096)
+        if fill:
+            self.poke(base, bytes([DEST_FILL]) * end)
+        self.dev.expect_keep(base, end)
+        sgl = self.alloc(SGL_REGION, 16 * len(entries), 64)
+        self.poke(sgl, b"".join(struct.pack("<QII", base + a, n, 0) for a, n in entries))
+        return sgl, len(entries)
+
+    def get(self, queue, record, length, destination=None, erase=0):
+        """A GET of the object at record into a destination list (sgl, count)."""
+        if destination is None:
+            destination = self.destination(length)
+        sgl, count = destination
+        command = Command(2, 0, self.cmd_id & 0xFFFF, erase, length, 0, sgl, count, record, 0, 0)
+        self.cmd_id += 1
+        return self.command(queue, command)
+
+    def scrub(self, queue, record, length, capacity):
+        """A SCRUB with a report buffer of capacity entries, filled so unused entries show."""
+        aux = self.alloc(DEST_REGION, REPORT_BYTES * capacity + 64, 4096)
+        self.poke(aux, bytes([REPORT_FILL]) * (REPORT_BYTES * capacity + 64))
+        self.dev.expect_keep(aux, REPORT_BYTES * capacity + 64)
+        command = Command(4, 0, self.cmd_id & 0xFFFF, 0, length, 0, 0, 1, record, aux, capacity)
+        self.cmd_id += 1
+        return self.command(queue, command)
+
+    def store(self, data, profile, unit, policy=0, tier=0, pool=0, ctime=None, obj=None):
+        """Places an object in memory as a PUT would, without a command, and returns its record.
+        Its buffers lie in a region of their own, away from every pool."""
+        coef = self.dev.profiles[profile]
+        if obj is None:
+            obj = compress_object(data)
+        shards, crcs = encode(obj, coef.k, coef.m, UNIT_BYTES[unit], coef.matrix())
+        handles = []
+        for shard in shards:
+            handles.append(self.alloc(STORE_REGION, max(len(shard), 1), 4096))
+            self.poke(handles[-1], shard)
+        record = Record(1, profile, coef.k, coef.m, tier, pool, unit, policy, len(data), len(obj),
+                        CLOCK - 1_000_000 if ctime is None else ctime,
+                        handles + [0] * (20 - len(handles)), crcs + [0] * (20 - len(crcs)))
+        address = self.alloc(RECORD_REGION, 512, 64)
+        self.poke(address, record.pack())
+        self.dev.expect_keep(address, REC_BYTES)
+        self.originals[address] = bytes(data)
+        return address
+
+    def rewrite(self, address, data):
+        """Changes memory after the first doorbell: the testbench writes the changed bytes."""
+        data = bytes(data)
+        old = self.dev.mem.read(address, len(data))
+        self.dev.mem.write(address, data)
+        lines = {}
+        for offset in range(len(data)):
+            if data[offset] != old[offset]:
+                line, byte = divmod(address + offset, 64)
+                lines[line] = lines.get(line, 0) | (1 << byte)
+        for line in sorted(lines):
+            self.steps.append(("poke", line * 64, lines[line], self.dev.mem.read(line * 64, 64)))
+
+    def restore(self, record_address, obj):
+        """Stores obj in place of an object's compressed bytes, with shards, parity, CRCs and
+        clen rewritten from the current coefficients of its profile."""
+        record = Record.unpack(self.dev.mem.read(record_address, REC_BYTES))
+        coef = self.dev.profiles[record.profile].matrix()
+        shards, crcs = encode(obj, record.k, record.m, UNIT_BYTES[record.unit], coef)
+        for handle, shard in zip(record.handles, shards):
+            self.rewrite(handle, shard)
+        record.clen = len(obj)
+        record.crcs[:len(crcs)] = crcs
+        self.rewrite(record_address, record.pack())
+        return record
+
     def error(self, low, high, kind, resp=2):
         self.dev.mem.add_error(low // 64 * 64, (high + 63) // 64 * 64, kind, resp)
 
@@ -282,6 +383,9 @@ class Case:
                     out.write(f"wr {step[1]:04x} {step[2]:08x} {step[3]}\n")
                 elif step[0] == "reads":
                     out.write(f"reads {step[1]}\n")
+                elif step[0] == "poke":
+                    value = int.from_bytes(step[3], "little")
+                    out.write(f"poke {step[1]:016x} {step[2]:016x} {value:0128x}\n")
                 elif step[0] == "rd":
                     out.write(f"rd {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
                 else:
@@ -318,6 +422,8 @@ class Case:
                     p = done.placement
                     out.write(f" tier={p.tier} profile={p.profile} k={p.k} m={p.m} "
                               f"unit={p.unit} pool={p.pool}")
+                if done.result is not None:
+                    out.write(f" result={done.result:x}")
                 out.write(f" clen={done.clen}" + (f" ({done.note})" if done.note else "") + "\n")
                 if done.status == 0:
                     for index, (handle, crc) in enumerate(zip(done.handles, done.crcs)):

@@ -3,6 +3,7 @@
 import struct
 from dataclasses import dataclass, field
 
+from . import readpath
 from . import tier as tiers
 from .block import compress_object
 from .memory import Memory
@@ -34,6 +35,7 @@ CQ_MASK_BASE = 0x0F00007F
 CQ_MASK_PLACED = 0x00000F00
 CQ_MASK_CLEN = 0x0000F000
 CQ_MASK_RESULT = 0x00FF0000
+CQ_MASK_LEN = 0x0F000000
 
 
 @dataclass
@@ -112,6 +114,10 @@ class Completion:
     record: int = 0
     tried: int = None
     note: str = ""
+    opcode: int = OP_PUT
+    result: int = None
+    erased: int = 0
+    length: int = 0
 
 
 def pack_record(policy, placement, length, clen, ctime, handles, crcs):
@@ -391,7 +397,12 @@ class Device:
 
     # commands
     def _decode(self, command):
-        # get, migrate and scrub are not built and complete invalid
+        if command.opcode == OP_MIGRATE:
+            raise NotImplementedError("MIGRATE is not modelled")
+        if command.opcode in (OP_GET, OP_SCRUB):
+            if command.sglcnt == 0 or command.sglcnt > 0xFFFF or command.record % 64:
+                return tiers.ST_INVALID
+            return tiers.ST_OK
         if command.opcode != OP_PUT:
             return tiers.ST_INVALID
         if command.length == 0 or command.length > MASK32:
@@ -423,6 +434,14 @@ class Device:
         placement = None
         done = Completion(index, slot, slot, status, 0, b"", 0, True)
         done.record = command.record
+        done.opcode = command.opcode
+        if command.opcode in (OP_GET, OP_SCRUB):
+            if status == tiers.ST_OK:
+                self._read(command, done)
+            else:
+                done.status = status
+            self._complete(queue, done, command, None)
+            return
         if status == tiers.ST_OK:
             policy = self.policies[command.policy & 0x3F]
             placement = tiers.place(policy, self.profiles, self.pools, command.length,
@@ -478,12 +497,43 @@ class Device:
             return tiers.ST_DMA_ERROR
         return tiers.ST_OK
 
+    def _read(self, command, done):
+        """GET or SCRUB through the read-path model."""
+        run = readpath.get if command.opcode == OP_GET else readpath.scrub
+        outcome = run(self, command)
+        done.status, done.note = outcome.status, outcome.note
+        done.erased, done.source = outcome.erased, outcome.data
+        record = outcome.record
+        if record is not None and outcome.status != tiers.ST_INVALID:
+            done.placement = Placement(tiers.ST_OK, record.tier, record.profile, record.unit,
+                                       record.pool, record.k, record.m)
+            done.clen, done.length = record.clen, record.length
+            done.result = outcome.result
+
+    def _read_cq(self, queue, done, command):
+        """Entry and byte mask of a GET or SCRUB completion."""
+        entry = bytearray(pack_cq(command.cmd_id, done.status, queue.phase, done.sq_index,
+                                  done.queue, None, 0, 0))
+        mask = CQ_MASK_BASE & ~CQ_MASK_LEN
+        if done.status == tiers.ST_INVALID:
+            mask |= CQ_MASK_PLACED | CQ_MASK_CLEN | CQ_MASK_RESULT
+        elif done.placement is not None:
+            p = done.placement
+            struct.pack_into("<BBBBIQI", entry, 8, p.tier, p.profile, p.unit, p.pool, done.clen,
+                             done.result or 0, done.length & MASK32)
+            mask |= CQ_MASK_PLACED | CQ_MASK_LEN
+            if done.status != tiers.ST_DMA_ERROR:
+                mask |= CQ_MASK_CLEN | CQ_MASK_RESULT
+        return bytes(entry), mask
+
     def _complete(self, queue, done, command, placement):
         mask = CQ_MASK_BASE | CQ_MASK_PLACED | CQ_MASK_RESULT
         if placement is None or done.status == tiers.ST_OK:
             mask |= CQ_MASK_CLEN
         entry = pack_cq(command.cmd_id, done.status, queue.phase, done.sq_index, done.queue,
                         placement, done.clen, command.length)
+        if command.opcode in (OP_GET, OP_SCRUB):
+            entry, mask = self._read_cq(queue, done, command)
         address = queue.cq + CQE_BYTES * queue.cq_tail
         done.slot, done.address, done.entry, done.mask = queue.cq_tail, address, entry, mask
         if self.mem.error(address, CQE_BYTES, "w"):

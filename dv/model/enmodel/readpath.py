@@ -1,0 +1,336 @@
+"""GET and SCRUB: record checks, verify pass, rebuild, object parsing and the writes they make."""
+
+import struct
+from dataclasses import dataclass
+
+import galois
+import lz4.block
+import numpy as np
+
+from . import tier as tiers
+from .block import BLOCK_BYTES, HEADER_BYTES, crc32c, unpack_header
+from .check import galois_table
+from .lz4fmt import ERR_OK, decode_block
+from .stripe import UNIT_BYTES, shard_lengths
+
+REC_BYTES = 320
+SGLE_BYTES = 16
+REPORT_BYTES = 16
+SHARDS = 20
+
+
+class ReadError(Exception):
+    pass
+
+
+@dataclass
+class Record:
+    version: int
+    profile: int
+    k: int
+    m: int
+    tier: int
+    pool: int
+    unit: int
+    policy: int
+    length: int
+    clen: int
+    ctime: int
+    handles: list
+    crcs: list
+
+    @classmethod
+    def unpack(cls, raw):
+        fields = struct.unpack_from("<8B", raw, 0)
+        length, clen, ctime = struct.unpack_from("<QQQ", raw, 8)
+        handles = list(struct.unpack_from(f"<{SHARDS}Q", raw, 64))
+        crcs = list(struct.unpack_from(f"<{SHARDS}I", raw, 224))
+        return cls(*fields, length, clen, ctime, handles, crcs)
+
+    def pack(self):
+        raw = bytearray(REC_BYTES)
+        struct.pack_into("<8B", raw, 0, self.version, self.profile, self.k, self.m, self.tier,
+                         self.pool, self.unit, self.policy)
+        struct.pack_into("<QQQ", raw, 8, self.length, self.clen, self.ctime)
+        struct.pack_into(f"<{SHARDS}Q", raw, 64, *self.handles)
+        struct.pack_into(f"<{SHARDS}I", raw, 224, *self.crcs)
+        return bytes(raw)
+
+    @property
+    def unit_bytes(self):
+        return UNIT_BYTES[self.unit]
+
+    def lengths(self):
+        """Lengths of the k data shards and m parity shards."""
+        data = shard_lengths(self.clen, self.k, self.unit_bytes)
+        return data + [data[0]] * self.m
+
+    def valid(self, profiles):
+        if self.version != 1 or not 1 <= self.k <= 16 or self.m > 4 or self.unit == 3:
+            return False
+        if self.length == 0 or self.clen == 0 or self.profile >= len(profiles):
+            return False
+        profile = profiles[self.profile]
+        return profile.k == self.k and profile.m == self.m
+
+
+@dataclass
+class Outcome:
+    status: int
+    record: Record = None
+    erased: int = 0
+    result: int = 0
+    note: str = ""
+    data: bytes = b""
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+def read_record(mem, address):
+    if mem.error(address, REC_BYTES, "r"):
+        raise ReadError("record read")
+    return Record.unpack(mem.read(address, REC_BYTES))
+
+
+def read_shards(mem, record, skip=0):
+    """Every shard not in skip, and the set of those whose CRC32C differs from the record."""
+    lengths = record.lengths()
+    shards, failed = {}, 0
+    for index in range(record.k + record.m):
+        if skip >> index & 1:
+            continue
+        handle, length = record.handles[index], lengths[index]
+        if length and mem.error(handle, length, "r"):
+            raise ReadError(f"shard {index} read")
+        shard = mem.read(handle, length)
+        if crc32c(shard) != record.crcs[index]:
+            failed |= 1 << index
+        shards[index] = shard
+    return shards, failed
+
+
+# rebuild
+_field = {}
+
+
+def gf():
+    if "gf" not in _field:
+        _field["gf"] = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
+    return _field["gf"]
+
+
+def survivors(erased, k, m):
+    return [i for i in range(k + m) if not erased >> i & 1][:k]
+
+
+def decode_matrix(coef, k, chosen):
+    """Rows of the inverse that give every data shard from the chosen survivors."""
+    field = gf()
+    rows = [[int(c == i) for c in range(k)] if i < k else list(coef[i - k]) for i in chosen]
+    return np.array(np.linalg.inv(field(rows)), dtype=np.uint8)
+
+
+def rebuild(record, coef, erased, shards):
+    """Data shards with the erased ones computed from the k lowest surviving shards."""
+    k, m = record.k, record.m
+    lengths = record.lengths()
+    missing = [j for j in range(k) if erased >> j & 1]
+    data = [shards.get(j) for j in range(k)]
+    if not missing:
+        return data, []
+    chosen = survivors(erased, k, m)
+    inverse = decode_matrix(coef, k, chosen)
+    table = galois_table()
+    width = lengths[0]
+    columns = [np.frombuffer(shards[i].ljust(width, b"\0"), dtype=np.uint8) for i in chosen]
+    for j in missing:
+        acc = np.zeros(width, dtype=np.uint8)
+        for t, column in enumerate(columns):
+            if inverse[j][t]:
+                acc ^= table[inverse[j][t]][column]
+        data[j] = acc[:lengths[j]].tobytes()
+    return data, missing
+
+
+def destripe(record, data):
+    obj = bytearray(record.clen)
+    unit = record.unit_bytes
+    stripe = record.k * unit
+    for x in range(0, record.clen, unit):
+        s, y = divmod(x, stripe)
+        take = min(unit, record.clen - x)
+        obj[x:x + take] = data[y // unit][s * unit:s * unit + take]
+    return bytes(obj)
+
+
+def decode_object(obj, length):
+    """Uncompressed bytes and the reason the object is corrupt, or an empty reason."""
+    out = bytearray()
+    position = 0
+    blocks = (length + BLOCK_BYTES - 1) // BLOCK_BYTES
+    for index in range(blocks):
+        size = min(BLOCK_BYTES, length - index * BLOCK_BYTES)
+        if position + HEADER_BYTES > len(obj):
+            return bytes(out), f"block {index}: header past clen"
+        header = unpack_header(obj[position:position + HEADER_BYTES])
+        position += HEADER_BYTES
+        payload = obj[position:position + header["slen"]]
+        position += header["slen"]
+        if header["zero"]:
+            return bytes(out), f"block {index}: reserved header bits set"
+        if position > len(obj):
+            return bytes(out), f"block {index}: payload past clen"
+        if header["raw"]:
+            if header["slen"] != size:
+                return bytes(out), f"block {index}: raw length {header['slen']} for {size}"
+            block = payload
+        else:
+            if header["slen"] == 0 or header["slen"] >= size:
+                return bytes(out), f"block {index}: compressed length {header['slen']}"
+            block, error = decode_block(payload, size)
+            if error != ERR_OK:
+                return bytes(out), f"block {index}: decompressor error {error}"
+            library = lz4.block.decompress(payload, uncompressed_size=size)
+            if library != block:
+                raise AssertionError(f"block {index}: lz4 library decodes differently")
+        if crc32c(block) != header["crc"]:
+            return bytes(out), f"block {index}: CRC mismatch"
+        out += block
+    if position != len(obj):
+        return bytes(out), "last payload does not end at clen"
+    return bytes(out), ""
+
+
+# destination list
+def read_list(mem, sgl, count):
+    """Entries up to the first that cannot be read, and whether one could not."""
+    entries = []
+    for index in range(count):
+        address = sgl + SGLE_BYTES * index
+        if mem.error(address, SGLE_BYTES, "r"):
+            return entries, True
+        entries.append(struct.unpack("<QI", mem.read(address, 12)))
+    return entries, False
+
+
+def pieces(entries, length):
+    """(address, offset, count) pieces that take length bytes in list order."""
+    out, offset = [], 0
+    for address, size in entries:
+        if offset >= length:
+            break
+        take = min(size, length - offset)
+        out.append((address, offset, take))
+        offset += take
+    return out, offset
+
+
+# calls
+def get(dev, command):
+    outcome = Outcome(tiers.ST_OK)
+    try:
+        record = read_record(dev.mem, command.record)
+    except ReadError as error:
+        return Outcome(tiers.ST_DMA_ERROR, note=str(error))
+    outcome.record = record
+    if not record.valid(dev.profiles):
+        outcome.status = tiers.ST_INVALID
+        return outcome
+
+    entries, list_error = read_list(dev.mem, command.sgl, command.sglcnt)
+    parts, total = pieces(entries, record.length)
+    erased = command.erase & ((1 << (record.k + record.m)) - 1)
+    try:
+        shards, failed = read_shards(dev.mem, record, erased)
+    except ReadError as error:
+        outcome.note = str(error)
+        shards, failed = None, 0
+    erased |= failed
+    outcome.erased = outcome.result = erased
+
+    def unknown(status, note):
+        outcome.status, outcome.note = status, note
+        for address, _, count in parts:
+            dev.expect_unknown(address, count)
+        return outcome
+
+    if shards is None:
+        return unknown(tiers.ST_DMA_ERROR, outcome.note)
+    if list_error:
+        return unknown(tiers.ST_DMA_ERROR, "list fetch")
+    if total < record.length:
+        return unknown(tiers.ST_DMA_ERROR, "short list")
+    if popcount(erased) > record.m:
+        outcome.status = tiers.ST_UNRECOVERABLE
+        outcome.note = f"{popcount(erased)} erasures"
+        return outcome
+
+    coef = dev.profiles[record.profile].matrix()
+    data, rebuilt = rebuild(record, coef, erased, shards)
+    bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
+    out, reason = decode_object(destripe(record, data), record.length)
+    if any(dev.mem.error(address, count, "w") for address, _, count in parts):
+        return unknown(tiers.ST_DMA_ERROR, "destination write")
+    if bad:
+        return unknown(tiers.ST_DATA_CORRUPT, f"rebuilt shard {bad[0]} CRC mismatch")
+    if reason:
+        return unknown(tiers.ST_DATA_CORRUPT, reason)
+    for address, offset, count in parts:
+        dev.expect_write(address, out[offset:offset + count])
+    outcome.data = out
+    return outcome
+
+
+def stripe_check(record, coef, shards):
+    """Parity rows that do not sum to zero, for every stripe."""
+    k, m, unit = record.k, record.m, record.unit_bytes
+    width = record.lengths()[0]
+    stripes = (width + unit - 1) // unit
+    table = galois_table()
+    columns = [np.frombuffer(shards[i].ljust(width, b"\0"), dtype=np.uint8)
+               for i in range(k + m)]
+    bad = [0] * stripes
+    for r in range(m):
+        acc = columns[k + r].copy()
+        for j in range(k):
+            if coef[r][j]:
+                acc ^= table[coef[r][j]][columns[j]]
+        for s in range(stripes):
+            if acc[s * unit:(s + 1) * unit].any():
+                bad[s] |= 1 << r
+    return bad
+
+
+def scrub(dev, command):
+    outcome = Outcome(tiers.ST_OK)
+    try:
+        record = read_record(dev.mem, command.record)
+    except ReadError as error:
+        return Outcome(tiers.ST_DMA_ERROR, note=str(error))
+    outcome.record = record
+    if not record.valid(dev.profiles):
+        outcome.status = tiers.ST_INVALID
+        return outcome
+    capacity = command.auxlen
+    try:
+        shards, failed = read_shards(dev.mem, record)
+    except ReadError as error:
+        outcome.status, outcome.note = tiers.ST_DMA_ERROR, str(error)
+        dev.expect_unknown(command.aux, REPORT_BYTES * capacity)
+        return outcome
+    bad = stripe_check(record, dev.profiles[record.profile].matrix(), shards)
+    failing = [(s, rows) for s, rows in enumerate(bad) if rows]
+    report = b"".join(struct.pack("<IIQ", s, rows, 0) for s, rows in failing[:capacity])
+    if report and dev.mem.error(command.aux, len(report), "w"):
+        outcome.status, outcome.note = tiers.ST_DMA_ERROR, "report write"
+        dev.expect_unknown(command.aux, len(report))
+        return outcome
+    if report:
+        dev.expect_write(command.aux, report)
+    count = len(failing)
+    outcome.result = (count & 0xFFFF) | (int(count > capacity) << 16) | (failed << 32)
+    outcome.erased = failed
+    outcome.note = f"{count} failing stripes"
+    return outcome

@@ -1,0 +1,519 @@
+"""GET and SCRUB scenarios for the top-level testbench, built on the device model."""
+
+import os
+import struct
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+sys.path.insert(0, HERE)
+
+from enmodel import gen  # noqa: E402
+from enmodel.block import HEADER_BYTES, crc32c, parse_object  # noqa: E402
+from enmodel.case import Case  # noqa: E402
+from enmodel.lz4fmt import offset_positions  # noqa: E402
+from enmodel.readpath import Record  # noqa: E402
+from enmodel.stripe import UNIT_BYTES, gf_inv, replication, shard_lengths  # noqa: E402
+from put_cases import mixed, search_length  # noqa: E402
+
+GET_QUEUE = 1
+
+
+def shards_of(mask):
+    return sum(1 << i for i in mask)
+
+
+def put_then_get(case, objects, queue=0, get_queue=GET_QUEUE):
+    """PUTs of (data, policy) behind one doorbell, then a GET of each on get_queue."""
+    records = []
+    for data, policy in objects:
+        record = case.record()
+        case.put(queue, data, policy=policy, record=record)
+        case.originals[record] = bytes(data)
+        records.append(record)
+    return records
+
+
+def record_of(case, address):
+    return Record.unpack(case.dev.mem.read(address, 320))
+
+
+def corrupt_shard(case, record, shard, offset, after_image=False):
+    """Flips one byte of a stored shard."""
+    address = record.handles[shard] + offset
+    value = bytes([case.dev.mem.read(address, 1)[0] ^ 0x5C])
+    if after_image:
+        case.rewrite(address, value)
+    else:
+        case.poke(address, value)
+
+
+# clean
+def get_clean():
+    case = Case("get_clean", "a GET of every PUT profile and unit returns the original bytes")
+    profiles = [(4, 2), (8, 3), (16, 4), (6, 0), (3, 1)]
+    for index, (k, m) in enumerate(profiles):
+        case.profile(index, k, m)
+    case.profile(5, 1, 2, replication(2))
+    case.pool(0, 240)
+    policy = 0
+    objects = []
+    seed = 3000
+    for profile in (0, 1):
+        for unit in (0, 1, 2):
+            case.policy(policy, (0, profile, unit))
+            for length in ((4097, 70001), (100, 200000), (65536, 150001))[unit]:
+                objects.append((mixed(length, seed), policy))
+                seed += 1
+            policy += 1
+    for profile, unit, length in ((2, 2, 300000), (3, 0, 90000), (4, 1, 40000)):
+        case.policy(policy, (0, profile, unit))
+        objects.append((mixed(length, seed), policy))
+        seed += 1
+        policy += 1
+    case.policy(policy, (0, 0, 0), small=4096, repl=5)
+    objects.append((mixed(3000, seed), policy))
+    objects.append((mixed(1, seed + 1), policy))
+    policy += 1
+
+    # compressed lengths on a stripe boundary and one byte past it
+    for k, profile, unit in ((4, 0, 0), (8, 1, 1)):
+        case.policy(policy, (0, profile, unit))
+        stripe = k * UNIT_BYTES[unit]
+        for target in (2 * stripe, 2 * stripe + 1) if k == 4 else (stripe, stripe + 1):
+            objects.append((search_length(target, seed), policy))
+            seed += 1
+        policy += 1
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+    records = put_then_get(case, objects)
+
+    layouts = [None, [(5, 1000), (3, 4095), (7, 20000)], [(1, 1), (63, 63), (2, 65)],
+               [(3, 70001)], [(11, 4096), (13, 777)]]
+    for index, ((data, _), record) in enumerate(zip(objects, records)):
+        layout = layouts[index % len(layouts)]
+        destination = case.destination(len(data), layout, spare=index % 3 == 2)
+        case.get(GET_QUEUE, record, len(data), destination)
+    case.doorbell(0)
+    case.wait_cq(0)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+# degraded
+def coded_setup(case, codes, buffers=0):
+    """Profiles from (k, m) pairs, a policy for each, and queues 0 and 1."""
+    for index, (k, m) in enumerate(codes):
+        case.profile(index, k, m)
+    if buffers:
+        case.pool(0, buffers)
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+
+
+def get_degraded():
+    case = Case("get_degraded", "named and CRC-failed erasures of data and parity shards")
+    codes = [(4, 2), (8, 3), (12, 4)]
+    coded_setup(case, codes)
+    named = {
+        0: [[0], [1, 5], [4, 5], [0, 3], [2, 19]],
+        1: [[2], [0, 7, 9], [8, 9, 10], [1, 2], [10]],
+        2: [[0, 1, 2, 3], [5, 12, 13, 15], [11], [0, 14], [3, 7, 11]],
+    }
+    failed = {
+        0: [[1], [0, 4]],
+        1: [[3], [0, 6], [2, 8, 10]],
+        2: [[6], [0, 6], [3, 12, 15], [2, 4, 9, 13]],
+    }
+    units = {0: 0, 1: 1, 2: 0}
+    lengths = {0: 150000, 1: 200000, 2: 260000}
+    seed = 3100
+    gets = []
+    for profile in range(3):
+        for erase in named[profile]:
+            data = gen.gen_2to1(lengths[profile] + seed % 7, seed)
+            record = case.store(data, profile, units[profile])
+            gets.append((record, len(data), shards_of(erase)))
+            seed += 1
+        for bad in failed[profile]:
+            data = gen.gen_2to1(lengths[profile] - seed % 5, seed)
+            record = case.store(data, profile, units[profile])
+            stored = record_of(case, record)
+            for shard in bad:
+                corrupt_shard(case, stored, shard, 64 * shard + 3)
+            gets.append((record, len(data), 0))
+            seed += 1
+
+    # a named erasure beside a failing shard
+    data = gen.gen_2to1(120000, seed)
+    record = case.store(data, 1, 2)
+    corrupt_shard(case, record_of(case, record), 9, 100)
+    gets.append((record, len(data), shards_of([4])))
+    for record, length, erase in gets:
+        case.get(GET_QUEUE, record, length, case.destination(length, [(3, 50001)]), erase=erase)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+def get_unrecoverable():
+    case = Case("get_unrecoverable", "m + 1 lost shards complete UNRECOVERABLE, nothing written")
+    coded_setup(case, [(4, 2), (8, 3), (6, 0)])
+    seed = 3200
+    gets = []
+    for profile, unit, bad, erase in ((0, 0, [0, 2, 5], []), (1, 1, [1, 4, 8, 10], []),
+                                      (1, 2, [3], [0, 9, 10]), (0, 1, [], [1, 2, 3]),
+                                      (2, 0, [4], [])):
+        data = mixed(90000 + 1000 * profile, seed)
+        record = case.store(data, profile, unit)
+        stored = record_of(case, record)
+        for shard in bad:
+            corrupt_shard(case, stored, shard, 7)
+        gets.append((record, len(data), shards_of(erase)))
+        seed += 1
+
+        # the next GET is good
+        data = mixed(30000, seed)
+        gets.append((case.store(data, profile, unit), len(data), 0))
+        seed += 1
+    for record, length, erase in gets:
+        case.get(GET_QUEUE, record, length, case.destination(length, [(5, 20000)]), erase=erase)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+# profile reload
+def reload_coefficients(k, m):
+    """Another Cauchy matrix: x_r = 100 + r, y_j = j."""
+    return [[gf_inv((100 + r) ^ j) for j in range(k)] for r in range(m)]
+
+
+def get_reload():
+    case = Case("get_reload", "a profile reloaded between two degraded GETs with one pattern")
+    case.profile(0, 4, 2)
+    case.profile(1, 8, 3)
+    case.pool(0, 64)
+    case.policy(0, (0, 0, 0))
+    case.policy(1, (0, 1, 2))
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+    objects = [(gen.gen_2to1(120000, 3300), 0), (gen.gen_2to1(300000, 3301), 1)]
+    records = put_then_get(case, objects)
+    patterns = [shards_of([0, 1]), shards_of([2, 5, 7])]
+    for _ in range(2):
+        for (data, _), record, erase in zip(objects, records, patterns):
+            case.get(GET_QUEUE, record, len(data), case.destination(len(data), [(9, 40000)]),
+                     erase=erase)
+    case.doorbell(0)
+    case.wait_cq(0)
+    case.doorbell(GET_QUEUE, 2)
+    case.wait_cq(GET_QUEUE)
+    case.wait(0x00C, 0x1F, 0)
+
+    # new coefficients, and the parity and record rewritten to match
+    for profile, (k, m) in ((0, (4, 2)), (1, (8, 3))):
+        case.profile(profile, k, m, reload_coefficients(k, m))
+    for record in records:
+        case.restore(record, object_bytes(case, record_of(case, record)))
+    case.doorbell(GET_QUEUE, 4)
+    return case
+
+
+def object_bytes(case, record):
+    """The compressed object held by the data shards of a record."""
+    unit = UNIT_BYTES[record.unit]
+    lengths = shard_lengths(record.clen, record.k, unit)
+    data = [case.dev.mem.read(record.handles[j], lengths[j]) for j in range(record.k)]
+    obj = bytearray()
+    stripe = record.k * unit
+    for x in range(0, record.clen, unit):
+        s, y = divmod(x, stripe)
+        take = min(unit, record.clen - x)
+        obj += data[y // unit][s * unit:s * unit + take]
+    return bytes(obj)
+
+
+# corrupt objects
+def header_offsets(obj):
+    offsets, position = [], 0
+    for block in parse_object(obj):
+        offsets.append(position)
+        position += HEADER_BYTES + block["slen"]
+    return offsets
+
+
+def set_bytes(obj, position, value):
+    obj = bytearray(obj)
+    obj[position:position + len(value)] = value
+    return bytes(obj)
+
+
+def header_bits(block, bits):
+    def change(obj):
+        position = header_offsets(obj)[block]
+        word = struct.unpack_from("<Q", obj, position)[0] | bits
+        return set_bytes(obj, position, struct.pack("<Q", word))
+    return change
+
+
+def first_offset(value):
+    def change(obj):
+        position = HEADER_BYTES + offset_positions(parse_object(obj)[0]["payload"])[0]
+        return set_bytes(obj, position, struct.pack("<H", value))
+    return change
+
+
+def truncated(obj):
+    position = header_offsets(obj)[-1]
+    word = struct.unpack_from("<Q", obj, position)[0]
+    return set_bytes(obj, position, struct.pack("<Q", word - 3))[:-3]
+
+
+def block_crc(obj):
+    position = header_offsets(obj)[2] + 4
+    return set_bytes(obj, position, bytes([obj[position] ^ 0x01]))
+
+
+def trailing(obj):
+    return obj + bytes(5)
+
+
+def get_corrupt():
+    case = Case("get_corrupt", "corrupt headers, blocks, CRCs and rebuilt shards: DATA_CORRUPT")
+    case.profile(0, 4, 2)
+    case.pool(0, 128)
+    case.policy(0, (0, 0, 0))
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+
+    # reserved bits, raw flag, offset zero, offset too far, payload short, block CRC, trailing
+    kinds = [header_bits(1, 1 << 20), header_bits(2, 1 << 31), first_offset(0),
+             first_offset(0xFFFF), truncated, block_crc, trailing, "length", "rebuilt"]
+    objects = []
+    for index, kind in enumerate(kinds):
+        length = 50000 if kind == "length" else 200000 + 17 * index
+        objects.append((gen.gen_2to1(length, 3400 + index), 0))
+        objects.append((mixed(40000 + 999 * index, 3450 + index), 0))
+    records = put_then_get(case, objects)
+    for index, (data, _) in enumerate(objects):
+        kind = kinds[index // 2] if index % 2 == 0 else None
+        length = len(data) - 10 if kind == "length" else len(data)
+        erase = shards_of([0]) if kind == "rebuilt" else 0
+        case.get(GET_QUEUE, records[index], length, case.destination(length, [(1, 30000)]),
+                 erase=erase)
+    case.doorbell(0)
+    case.wait_cq(0)
+
+    for index, kind in enumerate(kinds):
+        record = records[2 * index]
+        stored = record_of(case, record)
+        if kind == "length":
+            stored.length -= 10
+            case.rewrite(record, stored.pack())
+        elif kind == "rebuilt":
+            # parity unit and its CRC changed together, so only the rebuilt shard 0 mismatches
+            address = stored.handles[4] + 200
+            case.rewrite(address, bytes([case.dev.mem.read(address, 1)[0] ^ 0xFF]))
+            stored.crcs[4] = crc32c(case.dev.mem.read(stored.handles[4], stored.lengths()[4]))
+            case.rewrite(record, stored.pack())
+        else:
+            case.restore(record, kind(object_bytes(case, stored)))
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+# errors on the memory port
+def get_dma_err():
+    case = Case("get_dma_err", "SLVERR and DECERR on shard reads, lists and destination writes")
+    coded_setup(case, [(4, 2), (8, 3)])
+    seed = 3500
+    objects = []
+    for index in range(12):
+        profile = index % 2
+        data = mixed(60000 + 3001 * index, seed + index)
+        objects.append((case.store(data, profile, index % 3), len(data)))
+
+    def shard_line(number, shard, line):
+        handle = record_of(case, objects[number][0]).handles[shard]
+        return handle + 64 * line, handle + 64 * line + 64
+
+    # shard reads: a data shard, a parity shard, and a named shard that must not be read
+    low, high = shard_line(0, 1, 5)
+    case.error(low, high, "r", 2)
+    low, high = shard_line(2, 4, 0)
+    case.error(low, high, "r", 3)
+    low, high = shard_line(4, 2, 1)
+    case.error(low, high, "r", 2)
+    plan = [(0, {}), (1, {}), (2, {}), (3, {}), (4, {"erase": shards_of([2])})]
+
+    # destination writes and lists
+    sgl, count = case.destination(objects[5][1], [(3, 9000)])
+    first = case.dev.mem.read_u64(sgl + 16)
+    case.error(first + 128, first + 192, "w", 3)
+    plan.append((5, {"destination": (sgl, count)}))
+    plan.append((6, {}))
+    sgl, count = case.destination(objects[7][1], [(0, 4000)])
+    case.error(sgl + 64, sgl + 128, "r", 2)
+    plan.append((7, {"destination": (sgl, count)}))
+    plan.append((8, {}))
+    short = case.destination(objects[9][1] - 100)
+    plan.append((9, {"destination": short}))
+    plan.append((10, {}))
+    sgl, count = case.destination(objects[11][1], [(7, 5000)])
+    last = case.dev.mem.read_u64(sgl + 16 * (count - 1))
+    case.error(last, last + 64, "w", 2)
+    plan.append((11, {"destination": (sgl, count)}))
+    plan.append((1, {}))
+    for number, options in plan:
+        record, length = objects[number]
+        case.get(GET_QUEUE, record, length, **options)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+# reset
+def get_reset():
+    case = Case("get_reset", "reset while a degraded GET runs, then a PUT and a GET")
+    case.profile(0, 8, 3)
+    case.pool(0, 64)
+    case.policy(0, (0, 0, 2))
+    case.queue(0)
+    case.start()
+    small = mixed(5000, 3600)
+    large = gen.gen_2to1(400000, 3601)
+    first = case.store(small, 0, 2)
+    second = case.store(large, 0, 2)
+    case.get(0, first, len(small))
+    case.get(0, second, len(large), case.destination(len(large), [(3, 70000)]),
+             erase=shards_of([0, 2]))
+    data = mixed(90000, 3602)
+    record = case.record()
+    case.put(0, data, record=record)
+    case.originals[record] = data
+    case.get(0, record, len(data), case.destination(len(data), [(1, 33333)]),
+             erase=shards_of([1, 9]))
+    case.doorbell(0, 3)
+    case.wait_cq(0)
+    case.doorbell(0, 4)
+    return case
+
+
+# traffic on several queues
+def get_mixed():
+    case = Case("get_mixed", "GETs on three queues beside PUTs on a fourth")
+    coded_setup(case, [(4, 2), (8, 3)], buffers=160)
+    case.policy(0, (0, 0, 1))
+    case.policy(1, (0, 1, 0))
+    for queue in (2, 3):
+        case.queue(queue, weight=queue)
+    seed = 3700
+    puts = [(mixed(30000 + 20011 * index, seed + index), index % 2) for index in range(4)]
+    records = put_then_get(case, puts)
+    later = [(mixed(50000 + 7777 * index, seed + 10 + index), index % 2) for index in range(4)]
+    put_then_get(case, later)
+    for queue in (1, 2):
+        for index in range(4):
+            data = gen.gen_2to1(40000 + 15000 * index + queue, seed + 20 + 4 * queue + index)
+            profile = (index + queue) % 2
+            record = case.store(data, profile, index % 3)
+            erase = shards_of([index, 4 + queue]) if index % 2 else 0
+            case.get(queue, record, len(data), case.destination(len(data), [(queue, 12345)]),
+                     erase=erase)
+    for index, ((data, _), record) in enumerate(zip(puts, records)):
+        case.get(3, record, len(data), case.destination(len(data), [(5, 8191)]),
+                 erase=shards_of([index % 3]))
+    case.doorbell(0, 4)
+    case.doorbell(1)
+    case.doorbell(2)
+    case.wait_cq(0)
+    case.doorbell(0)
+    case.doorbell(3)
+    return case
+
+
+# scrub
+def top_scrub():
+    case = Case("scrub", "scrub reports of parity, data and CRC failures")
+    coded_setup(case, [(4, 2), (8, 3)])
+    unit = UNIT_BYTES[0]
+    seed = 3800
+
+    def stored(profile, length, code_unit=0):
+        nonlocal seed
+        data = gen.gen_2to1(length, seed)
+        seed += 1
+        return case.store(data, profile, code_unit), len(data)
+
+    scrubs = []
+
+    # clean
+    scrubs.append(stored(0, 180000) + (4,))
+
+    # one stripe with a corrupt parity unit, one with a corrupt data unit
+    record, length = stored(0, 180000)
+    corrupt_shard(case, record_of(case, record), 5, unit + 77)
+    scrubs.append((record, length, 4))
+    record, length = stored(0, 180000)
+    corrupt_shard(case, record_of(case, record), 2, 2 * unit + 9)
+    scrubs.append((record, length, 4))
+
+    # more failing stripes than the report holds
+    record, length = stored(0, 180000)
+    for s in range(4):
+        corrupt_shard(case, record_of(case, record), 0, s * unit + 64 * s)
+    scrubs.append((record, length, 2))
+
+    # several shards failing their CRC
+    record, length = stored(0, 180000)
+    for shard, offset in ((1, 5), (4, 3 * unit + 1), (5, 3 * unit + 2)):
+        corrupt_shard(case, record_of(case, record), shard, offset)
+    scrubs.append((record, length, 8))
+
+    # the padding of the last data unit, and a parity unit of a short stripe
+    record, length = stored(1, 150000, 1)
+    stored_record = record_of(case, record)
+    lengths = stored_record.lengths()
+    clen = stored_record.clen
+    last = (clen - 1) % (8 * UNIT_BYTES[1]) // UNIT_BYTES[1]
+    if clen % 64:
+        corrupt_shard(case, stored_record, last, lengths[last] - 1)
+    corrupt_shard(case, stored_record, 9, lengths[9] - 5)
+    scrubs.append((record, length, 4))
+    for record, length, capacity in scrubs:
+        case.scrub(GET_QUEUE, record, length, capacity)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+# throughput
+def perf_get():
+    case = Case("perf_get", "16 degraded GETs of the 1 MiB perf objects, data shards 0 and 5 lost")
+    case.profile(0, 8, 3)
+    case.queue(GET_QUEUE, size=5)
+    case.start()
+    for index in range(16):
+        data = gen.gen_2to1(1 << 20, 5000 + index)
+        record = case.store(data, 0, 2)
+        case.get(GET_QUEUE, record, len(data), case.destination(len(data), fill=False),
+                 erase=shards_of([0, 5]))
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+CASES = {
+    "get_clean": get_clean,
+    "get_degraded": get_degraded,
+    "get_unrecoverable": get_unrecoverable,
+    "get_reload": get_reload,
+    "get_corrupt": get_corrupt,
+    "get_dma_err": get_dma_err,
+    "get_reset": get_reset,
+    "get_mixed": get_mixed,
+    "scrub": top_scrub,
+    "perf_get": perf_get,
+}
+
+LARGE = {"perf_get"}
