@@ -1,0 +1,310 @@
+#!/usr/bin/env python3
+"""Stored objects, requests and the expected streams and completions for the en_get_ctl testbench."""
+import os
+import random
+import struct
+import sys
+
+import crc32c
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from enmodel import stripe  # noqa: E402
+
+UNIT_BYTES = (4096, 8192, 16384)
+OP_GET, OP_MIGRATE, OP_SCRUB = 2, 3, 4
+ST_OK, ST_INVALID, ST_DMA, ST_UNREC, ST_CORRUPT = 0, 1, 5, 6, 7
+REC_BASE = 0x1000_0000
+BUF_BASE = 0x2000_0000
+BUF_BYTES = 1 << 20
+AUX_BASE = 0x3000_0000
+ERR_BASE = 0x7000_0000
+
+# profile: (k, m), loaded into the configuration that en_rs would report
+PROFILES = [(4, 2), (8, 3), (16, 4), (1, 3), (4, 0), (6, 1), (12, 4), (2, 2)]
+
+
+class Image:
+    def __init__(self):
+        self.lines = {}
+
+    def write(self, address, data):
+        for index, byte in enumerate(data):
+            line, lane = divmod(address + index, 64)
+            self.lines.setdefault(line, bytearray(64))[lane] = byte
+
+    def read(self, address, length):
+        out = bytearray()
+        for index in range(length):
+            line, lane = divmod(address + index, 64)
+            out.append(self.lines.get(line, bytes(64))[lane])
+        return bytes(out)
+
+
+def words(data):
+    return [data[i:i + 32] for i in range(0, len(data), 32)]
+
+
+def hexword(data):
+    return bytes(reversed(data.ljust(32, b"\0"))).hex()
+
+
+def unit_span(clen, k, unit, s, j):
+    rest = clen - s * k * unit - j * unit
+    if rest <= 0:
+        return 0
+    return unit if rest >= unit else stripe.ceil64(rest)
+
+
+def coefficients(k, m, rng):
+    return [[rng.randrange(1, 256) for _ in range(k)] for _ in range(m)]
+
+
+def main():
+    build, seed = sys.argv[1], int(sys.argv[2])
+    mode = sys.argv[3] if len(sys.argv) > 3 else "mix"
+    rng = random.Random(seed)
+    image = Image()
+    coef = [coefficients(k, m, rng) for k, m in PROFILES]
+    jobs, cpls, gjobs, strs, cmds, cols, pars, chks, rpts = [], [], [], [], [], [], [], [], []
+    buffer_index = 0
+    count = {"mix": 40, "small": 60, "scrub": 24}[mode]
+
+    for number in range(count):
+        job = number % 16
+        kind = rng.choice(["clean", "clean", "degraded", "degraded", "degraded", "unrec",
+                           "invalid", "scrub", "scrub", "dmarec", "dmaver", "corrupt",
+                           "gend_corrupt", "gend_dma"])
+        if mode == "scrub":
+            kind = "scrub"
+        profile = rng.choice([0, 1, 2, 3, 5, 6, 7])
+        k, m = PROFILES[profile]
+        unit_code = rng.randrange(3) if mode != "small" else 0
+        unit = UNIT_BYTES[unit_code]
+        if mode == "small":
+            clen = rng.randrange(1, 3 * k * unit)
+        else:
+            clen = rng.choice([rng.randrange(1, 64 * k + 2), rng.randrange(1, 2 * k * unit + 1),
+                               k * unit, k * unit + 1, rng.randrange(1, 3 * k * unit)])
+        length = clen * 2 + rng.randrange(64)
+        obj = bytes(rng.randrange(256) for _ in range(clen))
+        data = stripe.data_shards(obj, k, unit)
+        par = stripe.parity_shards(data, coef[profile], m)
+        shards = data + par
+        handles = []
+        for i in range(k + m):
+            handles.append(BUF_BASE + buffer_index * BUF_BYTES)
+            buffer_index += 1
+        crcs = [crc32c.crc32c(shard) for shard in shards]
+        rec = REC_BASE + number * 0x1000
+        tier, pool = rng.randrange(4), rng.randrange(16)
+        record = bytearray(320)
+        struct.pack_into("<BBBBBBBB", record, 0, 1, profile, k, m, tier, pool, unit_code, 0)
+        struct.pack_into("<QQQ", record, 8, length, clen, 0)
+        for i, handle in enumerate(handles):
+            struct.pack_into("<Q", record, 64 + 8 * i, handle)
+        for i, crc in enumerate(crcs):
+            struct.pack_into("<I", record, 224 + 4 * i, crc)
+        op = OP_SCRUB if kind == "scrub" else OP_GET
+        named = 0
+        failing = 0
+        gend_status = ST_OK
+        rs_corrupt = 0
+        err_rec = 0
+        aux, auxlen = AUX_BASE + number * 0x1000, rng.randrange(0, 4)
+        status = ST_OK
+
+        if kind == "invalid":
+            fault = rng.randrange(7)
+            if fault == 0:
+                record[0] = 2
+            elif fault == 1:
+                record[2] = (k % 16) + 1
+            elif fault == 2:
+                record[6] = 3
+            elif fault == 3:
+                struct.pack_into("<Q", record, 16, 0)
+            elif fault == 4:
+                rec += 8
+            elif fault == 5:
+                op = OP_MIGRATE
+            else:
+                struct.pack_into("<Q", record, 8, 0)
+            status = ST_INVALID
+        if kind in ("degraded", "unrec", "corrupt") and m > 0:
+            lost = m + 1 if kind == "unrec" else rng.randrange(1, m + 1)
+            chosen = rng.sample(range(k + m), min(lost, k + m))
+            if kind != "unrec" and rng.random() < 0.7:
+                data_pick = [j for j in range(k) if data[j]]
+                if data_pick and not any(j < k for j in chosen):
+                    chosen[0] = rng.choice(data_pick)
+            for i in chosen:
+                if rng.random() < 0.5 or len(shards[i]) == 0:
+                    named |= 1 << i
+                else:
+                    failing |= 1 << i
+            if rng.random() < 0.3:
+                named |= 1 << rng.randrange(k + m, 20) if k + m < 20 else 0
+            if kind == "unrec":
+                status = ST_UNREC
+            if kind == "corrupt":
+                rs_corrupt = 1
+        if kind == "scrub":
+            bad_stripes = 0
+            if rng.random() < 0.5 and m > 0 and len(par[0]) > 0:
+                failing |= 1 << (k + rng.randrange(m))
+            filled = [j for j in range(k) if data[j]]
+            if rng.random() < 0.5 and filled:
+                failing |= 1 << rng.choice(filled)
+        if kind == "gend_corrupt":
+            gend_status = ST_CORRUPT
+        if kind == "gend_dma":
+            gend_status = ST_DMA
+
+        # stored shards, corrupted where their crc must fail
+        stored = [bytearray(shard) for shard in shards]
+        for i in range(k + m):
+            if failing >> i & 1 and stored[i]:
+                spot = rng.randrange(len(stored[i]))
+                stored[i][spot] ^= 1 << rng.randrange(8)
+        for i in range(k + m):
+            image.write(handles[i], bytes(stored[i]))
+        if kind == "dmarec":
+            rec = ERR_BASE + number * 0x1000
+            err_rec = 1
+            status = ST_DMA
+        image.write(rec & ~63, bytes(record)) if kind != "dmarec" else None
+        if kind == "dmaver":
+            victim = rng.randrange(k + m)
+            if shards[victim]:
+                handles_err = ERR_BASE + number * 0x1000
+                struct.pack_into("<Q", record, 64 + 8 * victim, handles_err)
+                image.write(rec, bytes(record))
+                status = ST_DMA
+        jobs.append((op, job, rec, number, named, aux, auxlen, gend_status, rs_corrupt))
+        if status in (ST_INVALID, ST_DMA) and kind in ("invalid", "dmarec"):
+            cpls.append((job, status, 0, 0, 0, 0, 0, 0, 0))
+            continue
+        if kind == "dmaver" and status == ST_DMA:
+            cpls.append((job, ST_DMA, tier, profile, unit_code, pool, clen, length, None))
+            continue
+
+        mask = (1 << (k + m)) - 1
+        erase = 0 if op == OP_SCRUB else (named & mask) | failing
+        if op == OP_GET and bin(erase).count("1") > m:
+            cpls.append((job, ST_UNREC, tier, profile, unit_code, pool, clen, length, erase))
+            continue
+        stripes = (clen + k * unit - 1) // (k * unit)
+
+        if op == OP_SCRUB:
+            bad_count = 0
+            for s in range(stripes if m > 0 else 0):
+                words_n = unit_span(clen, k, unit, s, 0) // 32
+                cmds.append((1, profile, 0, mask))
+                for i in range(k + m):
+                    span = unit_span(clen, k, unit, s, i if i < k else 0)
+                    unit_data = bytes(stored[i][s * unit:s * unit + span])
+                    column = words(unit_data.ljust(words_n * 32, b"\0"))
+                    for w, word in enumerate(column):
+                        cols.append((i == k + m - 1 and w == words_n - 1, i, w, words_n, word))
+                bad = 0
+                units = [bytes(stored[j][s * unit:s * unit + unit_span(clen, k, unit, s, j)])
+                         for j in range(k)]
+                units = [u.ljust(words_n * 32, b"\0") for u in units]
+                check = stripe.parity_shards(units, coef[profile], m)
+                for r in range(m):
+                    if check[r] != bytes(stored[k + r][s * unit:s * unit + words_n * 32]):
+                        bad |= 1 << r
+                chks.append(bad)
+                if bad:
+                    if bad_count < auxlen:
+                        entry = struct.pack("<IIQ", s, bad, 0)
+                        rpts.append((aux + 16 * bad_count, entry))
+                    bad_count += 1
+            result = (failing << 32) | (int(bad_count > auxlen) << 16) | min(bad_count, 0xFFFF)
+            cpls.append((job, ST_OK, tier, profile, unit_code, pool, clen, length, result))
+            continue
+
+        # get
+        gjobs.append((job, number, length, clen))
+        data_erased = [j for j in range(k) if erase >> j & 1]
+        degraded = bool(data_erased)
+        surv = 0
+        taken = 0
+        for i in range(k + m):
+            if not erase >> i & 1 and taken < k:
+                surv |= 1 << i
+                taken += 1
+        corrupt = False
+        out = bytearray(obj)
+        for s in range(stripes):
+            words_n = unit_span(clen, k, unit, s, 0) // 32
+            if degraded:
+                cmds.append((0, profile, erase & ((1 << k) - 1), surv))
+                order = [i for i in range(k + m) if surv >> i & 1]
+                for i in order:
+                    span = unit_span(clen, k, unit, s, i if i < k else 0)
+                    unit_data = bytes(stored[i][s * unit:s * unit + span])
+                    column = words(unit_data.ljust(words_n * 32, b"\0"))
+                    for w, word in enumerate(column):
+                        cols.append((i == order[-1] and w == words_n - 1, i, w, words_n, word))
+                for rank, j in enumerate(data_erased):
+                    span = unit_span(clen, k, unit, s, j)
+                    row = bytes(shards[j][s * unit:s * unit + span]).ljust(words_n * 32, b"\0")
+                    if rs_corrupt and rank == 0 and s == 0:
+                        row = bytes([row[0] ^ 0x5A]) + row[1:]
+                        if span > 0:
+                            corrupt = True
+                            out[j * unit] ^= 0x5A
+                    for w, word in enumerate(words(row)):
+                        pars.append((rank, w == words_n - 1, word))
+        for x in range(0, clen, 32):
+            piece = bytes(out[x:x + 32])
+            strs.append((x + 32 >= clen, len(piece), piece))
+        status = ST_OK
+        if gend_status == ST_DMA:
+            status = ST_DMA
+        elif corrupt or gend_status == ST_CORRUPT:
+            status = ST_CORRUPT
+        cpls.append((job, status, tier, profile, unit_code, pool, clen, length, erase))
+
+    os.makedirs(build, exist_ok=True)
+    with open(os.path.join(build, "mem.hex"), "w") as out:
+        for line in sorted(image.lines):
+            out.write("%x %s\n" % (line * 64, bytes(reversed(image.lines[line])).hex()))
+    with open(os.path.join(build, "jobs.hex"), "w") as out:
+        for op, job, rec, number, named, aux, auxlen, gend_status, rs_corrupt in jobs:
+            out.write("%x %x %x %x %x %x %x %x %x\n" % (op, job, rec, number, named, aux, auxlen,
+                                                     gend_status, rs_corrupt))
+    with open(os.path.join(build, "cpl.hex"), "w") as out:
+        for job, status, tier, profile, unit_code, pool, clen, length, result in cpls:
+            out.write("%x %x %x %x %x %x %x %x %x %x\n" % (
+                job, status, tier, profile, unit_code, pool, clen, length,
+                0 if result is None else result, 1 if result is None else 0))
+    with open(os.path.join(build, "gjob.hex"), "w") as out:
+        for job, number, length, clen in gjobs:
+            out.write("%x %x %x %x\n" % (job, number, length, clen))
+    with open(os.path.join(build, "str.hex"), "w") as out:
+        for last, count_bytes, piece in strs:
+            out.write("%x %x %s\n" % (int(last), count_bytes, hexword(piece)))
+    with open(os.path.join(build, "cmd.hex"), "w") as out:
+        for check, profile, erase, surv in cmds:
+            out.write("%x %x %x %x\n" % (check, profile, erase, surv))
+    with open(os.path.join(build, "col.hex"), "w") as out:
+        for last, col, w, words_n, word in cols:
+            out.write("%x %x %x %x %s\n" % (int(last), col, w, words_n, hexword(word)))
+    with open(os.path.join(build, "par.hex"), "w") as out:
+        for rank, last, word in pars:
+            out.write("%x %x %s\n" % (rank, int(last), hexword(word)))
+    with open(os.path.join(build, "chk.hex"), "w") as out:
+        for bad in chks:
+            out.write("%x\n" % bad)
+    with open(os.path.join(build, "rpt.hex"), "w") as out:
+        for address, entry in rpts:
+            out.write("%x %s\n" % (address, bytes(reversed(entry)).hex()))
+    with open(os.path.join(build, "prof.hex"), "w") as out:
+        for k, m in PROFILES:
+            out.write("%x %x\n" % (k, m))
+
+
+if __name__ == "__main__":
+    main()

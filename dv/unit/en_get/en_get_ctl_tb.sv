@@ -1,0 +1,788 @@
+// covers: REQ-GET-001 REQ-GET-002 REQ-GET-003 REQ-GET-004 REQ-GET-030 REQ-GET-031 REQ-GET-040 REQ-GET-041 REQ-GET-042 REQ-GET-043 REQ-GET-044 REQ-GET-045 REQ-GET-046 REQ-GET-047 REQ-GET-048 REQ-GET-049 REQ-GET-050 REQ-GET-051 REQ-GET-052
+module en_get_ctl_tb;
+
+  localparam int WATCHDOG = 4000000;
+  localparam longint ERR_BASE = 64'h7000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  int errors = 0;
+  int cycles = 0;
+  int rate = 80;
+  int latency = 40;
+  string build;
+
+  logic [511:0] mem[longint unsigned];
+  logic [15:0] job_err = 16'd0;
+
+  // expectations
+  typedef struct {
+    int op, job;
+    longint rec;
+    int number, named;
+    longint aux;
+    int auxlen, gend_status, rs_corrupt;
+  } job_t;
+  typedef struct {
+    int job, status, tier, profile, unit, pool;
+    longint clen, len, result;
+    int any_result;
+  } cpl_t;
+  typedef struct {
+    int last, bytes;
+    logic [255:0] data;
+  } str_t;
+  typedef struct {
+    int last, col, word, words;
+    logic [255:0] data;
+  } col_t;
+  typedef struct {int check, profile, erase, surv;} cmd_t;
+  typedef struct {
+    int rank, last;
+    logic [255:0] data;
+  } par_t;
+
+  job_t jobs[$];
+  cpl_t cpls[$];
+  cpl_t cpl_wait[16][$];
+  int gjob_exp[$][4];
+  str_t strs[$];
+  col_t cols[$];
+  cmd_t cmds[$];
+  par_t pars[$];
+  int chks[$];
+  longint rpt_addr[$];
+  logic [127:0] rpt_data[$];
+  int prof_k[8], prof_m[8];
+  int gend_of_job[16];
+
+  task automatic load();
+    int fd, n;
+    longint a;
+    logic [511:0] line;
+    job_t j;
+    cpl_t c;
+    str_t s;
+    col_t col;
+    cmd_t cmd;
+    par_t p;
+    int g[4];
+    int v0, v1;
+    logic [127:0] r;
+    fd = $fopen({build, "/mem.hex"}, "r");
+    while ($fscanf(fd, "%h %h\n", a, line) == 2) mem[a] = line;
+    $fclose(fd);
+    fd = $fopen({build, "/jobs.hex"}, "r");
+    while ($fscanf(
+        fd,
+        "%h %h %h %h %h %h %h %h %h\n",
+        j.op,
+        j.job,
+        j.rec,
+        j.number,
+        j.named,
+        j.aux,
+        j.auxlen,
+        j.gend_status,
+        j.rs_corrupt
+    ) == 9)
+      jobs.push_back(j);
+    $fclose(fd);
+    fd = $fopen({build, "/cpl.hex"}, "r");
+    while ($fscanf(
+        fd,
+        "%h %h %h %h %h %h %h %h %h %h\n",
+        c.job,
+        c.status,
+        c.tier,
+        c.profile,
+        c.unit,
+        c.pool,
+        c.clen,
+        c.len,
+        c.result,
+        c.any_result
+    ) == 10)
+      cpls.push_back(c);
+    $fclose(fd);
+    fd = $fopen({build, "/gjob.hex"}, "r");
+    while ($fscanf(fd, "%h %h %h %h\n", g[0], g[1], g[2], g[3]) == 4) gjob_exp.push_back(g);
+    $fclose(fd);
+    fd = $fopen({build, "/str.hex"}, "r");
+    while ($fscanf(fd, "%h %h %h\n", s.last, s.bytes, s.data) == 3) strs.push_back(s);
+    $fclose(fd);
+    fd = $fopen({build, "/col.hex"}, "r");
+    while ($fscanf(
+        fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
+    ) == 5)
+      cols.push_back(col);
+    $fclose(fd);
+    fd = $fopen({build, "/cmd.hex"}, "r");
+    while ($fscanf(
+        fd, "%h %h %h %h\n", cmd.check, cmd.profile, cmd.erase, cmd.surv
+    ) == 4)
+      cmds.push_back(cmd);
+    $fclose(fd);
+    fd = $fopen({build, "/par.hex"}, "r");
+    while ($fscanf(fd, "%h %h %h\n", p.rank, p.last, p.data) == 3) pars.push_back(p);
+    $fclose(fd);
+    fd = $fopen({build, "/chk.hex"}, "r");
+    while ($fscanf(fd, "%h\n", v0) == 1) chks.push_back(v0);
+    $fclose(fd);
+    fd = $fopen({build, "/rpt.hex"}, "r");
+    while ($fscanf(
+        fd, "%h %h\n", a, r
+    ) == 2) begin
+      rpt_addr.push_back(a);
+      rpt_data.push_back(r);
+    end
+    $fclose(fd);
+    fd = $fopen({build, "/prof.hex"}, "r");
+    n  = 0;
+    while ($fscanf(
+        fd, "%h %h\n", v0, v1
+    ) == 2) begin
+      prof_k[n] = v0;
+      prof_m[n] = v1;
+      n++;
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // dut ports
+  logic gadm_valid, gadm_ready;
+  logic [3:0] gadm_job;
+  logic [5:0] gadm_queue;
+  logic [7:0] gadm_op;
+  logic [63:0] gadm_rec, gadm_sgl, gadm_aux;
+  logic [15:0] gadm_sglcnt;
+  logic [19:0] gadm_erase;
+  logic [31:0] gadm_auxlen;
+  logic gcpl_valid, gcpl_ready, gcpl_rel;
+  logic [3:0] gcpl_job;
+  logic [7:0] gcpl_status;
+  logic [1:0] gcpl_tier, gcpl_unit;
+  logic [2:0] gcpl_profile;
+  logic [3:0] gcpl_pool;
+  logic [31:0] gcpl_clen, gcpl_len;
+  logic [63:0] gcpl_result;
+  logic [ 7:0] gprof_busy;
+  logic [39:0] prof_cfg_k;
+  logic [23:0] prof_cfg_m;
+  logic [ 7:0] prof_cfg_valid;
+  logic dec_busy, enc_borrow;
+  logic dec_cmd_valid, dec_cmd_ready, dec_cmd_check;
+  logic [ 2:0] dec_cmd_profile;
+  logic [15:0] dec_cmd_erase;
+  logic [19:0] dec_cmd_surv;
+  logic dec_dat_valid, dec_dat_ready, dec_dat_last;
+  logic [255:0] dec_dat_data;
+  logic [  4:0] dec_dat_col;
+  logic [  8:0] dec_dat_word;
+  logic [  9:0] dec_dat_words;
+  logic dec_par_valid, dec_par_ready, dec_par_last;
+  logic [255:0] dec_par_data;
+  logic [  1:0] dec_par_row;
+  logic dec_chk_valid, dec_chk_ready;
+  logic [3:0] dec_chk_bad;
+  logic madm_valid, madm_ready, mres_valid, mres_ready, mobj_valid, mobj_ready, mobj_last;
+  logic [3:0] madm_job, mres_job, mobj_job, mres_pool;
+  logic [5:0] madm_policy, mobj_bytes;
+  logic [31:0] madm_len, madm_clen, mobj_clen;
+  logic [63:0] madm_ctime, madm_rec;
+  logic [1:0] madm_tier, mres_tier, mres_unit;
+  logic [7:0] mres_status;
+  logic [2:0] mres_profile, mres_m;
+  logic [  4:0] mres_k;
+  logic [255:0] mobj_data;
+  logic cmd_valid[4], cmd_ready[4], cmd_tagged[4], cmd_eop[4];
+  logic [63:0] cmd_addr[4];
+  logic [23:0] cmd_len [4];
+  logic [ 3:0] cmd_job [4];
+  logic dat_valid[4], dat_eop[4], dat_err[4], credit[4];
+  logic [511:0] dat_data [4];
+  logic [  6:0] dat_bytes[4];
+  logic rpt_cmd_valid, rpt_cmd_ready, rpt_cmd_tagged, rpt_dat_valid, rpt_dat_ready, rpt_dat_last;
+  logic [ 63:0] rpt_cmd_addr;
+  logic [ 12:0] rpt_cmd_len;
+  logic [  3:0] rpt_cmd_job;
+  logic [255:0] rpt_dat_data;
+  logic rpt_done_valid, rpt_done_err;
+  logic gjob_valid, gjob_ready, gstr_valid, gstr_ready, gstr_last, gend_valid, gend_ready;
+  logic [3:0] gjob_job, gend_job;
+  logic [63:0] gjob_sgl;
+  logic [15:0] gjob_sglcnt;
+  logic [31:0] gjob_len, gjob_clen;
+  logic [255:0] gstr_data;
+  logic [  5:0] gstr_bytes;
+  logic [  7:0] gend_status;
+
+  en_get_ctl u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .gadm_valid     (gadm_valid),
+      .gadm_ready     (gadm_ready),
+      .gadm_job       (gadm_job),
+      .gadm_queue     (gadm_queue),
+      .gadm_op        (gadm_op),
+      .gadm_rec       (gadm_rec),
+      .gadm_sgl       (gadm_sgl),
+      .gadm_sglcnt    (gadm_sglcnt),
+      .gadm_erase     (gadm_erase),
+      .gadm_aux       (gadm_aux),
+      .gadm_auxlen    (gadm_auxlen),
+      .gcpl_valid     (gcpl_valid),
+      .gcpl_ready     (gcpl_ready),
+      .gcpl_job       (gcpl_job),
+      .gcpl_status    (gcpl_status),
+      .gcpl_tier      (gcpl_tier),
+      .gcpl_profile   (gcpl_profile),
+      .gcpl_unit      (gcpl_unit),
+      .gcpl_pool      (gcpl_pool),
+      .gcpl_clen      (gcpl_clen),
+      .gcpl_len       (gcpl_len),
+      .gcpl_result    (gcpl_result),
+      .gcpl_rel       (gcpl_rel),
+      .gprof_busy     (gprof_busy),
+      .prof_cfg_k     (prof_cfg_k),
+      .prof_cfg_m     (prof_cfg_m),
+      .prof_cfg_valid (prof_cfg_valid),
+      .dec_busy       (dec_busy),
+      .enc_borrow     (enc_borrow),
+      .dec_cmd_valid  (dec_cmd_valid),
+      .dec_cmd_ready  (dec_cmd_ready),
+      .dec_cmd_check  (dec_cmd_check),
+      .dec_cmd_profile(dec_cmd_profile),
+      .dec_cmd_erase  (dec_cmd_erase),
+      .dec_cmd_surv   (dec_cmd_surv),
+      .dec_dat_valid  (dec_dat_valid),
+      .dec_dat_ready  (dec_dat_ready),
+      .dec_dat_data   (dec_dat_data),
+      .dec_dat_col    (dec_dat_col),
+      .dec_dat_word   (dec_dat_word),
+      .dec_dat_last   (dec_dat_last),
+      .dec_dat_words  (dec_dat_words),
+      .dec_par_valid  (dec_par_valid),
+      .dec_par_ready  (dec_par_ready),
+      .dec_par_data   (dec_par_data),
+      .dec_par_row    (dec_par_row),
+      .dec_par_last   (dec_par_last),
+      .dec_chk_valid  (dec_chk_valid),
+      .dec_chk_ready  (dec_chk_ready),
+      .dec_chk_bad    (dec_chk_bad),
+      .madm_valid     (madm_valid),
+      .madm_ready     (madm_ready),
+      .madm_job       (madm_job),
+      .madm_policy    (madm_policy),
+      .madm_len       (madm_len),
+      .madm_ctime     (madm_ctime),
+      .madm_clen      (madm_clen),
+      .madm_tier      (madm_tier),
+      .madm_rec       (madm_rec),
+      .mres_valid     (mres_valid),
+      .mres_ready     (mres_ready),
+      .mres_job       (mres_job),
+      .mres_status    (mres_status),
+      .mres_tier      (mres_tier),
+      .mres_profile   (mres_profile),
+      .mres_unit      (mres_unit),
+      .mres_pool      (mres_pool),
+      .mres_k         (mres_k),
+      .mres_m         (mres_m),
+      .mobj_valid     (mobj_valid),
+      .mobj_ready     (mobj_ready),
+      .mobj_data      (mobj_data),
+      .mobj_bytes     (mobj_bytes),
+      .mobj_last      (mobj_last),
+      .mobj_job       (mobj_job),
+      .mobj_clen      (mobj_clen),
+      .rec_cmd_valid  (cmd_valid[0]),
+      .rec_cmd_ready  (cmd_ready[0]),
+      .rec_cmd_addr   (cmd_addr[0]),
+      .rec_cmd_len    (cmd_len[0]),
+      .rec_cmd_job    (cmd_job[0]),
+      .rec_cmd_tagged (cmd_tagged[0]),
+      .rec_cmd_eop    (cmd_eop[0]),
+      .rec_dat_valid  (dat_valid[0]),
+      .rec_dat_data   (dat_data[0]),
+      .rec_dat_bytes  (dat_bytes[0]),
+      .rec_dat_eop    (dat_eop[0]),
+      .rec_dat_err    (dat_err[0]),
+      .rec_credit     (credit[0]),
+      .ver_cmd_valid  (cmd_valid[1]),
+      .ver_cmd_ready  (cmd_ready[1]),
+      .ver_cmd_addr   (cmd_addr[1]),
+      .ver_cmd_len    (cmd_len[1]),
+      .ver_cmd_job    (cmd_job[1]),
+      .ver_cmd_tagged (cmd_tagged[1]),
+      .ver_cmd_eop    (cmd_eop[1]),
+      .ver_dat_valid  (dat_valid[1]),
+      .ver_dat_data   (dat_data[1]),
+      .ver_dat_bytes  (dat_bytes[1]),
+      .ver_dat_eop    (dat_eop[1]),
+      .ver_dat_err    (dat_err[1]),
+      .ver_credit     (credit[1]),
+      .pha_cmd_valid  (cmd_valid[2]),
+      .pha_cmd_ready  (cmd_ready[2]),
+      .pha_cmd_addr   (cmd_addr[2]),
+      .pha_cmd_len    (cmd_len[2]),
+      .pha_cmd_job    (cmd_job[2]),
+      .pha_cmd_tagged (cmd_tagged[2]),
+      .pha_cmd_eop    (cmd_eop[2]),
+      .pha_dat_valid  (dat_valid[2]),
+      .pha_dat_data   (dat_data[2]),
+      .pha_dat_bytes  (dat_bytes[2]),
+      .pha_dat_eop    (dat_eop[2]),
+      .pha_dat_err    (dat_err[2]),
+      .pha_credit     (credit[2]),
+      .phb_cmd_valid  (cmd_valid[3]),
+      .phb_cmd_ready  (cmd_ready[3]),
+      .phb_cmd_addr   (cmd_addr[3]),
+      .phb_cmd_len    (cmd_len[3]),
+      .phb_cmd_job    (cmd_job[3]),
+      .phb_cmd_tagged (cmd_tagged[3]),
+      .phb_cmd_eop    (cmd_eop[3]),
+      .phb_dat_valid  (dat_valid[3]),
+      .phb_dat_data   (dat_data[3]),
+      .phb_dat_bytes  (dat_bytes[3]),
+      .phb_dat_eop    (dat_eop[3]),
+      .phb_dat_err    (dat_err[3]),
+      .phb_credit     (credit[3]),
+      .rpt_cmd_valid  (rpt_cmd_valid),
+      .rpt_cmd_ready  (rpt_cmd_ready),
+      .rpt_cmd_addr   (rpt_cmd_addr),
+      .rpt_cmd_len    (rpt_cmd_len),
+      .rpt_cmd_job    (rpt_cmd_job),
+      .rpt_cmd_tagged (rpt_cmd_tagged),
+      .rpt_dat_valid  (rpt_dat_valid),
+      .rpt_dat_ready  (rpt_dat_ready),
+      .rpt_dat_data   (rpt_dat_data),
+      .rpt_dat_last   (rpt_dat_last),
+      .rpt_done_valid (rpt_done_valid),
+      .rpt_done_err   (rpt_done_err),
+      .gjob_valid     (gjob_valid),
+      .gjob_ready     (gjob_ready),
+      .gjob_job       (gjob_job),
+      .gjob_sgl       (gjob_sgl),
+      .gjob_sglcnt    (gjob_sglcnt),
+      .gjob_len       (gjob_len),
+      .gjob_clen      (gjob_clen),
+      .gstr_valid     (gstr_valid),
+      .gstr_ready     (gstr_ready),
+      .gstr_data      (gstr_data),
+      .gstr_bytes     (gstr_bytes),
+      .gstr_last      (gstr_last),
+      .gend_valid     (gend_valid),
+      .gend_ready     (gend_ready),
+      .gend_job       (gend_job),
+      .gend_status    (gend_status),
+      .job_err        (job_err)
+  );
+
+  // profile configuration of en_rs
+  always_comb begin
+    for (int p = 0; p < 8; p++) begin
+      prof_cfg_k[p*5+:5] = prof_k[p][4:0];
+      prof_cfg_m[p*3+:3] = prof_m[p][2:0];
+      prof_cfg_valid[p]  = prof_k[p] >= 1 && prof_k[p] <= 16 && prof_m[p] <= 4;
+    end
+  end
+
+  assign madm_ready = 1'b0;
+  assign mres_valid = 1'b0;
+  assign mres_job = 4'd0;
+  assign mres_status = 8'd0;
+  assign mres_tier = 2'd0;
+  assign mres_profile = 3'd0;
+  assign mres_unit = 2'd0;
+  assign mres_pool = 4'd0;
+  assign mres_k = 5'd0;
+  assign mres_m = 3'd0;
+  assign mobj_ready = 1'b0;
+
+  // requests
+  int busy_job[16];
+  int next_job = 0;
+  int cpl_count = 0;
+
+  initial begin
+    gadm_valid = 1'b0;
+    gadm_queue = 6'd0;
+    @(posedge rst_n);
+    while (next_job < jobs.size()) begin
+      job_t j;
+      j = jobs[next_job];
+      @(posedge clk);
+      if (busy_job[j.job] || !chance(rate)) continue;
+      busy_job[j.job] = 1;
+      cpl_wait[j.job].push_back(cpls[next_job]);
+      gend_of_job[j.job] = j.gend_status;
+      job_err[j.job] <= 1'b0;
+      gadm_valid     <= 1'b1;
+      gadm_job       <= j.job[3:0];
+      gadm_op        <= j.op[7:0];
+      gadm_rec       <= j.rec;
+      gadm_sgl       <= 64'(j.number);
+      gadm_sglcnt    <= 16'(j.number + 1);
+      gadm_erase     <= j.named[19:0];
+      gadm_aux       <= j.aux;
+      gadm_auxlen    <= j.auxlen;
+      @(posedge clk);
+      while (!gadm_ready) @(posedge clk);
+      gadm_valid <= 1'b0;
+      next_job++;
+    end
+  end
+
+  // read clients against the memory image
+  localparam int CREDITS[4] = '{8, 160, 128, 128};
+
+  typedef struct {
+    longint addr;
+    int due, eop, job;
+  } beat_t;
+
+  beat_t beat_q[4][$];
+  int credit_left[4];
+
+  for (genvar c = 0; c < 4; c++) begin : g_rd
+    assign dat_bytes[c] = 7'd64;
+    initial dat_valid[c] = 1'b0;
+    always @(posedge clk) begin
+      cmd_ready[c] <= chance(rate);
+      dat_valid[c] <= 1'b0;
+      if (!rst_n) begin
+        credit_left[c] = CREDITS[c];
+      end else begin
+        if (credit[c]) credit_left[c]++;
+        if (cmd_valid[c] && cmd_ready[c]) begin
+          int beats;
+          if (cmd_addr[c][5:0] != 0 || cmd_len[c][5:0] != 0 || cmd_len[c] == 0) begin
+            $error("client %0d command at %h of %0d bytes is not whole beats", c, cmd_addr[c],
+                   cmd_len[c]);
+            errors++;
+          end
+          if (!cmd_tagged[c] || !cmd_eop[c]) begin
+            $error("client %0d command not tagged or without eop", c);
+            errors++;
+          end
+          beats = cmd_len[c] / 64;
+          for (int b = 0; b < beats; b++) begin
+            beat_t t;
+            t.addr = cmd_addr[c] + 64 * b;
+            t.due  = cycles + latency + $urandom_range(20);
+            t.eop  = b == beats - 1;
+            t.job  = cmd_job[c];
+            beat_q[c].push_back(t);
+          end
+        end
+        if (beat_q[c].size() != 0 && beat_q[c][0].due <= cycles && credit_left[c] > 0 && chance(
+                90
+            )) begin
+          beat_t t;
+          t = beat_q[c].pop_front();
+          credit_left[c]--;
+          dat_valid[c] <= 1'b1;
+          dat_eop[c]   <= t.eop;
+          if (t.addr >= ERR_BASE && t.addr < ERR_BASE + 64'h1000_0000) begin
+            dat_err[c]     <= 1'b1;
+            dat_data[c]    <= '0;
+            job_err[t.job] <= 1'b1;
+          end else begin
+            dat_err[c]  <= 1'b0;
+            dat_data[c] <= mem.exists(t.addr) ? mem[t.addr] : '0;
+          end
+        end
+        if (credit_left[c] < 0 || credit_left[c] > CREDITS[c]) begin
+          $error("client %0d credit count %0d out of range", c, credit_left[c]);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // rebuild and check role
+  int cmd_index = 0, col_index = 0, par_index = 0, chk_index = 0;
+  int pending = 0;
+  cmd_t cur_cmd;
+  par_t par_q[$];
+  int chk_q[$];
+  int par_left[$];
+  logic stripe_open = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_borrow    <= 1'b0;
+      dec_cmd_ready <= 1'b0;
+      dec_dat_ready <= 1'b0;
+      dec_par_valid <= 1'b0;
+      dec_chk_valid <= 1'b0;
+    end else begin
+      if (!dec_busy) begin
+        if (chance(3)) enc_borrow <= !enc_borrow;
+      end else if (enc_borrow && chance(10)) begin
+        enc_borrow <= 1'b0;
+      end
+      dec_cmd_ready <= pending < 2 && !stripe_open && chance(rate);
+      dec_dat_ready <= chance(rate);
+
+      if (dec_cmd_valid && dec_cmd_ready) begin
+        cmd_t e;
+        if (cmd_index >= cmds.size()) begin
+          $error("unexpected dec_cmd");
+          errors++;
+        end else begin
+          e = cmds[cmd_index];
+          if (dec_cmd_check !== e.check[0] || dec_cmd_profile !== e.profile[2:0] ||
+              dec_cmd_erase !== e.erase[15:0] || dec_cmd_surv !== e.surv[19:0]) begin
+            $error("dec_cmd %0d: check %0d profile %0d erase %h surv %h, expected %0d %0d %h %h",
+                   cmd_index, dec_cmd_check, dec_cmd_profile, dec_cmd_erase, dec_cmd_surv, e.check,
+                   e.profile, e.erase, e.surv);
+            errors++;
+          end
+          cur_cmd = e;
+        end
+        cmd_index++;
+        pending++;
+        stripe_open = 1'b1;
+      end
+
+      if (dec_dat_valid && dec_dat_ready) begin
+        col_t e;
+        if (!stripe_open) begin
+          $error("dec_dat word before its dec_cmd");
+          errors++;
+        end
+        if (col_index >= cols.size()) begin
+          $error("unexpected dec_dat word");
+          errors++;
+        end else begin
+          e = cols[col_index];
+          if (dec_dat_data !== e.data || dec_dat_col !== e.col[4:0] ||
+              dec_dat_word !== e.word[8:0] || dec_dat_last !== e.last[0] ||
+              dec_dat_words !== e.words[9:0]) begin
+            $error("dec_dat %0d: col %0d word %0d last %0d words %0d, expected %0d %0d %0d %0d%s",
+                   col_index, dec_dat_col, dec_dat_word, dec_dat_last, dec_dat_words, e.col,
+                   e.word, e.last, e.words, dec_dat_data !== e.data ? " (data differs)" : "");
+            errors++;
+          end
+          if (e.last) begin
+            stripe_open = 1'b0;
+            if (cur_cmd.check) begin
+              chk_q.push_back(chks[chk_index++]);
+            end else begin
+              int rows;
+              rows = $countones(cur_cmd.erase);
+              for (int w = 0; w < rows * e.words; w++) par_q.push_back(pars[par_index++]);
+              par_left.push_back(rows * e.words);
+            end
+          end
+        end
+        col_index++;
+      end
+
+      if (dec_par_valid && dec_par_ready) begin
+        void'(par_q.pop_front());
+        par_left[0]--;
+        if (par_left[0] == 0) begin
+          void'(par_left.pop_front());
+          pending--;
+        end
+      end
+      if (dec_chk_valid && dec_chk_ready) begin
+        void'(chk_q.pop_front());
+        pending--;
+      end
+      if (!dec_par_valid || dec_par_ready) begin
+        dec_par_valid <= 1'b0;
+        if (par_q.size() != 0 && chance(rate)) begin
+          dec_par_valid <= 1'b1;
+          dec_par_data  <= par_q[0].data;
+          dec_par_row   <= par_q[0].rank[1:0];
+          dec_par_last  <= par_q[0].last[0];
+        end
+      end
+      if (!dec_chk_valid || dec_chk_ready) begin
+        dec_chk_valid <= 1'b0;
+        if (chk_q.size() != 0 && chance(rate)) begin
+          dec_chk_valid <= 1'b1;
+          dec_chk_bad   <= chk_q[0][3:0];
+        end
+      end
+    end
+  end
+
+  // output part
+  int gjob_index = 0, str_index = 0, rpt_index = 0;
+  int cur_gjob = -1;
+  int gend_q[$];
+  int gend_due[$];
+  longint rpt_cmd_q[$];
+  logic [127:0] rpt_dat_q[$];
+  int rpt_done_due[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gjob_ready     <= 1'b0;
+      gstr_ready     <= 1'b0;
+      gend_valid     <= 1'b0;
+      rpt_cmd_ready  <= 1'b0;
+      rpt_dat_ready  <= 1'b0;
+      rpt_done_valid <= 1'b0;
+      gcpl_ready     <= 1'b0;
+    end else begin
+      gjob_ready    <= cur_gjob < 0 && chance(rate);
+      gstr_ready    <= chance(rate);
+      rpt_cmd_ready <= chance(rate);
+      rpt_dat_ready <= chance(rate);
+      gcpl_ready    <= chance(rate);
+
+      if (gjob_valid && gjob_ready) begin
+        if (gjob_index >= gjob_exp.size() ||
+            gjob_job !== gjob_exp[gjob_index][0][3:0] ||
+            gjob_sgl !== 64'(gjob_exp[gjob_index][1]) ||
+            gjob_sglcnt !== 16'(gjob_exp[gjob_index][1] + 1) ||
+            gjob_len !== 32'(gjob_exp[gjob_index][2]) ||
+            gjob_clen !== 32'(gjob_exp[gjob_index][3])) begin
+          $error("gjob %0d: job %0d len %0d clen %0d differs", gjob_index, gjob_job, gjob_len,
+                 gjob_clen);
+          errors++;
+        end
+        cur_gjob = gjob_job;
+        gjob_index++;
+      end
+
+      if (gstr_valid && gstr_ready) begin
+        str_t e;
+        logic [255:0] mask;
+        if (cur_gjob < 0 || str_index >= strs.size()) begin
+          $error("gstr word outside a job");
+          errors++;
+        end else begin
+          e = strs[str_index];
+          mask = e.bytes == 32 ? '1 : (256'd1 << (8 * e.bytes)) - 1;
+          if ((gstr_data & mask) !== (e.data & mask) || gstr_bytes !== e.bytes[5:0] ||
+              gstr_last !== e.last[0]) begin
+            $error("gstr %0d: bytes %0d last %0d, expected %0d %0d%s", str_index, gstr_bytes,
+                   gstr_last, e.bytes, e.last,
+                   (gstr_data & mask) !== (e.data & mask) ? " (data differs)" : "");
+            errors++;
+          end
+          if (gstr_last) begin
+            gend_q.push_back(cur_gjob);
+            gend_due.push_back(cycles + $urandom_range(5, 60));
+            cur_gjob = -1;
+          end
+        end
+        str_index++;
+      end
+
+      gend_valid <= 1'b0;
+      if (gend_q.size() != 0 && gend_due[0] <= cycles) begin
+        int j;
+        j = gend_q.pop_front();
+        void'(gend_due.pop_front());
+        gend_valid  <= 1'b1;
+        gend_job    <= j[3:0];
+        gend_status <= gend_of_job[j][7:0];
+      end
+
+      if (rpt_cmd_valid && rpt_cmd_ready) begin
+        if (rpt_cmd_len != 13'd16 || !rpt_cmd_tagged) begin
+          $error("report command of %0d bytes", rpt_cmd_len);
+          errors++;
+        end
+        rpt_cmd_q.push_back(rpt_cmd_addr);
+      end
+      if (rpt_dat_valid && rpt_dat_ready) begin
+        if (!rpt_dat_last) begin
+          $error("report word without last");
+          errors++;
+        end
+        rpt_dat_q.push_back(rpt_dat_data[127:0]);
+      end
+      if (rpt_cmd_q.size() != 0 && rpt_dat_q.size() != 0) begin
+        longint a;
+        logic [127:0] d;
+        a = rpt_cmd_q.pop_front();
+        d = rpt_dat_q.pop_front();
+        if (rpt_index >= rpt_addr.size() || a != rpt_addr[rpt_index] || d !== rpt_data[rpt_index])
+        begin
+          $error("report entry %0d at %h differs", rpt_index, a);
+          errors++;
+        end
+        rpt_index++;
+        rpt_done_due.push_back(cycles + $urandom_range(5, 40));
+      end
+      rpt_done_valid <= 1'b0;
+      rpt_done_err   <= 1'b0;
+      if (rpt_done_due.size() != 0 && rpt_done_due[0] <= cycles) begin
+        void'(rpt_done_due.pop_front());
+        rpt_done_valid <= 1'b1;
+      end
+
+      if (gcpl_valid && gcpl_ready) begin
+        cpl_t e;
+        if (cpl_wait[gcpl_job].size() == 0) begin
+          $error("completion of idle job %0d", gcpl_job);
+          errors++;
+        end else begin
+          e = cpl_wait[gcpl_job].pop_front();
+          if (gcpl_status !== e.status[7:0] || gcpl_rel !== 1'b0 ||
+              e.status != 1 && e.status != 5 && (gcpl_tier !== e.tier[1:0] ||
+              gcpl_profile !== e.profile[2:0] || gcpl_unit !== e.unit[1:0] ||
+              gcpl_pool !== e.pool[3:0] || gcpl_len !== e.len[31:0]) ||
+              e.status != 5 && gcpl_clen !== e.clen[31:0] ||
+              !e.any_result && gcpl_result !== e.result) begin
+            $error("gcpl job %0d: status %0d result %h clen %0d, expected %0d %h %0d", gcpl_job,
+                   gcpl_status, gcpl_result, gcpl_clen, e.status, e.result, e.clen);
+            errors++;
+          end
+          busy_job[gcpl_job] = 0;
+          cpl_count++;
+        end
+      end
+    end
+  end
+
+  // reset, watchdog and the end of the run
+  initial begin
+    if (!$value$plusargs("build=%s", build)) build = ".";
+    void'($value$plusargs("rate=%d", rate));
+    void'($value$plusargs("latency=%d", latency));
+    load();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (cpl_count < cpls.size()) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) begin
+        $error("watchdog: %0d of %0d completions after %0d cycles", cpl_count, cpls.size(), cycles);
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (str_index != strs.size() || col_index != cols.size() || cmd_index != cmds.size() ||
+        gjob_index != gjob_exp.size() || rpt_index != rpt_addr.size() ||
+        par_q.size() != 0 || chk_q.size() != 0) begin
+      $error("streams incomplete: str %0d/%0d col %0d/%0d cmd %0d/%0d gjob %0d/%0d rpt %0d/%0d",
+             str_index, strs.size(), col_index, cols.size(), cmd_index, cmds.size(), gjob_index,
+             gjob_exp.size(), rpt_index, rpt_addr.size());
+      errors++;
+    end
+    $display("%0d jobs, %0d cycles, %0d gstr words, %0d column words", cpls.size(), cycles,
+             strs.size(), cols.size());
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,288 @@
+module en_get_ctl_pha (
+    input wire clk,
+    input wire rst_n,
+
+    // jobs that use en_rs, in verify order
+    input  wire        start_valid,
+    output wire        start_ready,
+    input  wire        start_slot,
+    output reg         slot,
+    input  wire [ 3:0] info_job,
+    input  wire [ 4:0] info_k,
+    input  wire [ 2:0] info_m,
+    input  wire [ 1:0] info_unit,
+    input  wire [ 2:0] info_profile,
+    input  wire [31:0] info_clen,
+    input  wire        info_check,
+    input  wire [15:0] info_erase,
+    input  wire [19:0] info_surv,
+    output reg         rs_start,
+
+    // bank rule of en_rs
+    input wire dec_busy,
+    input wire enc_borrow,
+
+    // record lookup
+    output reg  [ 4:0] hdl_shard,
+    input  wire [63:0] hdl_addr,
+
+    // read client
+    output wire         pha_cmd_valid,
+    input  wire         pha_cmd_ready,
+    output wire [ 63:0] pha_cmd_addr,
+    output wire [ 23:0] pha_cmd_len,
+    output wire [  3:0] pha_cmd_job,
+    output wire         pha_cmd_tagged,
+    output wire         pha_cmd_eop,
+    input  wire         pha_dat_valid,
+    input  wire [511:0] pha_dat_data,
+    output reg          pha_credit,
+
+    // columns to en_rs
+    output wire         dec_cmd_valid,
+    input  wire         dec_cmd_ready,
+    output wire         dec_cmd_check,
+    output wire [  2:0] dec_cmd_profile,
+    output wire [ 15:0] dec_cmd_erase,
+    output wire [ 19:0] dec_cmd_surv,
+    output wire         dec_dat_valid,
+    input  wire         dec_dat_ready,
+    output wire [255:0] dec_dat_data,
+    output wire [  4:0] dec_dat_col,
+    output wire [  8:0] dec_dat_word,
+    output wire         dec_dat_last,
+    output wire [  9:0] dec_dat_words
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "en_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer REM_W = 33;
+  localparam integer BEAT_DEPTH = 128;
+  localparam integer COL_DEPTH = 8;
+  localparam integer COL_W = 1 + 1 + 5 + 10 + 10 + 1 + 3 + 16 + 20;
+  localparam integer DAT_W = 256 + 5 + 9 + 1 + 10;
+
+  // walker states
+  localparam [2:0] W_IDLE = 3'd0;
+  localparam [2:0] W_BANK = 3'd1;
+  localparam [2:0] W_SEL = 3'd2;
+  localparam [2:0] W_LEN = 3'd3;
+  localparam [2:0] W_PUSH = 3'd4;
+  localparam [2:0] W_NEXT = 3'd5;
+  localparam [2:0] W_STRIPE = 3'd6;
+
+  reg [2:0] walk_state;
+  reg [4:0] walk_col;
+  reg [4:0] walk_taken;
+  reg [REM_W-1:0] walk_stripe_rem;
+  reg [REM_W-1:0] walk_rem;
+  reg [19:0] walk_pages;
+  reg [63:0] walk_addr;
+  reg [9:0] walk_nread;
+  reg [9:0] walk_words;
+
+  wire [14:0] unit_bytes = {
+    info_unit == EN_UNIT_16K, info_unit == EN_UNIT_8K, info_unit == EN_UNIT_4K, 12'd0
+  };
+  wire [18:0] stripe_bytes = {info_k, 14'd0} >> (2'd2 - info_unit);
+  wire [2:0] unit_pages = unit_bytes[14:12];
+  wire [4:0] col_max = info_k + {2'd0, info_m} - 5'd1;
+  wire walk_data = walk_col < info_k;
+  wire walk_pick = info_check ? 1'b1 : info_surv[walk_col];
+  wire walk_first = walk_taken == 5'd0;
+  wire walk_final = info_check ? walk_col == col_max : walk_taken == info_k - 5'd1;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [     14:0] rem_len = (!walk_rem[REM_W-1] && walk_rem >= {18'd0, unit_bytes}) ?
+                             unit_bytes : (walk_rem[14:0] + 15'd63) & 15'h7FC0;
+  // verilator lint_on UNUSEDSIGNAL
+  wire rem_empty = walk_rem[REM_W-1] || walk_rem == {REM_W{1'b0}};
+
+  wire col_in_ready;
+  wire need_read = walk_nread != 10'd0;
+  wire push_go = walk_state == W_PUSH && col_in_ready && (!need_read || pha_cmd_ready);
+
+  assign start_ready    = walk_state == W_IDLE;
+  assign pha_cmd_valid  = walk_state == W_PUSH && need_read && col_in_ready;
+  assign pha_cmd_addr   = walk_addr;
+  assign pha_cmd_len    = {9'd0, walk_nread, 5'd0};
+  assign pha_cmd_job    = info_job;
+  assign pha_cmd_tagged = 1'b1;
+  assign pha_cmd_eop    = 1'b1;
+
+  // stripe and column walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_state <= W_IDLE;
+      slot       <= 1'b0;
+      rs_start   <= 1'b0;
+      hdl_shard  <= 5'd0;
+    end else begin
+      rs_start <= 1'b0;
+      case (walk_state)
+        W_IDLE: begin
+          if (start_valid) begin
+            slot       <= start_slot;
+            rs_start   <= 1'b1;
+            walk_state <= W_BANK;
+          end
+        end
+        W_BANK: begin
+          if (dec_busy && !enc_borrow) walk_state <= W_SEL;
+        end
+        W_SEL: begin
+          hdl_shard  <= walk_col;
+          walk_state <= W_LEN;
+        end
+        W_LEN: walk_state <= walk_pick ? W_PUSH : W_NEXT;
+        W_PUSH: begin
+          if (push_go) walk_state <= walk_final ? W_STRIPE : W_SEL;
+        end
+        W_NEXT: walk_state <= W_SEL;
+        W_STRIPE: walk_state <= rem_empty ? W_IDLE : W_SEL;
+        default: walk_state <= W_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_state == W_BANK) begin
+      walk_stripe_rem <= {1'b0, info_clen};
+      walk_rem        <= {1'b0, info_clen};
+      walk_pages      <= 20'd0;
+      walk_col        <= 5'd0;
+      walk_taken      <= 5'd0;
+    end
+    if (walk_state == W_LEN) begin
+      walk_addr <= {hdl_addr[63:12] + {32'd0, walk_pages}, hdl_addr[11:0]};
+      if (walk_data) begin
+        walk_nread <= rem_empty ? 10'd0 : rem_len[14:5];
+        walk_rem   <= walk_rem - {18'd0, unit_bytes};
+      end else begin
+        walk_nread <= walk_words;
+      end
+      if (walk_col == 5'd0) walk_words <= rem_len[14:5];
+    end
+    if (push_go) begin
+      walk_taken <= walk_taken + 5'd1;
+    end
+    if (walk_state == W_NEXT || push_go) begin
+      walk_col <= walk_col + 5'd1;
+    end
+    if (push_go && walk_final) begin
+      walk_stripe_rem <= walk_stripe_rem - {14'd0, stripe_bytes};
+      walk_rem        <= walk_stripe_rem - {14'd0, stripe_bytes};
+      walk_pages      <= walk_pages + {17'd0, unit_pages};
+      walk_col        <= 5'd0;
+      walk_taken      <= 5'd0;
+    end
+  end
+
+  // column queue
+  wire             col_valid;
+  wire [COL_W-1:0] col_data;
+  wire [      3:0] col_count_unused;
+  wire             col_pop;
+
+  en_fifo #(
+      .WIDTH(COL_W),
+      .DEPTH(COL_DEPTH)
+  ) u_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push_go),
+      .in_ready(col_in_ready),
+      .in_data({
+        walk_first,
+        walk_final,
+        walk_col,
+        walk_nread,
+        walk_words,
+        info_check,
+        info_profile,
+        info_erase & ~(16'hFFFF << info_k),
+        info_surv
+      }),
+      .out_valid(col_valid),
+      .out_ready(col_pop),
+      .out_data(col_data),
+      .count(col_count_unused)
+  );
+
+  wire       col_first = col_data[COL_W-1];
+  wire       col_last = col_data[COL_W-2];
+  wire [4:0] col_shard = col_data[COL_W-3-:5];
+  wire [9:0] col_nread = col_data[COL_W-8-:10];
+  wire [9:0] col_words = col_data[COL_W-18-:10];
+
+  assign dec_cmd_check   = col_data[39];
+  assign dec_cmd_profile = col_data[38:36];
+  assign dec_cmd_erase   = col_data[35:20];
+  assign dec_cmd_surv    = col_data[19:0];
+
+  // survivor beats
+  wire         beat_valid;
+  wire [511:0] beat_data;
+  wire [  7:0] beat_count_unused;
+  wire         beat_in_ready_unused;
+  wire         beat_pop;
+
+  en_fifo #(
+      .WIDTH(512),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pha_dat_valid),
+      .in_ready (beat_in_ready_unused),
+      .in_data  (pha_dat_data),
+      .out_valid(beat_valid),
+      .out_ready(beat_pop),
+      .out_data (beat_data),
+      .count    (beat_count_unused)
+  );
+
+  // column words, zero past the unit
+  reg        emit_cmd_done;
+  reg  [9:0] emit_word;
+  wire       dat_in_ready;
+  wire       emit_read = emit_word < col_nread;
+  wire       emit_end = emit_word == col_words - 10'd1;
+  wire       emit_go = col_valid && (!col_first || emit_cmd_done) && (!emit_read || beat_valid);
+  wire       emit_fire = emit_go && dat_in_ready;
+
+  assign dec_cmd_valid = col_valid && col_first && !emit_cmd_done;
+  assign col_pop       = emit_fire && emit_end;
+  assign beat_pop      = emit_fire && emit_read && emit_word[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_cmd_done <= 1'b0;
+      emit_word     <= 10'd0;
+      pha_credit    <= 1'b0;
+    end else begin
+      pha_credit <= beat_pop;
+      if (dec_cmd_valid && dec_cmd_ready) emit_cmd_done <= 1'b1;
+      else if (col_pop) emit_cmd_done <= 1'b0;
+      if (emit_fire) emit_word <= emit_end ? 10'd0 : emit_word + 10'd1;
+    end
+  end
+
+  wire [255:0] emit_data = !emit_read ? 256'd0 : emit_word[0] ? beat_data[511:256] :
+                           beat_data[255:0];
+
+  en_pipe #(
+      .WIDTH(DAT_W)
+  ) u_dat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (emit_go),
+      .in_ready (dat_in_ready),
+      .in_data  ({emit_data, col_shard, emit_word[8:0], col_last && emit_end, col_words}),
+      .out_valid(dec_dat_valid),
+      .out_ready(dec_dat_ready),
+      .out_data ({dec_dat_data, dec_dat_col, dec_dat_word, dec_dat_last, dec_dat_words})
+  );
+
+endmodule
