@@ -77,6 +77,11 @@ tcpl_*          in           ``tcpl`` stream from en_tier: valid, ready (out), j
                              status
 scpl_*          in           ``scpl`` stream from en_stripe: valid, ready (out),
                              job, tier, profile, unit, pool, k, m, clen
+gadm_*          out          ``gadm`` stream to en_get: valid, ready (in), job,
+                             queue, op, rec, sgl, sglcnt, erase, aux, auxlen
+gcpl_*          in           ``gcpl`` stream from en_get: valid, ready (out),
+                             job, status, tier, profile, unit, pool, clen, len,
+                             result, rel
 job_busy        in    16     en_dma has a command or burst of the job in flight
 job_err         in    16     the job had a DMA error
 jrel_valid      out   1      release pulse to en_tier
@@ -197,10 +202,23 @@ a credit is returned for every beat that does not enter the queue and for every 
 leaves it. Entries come back in command order, so an order FIFO gives the slot and queue of each
 beat.
 
-An entry completes INVALID when the opcode is not PUT, len is 0 or above 2^32 - 1, sglcnt is 0 or
-above 65535, or the record address is not 64-byte aligned. GET, MIGRATE and SCRUB are not built yet
-and complete INVALID. Policy checks need the policy registers and are made by en_tier, which
-completes such entries through ``tcpl``. Other entries are passed to en_tier on ``adm``.
+The checks made here depend on the opcode. Every entry needs a record address that is 64-byte
+aligned and one of the four opcodes. The other checks are listed below.
+
+======= ====================================================================
+Opcode  Completes INVALID when
+======= ====================================================================
+PUT     len is 0 or above 2^32 - 1, or sglcnt is 0 or above 65535
+GET     sglcnt is 0 or above 65535
+MIGRATE aux, where the new record is written, is not 64-byte aligned
+SCRUB   aux, the report buffer of 16-byte entries, is not 16-byte aligned
+======= ====================================================================
+
+Policy checks need the policy registers and are made by en_tier, which completes such entries
+through ``tcpl``. A good PUT is passed to en_tier on ``adm``, and a good GET, MIGRATE or SCRUB to
+en_get on ``gadm``, which carries the opcode, record, list, erase mask, aux and auxlen of the entry.
+Each stream has its own queue of CREDITS entries, so a busy en_get never holds up a PUT, and a
+credit returns when an entry leaves either queue.
 
 - REQ-HOST-006: every fetch is one read command of 64 bytes at SQ base + 64 * SQ_HEAD, untagged with
   eop set, and the unit returns exactly one credit for every beat, never more beats outstanding than
@@ -211,9 +229,10 @@ completes such entries through ``tcpl``. Other entries are passed to en_tier on 
 - REQ-HOST-008: ``job_start`` pulses once for every taken slot, never for a slot in use, and every
   admission carries the entry's len (bits 31:0), ctime, policy, sgl, sglcnt and record address, the
   slot and the queue.
-- REQ-HOST-009: an entry that is malformed as above, or is a GET, MIGRATE or SCRUB, completes
-  INVALID with its cmd_id, sq_index, queue and len, and produces no admission and no memory access
-  other than its own fetch.
+- REQ-HOST-009: an entry that is malformed as above completes INVALID with its cmd_id, sq_index,
+  queue and len, and produces no admission and no memory access other than its own fetch. A
+  well-formed GET, MIGRATE or SCRUB is admitted on ``gadm`` with the fields of its entry and never
+  on ``adm``.
 
 Jobs and completions
 --------------------
@@ -226,9 +245,12 @@ State     Left when
 ========= ===========================================================================
 FREE      the commit stage takes the slot
 FETCH     the entry returns: INVALID and fetch errors go to READY, a PUT to RUN
-RUN       ``tcpl`` (status from en_tier) goes to READY, ``scpl`` to IDLEWAIT
-IDLEWAIT  ``job_busy`` of the job is low, when ``jrel`` is pulsed with abort =
-          ``job_err`` and the status becomes OK or DMA_ERROR
+RUN       ``tcpl`` (status from en_tier) goes to READY, ``scpl`` or ``gcpl`` to
+          IDLEWAIT
+IDLEWAIT  ``job_busy`` of the job is low. After ``scpl``, ``jrel`` is pulsed with
+          abort = ``job_err`` and the status becomes OK or DMA_ERROR. After
+          ``gcpl``, the status is that of ``gcpl``, and ``jrel`` is pulsed with
+          abort = (status != OK) only when rel is set
 READY     the writer issues the CQ entry (ISSUED) or drops it (FREE)
 ISSUED    ``wr_done`` of the entry arrives, which frees the slot
 ========= ===========================================================================
@@ -242,7 +264,8 @@ bit is cleared in the other vectors, so the next entry of the queue can follow b
 has its B response. A CQ entry costs five cycles of the writer.
 
 The tier, profile, unit, pool, k, m and clen fields are those of ``scpl``, and zero for jobs that
-end through ``tcpl`` or are INVALID. Byte 16 holds k and byte 17 holds m.
+end through ``tcpl`` or are INVALID. Byte 16 holds k and byte 17 holds m. A job that ends through
+``gcpl`` takes tier, profile, unit, pool, clen, len and the 64-bit result from it.
 
 - REQ-HOST-010: the CQ entries of a queue are written in SQ order at CQ base + 32 * CQ_TAIL, with
   the fields of the interface document and the phase starting at 1 and flipping when CQ_TAIL wraps
@@ -250,6 +273,9 @@ end through ``tcpl`` or are INVALID. Byte 16 holds k and byte 17 holds m.
 - REQ-HOST-011: a job that ends through ``scpl`` produces exactly one ``jrel``, when ``job_busy`` of
   the job is low, with abort equal to ``job_err``, and completes OK or DMA_ERROR accordingly. A job
   that ends through ``tcpl`` produces no ``jrel`` and completes with the status of ``tcpl``.
+- REQ-HOST-019: a job that ends through ``gcpl`` writes its CQ entry only once ``job_busy`` of the
+  job is low, with the status, tier, profile, unit, pool, clen, len and result of ``gcpl``. It
+  produces exactly one ``jrel`` with abort = (status != OK) when rel is set, and none otherwise.
 - REQ-HOST-012: a queue is not fetched while its CQ has no room for one more entry beyond its
   reserved ones, and no queue is fetched while all job slots are taken. Both resume when room or a
   slot appears.
@@ -347,7 +373,9 @@ drain       drain and disable with jobs in flight
 msi         coalescing by count and by time, COAL.count 0, MSI errors
 ring_error  CQ write error with jobs in flight beside a running queue, SQ fetch
             error, restart of the queue
-invalid     every malformed entry and the three unbuilt opcodes
+invalid     every malformed entry, including GET, MIGRATE and SCRUB checks
+read        GET, MIGRATE and SCRUB beside PUTs on two queues, ``gadm`` fields,
+            ``gcpl`` ends held by ``job_busy``, CQ fields, ``jrel`` with rel
 reads       200 reads back to back with random ``rready``, local and forwarded
 =========== =====================================================================
 
@@ -366,7 +394,8 @@ msi_deadline two entries with COAL.count 8, the second one counted from three
 ============ =====================================================================
 
 The bound checkers ``en_host_chk``, ``en_host_fetch_chk`` and ``en_host_cpl_chk`` hold the
-handshake, overflow and job state assertions and the drain bound. The fetch checker requires that a
+handshake, overflow and job state assertions and the drain bound. A ``gcpl`` must name a running
+job, and a ``jrel`` of a read-path job needs rel. The fetch checker requires that a
 commit takes a slot that is still free and reads a head that is still current, which fails when two
 grants overlap. The completion checker compares each queue's job count and unissued count with the
 slots of the job table that belong to the queue.

@@ -13,6 +13,10 @@ module en_host_cpl_chk #(
     input logic [3:0] tcpl_job,
     input logic scpl_valid,
     input logic [3:0] scpl_job,
+    input logic gcpl_valid,
+    input logic [3:0] gcpl_job,
+    input logic [15:0] job_read,
+    input logic [15:0] job_rel,
     input logic jrel_valid,
     input logic [3:0] jrel_job,
     input logic [15:0] job_busy_r,
@@ -52,6 +56,20 @@ module en_host_cpl_chk #(
   a_scpl_run :
   assert property (@(posedge clk) disable iff (!rst_n) scpl_valid |-> job_state[scpl_job] == JobRun)
   else $error("en_host_cpl: scpl for job %0d that is not running", scpl_job);
+
+  a_gcpl_run :
+  assert property (@(posedge clk) disable iff (!rst_n) gcpl_valid |-> job_state[gcpl_job] == JobRun)
+  else $error("en_host_cpl: gcpl for job %0d that is not running", gcpl_job);
+
+  a_scpl_gcpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(scpl_valid && gcpl_valid && scpl_job == gcpl_job))
+  else $error("en_host_cpl: scpl and gcpl for job %0d", gcpl_job);
+
+  a_jrel_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jrel_valid |-> !job_read[jrel_job] || job_rel[jrel_job])
+  else $error("en_host_cpl: jrel of read job %0d that took no buffers", jrel_job);
 
   a_jrel_idle :
   assert property (@(posedge clk) disable iff (!rst_n) jrel_valid |-> !job_busy_r[jrel_job])
@@ -113,6 +131,10 @@ bind en_host_cpl en_host_cpl_chk #(
     .tcpl_job       (tcpl_job),
     .scpl_valid     (scpl_valid),
     .scpl_job       (scpl_job),
+    .gcpl_valid     (gcpl_valid),
+    .gcpl_job       (gcpl_job),
+    .job_read       (job_read),
+    .job_rel        (job_rel),
     .jrel_valid     (jrel_valid),
     .jrel_job       (jrel_job),
     .job_busy_r     (job_busy_r),

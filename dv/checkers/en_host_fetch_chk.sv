@@ -6,6 +6,8 @@ module en_host_fetch_chk #(
     input logic rst_n,
     input logic beat_put,
     input logic adm_in_ready,
+    input logic beat_read,
+    input logic gadm_in_ready,
     input logic rd_dat_valid,
     input logic order_out_valid,
     input logic commit,
@@ -16,6 +18,7 @@ module en_host_fetch_chk #(
     input logic [15:0] cpl_slot_free,
     input logic [$clog2(CREDITS+1)-1:0] credit_owed,
     input logic [$clog2(CREDITS+1)-1:0] adm_count,
+    input logic [$clog2(CREDITS+1)-1:0] gadm_count,
     input logic grant_valid_s3,
     input logic valid_s4
 );
@@ -24,6 +27,14 @@ module en_host_fetch_chk #(
   a_adm_room :
   assert property (@(posedge clk) disable iff (!rst_n) beat_put |-> adm_in_ready)
   else $error("en_host_fetch: entry with no room in the admission queue");
+
+  a_gadm_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_read |-> gadm_in_ready)
+  else $error("en_host_fetch: entry with no room in the read-path queue");
+
+  a_one_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_put && beat_read))
+  else $error("en_host_fetch: entry sent to both admission queues");
 
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rd_dat_valid |-> order_out_valid)
@@ -39,8 +50,15 @@ module en_host_fetch_chk #(
   else $error("en_host_fetch: commit into job slot %0d that is taken", slot_s4);
 
   a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_owed + adm_count <= CREDITS)
-  else $error("en_host_fetch: %0d credits owed with %0d queued", credit_owed, adm_count);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_owed + adm_count + gadm_count <= CREDITS)
+  else
+    $error(
+        "en_host_fetch: %0d credits owed with %0d and %0d queued",
+        credit_owed,
+        adm_count,
+        gadm_count
+    );
 
   // one grant in the loop at a time
   a_single_grant :
@@ -57,6 +75,8 @@ bind en_host_fetch en_host_fetch_chk #(
     .rst_n          (rst_n),
     .beat_put       (beat_put),
     .adm_in_ready   (adm_in_ready),
+    .beat_read      (beat_read),
+    .gadm_in_ready  (gadm_in_ready),
     .rd_dat_valid   (rd_dat_valid),
     .order_out_valid(order_out_valid),
     .commit         (commit),
@@ -67,6 +87,7 @@ bind en_host_fetch en_host_fetch_chk #(
     .cpl_slot_free  (cpl_slot_free),
     .credit_owed    (credit_owed),
     .adm_count      (adm_count),
+    .gadm_count     (gadm_count),
     .grant_valid_s3 (grant_valid_s3),
     .valid_s4       (valid_s4)
 );

@@ -43,6 +43,18 @@ module en_host_cpl #(
     input  wire [ 4:0] scpl_k,
     input  wire [ 2:0] scpl_m,
     input  wire [31:0] scpl_clen,
+    input  wire        gcpl_valid,
+    output wire        gcpl_ready,
+    input  wire [ 3:0] gcpl_job,
+    input  wire [ 7:0] gcpl_status,
+    input  wire [ 1:0] gcpl_tier,
+    input  wire [ 2:0] gcpl_profile,
+    input  wire [ 1:0] gcpl_unit,
+    input  wire [ 3:0] gcpl_pool,
+    input  wire [31:0] gcpl_clen,
+    input  wire [31:0] gcpl_len,
+    input  wire [63:0] gcpl_result,
+    input  wire        gcpl_rel,
     input  wire [15:0] job_busy,
     input  wire [15:0] job_err,
     output reg         jrel_valid,
@@ -114,10 +126,11 @@ module en_host_cpl #(
   reg     [       2:0] job_profile     [  0:JOBS-1];
   reg     [       1:0] job_unit        [  0:JOBS-1];
   reg     [       3:0] job_pool        [  0:JOBS-1];
-  reg     [       4:0] job_k           [  0:JOBS-1];
-  reg     [       2:0] job_m           [  0:JOBS-1];
+  reg     [      63:0] job_result      [  0:JOBS-1];
   reg     [      31:0] job_clen        [  0:JOBS-1];
   reg     [  JOBS-1:0] job_lost;
+  reg     [  JOBS-1:0] job_read;
+  reg     [  JOBS-1:0] job_rel;
   reg     [  JOBS-1:0] job_dep         [  0:JOBS-1];
   reg     [  JOBS-1:0] job_busy_r;
   reg     [  JOBS-1:0] job_err_r;
@@ -147,6 +160,7 @@ module en_host_cpl #(
   reg     [  JOBS-1:0] release_pick;
   reg                  release_found;
   reg     [       3:0] release_job;
+  wire                 release_read;
 
   // fetch error
   wire    [       5:0] ferr_queue;
@@ -211,6 +225,7 @@ module en_host_cpl #(
 
   assign tcpl_ready = 1'b1;
   assign scpl_ready = 1'b1;
+  assign gcpl_ready = 1'b1;
 
   // job classes
   genvar j;
@@ -244,6 +259,9 @@ module en_host_cpl #(
     if (release_found) release_pick[release_job] = 1'b1;
   end
 
+  // a read-path job releases only when it took buffers, and keeps the status of gcpl
+  assign release_read = job_read[release_job];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_busy_r <= {JOBS{1'b1}};
@@ -254,9 +272,9 @@ module en_host_cpl #(
     end else begin
       job_busy_r <= job_busy;
       job_err_r  <= job_err;
-      jrel_valid <= release_found;
+      jrel_valid <= release_found && (!release_read || job_rel[release_job]);
       jrel_job   <= release_job;
-      jrel_abort <= job_err_r[release_job];
+      jrel_abort <= release_read ? job_status[release_job] != EN_ST_OK : job_err_r[release_job];
     end
   end
 
@@ -291,7 +309,17 @@ module en_host_cpl #(
           job_state[j] <= JOB_FREE;
           job_lost[j]  <= 1'b0;
           job_dep[j]   <= {JOBS{1'b0}};
+          job_read[j]  <= 1'b0;
+          job_rel[j]   <= 1'b0;
         end else begin
+          if (alloc_valid && alloc_job == j) begin
+            job_read[j] <= 1'b0;
+            job_rel[j]  <= 1'b0;
+          end else if (gcpl_valid && gcpl_job == j) begin
+            job_read[j] <= 1'b1;
+            job_rel[j]  <= gcpl_rel;
+          end
+
           if (alloc_valid && alloc_job == j) begin
             job_state[j] <= JOB_FETCH;
             job_lost[j] <= q_rerr[alloc_queue] ||
@@ -314,6 +342,7 @@ module en_host_cpl #(
             end
             if (tcpl_valid && tcpl_job == j) job_state[j] <= JOB_READY;
             if (scpl_valid && scpl_job == j) job_state[j] <= JOB_IDLEWAIT;
+            if (gcpl_valid && gcpl_job == j) job_state[j] <= JOB_IDLEWAIT;
             if (release_pick[j]) job_state[j] <= JOB_READY;
             if (wr_issue && wr_job == j) job_state[j] <= JOB_ISSUED;
             if (wr_drop && wr_job == j) job_state[j] <= JOB_FREE;
@@ -336,8 +365,7 @@ module en_host_cpl #(
           job_profile[j] <= 3'd0;
           job_unit[j]    <= 2'd0;
           job_pool[j]    <= 4'd0;
-          job_k[j]       <= 5'd0;
-          job_m[j]       <= 3'd0;
+          job_result[j]  <= 64'd0;
           job_clen[j]    <= 32'd0;
         end
         if (tcpl_valid && tcpl_job == j) job_status[j] <= tcpl_status;
@@ -346,11 +374,22 @@ module en_host_cpl #(
           job_profile[j] <= scpl_profile;
           job_unit[j]    <= scpl_unit;
           job_pool[j]    <= scpl_pool;
-          job_k[j]       <= scpl_k;
-          job_m[j]       <= scpl_m;
+          job_result[j]  <= {48'd0, 5'd0, scpl_m, 3'd0, scpl_k};
           job_clen[j]    <= scpl_clen;
         end
-        if (release_pick[j]) job_status[j] <= job_err_r[j] ? EN_ST_DMA_ERROR : EN_ST_OK;
+        if (gcpl_valid && gcpl_job == j) begin
+          job_status[j]  <= gcpl_status;
+          job_tier[j]    <= gcpl_tier;
+          job_profile[j] <= gcpl_profile;
+          job_unit[j]    <= gcpl_unit;
+          job_pool[j]    <= gcpl_pool;
+          job_result[j]  <= gcpl_result;
+          job_clen[j]    <= gcpl_clen;
+          job_len[j]     <= gcpl_len;
+        end
+        if (release_pick[j] && !job_read[j]) begin
+          job_status[j] <= job_err_r[j] ? EN_ST_DMA_ERROR : EN_ST_OK;
+        end
       end
     end
   endgenerate
@@ -634,7 +673,7 @@ module en_host_cpl #(
       wr_entry[EN_CQE_UNIT+:8] <= {6'd0, job_unit[wr_job]};
       wr_entry[EN_CQE_POOL+:8] <= {4'd0, job_pool[wr_job]};
       wr_entry[EN_CQE_CLEN+:32] <= job_clen[wr_job];
-      wr_entry[EN_CQE_RESULT+:16] <= {5'd0, job_m[wr_job], 3'd0, job_k[wr_job]};
+      wr_entry[EN_CQE_RESULT+:64] <= job_result[wr_job];
       wr_entry[EN_CQE_LEN+:32] <= job_len[wr_job];
     end
 

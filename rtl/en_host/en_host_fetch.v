@@ -68,7 +68,20 @@ module en_host_fetch #(
     output wire [ 5:0] adm_policy,
     output wire [63:0] adm_sgl,
     output wire [15:0] adm_sglcnt,
-    output wire [63:0] adm_rec
+    output wire [63:0] adm_rec,
+
+    // read-path admission stream
+    output wire        gadm_valid,
+    input  wire        gadm_ready,
+    output wire [ 3:0] gadm_job,
+    output wire [ 5:0] gadm_queue,
+    output wire [ 7:0] gadm_op,
+    output wire [63:0] gadm_rec,
+    output wire [63:0] gadm_sgl,
+    output wire [15:0] gadm_sglcnt,
+    output wire [19:0] gadm_erase,
+    output wire [63:0] gadm_aux,
+    output wire [31:0] gadm_auxlen
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -81,13 +94,14 @@ module en_host_fetch #(
   // cycles from a grant until the state it changed is seen again by the arbiter
   localparam [2:0] GRANT_GAP = 3'd6;
   localparam integer ADM_W = 256;
+  localparam integer GADM_W = 278;
   localparam integer CREDIT_W = $clog2(CREDITS + 1);
 
   integer                i;
   integer                b;
 
   // ring state
-  reg     [        11:0] sq_head         [0:QUEUES-1];
+  reg     [        11:0] sq_head          [0:QUEUES-1];
 
   // eligibility
   reg     [  QUEUES-1:0] req_s1;
@@ -95,12 +109,12 @@ module en_host_fetch #(
   // arbiter stage one
   reg     [  GROUPS-1:0] grp_any;
   reg     [  GROUPS-1:0] grp_any_hi;
-  reg     [         2:0] grp_first       [0:GROUPS-1];
-  reg     [         2:0] grp_first_hi    [0:GROUPS-1];
+  reg     [         2:0] grp_first        [0:GROUPS-1];
+  reg     [         2:0] grp_first_hi     [0:GROUPS-1];
   reg     [  GROUPS-1:0] grp_any_s2;
   reg     [  GROUPS-1:0] grp_any_hi_s2;
-  reg     [         2:0] grp_first_s2    [0:GROUPS-1];
-  reg     [         2:0] grp_first_hi_s2 [0:GROUPS-1];
+  reg     [         2:0] grp_first_s2     [0:GROUPS-1];
+  reg     [         2:0] grp_first_hi_s2  [0:GROUPS-1];
   reg                    cur_req_s2;
   reg     [         7:0] cur_weight_s2;
   reg     [         5:0] ptr_s2;
@@ -162,8 +176,15 @@ module en_host_fetch #(
   wire    [        63:0] beat_len;
   wire    [        31:0] beat_sglcnt;
   wire    [        63:0] beat_rec;
+  wire    [        63:0] beat_aux;
+  wire                   beat_bad_put;
+  wire                   beat_bad_get;
+  wire                   beat_bad_migrate;
+  wire                   beat_bad_scrub;
+  reg                    beat_invalid_op;
   wire                   beat_invalid;
   wire                   beat_put;
+  wire                   beat_read;
   // verilator lint_off UNUSEDSIGNAL
   // credits keep the admission queue from overflow
   wire                   adm_in_ready;
@@ -171,6 +192,13 @@ module en_host_fetch #(
   // verilator lint_on UNUSEDSIGNAL
   wire    [   ADM_W-1:0] adm_in_data;
   wire    [   ADM_W-1:0] adm_out_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // credits keep the read-path queue from overflow
+  wire                   gadm_in_ready;
+  wire    [CREDIT_W-1:0] gadm_count;
+  // verilator lint_on UNUSEDSIGNAL
+  wire    [  GADM_W-1:0] gadm_in_data;
+  wire    [  GADM_W-1:0] gadm_out_data;
   reg     [CREDIT_W-1:0] credit_owed;
   wire    [CREDIT_W-1:0] credit_freed;
 
@@ -412,10 +440,26 @@ module en_host_fetch #(
   assign beat_len = beat_data_s1[EN_SQE_LEN+:64];
   assign beat_sglcnt = beat_data_s1[EN_SQE_SGLCNT+:32];
   assign beat_rec = beat_data_s1[EN_SQE_REC+:64];
-  assign beat_invalid = beat_opcode != EN_OP_PUT || beat_len == 64'd0 ||
-      beat_len[63:32] != 32'd0 || beat_sglcnt == 32'd0 || beat_sglcnt[31:16] != 16'd0 ||
-      beat_rec[5:0] != 6'd0;
-  assign beat_put = beat_valid_s1 && !beat_err_s1 && !beat_invalid;
+  assign beat_aux = beat_data_s1[EN_SQE_AUX+:64];
+  assign beat_bad_put = beat_len == 64'd0 || beat_len[63:32] != 32'd0 || beat_sglcnt == 32'd0 ||
+      beat_sglcnt[31:16] != 16'd0;
+  assign beat_bad_get = beat_sglcnt == 32'd0 || beat_sglcnt[31:16] != 16'd0;
+  assign beat_bad_migrate = beat_aux[5:0] != 6'd0;
+  assign beat_bad_scrub = beat_aux[3:0] != 4'd0;
+
+  always @(*) begin
+    case (beat_opcode)
+      EN_OP_PUT: beat_invalid_op = beat_bad_put;
+      EN_OP_GET: beat_invalid_op = beat_bad_get;
+      EN_OP_MIGRATE: beat_invalid_op = beat_bad_migrate;
+      EN_OP_SCRUB: beat_invalid_op = beat_bad_scrub;
+      default: beat_invalid_op = 1'b1;
+    endcase
+  end
+
+  assign beat_invalid = beat_invalid_op || beat_rec[5:0] != 6'd0;
+  assign beat_put = beat_valid_s1 && !beat_err_s1 && !beat_invalid && beat_opcode == EN_OP_PUT;
+  assign beat_read = beat_valid_s1 && !beat_err_s1 && !beat_invalid && beat_opcode != EN_OP_PUT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dec_valid <= 1'b0;
@@ -460,9 +504,41 @@ module en_host_fetch #(
   assign {adm_job, adm_queue, adm_len, adm_ctime, adm_policy, adm_sgl, adm_sglcnt, adm_rec} =
       adm_out_data;
 
+  // read-path queue, GET, MIGRATE and SCRUB entries
+  assign gadm_in_data = {
+    beat_job_s1,
+    beat_queue_s1,
+    beat_opcode,
+    beat_rec,
+    beat_data_s1[EN_SQE_SGL+:64],
+    beat_sglcnt[15:0],
+    beat_data_s1[EN_SQE_ERASE+:20],
+    beat_aux,
+    beat_data_s1[EN_SQE_AUXLEN+:32]
+  };
+
+  en_fifo #(
+      .WIDTH(GADM_W),
+      .DEPTH(CREDITS)
+  ) u_gadm_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_read),
+      .in_ready (gadm_in_ready),
+      .in_data  (gadm_in_data),
+      .out_valid(gadm_valid),
+      .out_ready(gadm_ready),
+      .out_data (gadm_out_data),
+      .count    (gadm_count)
+  );
+
+  assign {gadm_job, gadm_queue, gadm_op, gadm_rec, gadm_sgl, gadm_sglcnt, gadm_erase, gadm_aux,
+      gadm_auxlen} = gadm_out_data;
+
   // credit return, one pulse per freed entry
-  assign credit_freed = {{(CREDIT_W - 1) {1'b0}}, beat_valid_s1 && !beat_put} +
-      {{(CREDIT_W - 1) {1'b0}}, adm_valid && adm_ready};
+  assign credit_freed = {{(CREDIT_W - 1) {1'b0}}, beat_valid_s1 && !beat_put && !beat_read} +
+      {{(CREDIT_W - 1) {1'b0}}, adm_valid && adm_ready} +
+      {{(CREDIT_W - 1) {1'b0}}, gadm_valid && gadm_ready};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

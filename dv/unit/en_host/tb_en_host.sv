@@ -1,4 +1,4 @@
-// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018
+// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019
 module tb_en_host;
 
   `include "en_defs.vh"
@@ -11,6 +11,7 @@ module tb_en_host;
   localparam int EndTier = 0;
   localparam int EndStripe = 1;
   localparam int EndNone = 2;
+  localparam int EndRead = 3;
 
   logic clk;
   logic rst_n;
@@ -73,6 +74,29 @@ module tb_en_host;
   logic [63:0] adm_sgl;
   logic [15:0] adm_sglcnt;
   logic [63:0] adm_rec;
+  logic gadm_valid;
+  logic gadm_ready;
+  logic [3:0] gadm_job;
+  logic [5:0] gadm_queue;
+  logic [7:0] gadm_op;
+  logic [63:0] gadm_rec;
+  logic [63:0] gadm_sgl;
+  logic [15:0] gadm_sglcnt;
+  logic [19:0] gadm_erase;
+  logic [63:0] gadm_aux;
+  logic [31:0] gadm_auxlen;
+  logic gcpl_valid;
+  logic gcpl_ready;
+  logic [3:0] gcpl_job;
+  logic [7:0] gcpl_status;
+  logic [1:0] gcpl_tier;
+  logic [2:0] gcpl_profile;
+  logic [1:0] gcpl_unit;
+  logic [3:0] gcpl_pool;
+  logic [31:0] gcpl_clen;
+  logic [31:0] gcpl_len;
+  logic [63:0] gcpl_result;
+  logic gcpl_rel;
   logic tcpl_valid;
   logic tcpl_ready;
   logic [3:0] tcpl_job;
@@ -180,6 +204,29 @@ module tb_en_host;
       .scpl_k         (scpl_k),
       .scpl_m         (scpl_m),
       .scpl_clen      (scpl_clen),
+      .gadm_valid     (gadm_valid),
+      .gadm_ready     (gadm_ready),
+      .gadm_job       (gadm_job),
+      .gadm_queue     (gadm_queue),
+      .gadm_op        (gadm_op),
+      .gadm_rec       (gadm_rec),
+      .gadm_sgl       (gadm_sgl),
+      .gadm_sglcnt    (gadm_sglcnt),
+      .gadm_erase     (gadm_erase),
+      .gadm_aux       (gadm_aux),
+      .gadm_auxlen    (gadm_auxlen),
+      .gcpl_valid     (gcpl_valid),
+      .gcpl_ready     (gcpl_ready),
+      .gcpl_job       (gcpl_job),
+      .gcpl_status    (gcpl_status),
+      .gcpl_tier      (gcpl_tier),
+      .gcpl_profile   (gcpl_profile),
+      .gcpl_unit      (gcpl_unit),
+      .gcpl_pool      (gcpl_pool),
+      .gcpl_clen      (gcpl_clen),
+      .gcpl_len       (gcpl_len),
+      .gcpl_result    (gcpl_result),
+      .gcpl_rel       (gcpl_rel),
       .job_busy       (job_busy),
       .job_err        (job_err),
       .jrel_valid     (jrel_valid),
@@ -245,6 +292,11 @@ module tb_en_host;
     bit [63:0] len;
     bit [31:0] sglcnt;
     bit [63:0] rec;
+    bit [19:0] erase;
+    bit [63:0] aux;
+    bit [31:0] auxlen;
+    bit [7:0] read_status;
+    bit read_rel;
     bit [5:0] policy;
     int end_kind;
     bit [7:0] tier_status;
@@ -255,6 +307,7 @@ module tb_en_host;
   } cmd_t;
 
   cmd_t cmds[MaxCmds];
+  bit read_idle[MaxCmds];
   int ncmds;
   int q_size[64];
   int q_tail[64];
@@ -290,6 +343,9 @@ module tb_en_host;
     e[EN_SQE_SGL+:64] = sgl_key(c);
     e[EN_SQE_SGLCNT+:32] = cmds[c].sglcnt;
     e[EN_SQE_REC+:64] = cmds[c].rec;
+    e[EN_SQE_ERASE+:32] = {12'd0, cmds[c].erase};
+    e[EN_SQE_AUX+:64] = cmds[c].aux;
+    e[EN_SQE_AUXLEN+:32] = cmds[c].auxlen;
     addr = sq_base(cmds[c].queue) + 64 * cmds[c].index;
     for (int b = 0; b < 64; b++) mem[addr+b] = e[b*8+:8];
   endtask
@@ -313,8 +369,17 @@ module tb_en_host;
     cmds[c].delay = delay;
     cmds[c].busy_tail = $urandom_range(0, 20);
     cmds[c].invalid = 1'b0;
+    cmds[c].erase = 20'h0;
+    cmds[c].aux = 64'h0000_0050_0000_0000 + 64'h400 * c;
+    cmds[c].auxlen = 32'd3 + c;
+    cmds[c].read_status = EN_ST_OK;
+    cmds[c].read_rel = 1'b0;
     exp_cpl[q].push_back(c);
     return c;
+  endfunction
+
+  function automatic bit [63:0] read_result(int c);
+    return {32'hC0DE_0000 | c, 12'd0, cmds[c].erase};
   endfunction
 
   // expected cq entry of command c
@@ -324,6 +389,7 @@ module tb_en_host;
     e = '0;
     if (cmds[c].invalid) status = EN_ST_INVALID;
     else if (cmds[c].end_kind == EndTier) status = cmds[c].tier_status;
+    else if (cmds[c].end_kind == EndRead) status = cmds[c].read_status;
     else status = cmds[c].dma_err ? EN_ST_DMA_ERROR : EN_ST_OK;
     e[EN_CQE_CMDID+:16] = cmds[c].cmd_id;
     e[EN_CQE_STATUS+:8] = status;
@@ -340,6 +406,15 @@ module tb_en_host;
       e[EN_CQE_RESULT+8+:8] = c % 5;
     end
     e[EN_CQE_LEN+:32] = cmds[c].len[31:0];
+    if (!cmds[c].invalid && cmds[c].end_kind == EndRead) begin
+      e[EN_CQE_TIER+:8] = (c + 1) % 4;
+      e[EN_CQE_PROFILE+:8] = (c + 2) % 8;
+      e[EN_CQE_UNIT+:8] = (c + 1) % 3;
+      e[EN_CQE_POOL+:8] = (c + 5) % 16;
+      e[EN_CQE_CLEN+:32] = 32'd7000 + c;
+      e[EN_CQE_RESULT+:64] = read_result(c);
+      e[EN_CQE_LEN+:32] = 32'd9000 + c;
+    end
     return e;
   endfunction
 
@@ -624,6 +699,10 @@ module tb_en_host;
     end else begin
       automatic int cm = exp_cpl[q].pop_front();
       automatic bit [255:0] want = expect_entry(cm, q_phase[q]);
+      if (!cmds[cm].invalid && cmds[cm].end_kind == EndRead && !read_idle[cm]) begin
+        $error("queue %0d cq entry of command %0d while en_dma is busy with it", q, cm);
+        errors++;
+      end
       if (d !== want) begin
         $error("queue %0d cq entry of command %0d:\n got  %h\n want %h", q, cm, d, want);
         errors++;
@@ -704,11 +783,18 @@ module tb_en_host;
   int scpl_q[$];
   bit hold_ends;
 
+  // read-path model
+  int gadm_ready_pct = 70;
+  int gadm_count;
+  int gcpl_q[$];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_ready <= 1'b0;
+      gadm_ready <= 1'b0;
       tcpl_valid <= 1'b0;
       scpl_valid <= 1'b0;
+      gcpl_valid <= 1'b0;
       job_busy <= 16'd0;
       job_err <= 16'd0;
       for (int j = 0; j < 16; j++) job_live[j] = 0;
@@ -751,6 +837,72 @@ module tb_en_host;
         end
       end
       adm_ready <= ($urandom_range(0, 99) < adm_ready_pct);
+
+      if (gadm_valid && gadm_ready) begin
+        automatic int c = int'(gadm_sgl[31:0]);
+        gadm_count++;
+        if (gadm_sgl != sgl_key(
+                c
+            ) || c >= ncmds || cmds[c].invalid || cmds[c].end_kind != EndRead ||
+            gadm_queue != cmds[c].queue || gadm_op != cmds[c].opcode ||
+            gadm_rec != cmds[c].rec || gadm_sglcnt != cmds[c].sglcnt[15:0] ||
+            gadm_erase != cmds[c].erase || gadm_aux != cmds[c].aux ||
+            gadm_auxlen != cmds[c].auxlen) begin
+          $error("read admission of job %0d does not match command %0d", gadm_job, c);
+          errors++;
+        end else begin
+          job_cmd[gadm_job] = c;
+          job_live[gadm_job] = 1;
+          job_ended[gadm_job] = 0;
+          job_released[gadm_job] = 0;
+          job_tcpl[gadm_job] = 0;
+          read_idle[c] = 0;
+          job_busy[gadm_job] <= 1'b1;
+          fork
+            begin
+              automatic int jj = gadm_job;
+              automatic int cc = c;
+              repeat (cmds[cc].delay) @(posedge clk);
+              while (hold_ends) @(posedge clk);
+              gcpl_q.push_back(jj);
+            end
+          join_none
+        end
+      end
+      gadm_ready <= ($urandom_range(0, 99) < gadm_ready_pct);
+
+      if (gcpl_valid && gcpl_ready) begin
+        automatic int jj = gcpl_job;
+        automatic int cc = job_cmd[jj];
+        if (cmds[cc].read_rel) jrel_expected++;
+        else job_ended[jj] = 1;
+        fork
+          begin
+            automatic int j2 = jj;
+            automatic int c2 = cc;
+            repeat (1 + cmds[c2].busy_tail) @(posedge clk);
+            job_busy[j2] <= 1'b0;
+            read_idle[c2] = 1;
+          end
+        join_none
+      end
+      if (!gcpl_valid || gcpl_ready) begin
+        if (gcpl_q.size() != 0 && $urandom_range(0, 3) != 0) begin
+          automatic int jj = gcpl_q.pop_front();
+          automatic int cc = job_cmd[jj];
+          gcpl_valid   <= 1'b1;
+          gcpl_job     <= jj;
+          gcpl_status  <= cmds[cc].read_status;
+          gcpl_tier    <= (cc + 1) % 4;
+          gcpl_profile <= (cc + 2) % 8;
+          gcpl_unit    <= (cc + 1) % 3;
+          gcpl_pool    <= (cc + 5) % 16;
+          gcpl_clen    <= 32'd7000 + cc;
+          gcpl_len     <= 32'd9000 + cc;
+          gcpl_result  <= read_result(cc);
+          gcpl_rel     <= cmds[cc].read_rel;
+        end else gcpl_valid <= 1'b0;
+      end
 
       if (tcpl_valid && tcpl_ready) begin
         job_tcpl[tcpl_job]  = 1;
@@ -805,7 +957,14 @@ module tb_en_host;
         end else if (job_busy[jrel_job]) begin
           $error("jrel of job %0d while en_dma is busy with it", jrel_job);
           errors++;
-        end else if (jrel_abort != cmds[job_cmd[jrel_job]].dma_err) begin
+        end else if (cmds[job_cmd[jrel_job]].end_kind == EndRead &&
+                     (!cmds[job_cmd[jrel_job]].read_rel ||
+                      jrel_abort != (cmds[job_cmd[jrel_job]].read_status != EN_ST_OK))) begin
+          $error("jrel of read job %0d rel %0d abort %0d", jrel_job,
+                 cmds[job_cmd[jrel_job]].read_rel, jrel_abort);
+          errors++;
+        end else if (cmds[job_cmd[jrel_job]].end_kind != EndRead &&
+                     jrel_abort != cmds[job_cmd[jrel_job]].dma_err) begin
           $error("jrel of job %0d abort %0d", jrel_job, jrel_abort);
           errors++;
         end
@@ -1367,9 +1526,18 @@ module tb_en_host;
         0:  cmds[c].opcode = 8'h00;
         1:  cmds[c].opcode = 8'h05;
         2:  cmds[c].opcode = 8'hFF;
-        3:  cmds[c].opcode = EN_OP_GET;
-        4:  cmds[c].opcode = EN_OP_MIGRATE;
-        5:  cmds[c].opcode = EN_OP_SCRUB;
+        3: begin
+          cmds[c].opcode = EN_OP_GET;
+          cmds[c].sglcnt = 32'd0;
+        end
+        4: begin
+          cmds[c].opcode = EN_OP_MIGRATE;
+          cmds[c].aux = 64'h50_0000_0020;
+        end
+        5: begin
+          cmds[c].opcode = EN_OP_SCRUB;
+          cmds[c].aux = 64'h50_0000_0008;
+        end
         6:  cmds[c].len = 64'd0;
         7:  cmds[c].len = 64'h1_0000_0000;
         8:  cmds[c].len = 64'h8000_0000_0000_0001;
@@ -1391,6 +1559,74 @@ module tb_en_host;
       $error("%0d admissions for one well-formed entry", adm_count - adm_before);
       errors++;
     end
+  endtask
+
+  // get, migrate and scrub beside puts, with their own checks and completions
+  task automatic case_read();
+    int c;
+    int adm_before;
+    int gadm_before;
+    int puts;
+    int reads;
+    setup_queue(5, 4);
+    setup_queue(17, 3);
+    reg_write(EN_R_CTRL, 1);
+    adm_before = adm_count;
+    gadm_before = gadm_count;
+    puts = 0;
+    reads = 0;
+    for (int round = 0; round < 4; round++) begin
+      for (int n = 0; n < 12; n++) begin
+        automatic int q = (n % 3 == 0) ? 17 : 5;
+        automatic int kind = $urandom_range(0, 9);
+        if (kind < 3) begin
+          c = new_cmd(q, $urandom_range(0, 1), $urandom_range(5, 300));
+          cmds[c].dma_err = ($urandom_range(0, 4) == 0);
+          puts++;
+        end else begin
+          c = new_cmd(q, EndRead, $urandom_range(5, 300));
+          cmds[c].opcode = kind < 6 ? EN_OP_GET : (kind < 8 ? EN_OP_MIGRATE : EN_OP_SCRUB);
+          cmds[c].erase = $urandom();
+          cmds[c].len = $urandom_range(0, 1) ? 64'd0 : 64'hFFFF_FFFF_0000_0000;
+          cmds[c].read_status = $urandom_range(0, 3) == 0 ? EN_ST_DATA_CORRUPT :
+              ($urandom_range(0, 3) == 0 ? EN_ST_DMA_ERROR : EN_ST_OK);
+          cmds[c].read_rel = cmds[c].opcode == EN_OP_MIGRATE && $urandom_range(0, 1);
+          if (cmds[c].opcode == EN_OP_SCRUB) cmds[c].aux = 64'h50_0000_0010 + 64'h40 * c;
+          if (cmds[c].opcode != EN_OP_GET) cmds[c].sglcnt = $urandom_range(0, 1) ? 32'd0 : 32'hFFFF_FFFF;
+          reads++;
+          case ($urandom_range(0, 7))
+            0: begin
+              cmds[c].invalid = 1;
+              cmds[c].rec = cmds[c].rec + 64'h20;
+            end
+            1: begin
+              if (cmds[c].opcode == EN_OP_GET) cmds[c].sglcnt = $urandom_range(0, 1) ? 32'd0 : 32'h1_0000;
+              else if (cmds[c].opcode == EN_OP_MIGRATE) cmds[c].aux = cmds[c].aux + 64'h10;
+              else cmds[c].aux = cmds[c].aux + 64'h4;
+              cmds[c].invalid = 1;
+            end
+            default: ;
+          endcase
+          if (cmds[c].invalid) reads--;
+        end
+        put_cmd(c);
+      end
+      ring_doorbell(5);
+      ring_doorbell(17);
+      wait_done();
+      reg_write(qreg(5, EN_RQ_CQ_HEAD), q_cq_next[5]);
+      reg_write(qreg(17, EN_RQ_CQ_HEAD), q_cq_next[17]);
+    end
+    if (adm_count != adm_before + puts || gadm_count != gadm_before + reads) begin
+      $error("%0d put and %0d read admissions for %0d and %0d entries", adm_count - adm_before,
+             gadm_count - gadm_before, puts, reads);
+      errors++;
+    end
+    if (jrel_count != jrel_expected) begin
+      $error("%0d jrel pulses for %0d expected", jrel_count, jrel_expected);
+      errors++;
+    end
+    reg_check(EN_R_STATUS, 32'h2);
   endtask
 
   // reads back to back with a random rready, each answered once and in order
@@ -1489,6 +1725,7 @@ module tb_en_host;
       "msi": case_msi();
       "ring_error": case_ring_error();
       "invalid": case_invalid();
+      "read": case_read();
       "reads": case_reads();
       default: $fatal(1, "unknown case %s", name);
     endcase
