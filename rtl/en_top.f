@@ -41,4 +41,14 @@ rtl/en_merge/en_merge.v
 rtl/en_stripe/en_stripe_wr.v
 rtl/en_stripe/en_stripe.v
 rtl/en_rs/en_rs.v
+rtl/en_get/en_get_ctl_ver.v
+rtl/en_get/en_get_ctl_pha.v
+rtl/en_get/en_get_ctl_phb.v
+rtl/en_get/en_get_ctl.v
+rtl/en_get/en_get_out_parse.v
+rtl/en_get/en_get_out_order.v
+rtl/en_get/en_get_out_list.v
+rtl/en_get/en_get_out_wr.v
+rtl/en_get/en_get_out.v
+rtl/en_get/en_get.v
 rtl/top/en_top.v

@@ -65,7 +65,18 @@ module en_top (
   localparam integer TIER_CREDITS = 4;
   localparam integer SRC_CREDITS = 32;
   localparam integer CREDIT_W = 8;
-  localparam [EN_RD_CLIENTS*CREDIT_W-1:0] RD_CREDITS = {
+  // the verify pass takes every beat as it comes, the decode phases hold 128 beats each
+  localparam integer GREC_CREDITS = 8;
+  localparam integer GVER_CREDITS = 136;
+  localparam integer GPHA_CREDITS = 128;
+  localparam integer GPHB_CREDITS = 128;
+  localparam integer GSGL_CREDITS = 8;
+  localparam [EN_RD_CLIENTS_ALL*CREDIT_W-1:0] RD_CREDITS = {
+    GSGL_CREDITS[CREDIT_W-1:0],
+    GPHB_CREDITS[CREDIT_W-1:0],
+    GPHA_CREDITS[CREDIT_W-1:0],
+    GVER_CREDITS[CREDIT_W-1:0],
+    GREC_CREDITS[CREDIT_W-1:0],
     SRC_CREDITS[CREDIT_W-1:0],
     SRC_CREDITS[CREDIT_W-1:0],
     SRC_CREDITS[CREDIT_W-1:0],
@@ -73,196 +84,293 @@ module en_top (
     TIER_CREDITS[CREDIT_W-1:0],
     HOST_CREDITS[CREDIT_W-1:0]
   };
-  localparam [EN_RD_CLIENTS*EN_AXI_IDW-1:0] RD_IDS = {
-    EN_ID_SRC0 + 4'd3, EN_ID_SRC0 + 4'd2, EN_ID_SRC0 + 4'd1, EN_ID_SRC0, EN_ID_TIER, EN_ID_HOST
+  localparam [EN_RD_CLIENTS_ALL*EN_AXI_IDW-1:0] RD_IDS = {
+    EN_ID_GSGL,
+    EN_ID_GPHB,
+    EN_ID_GPHA,
+    EN_ID_GVER,
+    EN_ID_GREC,
+    EN_ID_SRC0 + 4'd3,
+    EN_ID_SRC0 + 4'd2,
+    EN_ID_SRC0 + 4'd1,
+    EN_ID_SRC0,
+    EN_ID_TIER,
+    EN_ID_HOST
   };
-  localparam [EN_WR_CLIENTS*EN_AXI_IDW-1:0] WR_IDS = {EN_ID_PARITY, EN_ID_SHARD, EN_ID_HOST};
+  localparam [EN_WR_CLIENTS_ALL*EN_AXI_IDW-1:0] WR_IDS = {
+    EN_ID_GRPT, EN_ID_GDST, EN_ID_PARITY, EN_ID_SHARD, EN_ID_HOST
+  };
 
   // reset
-  wire                              rst_sync_n;
+  wire                             rst_sync_n;
 
   // register forwarding
-  wire                              treg_valid;
-  wire                              treg_write;
-  wire [                      15:0] treg_addr;
-  wire [                      31:0] treg_wdata;
-  wire                              treg_done;
-  wire [                      31:0] treg_rdata;
-  wire                              treg_err;
-  wire                              creg_valid;
-  wire                              creg_write;
-  wire [                      15:0] creg_addr;
-  wire [                      31:0] creg_wdata;
-  wire                              creg_done;
-  wire [                      31:0] creg_rdata;
-  wire                              creg_err;
+  wire                             treg_valid;
+  wire                             treg_write;
+  wire [                     15:0] treg_addr;
+  wire [                     31:0] treg_wdata;
+  wire                             treg_done;
+  wire [                     31:0] treg_rdata;
+  wire                             treg_err;
+  wire                             creg_valid;
+  wire                             creg_write;
+  wire [                     15:0] creg_addr;
+  wire [                     31:0] creg_wdata;
+  wire                             creg_done;
+  wire [                     31:0] creg_rdata;
+  wire                             creg_err;
 
   // job control
-  wire                              job_start_valid;
-  wire [                       3:0] job_start_job;
-  wire [                      15:0] job_busy;
-  wire [                      15:0] job_err;
-  wire                              split_short_valid;
-  wire [                       3:0] split_short_job;
-  wire                              adm_valid;
-  wire                              adm_ready;
-  wire [                       3:0] adm_job;
-  wire [                       5:0] adm_queue;
-  wire [                      31:0] adm_len;
-  wire [                      63:0] adm_ctime;
-  wire [                       5:0] adm_policy;
-  wire [                      63:0] adm_sgl;
-  wire [                      15:0] adm_sglcnt;
-  wire [                      63:0] adm_rec;
-  wire                              tcpl_valid;
-  wire                              tcpl_ready;
-  wire [                       3:0] tcpl_job;
-  wire [                       7:0] tcpl_status;
-  wire                              scpl_valid;
-  wire                              scpl_ready;
-  wire [                       3:0] scpl_job;
-  wire [                       1:0] scpl_tier;
-  wire [                       2:0] scpl_profile;
-  wire [                       1:0] scpl_unit;
-  wire [                       3:0] scpl_pool;
-  wire [                       4:0] scpl_k;
-  wire [                       2:0] scpl_m;
-  wire [                      31:0] scpl_clen;
-  wire                              jrel_valid;
-  wire [                       3:0] jrel_job;
-  wire                              jrel_abort;
+  wire                             job_start_valid;
+  wire [                      3:0] job_start_job;
+  wire [                     15:0] job_busy;
+  wire [                     15:0] job_err;
+  wire                             split_short_valid;
+  wire [                      3:0] split_short_job;
+  wire                             adm_valid;
+  wire                             adm_ready;
+  wire [                      3:0] adm_job;
+  wire [                      5:0] adm_queue;
+  wire [                     31:0] adm_len;
+  wire [                     63:0] adm_ctime;
+  wire [                      5:0] adm_policy;
+  wire [                     63:0] adm_sgl;
+  wire [                     15:0] adm_sglcnt;
+  wire [                     63:0] adm_rec;
+  wire                             tcpl_valid;
+  wire                             tcpl_ready;
+  wire [                      3:0] tcpl_job;
+  wire [                      7:0] tcpl_status;
+  wire                             scpl_valid;
+  wire                             scpl_ready;
+  wire [                      3:0] scpl_job;
+  wire [                      1:0] scpl_tier;
+  wire [                      2:0] scpl_profile;
+  wire [                      1:0] scpl_unit;
+  wire [                      3:0] scpl_pool;
+  wire [                      4:0] scpl_k;
+  wire [                      2:0] scpl_m;
+  wire [                     31:0] scpl_clen;
+  wire                             jrel_valid;
+  wire [                      3:0] jrel_job;
+  wire                             jrel_abort;
 
   // plans
-  wire                              splan_valid;
-  wire                              splan_ready;
-  wire [                       3:0] splan_job;
-  wire [                      31:0] splan_len;
-  wire [                      63:0] splan_sgl;
-  wire [                      15:0] splan_sglcnt;
-  wire                              wplan_valid;
-  wire                              wplan_ready;
-  wire [                       3:0] wplan_job;
-  wire [                       4:0] wplan_k;
-  wire [                       2:0] wplan_m;
-  wire [                       2:0] wplan_profile;
-  wire [                       1:0] wplan_unit;
-  wire [                       3:0] wplan_pool;
-  wire [                       1:0] wplan_tier;
-  wire [                       5:0] wplan_policy;
-  wire [                      31:0] wplan_len;
-  wire [                      63:0] wplan_ctime;
-  wire [                      63:0] wplan_rec;
-  wire                              whdl_valid;
-  wire                              whdl_ready;
-  wire [                      63:0] whdl_handle;
-  wire                              whdl_last;
-  wire [                       7:0] prof_busy;
-  wire [                      39:0] prof_cfg_k;
-  wire [                      23:0] prof_cfg_m;
-  wire [                       7:0] prof_cfg_valid;
+  wire                             splan_valid;
+  wire                             splan_ready;
+  wire [                      3:0] splan_job;
+  wire [                     31:0] splan_len;
+  wire [                     63:0] splan_sgl;
+  wire [                     15:0] splan_sglcnt;
+  wire                             wplan_valid;
+  wire                             wplan_ready;
+  wire [                      3:0] wplan_job;
+  wire [                      4:0] wplan_k;
+  wire [                      2:0] wplan_m;
+  wire [                      2:0] wplan_profile;
+  wire [                      1:0] wplan_unit;
+  wire [                      3:0] wplan_pool;
+  wire [                      1:0] wplan_tier;
+  wire [                      5:0] wplan_policy;
+  wire [                     31:0] wplan_len;
+  wire [                     63:0] wplan_ctime;
+  wire [                     63:0] wplan_rec;
+  wire                             whdl_valid;
+  wire                             whdl_ready;
+  wire [                     63:0] whdl_handle;
+  wire                             whdl_last;
+  wire [                      7:0] prof_busy;
+  wire [                      7:0] tier_prof_busy;
+  wire [                      7:0] gprof_busy;
+  wire [                     39:0] prof_cfg_k;
+  wire [                     23:0] prof_cfg_m;
+  wire [                      7:0] prof_cfg_valid;
 
   // dma read clients
-  wire [         EN_RD_CLIENTS-1:0] rd_cmd_valid;
-  wire [         EN_RD_CLIENTS-1:0] rd_cmd_ready;
-  wire [      EN_RD_CLIENTS*64-1:0] rd_cmd_addr;
-  wire [      EN_RD_CLIENTS*24-1:0] rd_cmd_len;
-  wire [       EN_RD_CLIENTS*4-1:0] rd_cmd_job;
-  wire [         EN_RD_CLIENTS-1:0] rd_cmd_tagged;
-  wire [         EN_RD_CLIENTS-1:0] rd_cmd_eop;
-  wire [         EN_RD_CLIENTS-1:0] rd_dat_valid;
-  wire [     EN_RD_CLIENTS*512-1:0] rd_dat_data;
-  wire [       EN_RD_CLIENTS*7-1:0] rd_dat_bytes;
-  wire [         EN_RD_CLIENTS-1:0] rd_dat_eop;
-  wire [         EN_RD_CLIENTS-1:0] rd_dat_err;
-  wire [         EN_RD_CLIENTS-1:0] rd_credit;
+  wire [    EN_RD_CLIENTS_ALL-1:0] rd_cmd_valid;
+  wire [    EN_RD_CLIENTS_ALL-1:0] rd_cmd_ready;
+  wire [ EN_RD_CLIENTS_ALL*64-1:0] rd_cmd_addr;
+  wire [ EN_RD_CLIENTS_ALL*24-1:0] rd_cmd_len;
+  wire [  EN_RD_CLIENTS_ALL*4-1:0] rd_cmd_job;
+  wire [    EN_RD_CLIENTS_ALL-1:0] rd_cmd_tagged;
+  wire [    EN_RD_CLIENTS_ALL-1:0] rd_cmd_eop;
+  wire [    EN_RD_CLIENTS_ALL-1:0] rd_dat_valid;
+  wire [EN_RD_CLIENTS_ALL*512-1:0] rd_dat_data;
+  wire [  EN_RD_CLIENTS_ALL*7-1:0] rd_dat_bytes;
+  wire [    EN_RD_CLIENTS_ALL-1:0] rd_dat_eop;
+  wire [    EN_RD_CLIENTS_ALL-1:0] rd_dat_err;
+  wire [    EN_RD_CLIENTS_ALL-1:0] rd_credit;
 
   // dma write clients
-  wire [         EN_WR_CLIENTS-1:0] wr_cmd_valid;
-  wire [         EN_WR_CLIENTS-1:0] wr_cmd_ready;
-  wire [      EN_WR_CLIENTS*64-1:0] wr_cmd_addr;
-  wire [      EN_WR_CLIENTS*13-1:0] wr_cmd_len;
-  wire [       EN_WR_CLIENTS*4-1:0] wr_cmd_job;
-  wire [         EN_WR_CLIENTS-1:0] wr_cmd_tagged;
-  wire [         EN_WR_CLIENTS-1:0] wr_dat_valid;
-  wire [         EN_WR_CLIENTS-1:0] wr_dat_ready;
-  wire [     EN_WR_CLIENTS*256-1:0] wr_dat_data;
-  wire [         EN_WR_CLIENTS-1:0] wr_dat_last;
-  wire [         EN_WR_CLIENTS-1:0] wr_done_valid;
-  wire [         EN_WR_CLIENTS-1:0] wr_done_err;
+  wire [    EN_WR_CLIENTS_ALL-1:0] wr_cmd_valid;
+  wire [    EN_WR_CLIENTS_ALL-1:0] wr_cmd_ready;
+  wire [ EN_WR_CLIENTS_ALL*64-1:0] wr_cmd_addr;
+  wire [ EN_WR_CLIENTS_ALL*13-1:0] wr_cmd_len;
+  wire [  EN_WR_CLIENTS_ALL*4-1:0] wr_cmd_job;
+  wire [    EN_WR_CLIENTS_ALL-1:0] wr_cmd_tagged;
+  wire [    EN_WR_CLIENTS_ALL-1:0] wr_dat_valid;
+  wire [    EN_WR_CLIENTS_ALL-1:0] wr_dat_ready;
+  wire [EN_WR_CLIENTS_ALL*256-1:0] wr_dat_data;
+  wire [    EN_WR_CLIENTS_ALL-1:0] wr_dat_last;
+  wire [    EN_WR_CLIENTS_ALL-1:0] wr_done_valid;
+  wire [    EN_WR_CLIENTS_ALL-1:0] wr_done_err;
 
   // sgl walker
-  wire                              sgl_cmd_valid;
-  wire                              sgl_cmd_ready;
-  wire [                      63:0] sgl_cmd_addr;
-  wire [                      15:0] sgl_cmd_cnt;
-  wire [                       3:0] sgl_cmd_job;
-  wire                              sgl_seg_valid;
-  wire                              sgl_seg_ready;
-  wire [                      63:0] sgl_seg_addr;
-  wire [                      31:0] sgl_seg_len;
-  wire                              sgl_seg_last;
-  wire                              sgl_seg_err;
+  wire                             sgl_cmd_valid;
+  wire                             sgl_cmd_ready;
+  wire [                     63:0] sgl_cmd_addr;
+  wire [                     15:0] sgl_cmd_cnt;
+  wire [                      3:0] sgl_cmd_job;
+  wire                             sgl_seg_valid;
+  wire                             sgl_seg_ready;
+  wire [                     63:0] sgl_seg_addr;
+  wire [                     31:0] sgl_seg_len;
+  wire                             sgl_seg_last;
+  wire                             sgl_seg_err;
 
   // compressor path
-  wire [            EN_ENGINES-1:0] blk_valid;
-  wire [            EN_ENGINES-1:0] blk_ready;
-  wire [       EN_ENGINES*4-1:0]    blk_job;
-  wire [       EN_ENGINES*3-1:0]    blk_tag;
-  wire [      EN_ENGINES*17-1:0]    blk_len;
-  wire                              disp_valid;
-  wire                              disp_ready;
-  wire [                       1:0] disp_eng;
-  wire [                       3:0] disp_job;
-  wire [                       2:0] disp_tag;
-  wire                              disp_last;
-  wire                              taken;
-  wire [            EN_ENGINES-1:0] binfo_valid;
-  wire [            EN_ENGINES-1:0] binfo_ready;
-  wire [       EN_ENGINES*4-1:0]    binfo_job;
-  wire [       EN_ENGINES*3-1:0]    binfo_tag;
-  wire [      EN_ENGINES*17-1:0]    binfo_slen;
-  wire [            EN_ENGINES-1:0] binfo_raw;
-  wire [      EN_ENGINES*32-1:0]    binfo_crc;
-  wire [            EN_ENGINES-1:0] bdat_valid;
-  wire [            EN_ENGINES-1:0] bdat_ready;
-  wire [     EN_ENGINES*256-1:0]    bdat_data;
-  wire [            EN_ENGINES-1:0] bdat_last;
+  wire [           EN_ENGINES-1:0] blk_valid;
+  wire [           EN_ENGINES-1:0] blk_ready;
+  wire [         EN_ENGINES*4-1:0] blk_job;
+  wire [         EN_ENGINES*3-1:0] blk_tag;
+  wire [        EN_ENGINES*17-1:0] blk_len;
+  wire                             disp_valid;
+  wire                             disp_ready;
+  wire [                      1:0] disp_eng;
+  wire [                      3:0] disp_job;
+  wire [                      2:0] disp_tag;
+  wire                             disp_last;
+  wire                             taken;
+  wire [           EN_ENGINES-1:0] binfo_valid;
+  wire [           EN_ENGINES-1:0] binfo_ready;
+  wire [         EN_ENGINES*4-1:0] binfo_job;
+  wire [         EN_ENGINES*3-1:0] binfo_tag;
+  wire [        EN_ENGINES*17-1:0] binfo_slen;
+  wire [           EN_ENGINES-1:0] binfo_raw;
+  wire [        EN_ENGINES*32-1:0] binfo_crc;
+  wire [           EN_ENGINES-1:0] bdat_valid;
+  wire [           EN_ENGINES-1:0] bdat_ready;
+  wire [       EN_ENGINES*256-1:0] bdat_data;
+  wire [           EN_ENGINES-1:0] bdat_last;
   // verilator lint_off UNUSEDSIGNAL
   // an invariant flag, asserted in the merge checker
-  wire                              merge_order_err;
+  wire                             merge_order_err;
   // verilator lint_on UNUSEDSIGNAL
 
   // object stream
-  wire                              obj_valid;
-  wire                              obj_ready;
-  wire [                     255:0] obj_data;
-  wire [                       5:0] obj_bytes;
-  wire                              obj_last;
-  wire [                       3:0] obj_job;
-  wire [                      31:0] obj_clen;
+  wire                             obj_valid;
+  wire                             obj_ready;
+  wire [                    255:0] obj_data;
+  wire [                      5:0] obj_bytes;
+  wire                             obj_last;
+  wire [                      3:0] obj_job;
+  wire [                     31:0] obj_clen;
 
   // encoder
-  wire                              enc_dat_valid;
-  wire                              enc_dat_ready;
-  wire [                     255:0] enc_dat_data;
-  wire [                       3:0] enc_dat_col;
-  wire [                       8:0] enc_dat_word;
-  wire [                       2:0] enc_dat_profile;
-  wire [                       2:0] enc_dat_m;
-  wire                              enc_dat_last;
-  wire [                       9:0] enc_dat_words;
-  wire                              enc_par_valid;
-  wire                              enc_par_ready;
-  wire [                     255:0] enc_par_data;
-  wire [                       1:0] enc_par_row;
-  wire                              enc_par_last;
+  wire                             enc_dat_valid;
+  wire                             enc_dat_ready;
+  wire [                    255:0] enc_dat_data;
+  wire [                      3:0] enc_dat_col;
+  wire [                      8:0] enc_dat_word;
+  wire [                      2:0] enc_dat_profile;
+  wire [                      2:0] enc_dat_m;
+  wire                             enc_dat_last;
+  wire [                      9:0] enc_dat_words;
+  wire                             enc_par_valid;
+  wire                             enc_par_ready;
+  wire [                    255:0] enc_par_data;
+  wire [                      1:0] enc_par_row;
+  wire                             enc_par_last;
+  wire                             enc_borrow;
+  wire                             dec_busy;
+
+  // read path
+  wire                             gadm_valid;
+  wire                             gadm_ready;
+  wire [                      3:0] gadm_job;
+  wire [                      5:0] gadm_queue;
+  wire [                      7:0] gadm_op;
+  wire [                     63:0] gadm_rec;
+  wire [                     63:0] gadm_sgl;
+  wire [                     15:0] gadm_sglcnt;
+  wire [                     19:0] gadm_erase;
+  wire [                     63:0] gadm_aux;
+  wire [                     31:0] gadm_auxlen;
+  wire                             gcpl_valid;
+  wire                             gcpl_ready;
+  wire [                      3:0] gcpl_job;
+  wire [                      7:0] gcpl_status;
+  wire [                      1:0] gcpl_tier;
+  wire [                      2:0] gcpl_profile;
+  wire [                      1:0] gcpl_unit;
+  wire [                      3:0] gcpl_pool;
+  wire [                     31:0] gcpl_clen;
+  wire [                     31:0] gcpl_len;
+  wire [                     63:0] gcpl_result;
+  wire                             gcpl_rel;
+
   // verilator lint_off UNUSEDSIGNAL
-  // observed by the rs checker until the decoder role exists
-  wire                              enc_borrow;
+  // the rebuild ports of en_rs and the migrate side of en_tier and en_stripe are not built
+  wire                             dec_cmd_valid;
+  wire                             dec_cmd_check;
+  wire [                      2:0] dec_cmd_profile;
+  wire [                     15:0] dec_cmd_erase;
+  wire [                     19:0] dec_cmd_surv;
+  wire                             dec_dat_valid;
+  wire [                    255:0] dec_dat_data;
+  wire [                      4:0] dec_dat_col;
+  wire [                      8:0] dec_dat_word;
+  wire                             dec_dat_last;
+  wire [                      9:0] dec_dat_words;
+  wire                             dec_par_ready;
+  wire                             dec_chk_ready;
+  wire                             madm_valid;
+  wire [                      3:0] madm_job;
+  wire [                      5:0] madm_policy;
+  wire [                     31:0] madm_len;
+  wire [                     63:0] madm_ctime;
+  wire [                     31:0] madm_clen;
+  wire [                      1:0] madm_tier;
+  wire [                     63:0] madm_rec;
+  wire                             mres_ready;
+  wire                             mobj_valid;
+  wire [                    255:0] mobj_data;
+  wire [                      5:0] mobj_bytes;
+  wire                             mobj_last;
+  wire [                      3:0] mobj_job;
+  wire [                     31:0] mobj_clen;
   // verilator lint_on UNUSEDSIGNAL
 
-  // the decoder role of en_rs belongs to en_get, which is not part of this build
-  wire                              dec_busy = 1'b0;
+  // decompressors
+  wire [                      1:0] lblk_ready;
+  wire [                      1:0] ldin_ready;
+  wire [                      1:0] ldout_valid;
+  wire [                    511:0] ldout_data;
+  wire [                     11:0] ldout_bytes;
+  wire [                      1:0] ldout_last;
+  wire [                      5:0] ldout_err;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the decompressors once they are built
+  wire [                      1:0] lblk_valid;
+  wire [                     33:0] lblk_clen;
+  wire [                     33:0] lblk_ulen;
+  wire [                      1:0] ldin_valid;
+  wire [                    511:0] ldin_data;
+  wire [                     11:0] ldin_bytes;
+  wire [                      1:0] ldin_last;
+  wire [                      1:0] ldout_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign prof_busy   = tier_prof_busy | gprof_busy;
+
+  // no decompressor is built yet, so a compressed block waits at dispatch
+  assign lblk_ready  = 2'b00;
+  assign ldin_ready  = 2'b00;
+  assign ldout_valid = 2'b00;
+  assign ldout_data  = 512'd0;
+  assign ldout_bytes = 12'd0;
+  assign ldout_last  = 2'b00;
+  assign ldout_err   = 6'd0;
 
   en_rst_sync u_rst_sync (
       .clk      (clk),
@@ -347,6 +455,29 @@ module en_top (
       .scpl_k         (scpl_k),
       .scpl_m         (scpl_m),
       .scpl_clen      (scpl_clen),
+      .gadm_valid     (gadm_valid),
+      .gadm_ready     (gadm_ready),
+      .gadm_job       (gadm_job),
+      .gadm_queue     (gadm_queue),
+      .gadm_op        (gadm_op),
+      .gadm_rec       (gadm_rec),
+      .gadm_sgl       (gadm_sgl),
+      .gadm_sglcnt    (gadm_sglcnt),
+      .gadm_erase     (gadm_erase),
+      .gadm_aux       (gadm_aux),
+      .gadm_auxlen    (gadm_auxlen),
+      .gcpl_valid     (gcpl_valid),
+      .gcpl_ready     (gcpl_ready),
+      .gcpl_job       (gcpl_job),
+      .gcpl_status    (gcpl_status),
+      .gcpl_tier      (gcpl_tier),
+      .gcpl_profile   (gcpl_profile),
+      .gcpl_unit      (gcpl_unit),
+      .gcpl_pool      (gcpl_pool),
+      .gcpl_clen      (gcpl_clen),
+      .gcpl_len       (gcpl_len),
+      .gcpl_result    (gcpl_result),
+      .gcpl_rel       (gcpl_rel),
       .job_busy       (job_busy),
       .job_err        (job_err),
       .jrel_valid     (jrel_valid),
@@ -418,7 +549,7 @@ module en_top (
       .jrel_valid    (jrel_valid),
       .jrel_job      (jrel_job),
       .jrel_abort    (jrel_abort),
-      .prof_busy     (prof_busy),
+      .prof_busy     (tier_prof_busy),
       .prof_cfg_k    (prof_cfg_k),
       .prof_cfg_m    (prof_cfg_m),
       .prof_cfg_valid(prof_cfg_valid),
@@ -650,9 +781,195 @@ module en_top (
       .enc_par_last   (enc_par_last)
   );
 
+  en_get u_get (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .gadm_valid     (gadm_valid),
+      .gadm_ready     (gadm_ready),
+      .gadm_job       (gadm_job),
+      .gadm_queue     (gadm_queue),
+      .gadm_op        (gadm_op),
+      .gadm_rec       (gadm_rec),
+      .gadm_sgl       (gadm_sgl),
+      .gadm_sglcnt    (gadm_sglcnt),
+      .gadm_erase     (gadm_erase),
+      .gadm_aux       (gadm_aux),
+      .gadm_auxlen    (gadm_auxlen),
+      .gcpl_valid     (gcpl_valid),
+      .gcpl_ready     (gcpl_ready),
+      .gcpl_job       (gcpl_job),
+      .gcpl_status    (gcpl_status),
+      .gcpl_tier      (gcpl_tier),
+      .gcpl_profile   (gcpl_profile),
+      .gcpl_unit      (gcpl_unit),
+      .gcpl_pool      (gcpl_pool),
+      .gcpl_clen      (gcpl_clen),
+      .gcpl_len       (gcpl_len),
+      .gcpl_result    (gcpl_result),
+      .gcpl_rel       (gcpl_rel),
+      .gprof_busy     (gprof_busy),
+      .prof_cfg_k     (prof_cfg_k),
+      .prof_cfg_m     (prof_cfg_m),
+      .prof_cfg_valid (prof_cfg_valid),
+      .dec_busy       (dec_busy),
+      .enc_borrow     (enc_borrow),
+      .dec_cmd_valid  (dec_cmd_valid),
+      .dec_cmd_ready  (1'b0),
+      .dec_cmd_check  (dec_cmd_check),
+      .dec_cmd_profile(dec_cmd_profile),
+      .dec_cmd_erase  (dec_cmd_erase),
+      .dec_cmd_surv   (dec_cmd_surv),
+      .dec_dat_valid  (dec_dat_valid),
+      .dec_dat_ready  (1'b0),
+      .dec_dat_data   (dec_dat_data),
+      .dec_dat_col    (dec_dat_col),
+      .dec_dat_word   (dec_dat_word),
+      .dec_dat_last   (dec_dat_last),
+      .dec_dat_words  (dec_dat_words),
+      .dec_par_valid  (1'b0),
+      .dec_par_ready  (dec_par_ready),
+      .dec_par_data   (256'd0),
+      .dec_par_row    (2'd0),
+      .dec_par_last   (1'b0),
+      .dec_chk_valid  (1'b0),
+      .dec_chk_ready  (dec_chk_ready),
+      .dec_chk_bad    (4'd0),
+      .madm_valid     (madm_valid),
+      .madm_ready     (1'b0),
+      .madm_job       (madm_job),
+      .madm_policy    (madm_policy),
+      .madm_len       (madm_len),
+      .madm_ctime     (madm_ctime),
+      .madm_clen      (madm_clen),
+      .madm_tier      (madm_tier),
+      .madm_rec       (madm_rec),
+      .mres_valid     (1'b0),
+      .mres_ready     (mres_ready),
+      .mres_job       (4'd0),
+      .mres_status    (8'd0),
+      .mres_tier      (2'd0),
+      .mres_profile   (3'd0),
+      .mres_unit      (2'd0),
+      .mres_pool      (4'd0),
+      .mres_k         (5'd0),
+      .mres_m         (3'd0),
+      .mobj_valid     (mobj_valid),
+      .mobj_ready     (1'b0),
+      .mobj_data      (mobj_data),
+      .mobj_bytes     (mobj_bytes),
+      .mobj_last      (mobj_last),
+      .mobj_job       (mobj_job),
+      .mobj_clen      (mobj_clen),
+      .rec_cmd_valid  (rd_cmd_valid[EN_RC_GREC]),
+      .rec_cmd_ready  (rd_cmd_ready[EN_RC_GREC]),
+      .rec_cmd_addr   (rd_cmd_addr[EN_RC_GREC*64+:64]),
+      .rec_cmd_len    (rd_cmd_len[EN_RC_GREC*24+:24]),
+      .rec_cmd_job    (rd_cmd_job[EN_RC_GREC*4+:4]),
+      .rec_cmd_tagged (rd_cmd_tagged[EN_RC_GREC]),
+      .rec_cmd_eop    (rd_cmd_eop[EN_RC_GREC]),
+      .rec_dat_valid  (rd_dat_valid[EN_RC_GREC]),
+      .rec_dat_data   (rd_dat_data[EN_RC_GREC*512+:512]),
+      .rec_dat_bytes  (rd_dat_bytes[EN_RC_GREC*7+:7]),
+      .rec_dat_eop    (rd_dat_eop[EN_RC_GREC]),
+      .rec_dat_err    (rd_dat_err[EN_RC_GREC]),
+      .rec_credit     (rd_credit[EN_RC_GREC]),
+      .ver_cmd_valid  (rd_cmd_valid[EN_RC_GVER]),
+      .ver_cmd_ready  (rd_cmd_ready[EN_RC_GVER]),
+      .ver_cmd_addr   (rd_cmd_addr[EN_RC_GVER*64+:64]),
+      .ver_cmd_len    (rd_cmd_len[EN_RC_GVER*24+:24]),
+      .ver_cmd_job    (rd_cmd_job[EN_RC_GVER*4+:4]),
+      .ver_cmd_tagged (rd_cmd_tagged[EN_RC_GVER]),
+      .ver_cmd_eop    (rd_cmd_eop[EN_RC_GVER]),
+      .ver_dat_valid  (rd_dat_valid[EN_RC_GVER]),
+      .ver_dat_data   (rd_dat_data[EN_RC_GVER*512+:512]),
+      .ver_dat_bytes  (rd_dat_bytes[EN_RC_GVER*7+:7]),
+      .ver_dat_eop    (rd_dat_eop[EN_RC_GVER]),
+      .ver_dat_err    (rd_dat_err[EN_RC_GVER]),
+      .ver_credit     (rd_credit[EN_RC_GVER]),
+      .pha_cmd_valid  (rd_cmd_valid[EN_RC_GPHA]),
+      .pha_cmd_ready  (rd_cmd_ready[EN_RC_GPHA]),
+      .pha_cmd_addr   (rd_cmd_addr[EN_RC_GPHA*64+:64]),
+      .pha_cmd_len    (rd_cmd_len[EN_RC_GPHA*24+:24]),
+      .pha_cmd_job    (rd_cmd_job[EN_RC_GPHA*4+:4]),
+      .pha_cmd_tagged (rd_cmd_tagged[EN_RC_GPHA]),
+      .pha_cmd_eop    (rd_cmd_eop[EN_RC_GPHA]),
+      .pha_dat_valid  (rd_dat_valid[EN_RC_GPHA]),
+      .pha_dat_data   (rd_dat_data[EN_RC_GPHA*512+:512]),
+      .pha_dat_bytes  (rd_dat_bytes[EN_RC_GPHA*7+:7]),
+      .pha_dat_eop    (rd_dat_eop[EN_RC_GPHA]),
+      .pha_dat_err    (rd_dat_err[EN_RC_GPHA]),
+      .pha_credit     (rd_credit[EN_RC_GPHA]),
+      .phb_cmd_valid  (rd_cmd_valid[EN_RC_GPHB]),
+      .phb_cmd_ready  (rd_cmd_ready[EN_RC_GPHB]),
+      .phb_cmd_addr   (rd_cmd_addr[EN_RC_GPHB*64+:64]),
+      .phb_cmd_len    (rd_cmd_len[EN_RC_GPHB*24+:24]),
+      .phb_cmd_job    (rd_cmd_job[EN_RC_GPHB*4+:4]),
+      .phb_cmd_tagged (rd_cmd_tagged[EN_RC_GPHB]),
+      .phb_cmd_eop    (rd_cmd_eop[EN_RC_GPHB]),
+      .phb_dat_valid  (rd_dat_valid[EN_RC_GPHB]),
+      .phb_dat_data   (rd_dat_data[EN_RC_GPHB*512+:512]),
+      .phb_dat_bytes  (rd_dat_bytes[EN_RC_GPHB*7+:7]),
+      .phb_dat_eop    (rd_dat_eop[EN_RC_GPHB]),
+      .phb_dat_err    (rd_dat_err[EN_RC_GPHB]),
+      .phb_credit     (rd_credit[EN_RC_GPHB]),
+      .rpt_cmd_valid  (wr_cmd_valid[EN_WC_GRPT]),
+      .rpt_cmd_ready  (wr_cmd_ready[EN_WC_GRPT]),
+      .rpt_cmd_addr   (wr_cmd_addr[EN_WC_GRPT*64+:64]),
+      .rpt_cmd_len    (wr_cmd_len[EN_WC_GRPT*13+:13]),
+      .rpt_cmd_job    (wr_cmd_job[EN_WC_GRPT*4+:4]),
+      .rpt_cmd_tagged (wr_cmd_tagged[EN_WC_GRPT]),
+      .rpt_dat_valid  (wr_dat_valid[EN_WC_GRPT]),
+      .rpt_dat_ready  (wr_dat_ready[EN_WC_GRPT]),
+      .rpt_dat_data   (wr_dat_data[EN_WC_GRPT*256+:256]),
+      .rpt_dat_last   (wr_dat_last[EN_WC_GRPT]),
+      .rpt_done_valid (wr_done_valid[EN_WC_GRPT]),
+      .rpt_done_err   (wr_done_err[EN_WC_GRPT]),
+      .lblk_valid     (lblk_valid),
+      .lblk_ready     (lblk_ready),
+      .lblk_clen      (lblk_clen),
+      .lblk_ulen      (lblk_ulen),
+      .ldin_valid     (ldin_valid),
+      .ldin_ready     (ldin_ready),
+      .ldin_data      (ldin_data),
+      .ldin_bytes     (ldin_bytes),
+      .ldin_last      (ldin_last),
+      .ldout_valid    (ldout_valid),
+      .ldout_ready    (ldout_ready),
+      .ldout_data     (ldout_data),
+      .ldout_bytes    (ldout_bytes),
+      .ldout_last     (ldout_last),
+      .ldout_err      (ldout_err),
+      .list_cmd_valid (rd_cmd_valid[EN_RC_GSGL]),
+      .list_cmd_ready (rd_cmd_ready[EN_RC_GSGL]),
+      .list_cmd_addr  (rd_cmd_addr[EN_RC_GSGL*64+:64]),
+      .list_cmd_len   (rd_cmd_len[EN_RC_GSGL*24+:24]),
+      .list_cmd_job   (rd_cmd_job[EN_RC_GSGL*4+:4]),
+      .list_cmd_tagged(rd_cmd_tagged[EN_RC_GSGL]),
+      .list_cmd_eop   (rd_cmd_eop[EN_RC_GSGL]),
+      .list_dat_valid (rd_dat_valid[EN_RC_GSGL]),
+      .list_dat_data  (rd_dat_data[EN_RC_GSGL*512+:512]),
+      .list_dat_bytes (rd_dat_bytes[EN_RC_GSGL*7+:7]),
+      .list_dat_eop   (rd_dat_eop[EN_RC_GSGL]),
+      .list_dat_err   (rd_dat_err[EN_RC_GSGL]),
+      .list_credit    (rd_credit[EN_RC_GSGL]),
+      .dst_cmd_valid  (wr_cmd_valid[EN_WC_GDST]),
+      .dst_cmd_ready  (wr_cmd_ready[EN_WC_GDST]),
+      .dst_cmd_addr   (wr_cmd_addr[EN_WC_GDST*64+:64]),
+      .dst_cmd_len    (wr_cmd_len[EN_WC_GDST*13+:13]),
+      .dst_cmd_job    (wr_cmd_job[EN_WC_GDST*4+:4]),
+      .dst_cmd_tagged (wr_cmd_tagged[EN_WC_GDST]),
+      .dst_dat_valid  (wr_dat_valid[EN_WC_GDST]),
+      .dst_dat_ready  (wr_dat_ready[EN_WC_GDST]),
+      .dst_dat_data   (wr_dat_data[EN_WC_GDST*256+:256]),
+      .dst_dat_last   (wr_dat_last[EN_WC_GDST]),
+      .dst_done_valid (wr_done_valid[EN_WC_GDST]),
+      .dst_done_err   (wr_done_err[EN_WC_GDST]),
+      .job_err        (job_err)
+  );
+
   en_dma #(
-      .RD_CLIENTS(EN_RD_CLIENTS),
-      .WR_CLIENTS(EN_WR_CLIENTS),
+      .RD_CLIENTS(EN_RD_CLIENTS_ALL),
+      .WR_CLIENTS(EN_WR_CLIENTS_ALL),
       .CREDIT_W  (CREDIT_W),
       .RD_IDS    (RD_IDS),
       .RD_CREDITS(RD_CREDITS),
