@@ -291,7 +291,7 @@ module en_get_ctl (
 
   wire        adm_get = gadm_op == EN_OP_GET;
   wire        adm_scrub = gadm_op == EN_OP_SCRUB;
-  wire        adm_ok = (adm_get || adm_scrub) && gadm_rec[5:0] == 6'd0;
+  wire        adm_ok = (adm_get || adm_scrub && gadm_aux[3:0] == 4'd0) && gadm_rec[5:0] == 6'd0;
   wire        adm_fire = gadm_valid && gadm_ready;
   wire        ver_start_ready;
   wire        rec_fire = rec_cmd_valid && rec_cmd_ready;

@@ -12,4 +12,5 @@ rtl/en_get/en_get_ctl_phb.v
 rtl/en_get/en_get_ctl.v
 dv/checkers/en_ram_1r1w_chk.sv
 dv/checkers/en_fifo_chk.sv
+dv/checkers/en_get_ctl_chk.sv
 dv/unit/en_get/en_get_ctl_tb.sv

@@ -1,0 +1,268 @@
+en_get
+======
+
+en_get serves GET, SCRUB and MIGRATE. It is built from a control part, ``en_get_ctl``, which reads
+the placement record, checks the shards, drives the rebuild and check roles of en_rs and produces
+the compressed object, and an output part, ``en_get_out``, which parses the blocks, feeds the
+decompressors and writes the destination. ``en_get`` only instantiates the two and passes their
+ports through. Requirements are numbered ``REQ-GET-nnn``: the calls document holds 001 to 031,
+this document 040 to 099 for the control part and 100 upwards for the output part.
+
+============== ===================================================================================
+Module         Contents
+============== ===================================================================================
+en_get         wrapper, the two parts and the gjob, gstr and gend streams between them
+en_get_ctl     request intake, two job slots, record fetch and check, verify result, erasure and
+               survivor sets, completion, profile and decoder busy flags
+en_get_ctl_ver verify pass: shard and unit walk on read client 8, shard CRCs at 64 bytes per cycle
+en_get_ctl_pha decode phase A: stripe walk, survivor reads on read client 9, ``dec_cmd`` and
+               ``dec_dat``
+en_get_ctl_phb decode phase B: data unit walk, reads on read client 10, rebuilt rows, ``gjob`` and
+               ``gstr``, rebuilt-shard CRCs, scrub results and report writes
+en_get_out     output part (see its own section)
+============== ===================================================================================
+
+Ports
+-----
+
+Every stream follows the handshake rules of the architecture document, and its fields are those of
+the section "Read path" there. The DMA clients follow the client protocol of en_dma.
+
+=================== ===== =========================================================================
+Port group          Dir   Use
+=================== ===== =========================================================================
+gadm                in    requests from en_host
+gcpl                out   completions to en_host
+gprof_busy          out   profiles in use by a read-path job, ORed with the vector of en_tier
+prof_cfg_k, _m,     in    profile configuration from en_rs
+_valid
+dec_busy            out   the decoder role of en_rs has a job in progress
+enc_borrow          in    the encoder role holds bank 1
+dec_cmd, dec_dat    out   stripe commands and columns to en_rs
+dec_par, dec_chk    in    rebuilt rows and check results from en_rs
+madm, mres, mobj    both  MIGRATE streams to en_tier and en_stripe, idle in this version
+rec_*               both  read client 7 (ID 7), record fetch
+ver_*               both  read client 8 (ID 8), verify pass
+pha_*               both  read client 9 (ID 9), decode phase A
+phb_*               both  read client 10 (ID 10), decode phase B
+list_*              both  read client 11 (ID 11), destination list, output part
+dst_*               both  write client 3 (ID 3), destination writes, output part
+rpt_*               both  write client 4 (ID 4), scrub report entries
+lblk, ldin, ldout   both  the two en_lzd instances, output part
+job_err             in    failed jobs of en_dma
+=================== ===== =========================================================================
+
+``madm`` carries ``madm_rec[63:0]`` beside the fields of the architecture document, the aux
+address where the new record of a MIGRATE is written, which en_tier passes on in ``wplan``.
+
+Control part
+------------
+
+Requests and slots
+~~~~~~~~~~~~~~~~~~
+
+The control part holds two job slots. A slot keeps the request fields, the record (version,
+profile, k, m, tier, pool, unit, len, clen, 20 handles and 20 CRCs), the erasure and survivor sets
+and the status flags of one job, from its intake until its completion is loaded into the output
+register. ``gadm_ready`` is high while the record stage is idle and a slot is free. A request with
+an opcode other than GET or SCRUB, a record address that is not 64-byte aligned, or a SCRUB whose
+report address is not 16-byte aligned completes INVALID at once with no memory access. MIGRATE therefore completes INVALID in this version, and
+``madm_valid`` and ``mobj_valid`` stay low.
+
+With two slots, the verify pass of a job runs while the previous job decodes, and its first
+phase A starts while the previous job is still in its last phase B. The next record fetch waits
+for the completion of the older of the two jobs.
+
+Record fetch and check
+~~~~~~~~~~~~~~~~~~~~~~
+
+The record is read as one 320-byte command with eop on read client 7, and its five beats are
+written into the slot as they arrive. The slot then marks the record's profile in ``gprof_busy``,
+and two cycles later compares the record with the profile configuration. The wait makes a
+coefficient write that races the check either visible to the compare or refused by en_rs. The GET
+and SCRUB record checks are:
+
+- version is 1,
+- k is 1 to 16 and m is at most 4,
+- the unit code is 0, 1 or 2,
+- len and clen are not 0 and below 2^32,
+- the profile is below 8, valid, and its configured k and m equal the record's.
+
+A failed check completes INVALID and the job makes no other memory access. An error beat or a
+``job_err`` of the job completes DMA_ERROR with the placement fields zero.
+
+Verify pass
+~~~~~~~~~~~
+
+The verify walker takes the shards in index order and skips those named in the erase mask (none
+for SCRUB). For each shard it issues one read command per unit, stripe by stripe, at the handle
+plus s * U. Unit lengths follow the shard layout of the interface document. With rem the bytes of
+the object from the unit's first byte on, a unit holds U bytes when rem >= U, ceil64(rem) bytes
+when 0 < rem < U, and nothing otherwise. Parity units take the length of data unit 0 of their
+stripe. Every command is a whole number of 64-byte beats and carries eop, so a beat never holds
+bytes of two units.
+
+A shard's CRC32C is computed over its beats at one beat per cycle, from two 32-byte folds and one
+64-byte state advance. The shard index and a last-unit flag of each command go into a 32-entry
+queue, which the data side pops at each eop. A shard without bytes is not read and has the CRC
+0. A shard whose CRC differs from the record fails.
+
+When every unit has returned, the erasure set E is the named shards below k + m together with the
+failed shards. The job completes DMA_ERROR when any verify beat carried err or ``job_err`` of the
+job is set, and a GET completes UNRECOVERABLE when E holds more than m shards. Otherwise the
+survivor set is built in 20 cycles, the k lowest-index shards outside E, and the job enters the
+phase B queue, and also the phase A queue when it uses en_rs. A GET uses en_rs when E holds a data
+shard, a SCRUB when m is not 0.
+
+Decode phase A
+~~~~~~~~~~~~~~
+
+Phase A takes the jobs that use en_rs in order. Before its first stripe it counts the job into the
+decoder busy count, which raises ``dec_busy`` in the next cycle, and it starts only once
+``dec_busy`` is high and ``enc_borrow`` is low. ``dec_busy`` falls when phase B has taken the last
+row or check result of every such job.
+
+For every stripe the walker visits the shards in index order and pushes one column entry for each
+survivor (every shard for SCRUB) into an 8-entry column queue, together with a read command of the
+unit's bytes when the unit is not empty. The first column of a stripe carries the ``dec_cmd``
+fields: ``check``, the profile, the data shards of E in ``erase`` (0 for SCRUB) and the survivor
+set in ``surv`` (all k + m shards for SCRUB). The emitter sends ``dec_cmd`` and then the column,
+``words`` words long, where ``words`` is the length of data unit 0 of the stripe in 32-byte words.
+Word w of a column is half w mod 2 of the unit's beat w / 2 while w is below the unit's length, and
+zero beyond it. ``last`` marks the final word of the final column. Beats wait in a 128-beat queue
+(en_fifo on en_ram_1r1w), and a credit is returned for every beat taken from it.
+
+The phase A walker runs ahead of phase B by as many stripes as en_rs accepts, so the next stripe
+fills the free bank while the current one drains, within a job and across jobs.
+
+Decode phase B
+~~~~~~~~~~~~~~
+
+Phase B takes every job that passed its verify pass, in order. A GET first sends ``gjob``. For
+every stripe the walker then visits the data shards in index order and pushes one entry into an
+8-entry unit queue:
+
+- a read of the unit on client 10 when the shard is not in E and the unit is not empty,
+- a rebuilt unit when the shard is in E, with the unit's length and ``words``.
+
+Rebuilt units take their row from ``dec_par``, one row per erased data shard in shard order, and
+keep only the words below the unit's length. The kept words enter the CRC32C of the shard, one
+register for each of the up to four rebuilt shards, through en_crc32c_32p. After the job's last
+stripe every rebuilt shard's CRC is compared with the record, and a mismatch makes the job
+DATA_CORRUPT.
+
+Every emitted word counts down clen. A word goes to ``gstr`` with 32 bytes while more than 32
+bytes remain, with the remainder and ``last`` when 32 bytes or fewer remain, and padding after the
+end is dropped. The phase B walker starts a job only when the previous job has left the emitter,
+so ``gjob`` and ``gstr`` follow one job at a time.
+
+SCRUB
+~~~~~
+
+A SCRUB has no ``gjob``. Phase B pushes one check entry per stripe, and the emitter takes one
+``dec_chk`` result for each. A stripe with a non-zero ``bad`` is counted, and while the count before
+it is below auxlen a 16-byte report entry (stripe index, bad rows, zero) is written at
+aux + 16 * n on write client 4. The job ends when every report write has its ``rpt_done``, and a
+``rpt_done_err`` makes it DMA_ERROR. The per-shard CRC mask is the set of shards that failed the
+verify pass, which for SCRUB reads every shard.
+
+Completion
+~~~~~~~~~~
+
+A slot is ready to complete when it ended early (INVALID, DMA_ERROR, UNRECOVERABLE), when a SCRUB
+has finished phase B, or when a GET has finished phase B and received ``gend``. The ready slot is
+loaded into the ``gcpl`` output register and freed in the same cycle. The status is the first that
+applies of:
+
+=============== ======================================================================
+Status          Cause
+=============== ======================================================================
+INVALID         opcode, record address or record check
+DMA_ERROR       ``job_err`` of the job, an err beat of the record or verify reads,
+                ``gend`` with DMA_ERROR, or a failed report write
+UNRECOVERABLE   more than m shards in E
+DATA_CORRUPT    a rebuilt shard CRC mismatch or ``gend`` with DATA_CORRUPT
+OK              none of the above
+=============== ======================================================================
+
+``gcpl`` carries the record's tier, profile, unit, pool, clen and len once the record has passed
+its check, and zero otherwise. ``result`` holds E in bits 19:0 for a GET. For a SCRUB it holds the
+failing stripe count saturated at 65535 in bits 15:0, the overflow flag (count above auxlen) in bit
+16 and the CRC mask in bits 51:32. ``rel`` is 0.
+
+Read credits
+~~~~~~~~~~~~
+
+en_top sets the initial credits of the read clients with the en_dma parameter ``RD_CREDITS``.
+Phase A and phase B buffer their beats, so their credit must not exceed the 128-beat queue. The
+record and verify clients take every beat in the cycle it arrives.
+
+====== ================= ======================= ============================================
+Client User              Credit                  Reason
+====== ================= ======================= ============================================
+7      record fetch      at least 2, 8 suggested five beats per record
+8      verify pass       160                     one beat per cycle at 120 cycles of latency
+9      phase A           128 at most             a word per cycle for 16-beat bursts in flight
+10     phase B           128 at most             as phase A
+====== ================= ======================= ============================================
+
+Requirements
+~~~~~~~~~~~~
+
+- REQ-GET-040: the record is read as one 320-byte command on read client 7 before any shard read.
+  A failed record check completes INVALID with no other memory access, and MIGRATE and unknown
+  opcodes complete INVALID with no memory access.
+- REQ-GET-041: the record's profile bit of ``gprof_busy`` is set at least two cycles before the
+  profile configuration is compared and stays set until the completion is loaded.
+- REQ-GET-042: the verify pass reads every shard not named in the erase mask (every shard for
+  SCRUB) in commands of whole units, and compares the CRC32C of exactly the shard's length with
+  the record. E is the named shards below k + m and the failed shards.
+- REQ-GET-043: a GET with more than m shards in E completes UNRECOVERABLE with no ``gjob``, no
+  decode read and no ``dec_cmd``.
+- REQ-GET-044: a GET sends ``gjob`` and then exactly clen bytes on ``gstr`` in object order, full
+  32-byte words except the last, which carries ``last``.
+- REQ-GET-045: for a GET with a data shard in E, every stripe sends ``dec_cmd`` with the data
+  shards of E and the k lowest-index shards outside E, followed by the survivor columns in shard
+  order, each exactly ``words`` words long with zero words past the unit's end.
+- REQ-GET-046: rebuilt rows are taken in shard order, the words past the unit's length are
+  dropped, and the CRC32C of every rebuilt shard is compared with the record. A mismatch completes
+  DATA_CORRUPT.
+- REQ-GET-047: phase A of a stripe, including the first stripe of the next job, proceeds while
+  phase B drains the previous stripe, and the verify pass of the next job proceeds while the
+  current job decodes.
+- REQ-GET-048: ``dec_busy`` is high from before the first ``dec_cmd`` of a job that uses en_rs
+  until its last ``dec_par`` or ``dec_chk`` transfer, and a job's first ``dec_cmd`` is sent only
+  after ``enc_borrow`` was seen low with ``dec_busy`` high.
+- REQ-GET-049: a SCRUB sends every stripe as a check with all k + m columns, writes a report
+  entry for each failing stripe while fewer than auxlen entries were written, and completes with
+  the count, the overflow flag and the CRC mask.
+- REQ-GET-050: the completion status is the first of INVALID, DMA_ERROR, UNRECOVERABLE,
+  DATA_CORRUPT and OK that applies, and the completion fields are those of the record.
+- REQ-GET-051: a GET that decodes completes only after its ``gend`` and after phase B has checked
+  its rebuilt shards.
+- REQ-GET-052: every read command of the control part is tagged, carries eop and covers whole
+  64-byte beats, and phase A and phase B each emit one 32-byte word per cycle when their streams
+  are ready.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench ``dv/unit/en_get/en_get_ctl_tb.sv`` runs en_get_ctl against a memory image with
+random latency and credit return, an en_rs model that checks every ``dec_cmd`` and ``dec_dat``
+word and replies with the rows and check results that the generator computed, and an output model
+that checks ``gjob`` and ``gstr`` and answers with ``gend``. The generator
+``en_get_ctl_gen.py`` builds the objects, shards, parity and CRCs with the reference model and the
+crc32c package. It mixes clean and degraded GETs (erasures named and by corrupt CRC, on data and
+parity shards), unrecoverable GETs, every record check, record and shard read errors, a corrupt
+rebuilt row, ``gend`` with DATA_CORRUPT and DMA_ERROR, and SCRUBs with corrupt data and parity and
+small report buffers. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
+credit, bank and ordering assertions.
+
+============== ====================================================================
+Test           Scenario
+============== ====================================================================
+get_ctl_mix    40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
+get_ctl_small  60 mixed requests with 4 KiB units and short objects
+get_ctl_scrub  24 SCRUBs
+get_ctl_slow   mixed requests, 40% ready, latency 150 cycles
+============== ====================================================================

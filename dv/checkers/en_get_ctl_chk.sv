@@ -1,0 +1,298 @@
+module en_get_ctl_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         gadm_valid,
+    input logic         gadm_ready,
+    input logic         gcpl_valid,
+    input logic         gcpl_ready,
+    input logic [  3:0] gcpl_job,
+    input logic [  7:0] gcpl_status,
+    input logic [ 63:0] gcpl_result,
+    input logic         dec_busy,
+    input logic         dec_cmd_valid,
+    input logic         dec_cmd_ready,
+    input logic         dec_cmd_check,
+    input logic [  2:0] dec_cmd_profile,
+    input logic [ 15:0] dec_cmd_erase,
+    input logic [ 19:0] dec_cmd_surv,
+    input logic         dec_dat_valid,
+    input logic         dec_dat_ready,
+    input logic [255:0] dec_dat_data,
+    input logic [  4:0] dec_dat_col,
+    input logic [  8:0] dec_dat_word,
+    input logic         dec_dat_last,
+    input logic [  9:0] dec_dat_words,
+    input logic         dec_par_valid,
+    input logic         dec_par_ready,
+    input logic         dec_chk_valid,
+    input logic         dec_chk_ready,
+    input logic         gjob_valid,
+    input logic         gjob_ready,
+    input logic [  3:0] gjob_job,
+    input logic [ 31:0] gjob_clen,
+    input logic         gstr_valid,
+    input logic         gstr_ready,
+    input logic [255:0] gstr_data,
+    input logic [  5:0] gstr_bytes,
+    input logic         gstr_last,
+    input logic         gend_valid,
+    input logic [  3:0] gend_job,
+    input logic [  1:0] slot_used,
+    input logic [  1:0] slot_decoded,
+    input logic [  3:0] slot_job0,
+    input logic [  3:0] slot_job1,
+    input logic [  1:0] rs_jobs,
+    input logic         madm_valid,
+    input logic         mobj_valid,
+    input logic [  3:0] rd_cmd_valid,
+    input logic [  3:0] rd_cmd_ready,
+    input logic [255:0] rd_cmd_addr,
+    input logic [ 95:0] rd_cmd_len,
+    input logic [  3:0] rd_cmd_tagged,
+    input logic [  3:0] rd_cmd_eop,
+    input logic [  3:0] rd_dat_valid,
+    input logic [  3:0] rd_credit,
+    input logic         rpt_cmd_valid,
+    input logic         rpt_cmd_ready,
+    input logic [ 63:0] rpt_cmd_addr,
+    input logic [ 12:0] rpt_cmd_len,
+    input logic         rpt_dat_valid,
+    input logic         rpt_dat_ready,
+    input logic [255:0] rpt_dat_data,
+    input logic         rpt_dat_last
+);
+
+  localparam int BEAT_QUEUE = 128;
+
+  // handshakes
+  a_gcpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcpl_valid && !gcpl_ready |=> gcpl_valid && $stable(
+      {gcpl_job, gcpl_status, gcpl_result}
+  ))
+  else $error("en_get_ctl: gcpl changed while stalled");
+
+  a_dec_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_cmd_valid && !dec_cmd_ready |=> dec_cmd_valid &&
+      $stable(
+      {dec_cmd_check, dec_cmd_profile, dec_cmd_erase, dec_cmd_surv}
+  ))
+  else $error("en_get_ctl: dec_cmd changed while stalled");
+
+  a_dec_dat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_dat_valid && !dec_dat_ready |=> dec_dat_valid &&
+      $stable(
+      {dec_dat_data, dec_dat_col, dec_dat_word, dec_dat_last, dec_dat_words}
+  ))
+  else $error("en_get_ctl: dec_dat changed while stalled");
+
+  a_gjob_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gjob_valid && !gjob_ready |=> gjob_valid && $stable(
+      {gjob_job, gjob_clen}
+  ))
+  else $error("en_get_ctl: gjob changed while stalled");
+
+  a_gstr_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gstr_valid && !gstr_ready |=> gstr_valid && $stable(
+      {gstr_data, gstr_bytes, gstr_last}
+  ))
+  else $error("en_get_ctl: gstr changed while stalled");
+
+  a_rpt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_cmd_valid && !rpt_cmd_ready |=> rpt_cmd_valid && $stable(
+      {rpt_cmd_addr, rpt_cmd_len}
+  ))
+  else $error("en_get_ctl: report command changed while stalled");
+
+  a_rpt_dat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_dat_valid && !rpt_dat_ready |=> rpt_dat_valid && $stable(
+      {rpt_dat_data, rpt_dat_last}
+  ))
+  else $error("en_get_ctl: report word changed while stalled");
+
+  // read commands
+  for (genvar c = 0; c < 4; c++) begin : g_rd
+    a_rd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_cmd_valid[c] && !rd_cmd_ready[c] |=> rd_cmd_valid[c] &&
+        $stable(
+        {rd_cmd_addr[c*64+:64], rd_cmd_len[c*24+:24]}
+    ))
+    else $error("en_get_ctl: read client %0d command changed while stalled", c);
+
+    a_rd_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_cmd_valid[c] |-> rd_cmd_addr[c*64+:6] == 6'd0 && rd_cmd_len[c*24+:6] == 6'd0 &&
+        rd_cmd_len[c*24+:24] != 24'd0 && rd_cmd_tagged[c] && rd_cmd_eop[c])
+    else $error("en_get_ctl: read client %0d command is not whole tagged beats", c);
+  end
+
+  // beats held by the buffered clients
+  int held[2:3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held[2] <= 0;
+      held[3] <= 0;
+    end else begin
+      held[2] <= held[2] + int'(rd_dat_valid[2]) - int'(rd_credit[2]);
+      held[3] <= held[3] + int'(rd_dat_valid[3]) - int'(rd_credit[3]);
+    end
+  end
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held[2] >= 0 && held[2] <= BEAT_QUEUE && held[3] >= 0 && held[3] <= BEAT_QUEUE)
+  else $error("en_get_ctl: buffered beats %0d and %0d outside the queue", held[2], held[3]);
+
+  // decoder role
+  a_dec_busy_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_cmd_valid || dec_dat_valid |-> dec_busy)
+  else $error("en_get_ctl: en_rs traffic without dec_busy");
+
+  a_dec_busy_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_par_valid && dec_par_ready || dec_chk_valid && dec_chk_ready |-> dec_busy)
+  else $error("en_get_ctl: en_rs result taken without dec_busy");
+
+  a_rs_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_jobs <= 2'd2)
+  else $error("en_get_ctl: %0d decoder jobs for two slots", rs_jobs);
+
+  a_col_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_dat_valid |-> dec_dat_words != 10'd0 && {1'b0, dec_dat_word} < dec_dat_words &&
+      (!dec_dat_last || {1'b0, dec_dat_word} == dec_dat_words - 10'd1))
+  else $error("en_get_ctl: column word %0d of %0d", dec_dat_word, dec_dat_words);
+
+  a_rs_check_erase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_cmd_valid |-> (dec_cmd_check ? dec_cmd_erase == 16'd0 :
+                         dec_cmd_erase != 16'd0 && $countones(
+      dec_cmd_erase
+  ) <= 4))
+  else $error("en_get_ctl: dec_cmd erase %h with check %0d", dec_cmd_erase, dec_cmd_check);
+
+  // compressed stream
+  int gjob_taken;
+  int gstr_ended;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gjob_taken <= 0;
+      gstr_ended <= 0;
+    end else begin
+      if (gjob_valid && gjob_ready) gjob_taken <= gjob_taken + 1;
+      if (gstr_valid && gstr_ready && gstr_last) gstr_ended <= gstr_ended + 1;
+    end
+  end
+
+  a_gstr_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) gstr_valid |-> gjob_taken > gstr_ended)
+  else $error("en_get_ctl: gstr word before its gjob");
+
+  a_gjob_one :
+  assert property (@(posedge clk) disable iff (!rst_n) gjob_valid |-> gjob_taken == gstr_ended)
+  else $error("en_get_ctl: gjob before the previous object ended");
+
+  a_gstr_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gstr_valid |-> gstr_bytes != 6'd0 && gstr_bytes <= 6'd32 && (gstr_last || gstr_bytes == 6'd32))
+  else $error("en_get_ctl: gstr word of %0d bytes", gstr_bytes);
+
+  a_rpt_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_cmd_valid |-> rpt_cmd_len == 13'd16 && rpt_cmd_addr[5:0] <= 6'd48)
+  else $error("en_get_ctl: report command of %0d bytes at %h", rpt_cmd_len, rpt_cmd_addr);
+
+  // completions
+  a_gend_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gend_valid |-> slot_used[0] && slot_decoded[0] && slot_job0 == gend_job ||
+                     slot_used[1] && slot_decoded[1] && slot_job1 == gend_job)
+  else $error("en_get_ctl: gend of job %0d, which is not decoding", gend_job);
+
+  a_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcpl_valid |-> gcpl_status inside {8'h00, 8'h01, 8'h05, 8'h06, 8'h07})
+  else $error("en_get_ctl: completion status %0d", gcpl_status);
+
+  a_no_migrate :
+  assert property (@(posedge clk) disable iff (!rst_n) !madm_valid && !mobj_valid)
+  else $error("en_get_ctl: migrate stream active");
+
+  a_gadm_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({gadm_valid, gadm_ready}))
+  else $error("en_get_ctl: gadm handshake unknown");
+
+endmodule
+
+bind en_get_ctl en_get_ctl_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .gadm_valid     (gadm_valid),
+    .gadm_ready     (gadm_ready),
+    .gcpl_valid     (gcpl_valid),
+    .gcpl_ready     (gcpl_ready),
+    .gcpl_job       (gcpl_job),
+    .gcpl_status    (gcpl_status),
+    .gcpl_result    (gcpl_result),
+    .dec_busy       (dec_busy),
+    .dec_cmd_valid  (dec_cmd_valid),
+    .dec_cmd_ready  (dec_cmd_ready),
+    .dec_cmd_check  (dec_cmd_check),
+    .dec_cmd_profile(dec_cmd_profile),
+    .dec_cmd_erase  (dec_cmd_erase),
+    .dec_cmd_surv   (dec_cmd_surv),
+    .dec_dat_valid  (dec_dat_valid),
+    .dec_dat_ready  (dec_dat_ready),
+    .dec_dat_data   (dec_dat_data),
+    .dec_dat_col    (dec_dat_col),
+    .dec_dat_word   (dec_dat_word),
+    .dec_dat_last   (dec_dat_last),
+    .dec_dat_words  (dec_dat_words),
+    .dec_par_valid  (dec_par_valid),
+    .dec_par_ready  (dec_par_ready),
+    .dec_chk_valid  (dec_chk_valid),
+    .dec_chk_ready  (dec_chk_ready),
+    .gjob_valid     (gjob_valid),
+    .gjob_ready     (gjob_ready),
+    .gjob_job       (gjob_job),
+    .gjob_clen      (gjob_clen),
+    .gstr_valid     (gstr_valid),
+    .gstr_ready     (gstr_ready),
+    .gstr_data      (gstr_data),
+    .gstr_bytes     (gstr_bytes),
+    .gstr_last      (gstr_last),
+    .gend_valid     (gend_valid),
+    .gend_job       (gend_job),
+    .slot_used      (slot_used),
+    .slot_decoded   (slot_decoded),
+    .slot_job0      (slot_job[0]),
+    .slot_job1      (slot_job[1]),
+    .rs_jobs        (rs_jobs),
+    .madm_valid     (madm_valid),
+    .mobj_valid     (mobj_valid),
+    .rd_cmd_valid   ({phb_cmd_valid, pha_cmd_valid, ver_cmd_valid, rec_cmd_valid}),
+    .rd_cmd_ready   ({phb_cmd_ready, pha_cmd_ready, ver_cmd_ready, rec_cmd_ready}),
+    .rd_cmd_addr    ({phb_cmd_addr, pha_cmd_addr, ver_cmd_addr, rec_cmd_addr}),
+    .rd_cmd_len     ({phb_cmd_len, pha_cmd_len, ver_cmd_len, rec_cmd_len}),
+    .rd_cmd_tagged  ({phb_cmd_tagged, pha_cmd_tagged, ver_cmd_tagged, rec_cmd_tagged}),
+    .rd_cmd_eop     ({phb_cmd_eop, pha_cmd_eop, ver_cmd_eop, rec_cmd_eop}),
+    .rd_dat_valid   ({phb_dat_valid, pha_dat_valid, ver_dat_valid, rec_dat_valid}),
+    .rd_credit      ({phb_credit, pha_credit, ver_credit, rec_credit}),
+    .rpt_cmd_valid  (rpt_cmd_valid),
+    .rpt_cmd_ready  (rpt_cmd_ready),
+    .rpt_cmd_addr   (rpt_cmd_addr),
+    .rpt_cmd_len    (rpt_cmd_len),
+    .rpt_dat_valid  (rpt_dat_valid),
+    .rpt_dat_ready  (rpt_dat_ready),
+    .rpt_dat_data   (rpt_dat_data),
+    .rpt_dat_last   (rpt_dat_last)
+);
