@@ -6,16 +6,13 @@ module en_rs #(
     input rst_n,
 
     // register access
-    input             creg_valid,
-    input             creg_write,
-    // verilator lint_off UNUSEDSIGNAL
-    // byte lanes of the address are ignored
-    input      [15:0] creg_addr,
-    // verilator lint_on UNUSEDSIGNAL
-    input      [31:0] creg_wdata,
-    output reg        creg_done,
-    output reg [31:0] creg_rdata,
-    output reg        creg_err,
+    input         creg_valid,
+    input         creg_write,
+    input  [15:0] creg_addr,
+    input  [31:0] creg_wdata,
+    output        creg_done,
+    output [31:0] creg_rdata,
+    output        creg_err,
 
     // profile use and configuration
     input  [ 7:0] prof_busy,
@@ -23,8 +20,9 @@ module en_rs #(
     output [23:0] prof_cfg_m,
     output [ 7:0] prof_cfg_valid,
 
-    // bank sharing with the decoder role
+    // bank sharing between the roles
     input  dec_busy,
+    input  enc_busy,
     output enc_borrow,
 
     // data columns in
@@ -46,7 +44,36 @@ module en_rs #(
     input                enc_par_ready,
     output [8*LANES-1:0] enc_par_data,
     output [        1:0] enc_par_row,
-    output               enc_par_last
+    output               enc_par_last,
+
+    // decoder commands
+    input         dec_cmd_valid,
+    output        dec_cmd_ready,
+    input         dec_cmd_check,
+    input  [ 2:0] dec_cmd_profile,
+    input  [15:0] dec_cmd_erase,
+    input  [19:0] dec_cmd_surv,
+
+    // survivor columns in
+    input                dec_dat_valid,
+    output               dec_dat_ready,
+    input  [8*LANES-1:0] dec_dat_data,
+    input  [        4:0] dec_dat_col,
+    input  [ WORD_W-1:0] dec_dat_word,
+    input                dec_dat_last,
+    input  [   WORD_W:0] dec_dat_words,
+
+    // rebuilt rows out
+    output               dec_par_valid,
+    input                dec_par_ready,
+    output [8*LANES-1:0] dec_par_data,
+    output [        1:0] dec_par_row,
+    output               dec_par_last,
+
+    // check results out
+    output       dec_chk_valid,
+    input        dec_chk_ready,
+    output [3:0] dec_chk_bad
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -58,9 +85,10 @@ module en_rs #(
   localparam integer ROWS = EN_M_MAX;
   localparam integer ADDR_W = WORD_W - 1;
   localparam integer RAM_DEPTH = 1 << ADDR_W;
-  localparam integer PAIR_W = 2 * DW + 3;
-  localparam integer PAIR_DEPTH = 4;
-  localparam integer PAIR_CNT_W = $clog2(PAIR_DEPTH + 1);
+  localparam integer CHK_DEPTH = 4;
+  localparam integer CHK_CNT_W = $clog2(CHK_DEPTH + 1);
+  localparam [CHK_CNT_W-1:0] CHK_FULL = CHK_DEPTH[CHK_CNT_W-1:0];
+  localparam [EN_M_W-1:0] M_MAX = EN_M_MAX[EN_M_W-1:0];
 
   // bank states
   localparam [1:0] BANK_FREE = 2'd0;
@@ -68,99 +96,69 @@ module en_rs #(
   localparam [1:0] BANK_FULL = 2'd2;
   localparam [1:0] BANK_DRAIN = 2'd3;
 
-  // register page decode
-  localparam [4:0] PAGE_HI = 5'b01000;
-  localparam [EN_K_W-1:0] K_MAX = EN_K_MAX[EN_K_W-1:0];
-  localparam [EN_M_W-1:0] M_MAX = EN_M_MAX[EN_M_W-1:0];
-  localparam [PAIR_CNT_W-1:0] PAIR_ROOM = PAIR_DEPTH[PAIR_CNT_W-1:0] - 1'b1;
-  localparam [5:0] OFF_CFG = 6'd0;
-  localparam [1:0] OFF_COEF_HI = 2'b01;
-  localparam integer CFG_K_LSB = 0;
-  localparam integer CFG_M_LSB = 8;
+  // bank roles
+  localparam ROLE_ENC = 1'b0;
+  localparam ROLE_DEC = 1'b1;
 
   integer i;
   genvar gr, gl, gb, gh;
 
   // profile registers
 
-  reg [EN_K_W-1:0] cfg_k[0:EN_PROFILES-1];
-  reg [EN_M_W-1:0] cfg_m[0:EN_PROFILES-1];
-  reg [31:0] coef_word[0:EN_PROFILES*ROWS*4-1];
+  wire [4095:0] prof_coef;
+  wire          flush_valid;
+  wire [   2:0] flush_profile;
 
-  wire [2:0] creg_profile = creg_addr[10:8];
-  wire [5:0] creg_offset = creg_addr[7:2];
-  wire creg_page_ok = creg_addr[15:11] == PAGE_HI;
-  wire creg_is_cfg = creg_page_ok && creg_offset == OFF_CFG;
-  wire creg_is_coef = creg_page_ok && creg_offset[5:4] == OFF_COEF_HI;
-  wire [6:0] creg_coef_idx = {creg_profile, creg_offset[3:0]};
-  wire creg_busy = prof_busy[creg_profile];
-  wire creg_wr_ok = creg_write && !creg_busy && (creg_is_cfg || creg_is_coef);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < EN_PROFILES; i = i + 1) begin
-        cfg_k[i] <= {EN_K_W{1'b0}};
-        cfg_m[i] <= {EN_M_W{1'b0}};
-      end
-      for (i = 0; i < EN_PROFILES * ROWS * 4; i = i + 1) begin
-        coef_word[i] <= 32'd0;
-      end
-    end else if (creg_valid && creg_wr_ok) begin
-      if (creg_is_cfg) begin
-        cfg_k[creg_profile] <= creg_wdata[CFG_K_LSB+:EN_K_W];
-        cfg_m[creg_profile] <= creg_wdata[CFG_M_LSB+:EN_M_W];
-      end else begin
-        coef_word[creg_coef_idx] <= creg_wdata;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      creg_done  <= 1'b0;
-      creg_rdata <= 32'd0;
-      creg_err   <= 1'b0;
-    end else begin
-      creg_done  <= creg_valid;
-      creg_rdata <= 32'd0;
-      creg_err   <= 1'b0;
-      if (creg_valid) begin
-        if (creg_write) begin
-          creg_err <= !creg_wr_ok;
-        end else if (creg_is_cfg) begin
-          creg_rdata[CFG_K_LSB+:EN_K_W] <= cfg_k[creg_profile];
-          creg_rdata[CFG_M_LSB+:EN_M_W] <= cfg_m[creg_profile];
-        end else if (creg_is_coef) begin
-          creg_rdata <= coef_word[creg_coef_idx];
-        end else begin
-          creg_err <= 1'b1;
-        end
-      end
-    end
-  end
-
-  generate
-    for (gb = 0; gb < EN_PROFILES; gb = gb + 1) begin : g_cfg
-      assign prof_cfg_k[gb*EN_K_W+:EN_K_W] = cfg_k[gb];
-      assign prof_cfg_m[gb*EN_M_W+:EN_M_W] = cfg_m[gb];
-      assign prof_cfg_valid[gb] = cfg_k[gb] != {EN_K_W{1'b0}} && cfg_k[gb] <= K_MAX &&
-          cfg_m[gb] <= M_MAX;
-    end
-  endgenerate
+  en_rs_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .creg_valid    (creg_valid),
+      .creg_write    (creg_write),
+      .creg_addr     (creg_addr),
+      .creg_wdata    (creg_wdata),
+      .creg_done     (creg_done),
+      .creg_rdata    (creg_rdata),
+      .creg_err      (creg_err),
+      .prof_busy     (prof_busy),
+      .prof_cfg_k    (prof_cfg_k),
+      .prof_cfg_m    (prof_cfg_m),
+      .prof_cfg_valid(prof_cfg_valid),
+      .prof_coef     (prof_coef),
+      .flush_valid   (flush_valid),
+      .flush_profile (flush_profile)
+  );
 
   // bank allocation
 
-  reg  [1:0] bank_state                                            [0:1];
+  reg  [1:0] bank_state[0:1];
+  reg  [1:0] bank_role;
   reg        fill_open;
   reg        fill_bank;
 
-  wire       start_bank0 = bank_state[0] == BANK_FREE;
-  wire       start_bank1 = bank_state[1] == BANK_FREE && !dec_busy;
-  wire       start_ok = start_bank0 || start_bank1;
-  wire       start_pick = !start_bank0;
+  wire       dec_start_req;
+  wire       dec_start_check;
+  reg  [CHK_CNT_W-1:0] chk_owed;
+
+  wire       bank0_free = bank_state[0] == BANK_FREE;
+  wire       bank1_free = bank_state[1] == BANK_FREE;
+  wire       enc_start_req = enc_dat_valid && !fill_open;
+
+  // each role takes its own bank first and borrows only from an idle role, and a role wins its
+  // own bank when both ask for it in the same cycle
+  wire       enc_take0 = bank0_free;
+  wire       enc_take1 = !bank0_free && bank1_free && !dec_busy && !dec_start_req;
+  wire       dec_take1 = bank1_free;
+  wire       dec_take0 = !bank1_free && bank0_free && !enc_busy && !enc_start_req;
+  wire       chk_room = !dec_start_check || chk_owed != CHK_FULL;
+
+  wire       start_ok = enc_take0 || enc_take1;
+  wire       start_pick = !enc_take0;
+  wire       dec_start_ok = (dec_take0 || dec_take1) && chk_room;
+  wire       dec_start_pick = dec_take1;
+  wire       dec_start = dec_start_req && dec_start_ok;
 
   assign enc_dat_ready = fill_open || start_ok;
-  assign enc_borrow = bank_state[1] != BANK_FREE;
+  assign enc_borrow    = bank_state[1] != BANK_FREE && bank_role[1] == ROLE_ENC;
 
   wire in_fire = enc_dat_valid && enc_dat_ready;
   wire in_bank = fill_open ? fill_bank : start_pick;
@@ -175,7 +173,7 @@ module en_rs #(
     end
   end
 
-  // input stage
+  // encoder input stage
 
   reg               valid_s1;
   reg  [    DW-1:0] data_s1;
@@ -211,7 +209,7 @@ module en_rs #(
     end
   end
 
-  // coefficient stage
+  // encoder coefficient stage
 
   reg              valid_s2;
   reg [    DW-1:0] data_s2;
@@ -246,7 +244,8 @@ module en_rs #(
   generate
     for (gr = 0; gr < ROWS; gr = gr + 1) begin : g_coef
       wire [ 1:0] row = gr;
-      wire [31:0] word = coef_word[{prof_s1, row, col_s1[3:2]}];
+      wire [ 6:0] index = {prof_s1, row, col_s1[3:2]};
+      wire [31:0] word = prof_coef[32*index+:32];
       always @(posedge clk) begin
         if (valid_s1) begin
           coef_s2[gr] <= word[8*col_s1[1:0]+:8];
@@ -255,7 +254,7 @@ module en_rs #(
     end
   endgenerate
 
-  // product stage
+  // encoder product stage
 
   wire [DW-1:0] prod_s2[0:ROWS-1];
 
@@ -302,13 +301,68 @@ module en_rs #(
     end
   end
 
+  // decoder pipeline
+
+  wire              dec_valid_s4;
+  wire [4*DW-1:0]   dec_prod_s4;
+  wire              dec_first_s4;
+  wire [WORD_W-1:0] dec_word_s4;
+  wire              dec_last_s4;
+  wire [WORD_W-1:0] dec_pairs_s4;
+  wire [       2:0] dec_rows_s4;
+  wire              dec_check_s4;
+  wire              dec_bank_s4;
+
+  en_rs_dec #(
+      .LANES (LANES),
+      .WORD_W(WORD_W)
+  ) u_dec (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dec_cmd_valid  (dec_cmd_valid),
+      .dec_cmd_ready  (dec_cmd_ready),
+      .dec_cmd_check  (dec_cmd_check),
+      .dec_cmd_profile(dec_cmd_profile),
+      .dec_cmd_erase  (dec_cmd_erase),
+      .dec_cmd_surv   (dec_cmd_surv),
+      .dec_dat_valid  (dec_dat_valid),
+      .dec_dat_ready  (dec_dat_ready),
+      .dec_dat_data   (dec_dat_data),
+      .dec_dat_col    (dec_dat_col),
+      .dec_dat_word   (dec_dat_word),
+      .dec_dat_last   (dec_dat_last),
+      .dec_dat_words  (dec_dat_words),
+      .prof_cfg_k     (prof_cfg_k),
+      .prof_cfg_m     (prof_cfg_m),
+      .prof_coef      (prof_coef),
+      .flush_valid    (flush_valid),
+      .flush_profile  (flush_profile),
+      .start_req      (dec_start_req),
+      .start_check    (dec_start_check),
+      .start_ok       (dec_start_ok),
+      .start_bank     (dec_start_pick),
+      .valid_s4       (dec_valid_s4),
+      .prod_s4        (dec_prod_s4),
+      .first_s4       (dec_first_s4),
+      .word_s4        (dec_word_s4),
+      .last_s4        (dec_last_s4),
+      .pairs_s4       (dec_pairs_s4),
+      .rows_s4        (dec_rows_s4),
+      .check_s4       (dec_check_s4),
+      .bank_s4        (dec_bank_s4)
+  );
+
   // even words read their row pair and odd words write it back, so reads and writes alternate
 
-  reg  [    DW-1:0] even_s4                            [0:ROWS-1];
+  reg  [    DW-1:0] even_s4    [0:ROWS-1];
+  reg  [    DW-1:0] dec_even_s5[0:ROWS-1];
 
   wire              acc_read = valid_s3 && !word_s3[0];
   wire              acc_write = valid_s3 && word_s3[0];
   wire [ADDR_W-1:0] acc_addr = word_s3[WORD_W-1:1];
+  wire              dec_acc_read = dec_valid_s4 && !dec_word_s4[0];
+  wire              dec_acc_write = dec_valid_s4 && dec_word_s4[0];
+  wire [ADDR_W-1:0] dec_acc_addr = dec_word_s4[WORD_W-1:1];
 
   always @(posedge clk) begin
     if (acc_read) begin
@@ -316,166 +370,245 @@ module en_rs #(
         even_s4[i] <= prod_s3[i];
       end
     end
+    if (dec_acc_read) begin
+      for (i = 0; i < ROWS; i = i + 1) begin
+        dec_even_s5[i] <= dec_prod_s4[DW*i+:DW];
+      end
+    end
   end
+
+  // write data of both roles: the first column replaces, later columns add
+
+  wire [      DW-1:0] ram_rdata    [0:1][0:ROWS-1][0:1];
+  wire [2*ROWS*2*DW-1:0] ram_rdata_flat;
+  wire [      DW-1:0] enc_wdata    [0:ROWS-1][0:1];
+  wire [      DW-1:0] dec_wdata    [0:ROWS-1][0:1];
+  wire [    ROWS-1:0] dec_nonzero;
+
+  generate
+    for (gr = 0; gr < ROWS; gr = gr + 1) begin : g_wdata
+      for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
+        wire [DW-1:0] enc_old = first_s3 ? {DW{1'b0}} : ram_rdata[bank_s3][gr][gh];
+        wire [DW-1:0] dec_old = dec_first_s4 ? {DW{1'b0}} : ram_rdata[dec_bank_s4][gr][gh];
+        wire [DW-1:0] enc_new = gh == 0 ? even_s4[gr] : prod_s3[gr];
+        wire [DW-1:0] dec_new = gh == 0 ? dec_even_s5[gr] : dec_prod_s4[DW*gr+:DW];
+        assign enc_wdata[gr][gh] = enc_new ^ enc_old;
+        assign dec_wdata[gr][gh] = dec_new ^ dec_old;
+      end
+      assign dec_nonzero[gr] = |{dec_wdata[gr][1], dec_wdata[gr][0]};
+    end
+  endgenerate
 
   // parity banks
 
-  reg               drain_active;
-  reg               drain_bank;
-  reg  [       1:0] drain_row;
-  reg  [ADDR_W-1:0] drain_addr;
   wire              drain_read;
-
-  wire [    DW-1:0] ram_rdata    [0:1][0:ROWS-1][0:1];
+  wire              drain_bank;
+  wire [       1:0] drain_row;
+  wire [ADDR_W-1:0] drain_addr;
+  wire              dec_drain_read;
+  wire              dec_drain_bank;
+  wire [       1:0] dec_drain_row;
+  wire [ADDR_W-1:0] dec_drain_addr;
 
   generate
     for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
       wire fill_here = bank_s3 == gb[0];
+      wire dec_fill_here = dec_bank_s4 == gb[0];
       wire drain_here = drain_bank == gb[0];
+      wire dec_drain_here = dec_drain_bank == gb[0];
       for (gr = 0; gr < ROWS; gr = gr + 1) begin : g_row
-        wire fill_en = fill_here && (acc_read || acc_write) && gr < m_s3;
+        wire enc_en = fill_here && (acc_read || acc_write) && gr < m_s3;
+        wire dec_en = dec_fill_here && (dec_acc_read || dec_acc_write) && gr < dec_rows_s4;
         wire drain_en = drain_here && drain_read && drain_row == gr;
+        wire dec_drain_en = dec_drain_here && dec_drain_read && dec_drain_row == gr;
+        wire [ADDR_W-1:0] addr = enc_en ? acc_addr : dec_en ? dec_acc_addr :
+            drain_en ? drain_addr : dec_drain_addr;
         for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
-          wire [DW-1:0] old_data = first_s3 ? {DW{1'b0}} : ram_rdata[gb][gr][gh];
-          wire [DW-1:0] new_data = gh == 0 ? even_s4[gr] : prod_s3[gr];
           en_ram_sp #(
               .WIDTH(DW),
               .DEPTH(RAM_DEPTH)
           ) u_ram (
               .clk  (clk),
-              .en   (fill_en || drain_en),
-              .we   (fill_en && acc_write),
-              .addr (fill_en ? acc_addr : drain_addr),
-              .wdata(new_data ^ old_data),
+              .en   (enc_en || dec_en || drain_en || dec_drain_en),
+              .we   ((enc_en && acc_write) || (dec_en && dec_acc_write)),
+              .addr (addr),
+              .wdata(enc_en ? enc_wdata[gr][gh] : dec_wdata[gr][gh]),
               .rdata(ram_rdata[gb][gr][gh])
           );
+          assign ram_rdata_flat[DW*(2*(ROWS*gb+gr)+gh)+:DW] = ram_rdata[gb][gr][gh];
         end
       end
     end
   endgenerate
 
-  // bank state and drain control
+  // drains, one per role
 
-  reg [WORD_W-1:0] bank_pairs[0:1];
-  reg [2:0] bank_m[0:1];
+  reg  [WORD_W-1:0] bank_pairs[0:1];
+  reg  [       2:0] bank_rows [0:1];
+
+  wire [       1:0] enc_full;
+  wire [       1:0] dec_full;
+  wire              drain_take;
+  wire              drain_take_bank;
+  wire              drain_take_empty;
+  wire              drain_done;
+  wire              dec_drain_take;
+  wire              dec_drain_take_bank;
+  wire              dec_drain_take_empty;
+  wire              dec_drain_done;
+
+  generate
+    for (gb = 0; gb < 2; gb = gb + 1) begin : g_full
+      assign enc_full[gb] = bank_state[gb] == BANK_FULL && bank_role[gb] == ROLE_ENC;
+      assign dec_full[gb] = bank_state[gb] == BANK_FULL && bank_role[gb] == ROLE_DEC;
+    end
+  endgenerate
+
+  en_rs_drain #(
+      .LANES (LANES),
+      .WORD_W(WORD_W)
+  ) u_enc_drain (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .full      (enc_full),
+      .pairs     ({bank_pairs[1], bank_pairs[0]}),
+      .rows      ({bank_rows[1], bank_rows[0]}),
+      .rdata     (ram_rdata_flat),
+      .take      (drain_take),
+      .take_bank (drain_take_bank),
+      .take_empty(drain_take_empty),
+      .read      (drain_read),
+      .bank      (drain_bank),
+      .row       (drain_row),
+      .addr      (drain_addr),
+      .done      (drain_done),
+      .par_valid (enc_par_valid),
+      .par_ready (enc_par_ready),
+      .par_data  (enc_par_data),
+      .par_row   (enc_par_row),
+      .par_last  (enc_par_last)
+  );
+
+  en_rs_drain #(
+      .LANES (LANES),
+      .WORD_W(WORD_W)
+  ) u_dec_drain (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .full      (dec_full),
+      .pairs     ({bank_pairs[1], bank_pairs[0]}),
+      .rows      ({bank_rows[1], bank_rows[0]}),
+      .rdata     (ram_rdata_flat),
+      .take      (dec_drain_take),
+      .take_bank (dec_drain_take_bank),
+      .take_empty(dec_drain_take_empty),
+      .read      (dec_drain_read),
+      .bank      (dec_drain_bank),
+      .row       (dec_drain_row),
+      .addr      (dec_drain_addr),
+      .done      (dec_drain_done),
+      .par_valid (dec_par_valid),
+      .par_ready (dec_par_ready),
+      .par_data  (dec_par_data),
+      .par_row   (dec_par_row),
+      .par_last  (dec_par_last)
+  );
+
+  // bank state
 
   wire fill_done = acc_write && last_s3;
-  wire full_bank = bank_state[1] == BANK_FULL;
-  wire drain_start = !drain_active && (bank_state[0] == BANK_FULL || bank_state[1] == BANK_FULL);
-
-  reg read_pending;
-  reg read_bank;
-  reg [1:0] read_row;
-  reg read_last;
-  wire [PAIR_CNT_W-1:0] pair_count;
-
-  wire drain_room = pair_count + {{(PAIR_CNT_W - 1) {1'b0}}, read_pending} <= PAIR_ROOM;
-  wire drain_row_end = {1'b0, drain_addr} == bank_pairs[drain_bank] - 1'b1;
-  wire drain_end = drain_row_end && {1'b0, drain_row} == bank_m[drain_bank] - 1'b1;
-
-  assign drain_read = drain_active && drain_room;
+  wire dec_fill_done = dec_acc_write && dec_last_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_state[0] <= BANK_FREE;
       bank_state[1] <= BANK_FREE;
-      drain_active  <= 1'b0;
-      drain_bank    <= 1'b0;
-      drain_row     <= 2'd0;
-      drain_addr    <= {ADDR_W{1'b0}};
-      read_pending  <= 1'b0;
-      read_bank     <= 1'b0;
-      read_row      <= 2'd0;
-      read_last     <= 1'b0;
+      bank_role     <= 2'b10;
       bank_pairs[0] <= {WORD_W{1'b0}};
       bank_pairs[1] <= {WORD_W{1'b0}};
-      bank_m[0]     <= 3'd0;
-      bank_m[1]     <= 3'd0;
+      bank_rows[0]  <= 3'd0;
+      bank_rows[1]  <= 3'd0;
     end else begin
-      read_pending <= drain_read;
-      if (drain_read) begin
-        read_bank <= drain_bank;
-        read_row  <= drain_row;
-        read_last <= drain_row_end;
-      end
-
       if (in_fire && !fill_open) begin
         bank_state[in_bank] <= BANK_FILL;
+        bank_role[in_bank]  <= ROLE_ENC;
+      end
+      if (dec_start) begin
+        bank_state[dec_start_pick] <= BANK_FILL;
+        bank_role[dec_start_pick]  <= ROLE_DEC;
       end
 
       if (fill_done) begin
         bank_state[bank_s3] <= BANK_FULL;
         bank_pairs[bank_s3] <= words_s3;
-        bank_m[bank_s3]     <= m_s3;
+        bank_rows[bank_s3]  <= m_s3;
       end
 
-      // a stripe without parity rows frees its bank at once
-      if (drain_start) begin
-        if (bank_m[full_bank] == 3'd0) begin
-          bank_state[full_bank] <= BANK_FREE;
-        end else begin
-          bank_state[full_bank] <= BANK_DRAIN;
-          drain_active          <= 1'b1;
-          drain_bank            <= full_bank;
-          drain_row             <= 2'd0;
-          drain_addr            <= {ADDR_W{1'b0}};
-        end
+      // a check leaves nothing to drain and frees its bank with the last write
+      if (dec_fill_done) begin
+        bank_state[dec_bank_s4] <= dec_check_s4 ? BANK_FREE : BANK_FULL;
+        bank_pairs[dec_bank_s4] <= dec_pairs_s4;
+        bank_rows[dec_bank_s4]  <= dec_check_s4 ? 3'd0 : dec_rows_s4;
       end
 
-      if (drain_read) begin
-        if (drain_end) begin
-          drain_active           <= 1'b0;
-          bank_state[drain_bank] <= BANK_FREE;
-        end else if (drain_row_end) begin
-          drain_row  <= drain_row + 2'd1;
-          drain_addr <= {ADDR_W{1'b0}};
-        end else begin
-          drain_addr <= drain_addr + 1'b1;
-        end
+      if (drain_take) begin
+        bank_state[drain_take_bank] <= drain_take_empty ? BANK_FREE : BANK_DRAIN;
+      end
+      if (dec_drain_take) begin
+        bank_state[dec_drain_take_bank] <= dec_drain_take_empty ? BANK_FREE : BANK_DRAIN;
+      end
+      if (drain_done) begin
+        bank_state[drain_bank] <= BANK_FREE;
+      end
+      if (dec_drain_done) begin
+        bank_state[dec_drain_bank] <= BANK_FREE;
       end
     end
   end
 
-  // parity output
+  // check results
 
-  wire [    DW-1:0] read_even = ram_rdata[read_bank][read_row][0];
-  wire [    DW-1:0] read_odd = ram_rdata[read_bank][read_row][1];
+  reg  [ROWS-1:0] chk_flags;
+  wire [ROWS-1:0] chk_sum = (dec_acc_addr == {ADDR_W{1'b0}} ? {ROWS{1'b0}} : chk_flags) |
+      dec_nonzero;
+  wire [ROWS-1:0] chk_mask = {
+    dec_rows_s4 > 3'd3, dec_rows_s4 > 3'd2, dec_rows_s4 > 3'd1, dec_rows_s4 > 3'd0
+  };
+  wire chk_push = dec_fill_done && dec_check_s4;
+  wire chk_pop = dec_chk_valid && dec_chk_ready;
   // verilator lint_off UNUSEDSIGNAL
-  // the drain leaves room for every read, and the checker watches this
-  wire              pair_in_ready;
+  // stripes are admitted against chk_owed, so the buffer always has room
+  wire chk_in_ready;
+  wire [CHK_CNT_W-1:0] chk_count;
   // verilator lint_on UNUSEDSIGNAL
-  wire              pair_valid;
-  wire              pair_ready;
-  wire [PAIR_W-1:0] pair_data;
-  reg               par_half;
-
-  en_fifo #(
-      .WIDTH(PAIR_W),
-      .DEPTH(PAIR_DEPTH)
-  ) u_pair_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_pending),
-      .in_ready (pair_in_ready),
-      .in_data  ({read_last, read_row, read_odd, read_even}),
-      .out_valid(pair_valid),
-      .out_ready(pair_ready),
-      .out_data (pair_data),
-      .count    (pair_count)
-  );
-
-  assign pair_ready    = enc_par_ready && par_half;
-  assign enc_par_valid = pair_valid;
-  assign enc_par_data  = par_half ? pair_data[DW+:DW] : pair_data[0+:DW];
-  assign enc_par_row   = pair_data[2*DW+:2];
-  assign enc_par_last  = pair_data[2*DW+2] && par_half;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      par_half <= 1'b0;
-    end else if (enc_par_valid && enc_par_ready) begin
-      par_half <= !par_half;
+      chk_flags <= {ROWS{1'b0}};
+      chk_owed  <= {CHK_CNT_W{1'b0}};
+    end else begin
+      if (dec_acc_write) begin
+        chk_flags <= chk_sum;
+      end
+      if ((dec_start && dec_start_check) != chk_pop) begin
+        chk_owed <= chk_pop ? chk_owed - 1'b1 : chk_owed + 1'b1;
+      end
     end
   end
+
+  en_fifo #(
+      .WIDTH(ROWS),
+      .DEPTH(CHK_DEPTH)
+  ) u_chk_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chk_push),
+      .in_ready (chk_in_ready),
+      .in_data  (chk_sum & chk_mask),
+      .out_valid(dec_chk_valid),
+      .out_ready(dec_chk_ready),
+      .out_data (dec_chk_bad),
+      .count    (chk_count)
+  );
 
 endmodule

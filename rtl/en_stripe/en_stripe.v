@@ -74,6 +74,7 @@ module en_stripe (
     input  [255:0] enc_par_data,
     input  [  1:0] enc_par_row,
     input          enc_par_last,
+    output         enc_busy,
 
     // completion
     output        scpl_valid,
@@ -140,6 +141,7 @@ module en_stripe (
   wire has_parity = plan_m != 3'd0;
 
   assign wplan_ready = state == ST_PLAN;
+  assign enc_busy    = has_parity && (state == ST_HDL || state == ST_RUN || state == ST_WAIT);
   assign whdl_ready  = state == ST_HDL;
 
   // byte packer
