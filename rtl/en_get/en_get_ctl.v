@@ -213,7 +213,7 @@ module en_get_ctl (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer SLOTS = 2;
-  localparam integer HDL_N = SLOTS * EN_SHARDS;
+  localparam integer HDL_N = SLOTS * 32;
   localparam [23:0] REC_LEN = EN_REC_BYTES[23:0];
 
   // record stage states
@@ -226,14 +226,15 @@ module en_get_ctl (
   localparam [2:0] R_PUSH = 3'd6;
 
   // verify result states
-  localparam [1:0] F_IDLE = 2'd0;
-  localparam [1:0] F_EVAL = 2'd1;
-  localparam [1:0] F_SURV = 2'd2;
-  localparam [1:0] F_PUSH = 2'd3;
+  localparam [2:0] F_IDLE = 3'd0;
+  localparam [2:0] F_MASK = 3'd4;
+  localparam [2:0] F_EVAL = 3'd1;
+  localparam [2:0] F_SURV = 3'd2;
+  localparam [2:0] F_PUSH = 3'd3;
 
   integer             i;
 
-  reg     [      1:0] fin_state;
+  reg     [      2:0] fin_state;
 
   // slots
   reg     [SLOTS-1:0] slot_used;
@@ -271,11 +272,12 @@ module en_get_ctl (
   reg     [     63:0] slot_handle  [0:HDL_N-1];
   reg     [     31:0] slot_crc     [0:HDL_N-1];
 
+  // handle and crc tables are indexed by {slot, shard}, so a lookup is a plain multiplexer
   function [5:0] shard_index;
     input slot_sel;
     input [4:0] shard;
     begin
-      shard_index = (slot_sel ? 6'd20 : 6'd0) + {1'b0, shard};
+      shard_index = {slot_sel, shard};
     end
   endfunction
 
@@ -382,6 +384,8 @@ module en_get_ctl (
   reg  [19:0] fin_surv;
   reg  [19:0] fin_mask;
   reg  [19:0] fin_erase;
+  reg  [19:0] fin_data;
+  reg  [19:0] mask_next;
   reg         fin_rs;
   reg  [ 4:0] fin_count;
   wire [ 4:0] fin_k = slot_k[fin_slot][4:0];
@@ -393,9 +397,8 @@ module en_get_ctl (
 
   always @(*) begin
     for (i = 0; i < EN_SHARDS; i = i + 1) begin
-      fin_mask[i] = i < {27'd0, fin_k + {2'd0, fin_m}};
+      mask_next[i] = i < {27'd0, fin_k + {2'd0, fin_m}};
     end
-    fin_erase = fin_scrub ? 20'd0 : (slot_named[fin_slot] & fin_mask) | fin_fail;
     fin_count = 5'd0;
     for (i = 0; i < EN_SHARDS; i = i + 1) begin
       fin_count = fin_count + {4'd0, fin_erase[i]};
@@ -411,9 +414,10 @@ module en_get_ctl (
         F_IDLE: begin
           if (ver_done_valid) begin
             fin_slot  <= ver_slot;
-            fin_state <= F_EVAL;
+            fin_state <= F_MASK;
           end
         end
+        F_MASK:  fin_state <= F_EVAL;
         F_EVAL: begin
           if (fin_err || job_err[slot_job[fin_slot]] || !fin_scrub && fin_count > {2'd0, fin_m}) begin
             fin_state <= F_IDLE;
@@ -437,11 +441,16 @@ module en_get_ctl (
       fin_fail <= ver_done_fail;
       fin_err  <= ver_done_err;
     end
+    if (fin_state == F_MASK) begin
+      fin_mask  <= mask_next;
+      fin_erase <= fin_scrub ? 20'd0 : (slot_named[fin_slot] & mask_next) | fin_fail;
+      fin_data  <= ~(20'hFFFFF << fin_k);
+    end
     if (fin_state == F_EVAL) begin
       fin_index <= 5'd0;
       fin_taken <= 5'd0;
       fin_surv  <= fin_scrub ? fin_mask : 20'd0;
-      fin_rs    <= fin_scrub ? fin_m != 3'd0 : (fin_erase & ~(20'hFFFFF << fin_k)) != 20'd0;
+      fin_rs    <= fin_scrub ? fin_m != 3'd0 : (fin_erase & fin_data) != 20'd0;
     end
     if (fin_state == F_SURV) begin
       fin_index <= fin_index + 5'd1;

@@ -105,7 +105,7 @@ module en_get_ctl_pha (
 
   assign start_ready    = walk_state == W_IDLE;
   assign pha_cmd_valid  = walk_state == W_PUSH && need_read && col_in_ready;
-  assign pha_cmd_addr   = walk_addr;
+  assign pha_cmd_addr   = {walk_addr[63:12] + {32'd0, walk_pages}, walk_addr[11:0]};
   assign pha_cmd_len    = {9'd0, walk_nread, 5'd0};
   assign pha_cmd_job    = info_job;
   assign pha_cmd_tagged = 1'b1;
@@ -155,7 +155,7 @@ module en_get_ctl_pha (
       walk_taken      <= 5'd0;
     end
     if (walk_state == W_LEN) begin
-      walk_addr <= {hdl_addr[63:12] + {32'd0, walk_pages}, hdl_addr[11:0]};
+      walk_addr <= hdl_addr;
       if (walk_data) begin
         walk_nread <= rem_empty ? 10'd0 : rem_len[14:5];
         walk_rem   <= walk_rem - {18'd0, unit_bytes};

@@ -151,7 +151,7 @@ module en_get_ctl_phb (
   assign gjob_len       = info_len;
   assign gjob_clen      = info_clen;
   assign phb_cmd_valid  = walk_state == W_PUSH && !walk_skip && need_read && unit_in_ready;
-  assign phb_cmd_addr   = walk_addr;
+  assign phb_cmd_addr   = {walk_addr[63:12] + {32'd0, walk_pages}, walk_addr[11:0]};
   assign phb_cmd_len    = {9'd0, walk_nread, 5'd0};
   assign phb_cmd_job    = info_job;
   assign phb_cmd_tagged = 1'b1;
@@ -216,7 +216,7 @@ module en_get_ctl_phb (
       walk_skip       <= 1'b0;
     end
     if (walk_state == W_LEN) begin
-      walk_addr  <= {hdl_addr[63:12] + {32'd0, walk_pages}, hdl_addr[11:0]};
+      walk_addr  <= hdl_addr;
       walk_rem   <= walk_rem - {18'd0, unit_bytes};
       walk_nread <= rem_empty ? 10'd0 : rem_len[14:5];
       if (walk_col == 5'd0) walk_words <= rem_len[14:5];
