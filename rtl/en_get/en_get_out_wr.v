@@ -169,7 +169,7 @@ module en_get_out_wr #(
   assign dst_cmd_len    = cmd_len;
   assign dst_cmd_job    = cmd_job;
   assign dst_cmd_tagged = 1'b1;
-  assign cmd_out_ready  = cmd_room && (cmd_end || dst_cmd_ready);
+  assign cmd_out_ready  = cmd_out_valid && cmd_room && (cmd_end || dst_cmd_ready);
 
   wire        cmd_pass = cmd_out_valid && cmd_out_ready;
 
@@ -200,7 +200,10 @@ module en_get_out_wr #(
   wire         pack_valid;
   wire         pack_ready;
   wire [255:0] pack_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // the lanes past the job's last byte are zero and serve as padding
   wire [  5:0] pack_bytes;
+  // verilator lint_on UNUSEDSIGNAL
   wire         pack_last;
 
   en_pack #(
@@ -229,8 +232,7 @@ module en_get_out_wr #(
 
   wire        data_end = size_out == 13'd0;
   wire        word_valid = data_ended || pack_valid;
-  wire [ 5:0] word_bytes = data_ended ? 6'd32 : pack_bytes;
-  wire [ 5:0] word_avail = word_bytes - {1'b0, data_pos};
+  wire [ 5:0] word_avail = 6'd32 - {1'b0, data_pos};
   wire [12:0] data_need = data_first ? size_out : data_left;
   wire        data_fits = {7'd0, word_avail} >= data_need;
   wire [ 5:0] data_pos_next = {1'b0, data_pos} + data_need[5:0];
@@ -238,13 +240,12 @@ module en_get_out_wr #(
   wire        align_in_valid;
   wire        align_in_ready;
   wire        align_take = align_in_valid && align_in_ready;
-  wire        empty_word = !data_ended && pack_valid && pack_last && word_avail == 6'd0;
   wire        drain_step = size_out_valid && data_end;
 
-  assign align_in_valid = size_out_valid && !data_end && word_valid && !empty_word;
+  assign align_in_valid = size_out_valid && !data_end && word_valid;
 
-  wire word_done = align_take && (!data_fits || data_pos_next == word_bytes);
-  assign pack_ready = !data_ended && ((drain_step) || empty_word || word_done);
+  wire word_done = align_take && (!data_fits || data_pos_next == 6'd32);
+  assign pack_ready = !data_ended && (drain_step || word_done);
   assign size_out_ready = (align_take && data_fits) || (drain_step && (data_ended ||
       (pack_valid && pack_last)));
 
@@ -259,12 +260,10 @@ module en_get_out_wr #(
       if (drain_step && size_out_ready) begin
         data_ended <= 1'b0;
         data_pos   <= 5'd0;
-      end else if (empty_word) begin
-        data_pos <= 5'd0;
       end else if (align_take) begin
         if (data_fits) begin
           data_first <= 1'b1;
-          data_pos   <= data_pos_next == word_bytes ? 5'd0 : data_pos_next[4:0];
+          data_pos   <= data_pos_next[4:0];
         end else begin
           data_first <= 1'b0;
           data_left  <= data_need - {7'd0, word_avail};
