@@ -265,4 +265,11 @@ get_ctl_mix    40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
 get_ctl_small  60 mixed requests with 4 KiB units and short objects
 get_ctl_scrub  24 SCRUBs
 get_ctl_slow   mixed requests, 40% ready, latency 150 cycles
+get_ctl_perf   six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
+               unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
 ============== ====================================================================
+
+get_ctl_perf fails when ``gstr`` carries fewer than 0.85 words per cycle from its first to its
+last word, or when the first ``dec_cmd`` of a job does not arrive while the previous job's object
+is still streaming. It measures 0.880 words per cycle (28.2 compressed bytes per cycle) with every
+next job's first stripe overlapping.

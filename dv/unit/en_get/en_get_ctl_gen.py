@@ -67,7 +67,7 @@ def main():
     coef = [coefficients(k, m, rng) for k, m in PROFILES]
     jobs, cpls, gjobs, strs, cmds, cols, pars, chks, rpts = [], [], [], [], [], [], [], [], []
     buffer_index = 0
-    count = {"mix": 40, "small": 60, "scrub": 24}[mode]
+    count = {"mix": 40, "small": 60, "scrub": 24, "perf": 6}[mode]
 
     for number in range(count):
         job = number % 16
@@ -77,10 +77,17 @@ def main():
         if mode == "scrub":
             kind = "scrub"
         profile = rng.choice([0, 1, 2, 3, 5, 6, 7])
+        if mode == "perf":
+            kind, profile = "perf", 1
         k, m = PROFILES[profile]
         unit_code = rng.randrange(3) if mode != "small" else 0
+        if mode == "perf":
+            unit_code = 2
         unit = UNIT_BYTES[unit_code]
-        if mode == "small":
+        if mode == "perf":
+            # a 1 MiB object at 2:1 with its 16 block headers
+            clen = 524288 + 16 * 8
+        elif mode == "small":
             clen = rng.randrange(1, 3 * k * unit)
         else:
             clen = rng.choice([rng.randrange(1, 64 * k + 2), rng.randrange(1, 2 * k * unit + 1),
@@ -148,8 +155,9 @@ def main():
                 status = ST_UNREC
             if kind == "corrupt":
                 rs_corrupt = 1
+        if kind == "perf":
+            named = (1 << 2) | (1 << 5)
         if kind == "scrub":
-            bad_stripes = 0
             if rng.random() < 0.5 and m > 0 and len(par[0]) > 0:
                 failing |= 1 << (k + rng.randrange(m))
             filled = [j for j in range(k) if data[j]]

@@ -13,6 +13,12 @@ module en_get_ctl_tb;
   int cycles = 0;
   int rate = 80;
   int latency = 40;
+  int perf = 0;
+  int str_first = -1;
+  int str_final = 0;
+  int overlaps = 0;
+  int last_end = -1;
+  int cmd_jobs_seen[$];
   string build;
 
   logic [511:0] mem[longint unsigned];
@@ -549,6 +555,9 @@ module en_get_ctl_tb;
           end
           cur_cmd = e;
         end
+        if (perf != 0 && cmd_index % (cmds.size() / jobs.size()) == 0 && cmd_index != 0 &&
+            cur_gjob >= 0)
+          overlaps++;
         cmd_index++;
         pending++;
         stripe_open = 1'b1;
@@ -675,7 +684,10 @@ module en_get_ctl_tb;
                    (gstr_data & mask) !== (e.data & mask) ? " (data differs)" : "");
             errors++;
           end
+          if (str_first < 0) str_first = cycles;
+          str_final = cycles;
           if (gstr_last) begin
+            last_end = cycles;
             gend_q.push_back(cur_gjob);
             gend_due.push_back(cycles + $urandom_range(5, 60));
             cur_gjob = -1;
@@ -757,6 +769,7 @@ module en_get_ctl_tb;
     if (!$value$plusargs("build=%s", build)) build = ".";
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("perf=%d", perf));
     load();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -780,6 +793,16 @@ module en_get_ctl_tb;
     end
     $display("%0d jobs, %0d cycles, %0d gstr words, %0d column words", cpls.size(), cycles,
              strs.size(), cols.size());
+    if (perf != 0) begin
+      real rate_words;
+      rate_words = real'(strs.size()) / real'(str_final - str_first + 1);
+      $display("gstr %0.3f words per cycle, %0d of %0d next-job first stripes during phase B",
+               rate_words, overlaps, jobs.size() - 1);
+      if (rate_words < 0.85 || overlaps != jobs.size() - 1) begin
+        $error("phase B rate below 0.85 words per cycle or a next job did not overlap");
+        errors++;
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

@@ -74,6 +74,7 @@ module tb_en_get_out;
   int rate_out;
   int rate_eng;
   int latency;
+  int inbuf;
   int perf_min;
   int max_cycles;
   int errors;
@@ -433,7 +434,10 @@ module tb_en_get_out;
 
         lblk_ready[e] <= !eng_busy[e] && !(lblk_valid[e] && lblk_ready[e]) &&
             $urandom_range(0, 99) < rate_eng;
-        ldin_ready[e] <= $urandom_range(0, 99) < rate_eng;
+        // payload is taken ahead of decoding only as far as the input buffer holds
+        ldin_ready[e] <= eng_busy[e] && !eng_in_done[e] && $urandom_range(0, 99) < rate_eng &&
+            (eng_in[e] + (ldin_valid[e] && ldin_ready[e])) * blks[eng_blk[e]].nout <
+            (eng_made[e] + inbuf) * blks[eng_blk[e]].nin;
       end
     end
   end
@@ -580,6 +584,7 @@ module tb_en_get_out;
     if (!$value$plusargs("rate_out=%d", rate_out)) rate_out = 80;
     if (!$value$plusargs("rate_eng=%d", rate_eng)) rate_eng = 80;
     if (!$value$plusargs("latency=%d", latency)) latency = 40;
+    if (!$value$plusargs("inbuf=%d", inbuf)) inbuf = 2048;
     if (!$value$plusargs("perf=%d", perf_min)) perf_min = 0;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     errors = 0;
