@@ -14,7 +14,7 @@ import galois  # noqa: E402
 import lz4.block  # noqa: E402
 import numpy as np  # noqa: E402
 
-from enmodel import block, gen, lz4fmt, lzc, stripe, tier  # noqa: E402
+from enmodel import block, gen, lz4fmt, lzc, readpath, stripe, tier  # noqa: E402
 from enmodel.case import Case  # noqa: E402
 from enmodel.check import check_object, check_stripes, galois_table  # noqa: E402
 from enmodel.device import Device  # noqa: E402
@@ -345,6 +345,116 @@ def register_refusals():
     assert device.write_reg(0x1010, 3) == 0
     assert device.write_reg(0x1018, 8) == 2 and device.write_reg(0x1018, 7) == 0
     assert device.write_reg(0x0100, 0) == 2
+
+
+@test
+def rebuild_matches_encoder():
+    for k, m, unit, length in ((4, 2, 4096, 90000), (8, 3, 8192, 200001), (12, 4, 4096, 150000),
+                               (1, 2, 4096, 3000)):
+        obj = block.compress_object(gen.gen_2to1(length, 40 + k))
+        coef = stripe.replication(m) if k == 1 else stripe.cauchy(k, m)
+        shards, crcs = stripe.encode(obj, k, m, unit, coef)
+        record = readpath.Record(1, 0, k, m, 0, 0, {4096: 0, 8192: 1}[unit], 0, length,
+                                 len(obj), 0, [0] * 20, crcs + [0] * (20 - len(crcs)))
+        rng = gen.Rng(k * 100 + m)
+        for _ in range(12):
+            erased = 0
+            for _ in range(rng.between(1, m)):
+                erased |= 1 << rng.below(k + m)
+            survivors = {i: shards[i] for i in range(k + m) if not erased >> i & 1}
+            data, rebuilt = readpath.rebuild(record, coef, erased, survivors)
+            assert data == shards[:k], (k, m, erased)
+            assert rebuilt == [j for j in range(k) if erased >> j & 1]
+            assert readpath.destripe(record, data) == obj
+
+
+@test
+def block_decoder_against_lz4():
+    rng = gen.Rng(77)
+    for data in (gen.gen_2to1(65536, 3), gen.gen_logs(65536, 4), rng.bytes(1000), bytes(5000)):
+        for payload in (lz4.block.compress(data, store_size=False), lzc.compress(data)):
+            out, error = lz4fmt.decode_block(payload, len(data))
+            assert error == lz4fmt.ERR_OK and out == data
+    data = gen.gen_2to1(65536, 5)
+    payload = lzc.compress(data)
+    first = lz4fmt.offset_positions(payload)[0]
+
+    def with_offset(value):
+        return payload[:first] + struct.pack("<H", value) + payload[first + 2:]
+
+    cases = [(with_offset(0), len(data), lz4fmt.ERR_OFFSET_ZERO),
+             (with_offset(0xFFFF), len(data), lz4fmt.ERR_OFFSET_FAR),
+             (payload[:-3], len(data), lz4fmt.ERR_INPUT_SHORT),
+             (payload[:first + 1], len(data), lz4fmt.ERR_INPUT_SHORT),
+             (payload, len(data) - 1, lz4fmt.ERR_OUTPUT_LONG),
+             (payload, len(data) + 1, lz4fmt.ERR_OUTPUT_SHORT)]
+    for bad, ulen, expected in cases:
+        assert lz4fmt.decode_block(bad, ulen)[1] == expected, expected
+
+        # the library takes an offset of zero as a copy of the bytes being written
+        if expected == lz4fmt.ERR_OFFSET_ZERO:
+            continue
+        try:
+            accepted = len(lz4.block.decompress(bad, uncompressed_size=ulen)) == ulen
+        except lz4.block.LZ4BlockError:
+            accepted = False
+        assert not accepted, expected
+
+
+def read_case():
+    case = Case("selftest")
+    case.profile(0, 4, 2)
+    case.profile(1, 8, 3)
+    case.queue(0)
+    case.start()
+    return case
+
+
+@test
+def device_get():
+    case = read_case()
+    data = gen.gen_2to1(150000, 31)
+    records = [case.store(data, 0, 0) for _ in range(5)]
+    other = case.store(gen.gen_logs(70000, 32), 1, 1)
+    stored = readpath.Record.unpack(case.dev.mem.read(records[2], 320))
+    case.poke(stored.handles[3] + 10, b"\xff")
+    stored = readpath.Record.unpack(case.dev.mem.read(records[3], 320))
+    case.poke(stored.handles[0] + 10, b"\xff")
+    case.poke(stored.handles[1] + 10, b"\xff")
+    plans = [(records[0], 0, 0, 0), (records[1], 0b100001, 0, 0b100001),
+             (records[2], 0b1, 0, 0b1001), (records[3], 0b100, 6, 0b111),
+             (records[4], 1 << 19, 0, 0), (other, 0b10000000011, 0, 0b10000000011)]
+    for record, erase, _, _ in plans:
+        length = 150000 if record != other else 70000
+        case.get(0, record, length, case.destination(length, [(3, 7000)]), erase=erase)
+    case.doorbell(0)
+    for done, (record, _, status, erased) in zip(case.dev.completions, plans):
+        assert done.status == status, (done.status, status)
+        assert struct.unpack_from("<Q", done.entry, 16)[0] == erased
+        assert done.entry[8:12] == bytes([0, 0 if record != other else 1, 0 if record != other
+                                          else 1, 0])
+        if status == 0:
+            expected = data if record != other else gen.gen_logs(70000, 32)
+            assert done.source == expected
+
+
+@test
+def device_scrub():
+    case = read_case()
+    record = case.store(gen.gen_2to1(180000, 33), 0, 0)
+    stored = readpath.Record.unpack(case.dev.mem.read(record, 320))
+    case.poke(stored.handles[5] + 4096 + 5, b"\x01")
+    case.poke(stored.handles[0] + 3 * 4096, b"\x01")
+    case.poke(stored.handles[2] + 4 * 4096, b"\x01")
+    case.scrub(0, record, 180000, 2)
+    case.doorbell(0)
+    done = case.dev.completions[0]
+    assert done.status == 0
+    assert struct.unpack_from("<Q", done.entry, 16)[0] == 3 | 1 << 16 | 0b100101 << 32
+    aux = case.dev.mem.read_u64(case.dev.queues[0].sq + 48)
+    report = case.dev.mem.read(aux, 48)
+    assert struct.unpack_from("<IIQIIQ", report) == (1, 2, 0, 3, 3, 0)
+    assert report[32:] == bytes([0x5A]) * 16
 
 
 GOLDEN = {}

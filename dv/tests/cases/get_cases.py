@@ -304,6 +304,15 @@ def get_corrupt():
         erase = shards_of([0]) if kind == "rebuilt" else 0
         case.get(GET_QUEUE, records[index], length, case.destination(length, [(1, 30000)]),
                  erase=erase)
+
+    # records that fail their checks: version, k, m, unit code, len, clen and profile
+    data = mixed(20000, 3490)
+    for offset, value in ((0, b"\x02"), (2, b"\x00"), (3, b"\x05"), (6, b"\x03"), (8, bytes(8)),
+                          (16, bytes(8)), (1, b"\x01")):
+        record = case.store(data, 0, 0)
+        case.poke(record + offset, value)
+        case.get(GET_QUEUE, record, len(data))
+    case.get(GET_QUEUE, case.store(data, 0, 0), len(data))
     case.doorbell(0)
     case.wait_cq(0)
 
