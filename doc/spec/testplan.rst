@@ -164,23 +164,89 @@ already take longer.
 top_perf prints the input bytes (the sum of the len fields of the CQ entries) divided by the cycles
 from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle.
 
+Read-path tests
+---------------
+
+The read-path tests run on the same testbench. Their cases are written by
+``python3 dv/model/get_case.py --case NAME --out DIR`` from ``dv/tests/cases/get_cases.py``, in
+the file formats of the PUT cases. An object is either stored by a PUT of the same case, whose
+completion a wait step collects before the GET doorbell, or placed in the memory image as a PUT
+would leave it (shards, parity, CRCs and record, in buffers at 0x0000_0002_0000_0000 outside every
+pool). Every GET writes into its own destination area at 0x0000_0000_8000_0000. The area is filled
+with 0xC3, and every byte of it that the GET must not write is checked unchanged, so an
+UNRECOVERABLE or INVALID GET must leave the whole area as it was. For DATA_CORRUPT and DMA_ERROR
+the bytes named by the list are not checked. A SCRUB report buffer is filled with 0x5A and checked
+the same way.
+
+Changes to stored objects after the first doorbell are ``poke`` lines of ``steps.txt``
+(``poke ADDR MASK DATA``, a 64-byte line in the format of ``mem.txt`` with the changed bytes
+masked), which the testbench writes into the memory when the step is reached. A rewritten object is
+re-encoded by the model with the profile's current coefficients, so its shards, parity, CRCs and
+record change together and only the intended fault remains.
+
+The model fills len and sglcnt of every GET and SCRUB entry (len with the object length, sglcnt 1
+for SCRUB), so a command check on those fields cannot make them INVALID. The CQ entry of a GET is
+checked in every byte of 0 to 27 except byte 7, with these exceptions: len is not checked for
+INVALID, and clen and result are not checked for DMA_ERROR. When the record read itself fails, only
+cmd_id, status, phase, sq_index and queue are checked.
+
+A test whose knobs set both RESET_AFTER_CQ and FIRST_CYCLE presents the doorbell and the VERSION
+read of FIRST_CYCLE in the first cycle after the mid-run reset as well.
+
+======================== ==================================================================
+Test                     Case
+======================== ==================================================================
+top_get_clean            21 objects PUT under RS(4,2) and RS(8,3) at every unit, RS(16,4),
+                         RS(6,0), RS(3,1) and a k = 1 replication profile, from 1 byte to
+                         300,000 bytes, including compressed lengths of exactly 2 kU and
+                         2 kU + 1 (RS(4,2), 4 KiB) and kU and kU + 1 (RS(8,3), 8 KiB), each
+                         read back by a GET through lists of one to many entries at odd
+                         addresses, some with surplus entries
+top_get_degraded         RS(4,2), RS(8,3) and RS(12,4): 1 to 4 named erasures over data and
+                         parity shards, a mask bit above k + m, 1 to 4 shards failing their
+                         CRC, and a named erasure beside a failing shard; the CQ result
+                         carries the erasure set
+top_get_unrecoverable    m + 1 shards lost by CRC, by name or both, including RS(6,0) with one
+                         failing shard; UNRECOVERABLE with the destination unchanged, and the
+                         next GET completes OK
+top_get_reload (DR-4)    degraded GETs of an RS(4,2) and an RS(8,3) object, the profiles
+                         reloaded with the Cauchy matrix of x_r = 100 + r and y_j = j and the
+                         parity and record rewritten, then the same GETs again
+top_get_corrupt          reserved header bits, the raw flag on a compressed block, match offset
+                         0 and 65,535, a payload three bytes short, a block CRC, five bytes
+                         past the last payload, a record len ten bytes short, and a parity
+                         unit changed with its CRC under a named data erasure: DATA_CORRUPT,
+                         each followed by a good GET; then seven records that fail their checks
+                         (version, k, m, unit code, len, clen, profile): INVALID
+top_get_dma_err          SLVERR on a data shard and DECERR on a parity shard read, DECERR and
+                         SLVERR on destination writes, SLVERR on the destination list, and a
+                         list shorter than len: DMA_ERROR, each followed by a good GET; a named
+                         shard whose lines answer SLVERR is not read, so that GET completes OK
+top_get_reset            reset during a degraded 400,000-byte GET, after the GET before it
+                         completed, with the first-cycle accesses, then the whole case again
+                         with a PUT and a degraded GET of the new object
+top_get_mixed            GETs on queues 1 and 2 beside PUTs on queue 0, then GETs of those PUTs
+                         on queue 3 beside more PUTs, at 30% ready deassertion, a latency of 200
+                         cycles and up to 100 cycles of jitter
+top_scrub                a clean object, a corrupt parity unit, a corrupt data unit, four
+                         failing stripes with room for two report entries, three shards failing
+                         their CRC, and RS(8,3) with a corrupt padding byte and parity byte in
+                         the short last stripe
+top_perf_get (DR-6, 8)   the 16 objects of top_perf stored as RS(8,3) at 16 KiB and read back
+                         behind one doorbell with data shards 0 and 5 erased by name
+======================== ==================================================================
+
+top_perf_get prints the sum of the len fields of the CQ entries divided by the cycles from the GET
+doorbell to the last CQ entry, and fails below 24 bytes per cycle.
+
 Planned tests
 -------------
 
-These tests wait for parts that are not built (en_get, en_lzd and the rebuild role of en_rs). Their
-requirements are shown as not built in the matrix.
+These tests wait for MIGRATE, which is not built.
 
 ======================== ==========================================================================
 Test                     Case
 ======================== ==========================================================================
-top_get_clean            GET of every PUT case with no erasure; the object is written back exactly
-top_get_degraded         GET with up to m shards erased by mask and by corrupt CRC, for RS(4,2),
-                         RS(8,3) and RS(12,4)
-top_get_unrecoverable    m + 1 shards failing their CRC; UNRECOVERABLE and nothing written
-top_get_reload (DR-4)    a profile reloaded between two degraded GETs with the same erasure
-                         pattern; the second GET uses the new coefficients
-top_get_corrupt          a malformed compressed block, a wrong length, a block CRC mismatch and a
-                         rebuilt shard CRC mismatch, each DATA_CORRUPT without a hang
 top_migrate_degraded     a degraded MIGRATE of three or more stripes from RS(8,3) into RS(4,2)
 (DR-1)                   while PUTs run; no bank deadlock
 top_migrate_too_large    an incompressible 1.5 MiB object from RS(8,3) into RS(4,2) with 256 KiB
@@ -191,10 +257,6 @@ top_migrate_unrecover    four MIGRATEs into RS(12,4) with m + 1 failing shards, 
 (DR-15)                  new pool; no buffer taken, the PUTs complete
 top_migrate_corrupt      a MIGRATE whose rebuilt shard mismatches (corrupt parity); DATA_CORRUPT,
 (DR-4)                   old placement intact
-top_scrub                stripes with corrupt parity and corrupt CRCs; report entries, count,
-                         overflow and CRC mask
-top_perf_get (DR-6, 8,   16 back-to-back degraded GETs of the PUT performance objects with two data
-9)                       shards erased; at least 24 output bytes per cycle
 top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
                          100 Gb/s link rate of 26
 ======================== ==========================================================================
