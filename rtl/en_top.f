@@ -40,7 +40,20 @@ rtl/en_lzc/en_lzc.v
 rtl/en_merge/en_merge.v
 rtl/en_stripe/en_stripe_wr.v
 rtl/en_stripe/en_stripe.v
+rtl/en_rs/en_rs_ginv.v
+rtl/en_rs/en_rs_inv.v
+rtl/en_rs/en_rs_cache.v
+rtl/en_rs/en_rs_regs.v
+rtl/en_rs/en_rs_dec.v
+rtl/en_rs/en_rs_drain.v
 rtl/en_rs/en_rs.v
+rtl/en_lzd/en_lzd_in.v
+rtl/en_lzd/en_lzd_parse.v
+rtl/en_lzd/en_lzd_lit.v
+rtl/en_lzd/en_lzd_plan.v
+rtl/en_lzd/en_lzd_sel.v
+rtl/en_lzd/en_lzd_hist.v
+rtl/en_lzd/en_lzd.v
 rtl/en_get/en_get_ctl_ver.v
 rtl/en_get/en_get_ctl_pha.v
 rtl/en_get/en_get_ctl_phb.v

@@ -309,8 +309,7 @@ module en_top (
   wire [                     63:0] gcpl_result;
   wire                             gcpl_rel;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // the rebuild ports of en_rs and the migrate side of en_tier and en_stripe are not built
+  // rebuild and check
   wire                             dec_cmd_valid;
   wire                             dec_cmd_check;
   wire [                      2:0] dec_cmd_profile;
@@ -324,6 +323,18 @@ module en_top (
   wire [                      9:0] dec_dat_words;
   wire                             dec_par_ready;
   wire                             dec_chk_ready;
+  wire                             dec_cmd_ready;
+  wire                             dec_dat_ready;
+  wire                             dec_par_valid;
+  wire [                    255:0] dec_par_data;
+  wire [                      1:0] dec_par_row;
+  wire                             dec_par_last;
+  wire                             dec_chk_valid;
+  wire [                      3:0] dec_chk_bad;
+  wire                             enc_busy;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the migrate side of en_tier and en_stripe is not built
   wire                             madm_valid;
   wire [                      3:0] madm_job;
   wire [                      5:0] madm_policy;
@@ -349,8 +360,6 @@ module en_top (
   wire [                     11:0] ldout_bytes;
   wire [                      1:0] ldout_last;
   wire [                      5:0] ldout_err;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the decompressors once they are built
   wire [                      1:0] lblk_valid;
   wire [                     33:0] lblk_clen;
   wire [                     33:0] lblk_ulen;
@@ -359,18 +368,9 @@ module en_top (
   wire [                     11:0] ldin_bytes;
   wire [                      1:0] ldin_last;
   wire [                      1:0] ldout_ready;
-  // verilator lint_on UNUSEDSIGNAL
 
-  assign prof_busy   = tier_prof_busy | gprof_busy;
+  assign prof_busy = tier_prof_busy | gprof_busy;
 
-  // no decompressor is built yet, so a compressed block waits at dispatch
-  assign lblk_ready  = 2'b00;
-  assign ldin_ready  = 2'b00;
-  assign ldout_valid = 2'b00;
-  assign ldout_data  = 512'd0;
-  assign ldout_bytes = 12'd0;
-  assign ldout_last  = 2'b00;
-  assign ldout_err   = 6'd0;
 
   en_rst_sync u_rst_sync (
       .clk      (clk),
@@ -746,7 +746,8 @@ module en_top (
       .scpl_pool      (scpl_pool),
       .scpl_k         (scpl_k),
       .scpl_m         (scpl_m),
-      .scpl_clen      (scpl_clen)
+      .scpl_clen      (scpl_clen),
+      .enc_busy       (enc_busy)
   );
 
   en_rs u_rs (
@@ -764,6 +765,7 @@ module en_top (
       .prof_cfg_m     (prof_cfg_m),
       .prof_cfg_valid (prof_cfg_valid),
       .dec_busy       (dec_busy),
+      .enc_busy       (enc_busy),
       .enc_borrow     (enc_borrow),
       .enc_dat_valid  (enc_dat_valid),
       .enc_dat_ready  (enc_dat_ready),
@@ -778,8 +780,57 @@ module en_top (
       .enc_par_ready  (enc_par_ready),
       .enc_par_data   (enc_par_data),
       .enc_par_row    (enc_par_row),
-      .enc_par_last   (enc_par_last)
+      .enc_par_last   (enc_par_last),
+      .dec_cmd_valid  (dec_cmd_valid),
+      .dec_cmd_ready  (dec_cmd_ready),
+      .dec_cmd_check  (dec_cmd_check),
+      .dec_cmd_profile(dec_cmd_profile),
+      .dec_cmd_erase  (dec_cmd_erase),
+      .dec_cmd_surv   (dec_cmd_surv),
+      .dec_dat_valid  (dec_dat_valid),
+      .dec_dat_ready  (dec_dat_ready),
+      .dec_dat_data   (dec_dat_data),
+      .dec_dat_col    (dec_dat_col),
+      .dec_dat_word   (dec_dat_word),
+      .dec_dat_last   (dec_dat_last),
+      .dec_dat_words  (dec_dat_words),
+      .dec_par_valid  (dec_par_valid),
+      .dec_par_ready  (dec_par_ready),
+      .dec_par_data   (dec_par_data),
+      .dec_par_row    (dec_par_row),
+      .dec_par_last   (dec_par_last),
+      .dec_chk_valid  (dec_chk_valid),
+      .dec_chk_ready  (dec_chk_ready),
+      .dec_chk_bad    (dec_chk_bad)
   );
+
+  // decompressors
+  genvar engine_index;
+  generate
+    for (
+        engine_index = 0; engine_index < EN_LZD_ENGINES; engine_index = engine_index + 1
+    ) begin : g_lzd
+      en_lzd u_lzd (
+          .clk        (clk),
+          .rst_n      (rst_sync_n),
+          .lblk_valid (lblk_valid[engine_index]),
+          .lblk_ready (lblk_ready[engine_index]),
+          .lblk_clen  (lblk_clen[engine_index*17+:17]),
+          .lblk_ulen  (lblk_ulen[engine_index*17+:17]),
+          .ldin_valid (ldin_valid[engine_index]),
+          .ldin_ready (ldin_ready[engine_index]),
+          .ldin_data  (ldin_data[engine_index*256+:256]),
+          .ldin_bytes (ldin_bytes[engine_index*6+:6]),
+          .ldin_last  (ldin_last[engine_index]),
+          .ldout_valid(ldout_valid[engine_index]),
+          .ldout_ready(ldout_ready[engine_index]),
+          .ldout_data (ldout_data[engine_index*256+:256]),
+          .ldout_bytes(ldout_bytes[engine_index*6+:6]),
+          .ldout_last (ldout_last[engine_index]),
+          .ldout_err  (ldout_err[engine_index*3+:3])
+      );
+    end
+  endgenerate
 
   en_get u_get (
       .clk            (clk),
@@ -814,26 +865,26 @@ module en_top (
       .dec_busy       (dec_busy),
       .enc_borrow     (enc_borrow),
       .dec_cmd_valid  (dec_cmd_valid),
-      .dec_cmd_ready  (1'b0),
+      .dec_cmd_ready  (dec_cmd_ready),
       .dec_cmd_check  (dec_cmd_check),
       .dec_cmd_profile(dec_cmd_profile),
       .dec_cmd_erase  (dec_cmd_erase),
       .dec_cmd_surv   (dec_cmd_surv),
       .dec_dat_valid  (dec_dat_valid),
-      .dec_dat_ready  (1'b0),
+      .dec_dat_ready  (dec_dat_ready),
       .dec_dat_data   (dec_dat_data),
       .dec_dat_col    (dec_dat_col),
       .dec_dat_word   (dec_dat_word),
       .dec_dat_last   (dec_dat_last),
       .dec_dat_words  (dec_dat_words),
-      .dec_par_valid  (1'b0),
+      .dec_par_valid  (dec_par_valid),
       .dec_par_ready  (dec_par_ready),
-      .dec_par_data   (256'd0),
-      .dec_par_row    (2'd0),
-      .dec_par_last   (1'b0),
-      .dec_chk_valid  (1'b0),
+      .dec_par_data   (dec_par_data),
+      .dec_par_row    (dec_par_row),
+      .dec_par_last   (dec_par_last),
+      .dec_chk_valid  (dec_chk_valid),
       .dec_chk_ready  (dec_chk_ready),
-      .dec_chk_bad    (4'd0),
+      .dec_chk_bad    (dec_chk_bad),
       .madm_valid     (madm_valid),
       .madm_ready     (1'b0),
       .madm_job       (madm_job),
