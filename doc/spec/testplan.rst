@@ -234,7 +234,31 @@ top_scrub                a clean object, a corrupt parity unit, a corrupt data u
                          the short last stripe
 top_perf_get (DR-6, 8)   the 16 objects of top_perf stored as RS(8,3) at 16 KiB and read back
                          behind one doorbell with data shards 0 and 5 erased by name
+top_migrate_degraded     an 800,000-byte object from RS(8,3) at 16 KiB into RS(4,2) at 4 KiB
+(DR-1)                   with two data shards failing their CRC, an RS(4,2) object into RS(8,3)
+                         with a failing parity shard, and one whose tier is unchanged, beside
+                         four PUTs; then a GET of each new record
+top_migrate_too_large    1.5 MiB of random bytes from RS(8,3) into RS(4,2) with 256 KiB
+(DR-13)                  buffers: TOO_LARGE, then a MIGRATE that fits and GETs of the old and
+                         new records
+top_migrate_shard_error  SLVERR on the last line of the last new parity shard: DMA_ERROR, the new
+(DR-14)                  record unwritten, pool 1 holding no buffer; then a good MIGRATE into
+                         another pool and GETs of the old and new records
+top_migrate_unrecover    four MIGRATEs of RS(4,2) objects with three failing shards toward
+(DR-15)                  RS(12,4): UNRECOVERABLE, then two PUTs that take the new pool's buffers
+                         in store order
+top_migrate_corrupt      a data shard failing its CRC and parity row 0 changed with its CRC:
+(DR-4)                   DATA_CORRUPT with the old placement intact, then a good MIGRATE and a
+                         GET of its new record
 ======================== ==================================================================
+
+The MIGRATE tests fail until MIGRATE is built. Every MIGRATE writes its new record into its own
+area filled with 0xA5, which must read unchanged unless the MIGRATE completes OK. The CQ entry of an
+OK MIGRATE is checked in full. For UNCHANGED the result is not checked, for TOO_LARGE, NO_BUFFER,
+POOL_ERROR and INVALID bytes 8 to 23 must be zero, and for UNRECOVERABLE, DMA_ERROR and
+DATA_CORRUPT only cmd_id, status, phase, sq_index and queue are checked. The model degrades the
+objects of these tests by CRC failures only, because the erase field of the SQ entry belongs to
+GET.
 
 top_perf_get prints the sum of the len fields of the CQ entries divided by the cycles from the GET
 doorbell to the last CQ entry, and fails below 24 bytes per cycle.
@@ -242,21 +266,9 @@ doorbell to the last CQ entry, and fails below 24 bytes per cycle.
 Planned tests
 -------------
 
-These tests wait for MIGRATE, which is not built.
-
 ======================== ==========================================================================
 Test                     Case
 ======================== ==========================================================================
-top_migrate_degraded     a degraded MIGRATE of three or more stripes from RS(8,3) into RS(4,2)
-(DR-1)                   while PUTs run; no bank deadlock
-top_migrate_too_large    an incompressible 1.5 MiB object from RS(8,3) into RS(4,2) with 256 KiB
-(DR-13)                  buffers; TOO_LARGE, old record and buffers unchanged
-top_migrate_shard_error  a shard write SLVERR after the other writes succeed; DMA_ERROR, the new
-(DR-14)                  record never written, the named record unchanged, new buffers returned
-top_migrate_unrecover    four MIGRATEs into RS(12,4) with m + 1 failing shards, then PUTs to the
-(DR-15)                  new pool; no buffer taken, the PUTs complete
-top_migrate_corrupt      a MIGRATE whose rebuilt shard mismatches (corrupt parity); DATA_CORRUPT,
-(DR-4)                   old placement intact
 top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
                          100 Gb/s link rate of 26
 ======================== ==========================================================================

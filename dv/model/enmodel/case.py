@@ -230,6 +230,16 @@ class Case:
         self.cmd_id += 1
         return self.command(queue, command)
 
+    def migrate(self, queue, record, length, erase=0):
+        """A MIGRATE of the object at record; returns the address where its new record goes,
+        which must read unchanged unless the MIGRATE completes OK."""
+        aux = self.record()
+        self.dev.expect_keep(aux, REC_BYTES)
+        command = Command(3, 0, self.cmd_id & 0xFFFF, erase, length, 0, 0, 1, record, aux, 0)
+        self.cmd_id += 1
+        self.command(queue, command)
+        return aux
+
     def store(self, data, profile, unit, policy=0, tier=0, pool=0, ctime=None, obj=None):
         """Places an object in memory as a PUT would, without a command, and returns its record.
         Its buffers lie in a region of their own, away from every pool."""

@@ -397,9 +397,7 @@ class Device:
 
     # commands
     def _decode(self, command):
-        if command.opcode == OP_MIGRATE:
-            raise NotImplementedError("MIGRATE is not modelled")
-        if command.opcode in (OP_GET, OP_SCRUB):
+        if command.opcode in (OP_GET, OP_SCRUB, OP_MIGRATE):
             if command.sglcnt == 0 or command.sglcnt > 0xFFFF or command.record % 64:
                 return tiers.ST_INVALID
             return tiers.ST_OK
@@ -435,7 +433,7 @@ class Device:
         done = Completion(index, slot, slot, status, 0, b"", 0, True)
         done.record = command.record
         done.opcode = command.opcode
-        if command.opcode in (OP_GET, OP_SCRUB):
+        if command.opcode in (OP_GET, OP_SCRUB, OP_MIGRATE):
             if status == tiers.ST_OK:
                 self._read(command, done)
             else:
@@ -498,32 +496,57 @@ class Device:
         return tiers.ST_OK
 
     def _read(self, command, done):
-        """GET or SCRUB through the read-path model."""
-        run = readpath.get if command.opcode == OP_GET else readpath.scrub
-        outcome = run(self, command)
+        """GET, SCRUB or MIGRATE through the read-path model."""
+        run = {OP_GET: readpath.get, OP_SCRUB: readpath.scrub, OP_MIGRATE: readpath.migrate}
+        outcome = run[command.opcode](self, command)
         done.status, done.note = outcome.status, outcome.note
         done.erased, done.source = outcome.erased, outcome.data
         record = outcome.record
+        if command.opcode == OP_MIGRATE:
+            self._migrated(outcome, done)
+            return
         if record is not None and outcome.status != tiers.ST_INVALID:
             done.placement = Placement(tiers.ST_OK, record.tier, record.profile, record.unit,
                                        record.pool, record.k, record.m)
             done.clen, done.length = record.clen, record.length
             done.result = outcome.result
 
+    def _migrated(self, outcome, done):
+        record, placement = outcome.record, outcome.placement
+        if placement is not None:
+            done.tried = placement.pool
+            if placement.margin < AGE_MARGIN:
+                raise ValueError(f"age within {placement.margin} ns of a tier threshold")
+        if outcome.status == tiers.ST_OK:
+            done.placement = placement
+            done.handles, done.crcs = outcome.handles, outcome.crcs
+            done.result = outcome.result
+        elif outcome.status == tiers.ST_UNCHANGED:
+            done.placement = Placement(tiers.ST_OK, record.tier, record.profile, record.unit,
+                                       record.pool, record.k, record.m)
+        if done.placement is not None:
+            done.clen, done.length = record.clen, record.length
+
     def _read_cq(self, queue, done, command):
-        """Entry and byte mask of a GET or SCRUB completion."""
+        """Entry and byte mask of a GET, SCRUB or MIGRATE completion."""
         entry = bytearray(pack_cq(command.cmd_id, done.status, queue.phase, done.sq_index,
                                   done.queue, None, 0, 0))
         mask = CQ_MASK_BASE & ~CQ_MASK_LEN
-        if done.status == tiers.ST_INVALID:
+        admission = (tiers.ST_INVALID, tiers.ST_TOO_LARGE, tiers.ST_POOL_ERROR,
+                     tiers.ST_NO_BUFFER)
+        if done.status in admission:
             mask |= CQ_MASK_PLACED | CQ_MASK_CLEN | CQ_MASK_RESULT
+        elif command.opcode == OP_MIGRATE and done.placement is None:
+            pass
         elif done.placement is not None:
             p = done.placement
             struct.pack_into("<BBBBIQI", entry, 8, p.tier, p.profile, p.unit, p.pool, done.clen,
                              done.result or 0, done.length & MASK32)
             mask |= CQ_MASK_PLACED | CQ_MASK_LEN
             if done.status != tiers.ST_DMA_ERROR:
-                mask |= CQ_MASK_CLEN | CQ_MASK_RESULT
+                mask |= CQ_MASK_CLEN
+            if done.status != tiers.ST_DMA_ERROR and done.result is not None:
+                mask |= CQ_MASK_RESULT
         return bytes(entry), mask
 
     def _complete(self, queue, done, command, placement):
@@ -532,7 +555,7 @@ class Device:
             mask |= CQ_MASK_CLEN
         entry = pack_cq(command.cmd_id, done.status, queue.phase, done.sq_index, done.queue,
                         placement, done.clen, command.length)
-        if command.opcode in (OP_GET, OP_SCRUB):
+        if command.opcode in (OP_GET, OP_SCRUB, OP_MIGRATE):
             entry, mask = self._read_cq(queue, done, command)
         address = queue.cq + CQE_BYTES * queue.cq_tail
         done.slot, done.address, done.entry, done.mask = queue.cq_tail, address, entry, mask

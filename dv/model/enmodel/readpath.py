@@ -11,7 +11,7 @@ from . import tier as tiers
 from .block import BLOCK_BYTES, HEADER_BYTES, crc32c, unpack_header
 from .check import galois_table
 from .lz4fmt import ERR_OK, decode_block
-from .stripe import UNIT_BYTES, shard_lengths
+from .stripe import UNIT_BYTES, encode, shard_lengths
 
 REC_BYTES = 320
 SGLE_BYTES = 16
@@ -82,6 +82,9 @@ class Outcome:
     result: int = 0
     note: str = ""
     data: bytes = b""
+    placement: object = None
+    handles: list = None
+    crcs: list = None
 
 
 def popcount(value):
@@ -333,4 +336,69 @@ def scrub(dev, command):
     outcome.result = (count & 0xFFFF) | (int(count > capacity) << 16) | (failed << 32)
     outcome.erased = failed
     outcome.note = f"{count} failing stripes"
+    return outcome
+
+
+def migrate(dev, command):
+    """Returns the outcome and, for OK, the new placement, handles and CRCs."""
+    outcome = Outcome(tiers.ST_OK)
+    try:
+        record = read_record(dev.mem, command.record)
+    except ReadError as error:
+        return Outcome(tiers.ST_DMA_ERROR, note=str(error))
+    outcome.record = record
+    if not record.valid(dev.profiles):
+        outcome.status = tiers.ST_INVALID
+        return outcome
+
+    # verify pass before any allocation
+    erased = command.erase & ((1 << (record.k + record.m)) - 1)
+    try:
+        shards, failed = read_shards(dev.mem, record, erased)
+    except ReadError as error:
+        outcome.status, outcome.note = tiers.ST_DMA_ERROR, str(error)
+        return outcome
+    erased |= failed
+    outcome.erased = erased
+    if popcount(erased) > record.m:
+        outcome.status, outcome.note = tiers.ST_UNRECOVERABLE, f"{popcount(erased)} erasures"
+        return outcome
+
+    policy = dev.policies[record.policy & 0x3F]
+    placement = tiers.place_migrate(policy, dev.profiles, dev.pools, record.length, record.clen,
+                                    dev.clock, record.ctime, record.tier)
+    outcome.placement = placement
+    if placement.status != tiers.ST_OK:
+        outcome.status = placement.status
+        return outcome
+
+    # allocation, rebuild and the new stripes
+    pool = dev.pools[placement.pool]
+    handles = pool.take(dev.mem, placement.k + placement.m)
+    outcome.handles = handles
+    data, rebuilt = rebuild(record, dev.profiles[record.profile].matrix(), erased, shards)
+    bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
+    obj = destripe(record, data)
+    new_shards, crcs = encode(obj, placement.k, placement.m, UNIT_BYTES[placement.unit],
+                              dev.profiles[placement.profile].matrix())
+    new_record = Record(1, placement.profile, placement.k, placement.m, placement.tier,
+                        placement.pool, placement.unit, record.policy, record.length,
+                        record.clen, record.ctime,
+                        handles + [0] * (SHARDS - len(handles)), crcs + [0] * (SHARDS - len(crcs)))
+    write_error = any(shard and dev.mem.error(handle, len(shard), "w")
+                      for handle, shard in zip(handles, new_shards))
+    write_error = write_error or dev.mem.error(command.aux, REC_BYTES, "w")
+    if write_error or bad:
+        outcome.status = tiers.ST_DMA_ERROR if write_error else tiers.ST_DATA_CORRUPT
+        outcome.note = "shard or record write" if write_error else f"rebuilt shard {bad[0]}"
+        for handle, shard in zip(handles, new_shards):
+            dev.expect_unknown(handle, len(shard))
+        pool.give_back(handles)
+        dev.returned.add(placement.pool)
+        return outcome
+    for handle, shard in zip(handles, new_shards):
+        dev.expect_write(handle, shard)
+    dev.expect_write(command.aux, new_record.pack())
+    outcome.crcs = crcs
+    outcome.result = placement.k | placement.m << 8 | erased << 32
     return outcome

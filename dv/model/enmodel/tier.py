@@ -156,3 +156,24 @@ def place(policy, profiles, pools, length, clock, ctime):
     elif pool.available() < profile.k + profile.m:
         result.status = ST_NO_BUFFER
     return result
+
+
+def place_migrate(policy, profiles, pools, length, clen, clock, ctime, old_tier):
+    """Admission of a MIGRATE: UNCHANGED when the tier stays, else the placement of a PUT with
+    the stored clen, rounded for the new stripe, in place of the worst case."""
+    result = place(policy, profiles, pools, length, clock, ctime)
+    if result.status == ST_INVALID:
+        return result
+    if result.tier == old_tier:
+        result.status = ST_UNCHANGED
+        return result
+    pool = pools[result.pool]
+    if clen > max_clen(pool.bufsize, result.k, UNIT_BYTES[result.unit]):
+        result.status = ST_TOO_LARGE
+    elif not pool.enabled or pool.failed:
+        result.status = ST_POOL_ERROR
+    elif pool.available() < result.k + result.m:
+        result.status = ST_NO_BUFFER
+    else:
+        result.status = ST_OK
+    return result

@@ -512,6 +512,155 @@ def perf_get():
     return case
 
 
+# migrate
+SOON = 1
+
+
+def migrate_case(name, text, pools, policies):
+    case = Case(name, text)
+    case.profile(0, 8, 3)
+    case.profile(1, 4, 2)
+    case.profile(2, 12, 4)
+    for index, (buffers, bufsize) in enumerate(pools):
+        case.pool(index, buffers, bufsize)
+    for index, (first, second, threshold) in enumerate(policies):
+        case.policy(index, [first, second, second, second],
+                    thresholds=(0, threshold, NEVER_AGE, NEVER_AGE))
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+    return case
+
+
+NEVER_AGE = (1 << 63) - 1
+
+
+def migrate_degraded():
+    case = migrate_case("migrate_degraded", "degraded MIGRATEs between RS(8,3) and RS(4,2)",
+                        [(8, 1 << 20), (40, 1 << 20), (40, 1 << 20), (60, 1 << 20)],
+                        [((0, 0, 2), (1, 1, 0), SOON), ((0, 1, 1), (2, 0, 2), SOON),
+                         ((0, 0, 2), (1, 1, 0), NEVER_AGE), ((3, 1, 1), (3, 1, 1), NEVER_AGE)])
+    large = gen.gen_2to1(800000, 3900)
+    small = mixed(150000, 3901)
+    same = mixed(70000, 3902)
+    first = case.store(large, 0, 2)
+    second = case.store(small, 1, 1, policy=1)
+    third = case.store(same, 0, 2, policy=2)
+    stored = record_of(case, first)
+    for shard in (1, 6):
+        corrupt_shard(case, stored, shard, 4096 * shard + 11)
+    corrupt_shard(case, record_of(case, second), 5, 99)
+    for index in range(4):
+        case.put(0, mixed(40000 + 9000 * index, 3910 + index), policy=3)
+    targets = [case.migrate(GET_QUEUE, first, len(large)),
+               case.migrate(GET_QUEUE, second, len(small)),
+               case.migrate(GET_QUEUE, third, len(same))]
+    for target, data in zip(targets[:2], (large, small)):
+        case.originals[target] = data
+        case.get(GET_QUEUE, target, len(data), case.destination(len(data), [(3, 100000)]))
+    case.doorbell(0)
+    case.doorbell(GET_QUEUE, 3)
+    case.wait_cq(GET_QUEUE)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+def migrate_too_large():
+    case = migrate_case("migrate_too_large", "incompressible RS(8,3) object into RS(4,2) buffers",
+                        [(16, 1 << 18), (12, 1 << 18), (12, 1 << 18)],
+                        [((0, 0, 2), (1, 1, 2), SOON), ((0, 0, 2), (2, 1, 0), SOON)])
+    data = gen.gen_random(3 << 19, 4000)
+    record = case.store(data, 0, 2)
+    fits = gen.gen_random(200000, 4001)
+    other = case.store(fits, 0, 2, policy=1)
+    case.migrate(GET_QUEUE, record, len(data))
+    target = case.migrate(GET_QUEUE, other, len(fits))
+    case.originals[target] = fits
+    case.get(GET_QUEUE, record, len(data), case.destination(len(data), [(1, 1 << 19)]))
+    case.get(GET_QUEUE, target, len(fits))
+    case.doorbell(GET_QUEUE, 2)
+    case.wait_cq(GET_QUEUE)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+def migrate_shard_error():
+    case = migrate_case("migrate_shard_error", "a new shard write fails after the others",
+                        [(16, 1 << 20), (12, 1 << 20), (12, 1 << 20)],
+                        [((0, 0, 2), (1, 1, 0), SOON), ((0, 0, 2), (2, 1, 0), SOON)])
+    data = gen.gen_2to1(300000, 4100)
+    record = case.store(data, 0, 2)
+    good = gen.gen_2to1(100000, 4101)
+    other = case.store(good, 0, 2, policy=1)
+
+    # the last line of the last parity shard in the first buffers of pool 1
+    ring = case.dev.pools[1].ring
+    handle = case.dev.mem.read_u64(ring + 8 * 5)
+    obj_clen = record_of(case, record).clen
+    last = shard_lengths(obj_clen, 4, 4096)[0]
+    case.error(handle + last - 64, handle + last, "w", 2)
+    case.migrate(GET_QUEUE, record, len(data))
+    target = case.migrate(GET_QUEUE, other, len(good))
+    case.originals[target] = good
+    case.get(GET_QUEUE, record, len(data))
+    case.get(GET_QUEUE, target, len(good))
+    case.doorbell(GET_QUEUE, 2)
+    case.wait_cq(GET_QUEUE)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+def migrate_unrecover():
+    case = migrate_case("migrate_unrecover", "four unrecoverable MIGRATEs into RS(12,4), then PUTs",
+                        [(16, 1 << 20), (40, 1 << 20)],
+                        [((0, 1, 0), (1, 2, 0), SOON), ((1, 2, 0), (1, 2, 0), NEVER_AGE)])
+    records = []
+    for index in range(4):
+        data = mixed(60000 + 5000 * index, 4200 + index)
+        record = case.store(data, 1, 0)
+        stored = record_of(case, record)
+        for shard in (0, 3, 5):
+            corrupt_shard(case, stored, shard, 64 * index + 1)
+        records.append((record, len(data)))
+    for record, length in records:
+        case.migrate(GET_QUEUE, record, length)
+    for index in range(2):
+        data = mixed(80000 + index, 4210 + index)
+        target = case.record()
+        case.put(0, data, policy=1, record=target)
+        case.originals[target] = data
+    case.doorbell(GET_QUEUE)
+    case.wait_cq(GET_QUEUE)
+    case.doorbell(0)
+    return case
+
+
+def migrate_corrupt():
+    case = migrate_case("migrate_corrupt", "a MIGRATE whose rebuilt shard does not match",
+                        [(16, 1 << 20), (12, 1 << 20), (12, 1 << 20)],
+                        [((0, 0, 2), (1, 1, 0), SOON), ((0, 0, 2), (2, 1, 0), SOON)])
+    data = gen.gen_2to1(250000, 4300)
+    record = case.store(data, 0, 2)
+    stored = record_of(case, record)
+    corrupt_shard(case, stored, 2, 500)
+
+    # parity row 0 changed with its CRC, so rebuilding shard 2 from it goes wrong
+    address = stored.handles[8] + 300
+    case.poke(address, bytes([case.dev.mem.read(address, 1)[0] ^ 0x81]))
+    stored.crcs[8] = crc32c(case.dev.mem.read(stored.handles[8], stored.lengths()[8]))
+    case.poke(record, stored.pack())
+    good = gen.gen_2to1(120000, 4301)
+    other = case.store(good, 0, 2, policy=1)
+    case.migrate(GET_QUEUE, record, len(data))
+    target = case.migrate(GET_QUEUE, other, len(good))
+    case.originals[target] = good
+    case.get(GET_QUEUE, target, len(good))
+    case.doorbell(GET_QUEUE, 2)
+    case.wait_cq(GET_QUEUE)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
 CASES = {
     "get_clean": get_clean,
     "get_degraded": get_degraded,
@@ -523,6 +672,11 @@ CASES = {
     "get_mixed": get_mixed,
     "scrub": top_scrub,
     "perf_get": perf_get,
+    "migrate_degraded": migrate_degraded,
+    "migrate_too_large": migrate_too_large,
+    "migrate_shard_error": migrate_shard_error,
+    "migrate_unrecover": migrate_unrecover,
+    "migrate_corrupt": migrate_corrupt,
 }
 
 LARGE = {"perf_get"}
