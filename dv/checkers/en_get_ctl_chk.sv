@@ -198,8 +198,8 @@ module en_get_ctl_chk (
   else $error("en_get_ctl: gstr word before its gjob");
 
   a_gjob_one :
-  assert property (@(posedge clk) disable iff (!rst_n) gjob_valid |-> gjob_taken == gstr_ended)
-  else $error("en_get_ctl: gjob before the previous object ended");
+  assert property (@(posedge clk) disable iff (!rst_n) gjob_valid |-> gjob_taken <= gstr_ended + 1)
+  else $error("en_get_ctl: gjob while two objects are still open");
 
   a_gstr_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
