@@ -273,3 +273,197 @@ get_ctl_perf fails when ``gstr`` carries fewer than 0.85 words per cycle from it
 last word, or when the first ``dec_cmd`` of a job does not arrive while the previous job's object
 is still streaming. It measures 0.880 words per cycle (28.2 compressed bytes per cycle) with every
 next job's first stripe overlapping.
+
+Output part
+-----------
+
+The output part takes a ``gjob`` for every GET that decodes and then that job's compressed object
+on ``gstr``. It parses the block headers, hands compressed blocks to the two decompressors and
+raw blocks to a bypass queue, takes the decoded blocks back in block order, checks each one, and
+writes the object through the destination list. It reports the end of each job on ``gend`` once
+every destination write of the job is done.
+
+================= ==============================================================================
+Module            Contents
+================= ==============================================================================
+en_get_out        job queues for the three sides, order queue, raw queue, status queue
+en_get_out_parse  word cursor, header collection and checks, engine choice, payload realigner
+en_get_out_order  order restore, byte count, block CRC at 32 bytes per cycle, job status
+en_get_out_list   list read command, list beat queue, one entry per cycle
+en_get_out_wr     command cutter, packer, data cursor and realigner, write tracking, ``gend``
+================= ==============================================================================
+
+Parsing and dispatch
+~~~~~~~~~~~~~~~~~~~~
+
+The parser keeps a cursor into the current ``gstr`` word and a count of the object bytes left,
+loaded from clen. A header is collected from one or two words. Block i of a job of n blocks has
+ulen 65536, except the last, whose ulen is len modulo 65536, or 65536 when that is zero. The header
+is checked in two register stages, and the block is corrupt when any of the following holds:
+
+- bits 30:17 of the header are not zero,
+- a raw block's stored length differs from ulen,
+- a compressed block's stored length is 0 or not below ulen,
+- fewer than 8 bytes are left for the header, or the payload runs past clen,
+- the last block's payload does not end exactly at clen, or an earlier block's payload does.
+
+After a corrupt header no further block is dispatched. The rest of the object is dropped up to
+``gstr`` last, and the job is marked DATA_CORRUPT. Because every dispatched payload lies inside
+clen, a decompressor always receives the whole payload it was promised.
+
+A compressed block goes to the first idle decompressor. ``lblk`` is raised from a registered ready
+and held until taken, and the block's order entry is written at the same handshake. The payload
+then passes through an ``en_realign`` of 32-byte beats, which moves its first byte to lane 0, and
+leaves on ``ldin`` of the chosen engine as 32-byte words with a shorter last word. A raw block's
+payload takes the same realigner into the raw queue, and its order entry is written after the
+header check. A small route queue names the destination of each payload in the realigner.
+
+Order and block checks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The order queue holds one entry per block (source, ulen, header CRC) and one end entry per job. Only
+the source named by its head is drained, so ``ldout_ready`` is high for at most one engine, the one
+whose block is the oldest in flight, and the other engine's output waits in its own history. Each
+word taken is counted against ulen and fed to an ``en_crc32c_32p``. One cycle after a block's last
+word, its CRC, its byte count and the engine's error code are compared. A mismatch of any of them,
+or an error code other than OK, marks the job DATA_CORRUPT. The end entry closes the job's bytes in
+the packer and pushes the job's status into the status queue.
+
+Destination list and writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The list is read as one command of 16 x sglcnt bytes at sgl, tagged with the job, with eop. Bytes
+0 to 11 of the four entries of each beat are kept in an 8-beat queue, and one credit is returned
+for each beat when its last entry leaves. Every entry is read, including those after len is
+covered and those of a failed read, which arrive as zero entries and write nothing.
+
+The cutter takes entries in list order, limits each to the bytes the job still needs, and cuts it
+into write commands:
+
+================================ ===============================================
+Address of the next byte         Command length
+================================ ===============================================
+64-byte aligned                  min(bytes left in the entry, 4096)
+not 64-byte aligned              min(bytes left in the entry, 32 - address mod 32)
+================================ ===============================================
+
+A command of up to 32 bytes therefore stays inside one 64-byte line, and a longer one starts on a
+line. After the job's last entry, an end marker carries the short-list flag, which is set when
+the list held fewer than len bytes. A command is issued only when the size queue and the tracking
+queue have room, and its length enters the size queue when en_dma takes it.
+
+The data side packs the object bytes into full 32-byte words with ``en_pack`` and cuts them into
+commands with a word cursor and a second ``en_realign``, so every command's data starts in lane 0.
+A word that holds the end of one command and the start of the next is presented twice. When the
+object has fewer bytes than the commands (after a decompressor error), the missing bytes are
+written as zero so that no command waits for data. Bytes past the last command are dropped up to
+the job's end.
+
+Job end
+~~~~~~~
+
+The tracking queue holds every issued command and the end marker of each job in issue order. A
+command leaves it with its ``wr_done``, and the end marker raises ``gend`` once the job's status
+is in the status queue. The status is the first that applies of:
+
+============== ================================================================================
+Status         Cause
+============== ================================================================================
+DMA_ERROR      the list held fewer than len bytes, a write of the job completed with err, or
+               ``job_err`` of the job is set
+DATA_CORRUPT   a header fault, a decompressor error code, a byte count other than ulen, or a
+               block CRC mismatch
+OK             otherwise
+============== ================================================================================
+
+Queues
+~~~~~~
+
+========== ===== ========= ======================================================================
+Queue      Depth Width     Contents
+========== ===== ========= ======================================================================
+job (x3)   2     84/36/64  ``gjob`` fields for the list reader, the writer and the parser
+route      4     2         destination of each payload in the parser's realigner
+order      8     53        source, ulen, CRC, end and fault flag of each block and job end
+raw        8     263       raw payload words waiting for their turn
+status     4     1         corrupt flag of each finished job
+list beats 8     387       four entries of a list beat, its entry count and eop
+command    4     83        write command or end marker with the short-list flag
+size       4     13        length of each issued command, zero for a job's end
+tracking   32    6         issued commands and end markers
+done       32    1         ``wr_done`` errors waiting for their command to reach the head
+========== ===== ========= ======================================================================
+
+All queues are flop ``en_fifo`` instances. The list beat queue of eight beats matches the eight
+credits of read client 11, which sustain the full write rate when destination entries hold 128
+bytes or more at 120 cycles of memory latency.
+
+Throughput
+~~~~~~~~~~
+
+The parser moves to the next block only after the current payload has been handed over. Both
+decompressors therefore stay busy only when each takes a block's payload well ahead of decoding
+it. With two stand-in decompressors of 16 output bytes per cycle on 2.4:1 data, the unit testbench
+measures 28.2 output bytes per cycle when each takes up to 32 KiB ahead, 21.2 with 16 KiB and
+18.2 with 8 KiB.
+
+Requirements
+~~~~~~~~~~~~
+
+- REQ-GET-100: every ``gjob`` produces one list read command of 16 x sglcnt bytes at sgl on read
+  client 11, tagged with the job and with eop. Every beat is taken and one credit is returned for
+  it.
+- REQ-GET-101: every block header of the object is parsed. The ulen of a block is 65536, except
+  that of the last block, which is len modulo 65536, or 65536 when that is zero.
+- REQ-GET-102: a compressed block is sent to one decompressor as one ``lblk`` with its stored
+  length and ulen, followed by its payload as 32-byte ``ldin`` words with a shorter last word that
+  carries last. A raw block bypasses the decompressors.
+- REQ-GET-103: output is taken only from the engine or raw path whose block is the oldest in
+  flight, and ``ldout_ready`` is never high for another engine.
+- REQ-GET-104: a block whose CRC32C differs from its header, whose byte count differs from ulen,
+  or that ends with a decompressor error code makes the job DATA_CORRUPT.
+- REQ-GET-105: a header with bits 30:17 set, a raw block whose stored length is not ulen, a
+  compressed block whose stored length is 0 or not below ulen, a header or payload past clen, or a
+  last payload that does not end exactly at clen makes the job DATA_CORRUPT, and no block after it
+  is dispatched.
+- REQ-GET-106: a job writes the first min(len, list bytes) bytes of the object through the list in
+  list order, at any byte alignment, and nothing outside the list or past len. A command longer
+  than 32 bytes starts 64-byte aligned and holds at most 4096 bytes, a shorter one stays inside one
+  64-byte line, and its data words start in lane 0.
+- REQ-GET-107: a job whose list holds fewer than len bytes, whose list read or writes fail, or
+  whose ``job_err`` is set ends DMA_ERROR, which takes precedence over DATA_CORRUPT.
+- REQ-GET-108: ``gend`` is sent in job order, and only after every write command of the job has
+  its ``wr_done``.
+- REQ-GET-109: under every fault above, every stream of the job is consumed to its end: ``gstr``
+  up to last, every dispatched block up to its last ``ldout`` word, and the list up to eop, and
+  every write command receives all of its data.
+- REQ-GET-110: with two decompressors of 16 output bytes per cycle that each take up to 32 KiB of
+  payload ahead of decoding, the output part writes at least 24 bytes per cycle on 2:1 data.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench ``dv/unit/en_get/out/tb_en_get_out.sv`` drives en_get_out with objects that the
+generator ``get_out_gen.py`` compresses with the lz4 library and frames with the reference model.
+Two stand-in decompressors in the testbench take the blocks in dispatch order, compare every
+payload word, and return the output and error code that the reference model's block decoder gives,
+at a random rate and never before the payload has ended. Their input buffer is a knob. The list
+and write clients follow the en_dma protocol with a latency and random ready. The testbench
+checks the block descriptors, the engine that drains, every write command's shape, the status
+and order of every ``gend`` and that all of the job's writes were done before it, and at the end
+every destination byte of the jobs that wrote good data and that no byte outside the lists was
+written. The expected status comes from the reference model's object decoder and the list length.
+The bound checker ``dv/checkers/en_get_out_chk.sv`` holds the handshake, one-engine, command
+shape, status code and queue room assertions.
+
+============== =========================================================================
+Test           Scenario
+============== =========================================================================
+get_out_clean  14 objects of 1 byte to 300,000 bytes, compressible, random and mixed
+get_out_small  40 objects of 1 to 3,000 bytes, 50 to 60% ready
+get_out_faults 30 objects with header, CRC, payload, length, extra block, short list and
+               list read faults
+get_out_stall  as get_out_faults with 25 to 35% ready and 150 cycles of latency
+get_out_rate   four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
+               32 KiB input buffer, fails below 24 bytes per cycle
+============== =========================================================================

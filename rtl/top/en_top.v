@@ -67,7 +67,7 @@ module en_top (
   localparam integer CREDIT_W = 8;
   // the verify pass takes every beat as it comes, the decode phases hold 128 beats each
   localparam integer GREC_CREDITS = 8;
-  localparam integer GVER_CREDITS = 136;
+  localparam integer GVER_CREDITS = 160;
   localparam integer GPHA_CREDITS = 128;
   localparam integer GPHB_CREDITS = 128;
   localparam integer GSGL_CREDITS = 8;
