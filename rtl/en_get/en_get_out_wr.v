@@ -55,22 +55,24 @@ module en_get_out_wr #(
   `include "en_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam [1:0] CUT_IDLE = 2'd0;
-  localparam [1:0] CUT_SEG = 2'd1;
-  localparam [1:0] CUT_PIECE = 2'd2;
-  localparam [1:0] CUT_END = 2'd3;
+  localparam [2:0] CUT_IDLE = 3'd0;
+  localparam [2:0] CUT_SEG = 3'd1;
+  localparam [2:0] CUT_SIZE = 3'd2;
+  localparam [2:0] CUT_EMIT = 3'd3;
+  localparam [2:0] CUT_END = 3'd4;
 
   localparam [12:0] PIECE_MAX = 13'd4096;
   localparam integer CMD_W = 1 + 64 + 13 + 4 + 1;
   localparam integer TRACK_W = $clog2(TRACK + 1);
 
   // command cutter
-  reg [1:0] cut_state;
+  reg [2:0] cut_state;
   reg [3:0] cut_job;
   reg [31:0] cut_job_left;
   reg [63:0] cut_addr;
   reg [31:0] cut_seg_left;
   reg cut_seg_last;
+  reg [12:0] cut_take_r;
 
   wire [12:0] cut_cap = cut_addr[5:0] == 6'd0 ? PIECE_MAX : {7'd0, 6'd32 - {1'b0, cut_addr[4:0]}};
   wire cut_cap_fits = cut_seg_left[31:13] != 19'd0 || cut_seg_left[12:0] >= cut_cap;
@@ -111,16 +113,21 @@ module en_get_out_wr #(
           if (seg_valid) begin
             cut_seg_left <= seg_len < cut_job_left ? seg_len : cut_job_left;
             cut_seg_last <= seg_last;
-            cut_state    <= CUT_PIECE;
+            cut_state    <= CUT_SIZE;
           end
         end
 
-        CUT_PIECE: begin
-          if (cut_seg_left == 32'd0) begin
-            cut_state <= cut_seg_last ? CUT_END : CUT_SEG;
-          end else if (cmd_in_ready) begin
-            cut_seg_left <= cut_seg_left - {19'd0, cut_take};
-            cut_job_left <= cut_job_left - {19'd0, cut_take};
+        // the size and the address step take a cycle each to keep the 64-bit add alone
+        CUT_SIZE: begin
+          if (cut_seg_left == 32'd0) cut_state <= cut_seg_last ? CUT_END : CUT_SEG;
+          else cut_state <= CUT_EMIT;
+        end
+
+        CUT_EMIT: begin
+          if (cmd_in_ready) begin
+            cut_seg_left <= cut_seg_left - {19'd0, cut_take_r};
+            cut_job_left <= cut_job_left - {19'd0, cut_take_r};
+            cut_state    <= CUT_SIZE;
           end
         end
 
@@ -133,12 +140,13 @@ module en_get_out_wr #(
 
   always @(posedge clk) begin
     if (cut_state == CUT_SEG) cut_addr <= seg_addr;
-    else if (cut_state == CUT_PIECE && cmd_in_ready) cut_addr <= cut_addr + {51'd0, cut_take};
+    else if (cut_state == CUT_EMIT && cmd_in_ready) cut_addr <= cut_addr + {51'd0, cut_take_r};
+    if (cut_state == CUT_SIZE) cut_take_r <= cut_take;
   end
 
   // a piece, or the job's end with the short-list flag
-  assign cmd_in_valid = (cut_state == CUT_PIECE && cut_seg_left != 32'd0) || cut_state == CUT_END;
-  assign cmd_in_data  = {cut_state == CUT_END, cut_addr, cut_take, cut_job, cut_job_left != 32'd0};
+  assign cmd_in_valid = cut_state == CUT_EMIT || cut_state == CUT_END;
+  assign cmd_in_data = {cut_state == CUT_END, cut_addr, cut_take_r, cut_job, cut_job_left != 32'd0};
 
   en_fifo #(
       .WIDTH(CMD_W),
