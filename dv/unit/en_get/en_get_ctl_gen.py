@@ -76,7 +76,7 @@ def main():
                            "gend_corrupt", "gend_dma"])
         if mode == "scrub":
             kind = "scrub"
-        profile = rng.choice([0, 1, 2, 3, 5, 6, 7])
+        profile = rng.choice([0, 1, 2, 3, 4, 5, 6, 7])
         if mode == "perf":
             kind, profile = "perf", 1
         k, m = PROFILES[profile]
