@@ -144,6 +144,26 @@ module en_get_out (
       .count    (pjob_count)
   );
 
+  // the parser's ready depends on the word's byte count, so the stream enters through a slice
+  wire         str_valid;
+  wire         str_ready;
+  wire [255:0] str_data;
+  wire [  5:0] str_bytes;
+  wire         str_last;
+
+  en_pipe #(
+      .WIDTH(263)
+  ) u_str_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gstr_valid),
+      .in_ready (gstr_ready),
+      .in_data  ({gstr_data, gstr_bytes, gstr_last}),
+      .out_valid(str_valid),
+      .out_ready(str_ready),
+      .out_data ({str_data, str_bytes, str_last})
+  );
+
   // block parsing and dispatch
   wire         raw_in_valid;
   wire         raw_in_ready;
@@ -165,11 +185,11 @@ module en_get_out (
       .pjob_ready(pjob_ready),
       .pjob_len  (pjob_len),
       .pjob_clen (pjob_clen),
-      .gstr_valid(gstr_valid),
-      .gstr_ready(gstr_ready),
-      .gstr_data (gstr_data),
-      .gstr_bytes(gstr_bytes),
-      .gstr_last (gstr_last),
+      .gstr_valid(str_valid),
+      .gstr_ready(str_ready),
+      .gstr_data (str_data),
+      .gstr_bytes(str_bytes),
+      .gstr_last (str_last),
       .lblk_valid(lblk_valid),
       .lblk_ready(lblk_ready),
       .lblk_clen (lblk_clen),
