@@ -388,6 +388,8 @@ module en_get_ctl (
   reg  [19:0] mask_next;
   reg         fin_rs;
   reg  [ 4:0] fin_count;
+  wire [31:0] mask_all = {12'd0, fin_mask};
+  wire [31:0] erase_all = {12'd0, fin_erase};
   wire [ 4:0] fin_k = slot_k[fin_slot][4:0];
   wire [ 2:0] fin_m = slot_m[fin_slot][2:0];
   wire        fin_scrub = slot_scrub[fin_slot];
@@ -454,7 +456,7 @@ module en_get_ctl (
     end
     if (fin_state == F_SURV) begin
       fin_index <= fin_index + 5'd1;
-      if (fin_mask[fin_index] && !fin_erase[fin_index] && fin_taken != fin_k) begin
+      if (mask_all[fin_index] && !erase_all[fin_index] && fin_taken != fin_k) begin
         fin_surv[fin_index] <= 1'b1;
         fin_taken <= fin_taken + 5'd1;
       end

@@ -90,7 +90,8 @@ module en_get_ctl_pha (
   wire [2:0] unit_pages = unit_bytes[14:12];
   wire [4:0] col_max = info_k + {2'd0, info_m} - 5'd1;
   wire walk_data = walk_col < info_k;
-  wire walk_pick = info_check ? 1'b1 : info_surv[walk_col];
+  wire [31:0] surv_all = {12'd0, info_surv};
+  wire walk_pick = info_check ? 1'b1 : surv_all[walk_col];
   wire walk_first = walk_taken == 5'd0;
   wire walk_final = info_check ? walk_col == col_max : walk_taken == info_k - 5'd1;
   // verilator lint_off UNUSEDSIGNAL

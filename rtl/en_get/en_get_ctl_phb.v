@@ -128,7 +128,8 @@ module en_get_ctl_phb (
   wire [18:0] stripe_bytes = {info_k, 14'd0} >> (2'd2 - info_unit);
   wire [2:0] unit_pages = unit_bytes[14:12];
   wire walk_col_last = walk_col == info_k - 5'd1;
-  wire walk_erased = info_erase[walk_col];
+  wire [31:0] erase_all = {12'd0, info_erase};
+  wire walk_erased = erase_all[walk_col];
   // verilator lint_off UNUSEDSIGNAL
   wire [      14:0] rem_len = (!walk_rem[REM_W-1] && walk_rem >= {18'd0, unit_bytes}) ?
                               unit_bytes : (walk_rem[14:0] + 15'd63) & 15'h7FC0;

@@ -87,7 +87,8 @@ module en_get_ctl_ver (
   wire [2:0] unit_pages = unit_bytes[14:12];
   wire [4:0] shard_total = info_k + {2'd0, info_m};
   wire walk_data = walk_shard < info_k;
-  wire walk_skip = info_skip[walk_shard];
+  wire [31:0] skip_all = {12'd0, info_skip};
+  wire walk_skip = skip_all[walk_shard];
 
   wire track_in_ready;
   wire track_out_valid;
