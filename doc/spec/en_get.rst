@@ -288,6 +288,7 @@ Module            Contents
 ================= ==============================================================================
 en_get_out        job queues for the three sides, order queue, raw queue, status queue
 en_get_out_parse  word cursor, header collection and checks, engine choice, payload realigner
+en_get_out_buf    payload buffer of one decompressor, 32 KiB in en_ram_sp
 en_get_out_order  order restore, byte count, block CRC at 32 bytes per cycle, job status
 en_get_out_list   list read command, list beat queue, one entry per cycle
 en_get_out_wr     command cutter, packer, data cursor and realigner, write tracking, ``gend``
@@ -314,7 +315,8 @@ clen, a decompressor always receives the whole payload it was promised.
 A compressed block goes to the first idle decompressor. ``lblk`` is raised from a registered ready
 and held until taken, and the block's order entry is written at the same handshake. The payload
 then passes through an ``en_realign`` of 32-byte beats, which moves its first byte to lane 0, and
-leaves on ``ldin`` of the chosen engine as 32-byte words with a shorter last word. A raw block's
+enters the payload buffer of the chosen engine, from which it leaves on ``ldin`` as 32-byte words
+with a shorter last word. A raw block's
 payload takes the same realigner into the raw queue, and its order entry is written after the
 header check. A small route queue names the destination of each payload in the realigner.
 
@@ -398,14 +400,22 @@ All queues are flop ``en_fifo`` instances. The list beat queue of eight beats ma
 credits of read client 11, which sustain the full write rate when destination entries hold 128
 bytes or more at 120 cycles of memory latency.
 
-Throughput
-~~~~~~~~~~
+Payload buffers
+~~~~~~~~~~~~~~~
 
-The parser moves to the next block only after the current payload has been handed over. Both
-decompressors therefore stay busy only when each takes a block's payload well ahead of decoding
-it. With two stand-in decompressors of 16 output bytes per cycle on 2.4:1 data, the unit testbench
-measures 28.2 output bytes per cycle when each takes up to 32 KiB ahead, 21.2 with 16 KiB and
-18.2 with 8 KiB.
+The parser reaches the next header only after the current payload has been handed over, and a
+decompressor takes its payload only as fast as it decodes. Each engine therefore has a payload
+buffer of 512 rows of 64 bytes (2 x 2 fakeram7_256x256), so the parser can hand over a whole
+compressed block of up to 32 KiB at 32 bytes per cycle and go on to the next block while the
+engine decodes. An engine is idle when it is given a block, so its buffer is empty then and holds
+one block at a time. Two words are joined into a row before they are written. A read fetches one
+row when the output register is empty, and takes the single port before a waiting write, so the
+buffer delivers up to two words in four cycles. The length of the block sets the word count and
+the byte count of the last word.
+
+With two stand-in decompressors of 16 output bytes per cycle and a 512-byte input ring each, the
+unit testbench measures 28.2 output bytes per cycle on 2.4:1 data with the payload buffers. Without
+them it measured 16.2, because only one engine decodes at a time.
 
 Requirements
 ~~~~~~~~~~~~
@@ -437,8 +447,8 @@ Requirements
 - REQ-GET-109: under every fault above, every stream of the job is consumed to its end: ``gstr``
   up to last, every dispatched block up to its last ``ldout`` word, and the list up to eop, and
   every write command receives all of its data.
-- REQ-GET-110: with two decompressors of 16 output bytes per cycle that each take up to 32 KiB of
-  payload ahead of decoding, the output part writes at least 24 bytes per cycle on 2:1 data.
+- REQ-GET-110: with two decompressors of 16 output bytes per cycle, the output part writes at
+  least 24 bytes per cycle on 2:1 data.
 
 Verification
 ~~~~~~~~~~~~
@@ -465,5 +475,5 @@ get_out_faults 30 objects with header, CRC, payload, length, extra block, short 
                list read faults
 get_out_stall  as get_out_faults with 25 to 35% ready and 150 cycles of latency
 get_out_rate   four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
-               32 KiB input buffer, fails below 24 bytes per cycle
+               512-byte input ring, fails below 24 bytes per cycle
 ============== =========================================================================

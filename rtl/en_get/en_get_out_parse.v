@@ -349,16 +349,35 @@ module en_get_out_parse (
       .count    (route_count)
   );
 
-  assign align_out_ready = route_out_valid && (route_out == SRC_ENG0 ? ldin_ready[0] :
-      (route_out == SRC_ENG1 ? ldin_ready[1] : raw_ready));
-
-  assign ldin_valid = {
+  // a block's payload is buffered ahead of its engine, so the parser can reach the next header
+  wire [1:0] buf_in_ready;
+  wire [1:0] buf_in_valid = {
     align_out_valid && route_out_valid && route_out == SRC_ENG1,
     align_out_valid && route_out_valid && route_out == SRC_ENG0
   };
-  assign ldin_data = {align_out_data, align_out_data};
-  assign ldin_bytes = {align_out_bytes, align_out_bytes};
-  assign ldin_last = {align_out_last, align_out_last};
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < 2; engine = engine + 1) begin : g_buf
+      en_get_out_buf u_buf (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .start     (lblk_fire[engine]),
+          .start_clen(lblk_clen_r),
+          .in_valid  (buf_in_valid[engine]),
+          .in_ready  (buf_in_ready[engine]),
+          .in_data   (align_out_data),
+          .out_valid (ldin_valid[engine]),
+          .out_ready (ldin_ready[engine]),
+          .out_data  (ldin_data[engine*256+:256]),
+          .out_bytes (ldin_bytes[engine*6+:6]),
+          .out_last  (ldin_last[engine])
+      );
+    end
+  endgenerate
+
+  assign align_out_ready = route_out_valid && (route_out == SRC_ENG0 ? buf_in_ready[0] :
+      (route_out == SRC_ENG1 ? buf_in_ready[1] : raw_ready));
 
   assign raw_valid = align_out_valid && route_out_valid && route_out == SRC_RAW;
   assign raw_data = align_out_data;
