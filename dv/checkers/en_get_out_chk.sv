@@ -34,7 +34,8 @@ module en_get_out_chk (
     input logic done_room,
     input logic ord_valid,
     input logic ord_end,
-    input logic [1:0] ord_src
+    input logic [1:0] ord_src,
+    input logic [1:0] buf_empty
 );
 
   `include "en_defs.vh"
@@ -96,6 +97,14 @@ module en_get_out_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         ldout_ready[e] |-> ord_valid && !ord_end && ord_src == e[1:0])
     else $error("en_get_out: engine %0d drained while it does not hold the oldest block", e);
+  end
+
+  // an idle engine has taken its whole payload, so its buffer starts every block empty
+  for (genvar e = 0; e < 2; e++) begin : g_buf
+    a_buf_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lblk_valid[e] && lblk_ready[e] |-> buf_empty[e])
+    else $error("en_get_out: payload buffer %0d not empty at a new block", e);
   end
 
   a_one_block :
@@ -167,5 +176,11 @@ bind en_get_out en_get_out_chk u_chk (
     .done_room     (u_wr.done_in_ready),
     .ord_valid     (ord_valid),
     .ord_end       (ord_end),
-    .ord_src       (ord_src)
+    .ord_src       (ord_src),
+    .buf_empty     ({
+      u_parse.g_buf[1].u_buf.held == 0 && !u_parse.g_buf[1].u_buf.wr_pending &&
+          !u_parse.g_buf[1].u_buf.rd_inflight && !u_parse.g_buf[1].u_buf.rd_row_valid,
+      u_parse.g_buf[0].u_buf.held == 0 && !u_parse.g_buf[0].u_buf.wr_pending &&
+          !u_parse.g_buf[0].u_buf.rd_inflight && !u_parse.g_buf[0].u_buf.rd_row_valid
+    })
 );
