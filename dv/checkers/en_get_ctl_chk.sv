@@ -42,6 +42,12 @@ module en_get_ctl_chk (
     input logic [  3:0] slot_job0,
     input logic [  3:0] slot_job1,
     input logic [  1:0] rs_jobs,
+    input logic [  7:0] gprof_busy,
+    input logic         rec_check,
+    input logic [  7:0] rec_profile,
+    input logic [  1:0] slot_busy,
+    input logic         cpl_load,
+    input logic         cpl_slot,
     input logic         madm_valid,
     input logic         mobj_valid,
     input logic [  3:0] rd_cmd_valid,
@@ -223,6 +229,25 @@ module en_get_ctl_chk (
       gcpl_valid |-> gcpl_status inside {8'h00, 8'h01, 8'h05, 8'h06, 8'h07})
   else $error("en_get_ctl: completion status %0d", gcpl_status);
 
+  // profile busy around the record check
+  a_busy_before_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_check && rec_profile < 8'd8 |-> gprof_busy[rec_profile[2:0]] &&
+      $past(
+      gprof_busy[rec_profile[2:0]]
+  ))
+  else $error("en_get_ctl: profile %0d compared before it was busy for two cycles", rec_profile);
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    a_busy_until_cpl :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        slot_busy[s]
+    ) |-> $past(
+        cpl_load && cpl_slot == s
+    ))
+    else $error("en_get_ctl: slot %0d left its profile before completing", s);
+  end
+
   a_no_migrate :
   assert property (@(posedge clk) disable iff (!rst_n) !madm_valid && !mobj_valid)
   else $error("en_get_ctl: migrate stream active");
@@ -277,6 +302,12 @@ bind en_get_ctl en_get_ctl_chk u_chk (
     .slot_job0      (slot_job[0]),
     .slot_job1      (slot_job[1]),
     .rs_jobs        (rs_jobs),
+    .gprof_busy     (gprof_busy),
+    .rec_check      (rec_state == 3'd5),
+    .rec_profile    (slot_profile[rec_slot]),
+    .slot_busy      (slot_busy),
+    .cpl_load       (cpl_load),
+    .cpl_slot       (cpl_slot),
     .madm_valid     (madm_valid),
     .mobj_valid     (mobj_valid),
     .rd_cmd_valid   ({phb_cmd_valid, pha_cmd_valid, ver_cmd_valid, rec_cmd_valid}),

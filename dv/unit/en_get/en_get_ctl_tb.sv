@@ -415,6 +415,7 @@ module en_get_ctl_tb;
 
   // requests
   int busy_job[16];
+  int job_reads[16];
   int next_job = 0;
   int cpl_count = 0;
 
@@ -428,6 +429,9 @@ module en_get_ctl_tb;
       @(posedge clk);
       if (busy_job[j.job] || !chance(rate)) continue;
       busy_job[j.job] = 1;
+      // reads that the job may make: 0 none, 1 record, 2 record and verify, 3 all
+      job_reads[j.job] = j.op == 3 || j.rec[5:0] != 0 ? 0 : cpls[next_job].status == 1 ? 1 :
+          cpls[next_job].status == 6 ? 2 : 3;
       cpl_wait[j.job].push_back(cpls[next_job]);
       gend_of_job[j.job] = j.gend_status;
       job_err[j.job] <= 1'b0;
@@ -469,6 +473,10 @@ module en_get_ctl_tb;
       end else begin
         if (credit[c]) credit_left[c]++;
         if (cmd_valid[c] && cmd_ready[c]) begin
+          if ((c == 0 ? 1 : c == 1 ? 2 : 3) > job_reads[cmd_job[c]]) begin
+            $error("client %0d read for job %0d, which must not read there", c, cmd_job[c]);
+            errors++;
+          end
           int beats;
           if (cmd_addr[c][5:0] != 0 || cmd_len[c][5:0] != 0 || cmd_len[c] == 0) begin
             $error("client %0d command at %h of %0d bytes is not whole beats", c, cmd_addr[c],
