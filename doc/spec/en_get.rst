@@ -408,10 +408,10 @@ decompressor takes its payload only as fast as it decodes. Each engine therefore
 buffer of 512 rows of 64 bytes (2 x 2 fakeram7_256x256), so the parser can hand over a whole
 compressed block of up to 32 KiB at 32 bytes per cycle and go on to the next block while the
 engine decodes. An engine is idle when it is given a block, so its buffer is empty then and holds
-one block at a time. Two words are joined into a row before they are written. A read fetches one
-row when the output register is empty, and takes the single port before a waiting write, so the
-buffer delivers up to two words in four cycles. The length of the block sets the word count and
-the byte count of the last word.
+one block at a time. Two words are joined into a row before they are written. Reads run ahead into
+two output rows and take the single port before a waiting write, so the buffer takes and delivers
+a word per cycle. The length of the block sets the word count and the byte count of the last
+word.
 
 With two stand-in decompressors of 16 output bytes per cycle and a 512-byte input ring each, the
 unit testbench measures 28.2 output bytes per cycle on 2.4:1 data with the payload buffers. Without

@@ -179,8 +179,8 @@ bind en_get_out en_get_out_chk u_chk (
     .ord_src       (ord_src),
     .buf_empty     ({
       u_parse.g_buf[1].u_buf.held == 0 && !u_parse.g_buf[1].u_buf.wr_pending &&
-          !u_parse.g_buf[1].u_buf.rd_inflight && !u_parse.g_buf[1].u_buf.rd_row_valid,
+          !u_parse.g_buf[1].u_buf.rd_inflight && u_parse.g_buf[1].u_buf.rd_rows == 0,
       u_parse.g_buf[0].u_buf.held == 0 && !u_parse.g_buf[0].u_buf.wr_pending &&
-          !u_parse.g_buf[0].u_buf.rd_inflight && !u_parse.g_buf[0].u_buf.rd_row_valid
+          !u_parse.g_buf[0].u_buf.rd_inflight && u_parse.g_buf[0].u_buf.rd_rows == 0
     })
 );
