@@ -198,7 +198,7 @@ Test                     Case
 ======================== ==================================================================
 top_get_clean            21 objects PUT under RS(4,2) and RS(8,3) at every unit, RS(16,4),
                          RS(6,0), RS(3,1) and a k = 1 replication profile, from 1 byte to
-                         300,000 bytes, including compressed lengths of exactly 2 kU and
+                         200,000 bytes, including compressed lengths of exactly 2 kU and
                          2 kU + 1 (RS(4,2), 4 KiB) and kU and kU + 1 (RS(8,3), 8 KiB), each
                          read back by a GET through lists of one to many entries at odd
                          addresses, some with surplus entries

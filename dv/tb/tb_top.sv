@@ -1170,6 +1170,19 @@ module tb_top;
       $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (target %0d)", bytes,
                last_cq - first_doorbell, rate, PERF_TARGET);
       if (rate < PERF_TARGET) fail("throughput below target");
+
+      // rate after the first completion, without the pipeline fill
+      if (cq_count > 1 && cq_expect.size() > 1) begin
+        longint first_cq;
+        longint rest;
+        first_cq = -1;
+        for (int q = 0; q < QUEUES; q++)
+        if (cq_time[q].size() > 0 && (first_cq < 0 || cq_time[q][0] < first_cq))
+          first_cq = cq_time[q][0];
+        rest = bytes - longint'(cq_expect[0].data[223:192]);
+        $display("perf: %0d bytes after the first completion in %0d cycles, %.2f bytes per cycle",
+                 rest, last_cq - first_cq, real'(rest) / real'(last_cq - first_cq));
+      end
     end
 
     $display("finished at cycle %0d", cycle);

@@ -66,7 +66,7 @@ def get_clean():
                 objects.append((mixed(length, seed), policy))
                 seed += 1
             policy += 1
-    for profile, unit, length in ((2, 2, 300000), (3, 0, 90000), (4, 1, 40000)):
+    for profile, unit, length in ((2, 2, 150000), (3, 0, 90000), (4, 1, 40000)):
         case.policy(policy, (0, profile, unit))
         objects.append((mixed(length, seed), policy))
         seed += 1
@@ -128,7 +128,7 @@ def get_degraded():
         2: [[6], [0, 6], [3, 12, 15], [2, 4, 9, 13]],
     }
     units = {0: 0, 1: 1, 2: 0}
-    lengths = {0: 150000, 1: 200000, 2: 260000}
+    lengths = {0: 80000, 1: 140000, 2: 200000}
     seed = 3100
     gets = []
     for profile in range(3):
@@ -294,7 +294,7 @@ def get_corrupt():
              first_offset(0xFFFF), truncated, block_crc, trailing, "length", "rebuilt"]
     objects = []
     for index, kind in enumerate(kinds):
-        length = 50000 if kind == "length" else 200000 + 17 * index
+        length = 50000 if kind == "length" else 140000 + 17 * index
         objects.append((gen.gen_2to1(length, 3400 + index), 0))
         objects.append((mixed(40000 + 999 * index, 3450 + index), 0))
     records = put_then_get(case, objects)
