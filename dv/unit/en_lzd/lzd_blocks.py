@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Write the blocks of one en_lzd test case with their expected output and status."""
-# covers: REQ-LZD-002 REQ-LZD-003
+# covers: REQ-LZD-002 REQ-LZD-003 REQ-LZD-011 REQ-LZD-017 REQ-LZD-018
 import argparse
 import os
 import random
@@ -282,7 +282,7 @@ def case_offsets(rnd):
     return blocks
 
 
-def short_block(rnd, size, near):
+def short_block(rnd, size, near, longer=8):
     # runs of minimum-length sequences: 0 or 1 literal and a 4-byte match
     writer = Writer(rnd)
     writer.literals(64)
@@ -295,7 +295,8 @@ def short_block(rnd, size, near):
             offset = rnd.randrange(9, 65)
         else:
             offset = rnd.randrange(1, writer.produced() + 1)
-        writer.match(min(offset, writer.produced()), 4 if rnd.randrange(8) else rnd.randrange(5, 9))
+        length = 4 if longer == 0 or rnd.randrange(longer) else rnd.randrange(5, 9)
+        writer.match(min(offset, writer.produced()), length)
     writer.literals(16)
     return good(*writer.finish())
 
@@ -316,7 +317,7 @@ def case_short(rnd):
 
 
 def case_pairs(rnd):
-    blocks = [short_block(rnd, BLOCK, near) for near in (60, 30, 0)]
+    blocks = [short_block(rnd, BLOCK, near, longer=0) for near in (60, 30, 0)]
     writer = Writer(rnd)
     writer.literals(8)
     while writer.produced() < BLOCK - 40:
@@ -344,6 +345,40 @@ def case_far(rnd):
             writer.match(offset, rnd.choice([4, 5, 15, 16, 17, 31, 32, 33, 64, rnd.randrange(4, 300)]))
         writer.literals(BLOCK - writer.produced() if rnd.randrange(2) else 16)
         blocks.append(good(*writer.finish()))
+
+    # the largest offsets a 64 KiB block can hold, with and without the library's end rules
+    for offset, tail in ((BLOCK - 12, 8), (BLOCK - 4, 0)):
+        writer = Writer(rnd)
+        writer.literals(300)
+        while writer.produced() < offset - 300:
+            writer.literals(rnd.randrange(0, 8))
+            writer.match(rnd.randrange(1, writer.produced() + 1), rnd.randrange(4, 200))
+        writer.literals(offset - writer.produced())
+        writer.match(offset, 4)
+        writer.literals(tail)
+        blocks.append((relaxed if tail == 0 else good)(*writer.finish()))
+    return blocks
+
+
+def case_span(rnd):
+    # each match takes the largest offset not yet used that reaches the output start
+    import bisect
+    free = list(range(1, BLOCK - 3))
+    blocks = []
+    for _ in range(10):
+        writer = Writer(rnd)
+        writer.literals(rnd.randrange(1, 64))
+        while writer.produced() < BLOCK - 17 and free:
+            writer.literals(rnd.randrange(2))
+            place = bisect.bisect_right(free, writer.produced()) - 1
+            if place < 0:
+                offset = rnd.randrange(1, writer.produced() + 1)
+            else:
+                offset = free.pop(place)
+            writer.match(offset, 4)
+        writer.literals(BLOCK - writer.produced())
+        blocks.append(good(*writer.finish()))
+    print("offsets 1 to %d used, %d above left out" % (free[0] - 1 if free else BLOCK - 4, len(free)))
     return blocks
 
 
@@ -440,6 +475,36 @@ def malformed(rnd):
         cases.append(bad(payload, o + 1, OUTPUT_SHORT))
         cases.append(bad(payload, BLOCK, OUTPUT_SHORT))
 
+    # faults right behind minimum-length sequences, where a pair would be taken
+    for literals in (0, 1):
+        for run in (1, 2, 3, 8):
+            writer = Writer(rnd)
+            writer.literals(16)
+            for _ in range(run):
+                writer.literals(rnd.randrange(2))
+                writer.match(rnd.randrange(1, 9), 4)
+            writer.literals(literals)
+            o = writer.produced()
+            writer.token(literals, 4)
+            base = bytes(writer.payload)
+            tail = b"\x50" + rnd.randbytes(5)
+            cases.append(bad(base + b"\x00\x00" + tail, o + 9, OFFSET_ZERO))
+            cases.append(bad(base + bytes(((o + 1) & 0xFF, (o + 1) >> 8)) + tail, o + 9, OFFSET_FAR))
+            cases.append(bad(base + b"\x01\x00" + tail, o + 3, OUTPUT_LONG))
+            cases.append(bad(base + b"\x01", o + 9, INPUT_SHORT))
+            cases.append(bad(base + b"\x01\x00", o + 9, INPUT_SHORT))
+            cases.append(bad(base[:-literals - 1] if literals else base[:-1], o + 9, INPUT_SHORT))
+            if literals:
+                cases.append(bad(base[:-1], o + 9, INPUT_SHORT))
+                cases.append(bad(base, o - 1, OUTPUT_LONG))
+            cases.append(bad(base + b"\x01\x00\x10", o + 9, INPUT_SHORT))
+
+    # one-byte payloads
+    cases.append(bad(b"\x00", 1, OUTPUT_SHORT))
+    cases.append(bad(b"\xf0", 1, INPUT_SHORT))
+    cases.append(bad(b"\x40", 4, INPUT_SHORT))
+    cases.append(bad(b"\x10", 1, INPUT_SHORT))
+
     # length fields that overflow 17 bits
     cases.append(bad(b"\xf0" + b"\xff" * 600 + b"\x05" + rnd.randbytes(100), BLOCK, OUTPUT_LONG))
     cases.append(bad(b"\x4f" + rnd.randbytes(4) + b"\x01\x00" + b"\xff" * 600 + b"\x05" + b"\x50"
@@ -460,9 +525,15 @@ def malformed(rnd):
 
 def case_errors(rnd):
     blocks = []
-    for case in malformed(rnd):
+    cases = malformed(rnd)
+    for case in cases:
         blocks.append(case)
         blocks.append(filler(rnd))
+
+    # malformed blocks back to back
+    for case in rnd.sample(cases, 12):
+        blocks.append(case)
+    blocks.append(filler(rnd))
     return blocks
 
 
@@ -514,6 +585,15 @@ def case_reset(rnd):
     block = bad(base + b"\x00\x00\x00", writer.produced() + 20, OFFSET_ZERO)
     block["abort"] = 100
     blocks += [block, filler(rnd)]
+
+    # resets at random points, always before the block can have ended
+    for case in rnd.sample(malformed(rnd), 10) + [filler(rnd) for _ in range(20)]:
+        words = len(case["payload"]) // 32
+        if case["err"] == OK:
+            words = max(words, case["ulen"] // 32)
+        if words >= 4:
+            case["abort"] = rnd.randrange(0, words - 2)
+        blocks += [case, filler(rnd)]
     return blocks
 
 
@@ -522,7 +602,7 @@ def case_rate(rnd):
 
 
 CASES = dict(corpus=case_corpus, sizes=case_sizes, lengths=case_lengths, offsets=case_offsets,
-             short=case_short, pairs=case_pairs, far=case_far, errors=case_errors, fuzz=case_fuzz, hold=case_hold, reset=case_reset,
+             short=case_short, pairs=case_pairs, far=case_far, span=case_span, errors=case_errors, fuzz=case_fuzz, hold=case_hold, reset=case_reset,
              rate=case_rate)
 
 

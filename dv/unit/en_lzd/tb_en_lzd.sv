@@ -1,4 +1,5 @@
-// covers: REQ-LZD-001 REQ-LZD-003 REQ-LZD-004
+// covers: REQ-LZD-001 REQ-LZD-003 REQ-LZD-004 REQ-LZD-010 REQ-LZD-011 REQ-LZD-012 REQ-LZD-013
+// covers: REQ-LZD-014 REQ-LZD-015 REQ-LZD-016 REQ-LZD-019 REQ-LZD-020 REQ-LZD-021
 
 module tb_en_lzd;
 
@@ -7,6 +8,7 @@ module tb_en_lzd;
   localparam integer WORD_BYTES = 32;
   localparam integer RESET_CYCLES = 3;
   localparam integer MAX_MESSAGES = 30;
+  localparam integer OUT_BITS = 256 + 6 + 1 + 3;
 
   logic         clk;
   logic         rst_n;
@@ -47,7 +49,7 @@ module tb_en_lzd;
   );
 
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #2 clk = ~clk;
 
   // blocks
   int             block_count;
@@ -74,6 +76,7 @@ module tb_en_lzd;
   real            min_seq_rate;
   int             max_bubbles;
   int             burst;
+  bit             overlap;
 
   task automatic load_vectors();
     int fd;
@@ -125,9 +128,11 @@ module tb_en_lzd;
   longint last_cycle   [];
   longint release_cycle[];
   longint first_cycle  [];
+  longint in_end_cycle [];
   int     words_taken  [];
   int     in_taken     [];
   bit     mismatch     [];
+  bit     last_offered [];
   int     aborts_due;
   int     aborts_done;
   bit     done;
@@ -147,7 +152,7 @@ module tb_en_lzd;
   bit held_valid;
   bit burst_ready;
   int burst_left;
-  logic [265:0] held_word;
+  logic [OUT_BITS-1:0] held_word;
 
   function automatic logic [255:0] byte_mask(int count);
     logic [255:0] mask;
@@ -216,11 +221,10 @@ module tb_en_lzd;
         fail($sformatf("block %0d: status %0d, expected %0d", b, ldout_err, status[b]));
       if (status[b] == EN_LZD_OK && out_pos != ulen[b])
         fail($sformatf("block %0d: %0d bytes, expected %0d", b, out_pos, ulen[b]));
+      if (status[b] == EN_LZD_OK && count == 0)
+        fail($sformatf("block %0d: last word of a good block carries no bytes", b));
       if (status[b] != EN_LZD_OK && count != 0)
         fail($sformatf("block %0d: failed block ends with %0d bytes", b, count));
-      if (in_taken[b] != in_count[b])
-        fail($sformatf(
-             "block %0d: ended with %0d of %0d payload words taken", b, in_taken[b], in_count[b]));
       if (abort_at[b] >= 0)
         fail($sformatf("block %0d: ended before its reset at cycle %0d", b, abort_at[b]));
       last_cycle[b] = cycle;
@@ -304,8 +308,21 @@ module tb_en_lzd;
       b = word_block[in_ptr];
       if (b >= lblk_index) fail($sformatf("block %0d: payload taken before its lblk", b));
       in_taken[b]++;
+      if (in_taken[b] == in_count[b]) in_end_cycle[b] = cycle;
       in_ptr++;
       progress = cycle;
+    end
+
+    // payload complete before the last word
+    if (rst_n && ldout_valid && ldout_last && out_index < block_count && !last_offered[out_index]) begin
+      last_offered[out_index] = 1'b1;
+      if (in_taken[out_index] != in_count[out_index])
+        fail($sformatf(
+             "block %0d: last word offered with %0d of %0d payload words taken",
+             out_index,
+             in_taken[out_index],
+             in_count[out_index]
+             ));
     end
 
     // block in
@@ -352,6 +369,8 @@ module tb_en_lzd;
       burst_left  = $urandom_range(burst, 1);
     end
     burst_left--;
+
+    // end of the hold, by which the payload must be in
     if (out_index < lblk_index && out_index < block_count && hold > 0 &&
         cycle - lblk_cycle[out_index] == hold) begin
       release_cycle[out_index] = cycle;
@@ -386,6 +405,8 @@ module tb_en_lzd;
       seq_rate = real'(seq_count[b]) / real'(span);
       if (status[b] == EN_LZD_OK && rate < lowest) lowest = rate;
       if (status[b] == EN_LZD_OK && seq_rate < lowest_seq) lowest_seq = seq_rate;
+      if (overlap && status[b] == EN_LZD_OK && ulen[b] >= 4096 && first_cycle[b] >= in_end_cycle[b])
+        fail($sformatf("block %0d: first word taken after the whole payload", b));
       if (hold > 0 && release_cycle[b] != 0) begin
         bubbles = (last_cycle[b] - first_cycle[b] + 1) - words_taken[b];
         if (bubbles > most_bubbles) most_bubbles = bubbles;
@@ -427,14 +448,17 @@ module tb_en_lzd;
     if (!$value$plusargs("min_seq_rate=%f", min_seq_rate)) min_seq_rate = 0.0;
     if (!$value$plusargs("max_bubbles=%d", max_bubbles)) max_bubbles = -1;
     if (!$value$plusargs("burst=%d", burst)) burst = 0;
+    overlap = $test$plusargs("overlap");
     load_vectors();
     lblk_cycle    = new[block_count];
     last_cycle    = new[block_count];
     release_cycle = new[block_count];
     first_cycle   = new[block_count];
+    in_end_cycle  = new[block_count];
     words_taken   = new[block_count];
     in_taken      = new[block_count];
     mismatch      = new[block_count];
+    last_offered  = new[block_count];
     aborts_due    = 0;
     for (int b = 0; b < block_count; b++) if (abort_at[b] >= 0) aborts_due++;
     aborts_done = 0;
@@ -458,12 +482,15 @@ module tb_en_lzd;
     ldout_ready = 1'b0;
 
     // the first block is offered during reset, so it is there in the first cycle after it
-    rst_n       = 1'b0;
+    rst_n       = 1'b1;
     reset_left  = 5;
     lblk_valid  = 1'b1;
     lblk_clen   = 17'(clen[0]);
     lblk_ulen   = 17'(ulen[0]);
     ldin_valid  = 1'b0;
+
+    // reset falls after time zero, so that a two-state simulator also sees its edge
+    #1 rst_n = 1'b0;
 
     wait (done);
     repeat (20) @(posedge clk);
