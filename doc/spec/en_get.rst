@@ -94,8 +94,9 @@ A failed check completes INVALID and the job makes no other memory access. An er
 Verify pass
 ~~~~~~~~~~~
 
-The verify walker takes the shards in index order and skips those named in the erase mask (none
-for SCRUB). For each shard it issues one read command per unit, stripe by stripe, at the handle
+The verify walker takes the shards in index order and skips those named in the erase mask. A SCRUB
+of a profile without parity runs the verify pass over every shard, and a SCRUB with parity skips it
+and takes its shard CRCs in phase A instead. For each shard it issues one read command per unit, stripe by stripe, at the handle
 plus s * U. Unit lengths follow the shard layout of the interface document. With rem the bytes of
 the object from the unit's first byte on, a unit holds U bytes when rem >= U, ceil64(rem) bytes
 when 0 < rem < U, and nothing otherwise. Parity units take the length of data unit 0 of their
@@ -135,6 +136,12 @@ zero beyond it. ``last`` marks the final word of the final column. Beats wait in
 The phase A walker runs ahead of phase B by as many stripes as en_rs accepts, so the next stripe
 fills the free bank while the current one drains, within a job and across jobs.
 
+In a check job every column word that holds unit bytes also enters the CRC32C register of its
+shard, through one en_crc32c_32p and 20 registers. When the job's last column has left, the
+emitter pauses for 22 cycles, compares every register with the record and reports the failing
+shards to the slot. Shards that are empty or unused keep the initial value, which matches the
+record's 0.
+
 Decode phase B
 ~~~~~~~~~~~~~~
 
@@ -163,14 +170,15 @@ A SCRUB has no ``gjob``. Phase B pushes one check entry per stripe, and the emit
 ``dec_chk`` result for each. A stripe with a non-zero ``bad`` is counted, and while the count before
 it is below auxlen a 16-byte report entry (stripe index, bad rows, zero) is written at
 aux + 16 * n on write client 4. The job ends when every report write has its ``rpt_done``, and a
-``rpt_done_err`` makes it DMA_ERROR. The per-shard CRC mask is the set of shards that failed the
-verify pass, which for SCRUB reads every shard.
+``rpt_done_err`` makes it DMA_ERROR. The per-shard CRC mask comes from phase A, or from the verify
+pass for a profile without parity. A SCRUB therefore reads every unit once.
 
 Completion
 ~~~~~~~~~~
 
 A slot is ready to complete when it ended early (INVALID, DMA_ERROR, UNRECOVERABLE), when a SCRUB
-has finished phase B, or when a GET has finished phase B and received ``gend``. The ready slot is
+has finished phase B and has its CRC mask, or when a GET has finished phase B and received
+``gend``. The ready slot is
 loaded into the ``gcpl`` output register and freed in the same cycle. The status is the first that
 applies of:
 
@@ -214,9 +222,9 @@ Requirements
   opcodes complete INVALID with no memory access.
 - REQ-GET-041: the record's profile bit of ``gprof_busy`` is set at least two cycles before the
   profile configuration is compared and stays set until the completion is loaded.
-- REQ-GET-042: the verify pass reads every shard not named in the erase mask (every shard for
-  SCRUB) in commands of whole units, and compares the CRC32C of exactly the shard's length with
-  the record. E is the named shards below k + m and the failed shards.
+- REQ-GET-042: the verify pass of a GET reads every shard not named in the erase mask in commands
+  of whole units, and compares the CRC32C of exactly the shard's length with the record. E is the
+  named shards below k + m and the failed shards.
 - REQ-GET-043: a GET with more than m shards in E completes UNRECOVERABLE with no ``gjob``, no
   decode read and no ``dec_cmd``.
 - REQ-GET-044: a GET sends ``gjob`` and then exactly clen bytes on ``gstr`` in object order, full
@@ -233,9 +241,10 @@ Requirements
 - REQ-GET-048: ``dec_busy`` is high from before the first ``dec_cmd`` of a job that uses en_rs
   until its last ``dec_par`` or ``dec_chk`` transfer, and a job's first ``dec_cmd`` is sent only
   after ``enc_borrow`` was seen low with ``dec_busy`` high.
-- REQ-GET-049: a SCRUB sends every stripe as a check with all k + m columns, writes a report
-  entry for each failing stripe while fewer than auxlen entries were written, and completes with
-  the count, the overflow flag and the CRC mask.
+- REQ-GET-049: a SCRUB reads every unit once, sends every stripe as a check with all k + m
+  columns, writes a report entry for each failing stripe while fewer than auxlen entries were
+  written, and completes with the count, the overflow flag and the mask of shards whose CRC32C
+  differs from the record.
 - REQ-GET-050: the completion status is the first of INVALID, DMA_ERROR, UNRECOVERABLE,
   DATA_CORRUPT and OK that applies, and the completion fields are those of the record.
 - REQ-GET-051: a GET that decodes completes only after its ``gend`` and after phase B has checked

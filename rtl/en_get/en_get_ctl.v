@@ -249,28 +249,29 @@ module en_get_ctl (
   reg     [SLOTS-1:0] slot_decoded;
   reg     [SLOTS-1:0] slot_gend;
   reg     [SLOTS-1:0] slot_bdone;
+  reg     [SLOTS-1:0] slot_mask_wait;
   reg     [SLOTS-1:0] slot_rec_ok;
-  reg     [      3:0] slot_job     [0:SLOTS-1];
-  reg     [     63:0] slot_sgl     [0:SLOTS-1];
-  reg     [     15:0] slot_sglcnt  [0:SLOTS-1];
-  reg     [     19:0] slot_named   [0:SLOTS-1];
-  reg     [     63:0] slot_aux     [0:SLOTS-1];
-  reg     [     31:0] slot_auxlen  [0:SLOTS-1];
-  reg     [      7:0] slot_version [0:SLOTS-1];
-  reg     [      7:0] slot_profile [0:SLOTS-1];
-  reg     [      7:0] slot_k       [0:SLOTS-1];
-  reg     [      7:0] slot_m       [0:SLOTS-1];
-  reg     [      7:0] slot_tier    [0:SLOTS-1];
-  reg     [      7:0] slot_pool    [0:SLOTS-1];
-  reg     [      7:0] slot_unit    [0:SLOTS-1];
-  reg     [     63:0] slot_len     [0:SLOTS-1];
-  reg     [     63:0] slot_clen    [0:SLOTS-1];
-  reg     [     19:0] slot_erase   [0:SLOTS-1];
-  reg     [     19:0] slot_surv    [0:SLOTS-1];
-  reg     [     19:0] slot_fail    [0:SLOTS-1];
-  reg     [     31:0] slot_count   [0:SLOTS-1];
-  reg     [     63:0] slot_handle  [0:HDL_N-1];
-  reg     [     31:0] slot_crc     [0:HDL_N-1];
+  reg     [      3:0] slot_job       [0:SLOTS-1];
+  reg     [     63:0] slot_sgl       [0:SLOTS-1];
+  reg     [     15:0] slot_sglcnt    [0:SLOTS-1];
+  reg     [     19:0] slot_named     [0:SLOTS-1];
+  reg     [     63:0] slot_aux       [0:SLOTS-1];
+  reg     [     31:0] slot_auxlen    [0:SLOTS-1];
+  reg     [      7:0] slot_version   [0:SLOTS-1];
+  reg     [      7:0] slot_profile   [0:SLOTS-1];
+  reg     [      7:0] slot_k         [0:SLOTS-1];
+  reg     [      7:0] slot_m         [0:SLOTS-1];
+  reg     [      7:0] slot_tier      [0:SLOTS-1];
+  reg     [      7:0] slot_pool      [0:SLOTS-1];
+  reg     [      7:0] slot_unit      [0:SLOTS-1];
+  reg     [     63:0] slot_len       [0:SLOTS-1];
+  reg     [     63:0] slot_clen      [0:SLOTS-1];
+  reg     [     19:0] slot_erase     [0:SLOTS-1];
+  reg     [     19:0] slot_surv      [0:SLOTS-1];
+  reg     [     19:0] slot_fail      [0:SLOTS-1];
+  reg     [     31:0] slot_count     [0:SLOTS-1];
+  reg     [     63:0] slot_handle    [0:HDL_N-1];
+  reg     [     31:0] slot_crc       [0:HDL_N-1];
 
   // handle and crc tables are indexed by {slot, shard}, so a lookup is a plain multiplexer
   function [5:0] shard_index;
@@ -322,6 +323,9 @@ module en_get_ctl (
                            {3'd0, rc_cfg_k} != rc_k || {5'd0, rc_cfg_m} != rc_m;
   wire rc_dma = slot_dma[rec_slot] || job_err[slot_job[rec_slot]];
 
+  // a scrub with parity takes its shard crcs in phase a, so it needs no verify pass
+  wire rec_bypass = slot_scrub[rec_slot] && slot_m[rec_slot] != 8'd0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_state <= R_IDLE;
@@ -351,7 +355,9 @@ module en_get_ctl (
         R_WAIT:  rec_state <= R_CHECK;
         R_CHECK: rec_state <= rc_dma || rc_invalid ? R_IDLE : R_PUSH;
         R_PUSH: begin
-          if (ver_start_ready && fin_state == F_IDLE) rec_state <= R_IDLE;
+          if (fin_state == F_IDLE && (rec_bypass ? !ver_done_valid : ver_start_ready)) begin
+            rec_state <= R_IDLE;
+          end
         end
         default: rec_state <= R_IDLE;
       endcase
@@ -370,6 +376,13 @@ module en_get_ctl (
   end
 
   assign rec_credit = rec_credit_r;
+
+  // shard crcs of check jobs
+  wire        pha_crc_slot;
+  wire [ 4:0] pha_crc_shard;
+  wire        pha_mask_valid;
+  wire        pha_mask_slot;
+  wire [19:0] pha_mask_fail;
 
   // verify result
   wire        ver_done_valid;
@@ -417,6 +430,9 @@ module en_get_ctl (
           if (ver_done_valid) begin
             fin_slot  <= ver_slot;
             fin_state <= F_MASK;
+          end else if (rec_state == R_PUSH && rec_bypass) begin
+            fin_slot  <= rec_slot;
+            fin_state <= F_MASK;
           end
         end
         F_MASK:  fin_state <= F_EVAL;
@@ -439,9 +455,9 @@ module en_get_ctl (
   end
 
   always @(posedge clk) begin
-    if (fin_state == F_IDLE && ver_done_valid) begin
-      fin_fail <= ver_done_fail;
-      fin_err  <= ver_done_err;
+    if (fin_state == F_IDLE) begin
+      fin_fail <= ver_done_valid ? ver_done_fail : 20'd0;
+      fin_err  <= ver_done_valid && ver_done_err;
     end
     if (fin_state == F_MASK) begin
       fin_mask  <= mask_next;
@@ -539,7 +555,8 @@ module en_get_ctl (
   reg [31:0] cpl_len;
   reg [63:0] cpl_result;
 
-  wire [SLOTS-1:0] slot_done = slot_used & (slot_ready | slot_decoded & slot_bdone & (slot_scrub | slot_gend));
+  wire [SLOTS-1:0] slot_done = slot_used & (slot_ready | slot_decoded & slot_bdone &
+      (slot_scrub & ~slot_mask_wait | ~slot_scrub & slot_gend));
   wire cpl_load = slot_done != {SLOTS{1'b0}} && (!cpl_valid || gcpl_ready);
   wire cpl_slot = !slot_done[0];
   wire cs_dma = slot_dma[cpl_slot] || job_err[slot_job[cpl_slot]];
@@ -606,19 +623,20 @@ module en_get_ctl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_used    <= {SLOTS{1'b0}};
-      slot_busy    <= {SLOTS{1'b0}};
-      slot_ready   <= {SLOTS{1'b0}};
-      slot_scrub   <= {SLOTS{1'b0}};
-      slot_invalid <= {SLOTS{1'b0}};
-      slot_dma     <= {SLOTS{1'b0}};
-      slot_unrec   <= {SLOTS{1'b0}};
-      slot_corrupt <= {SLOTS{1'b0}};
-      slot_rs      <= {SLOTS{1'b0}};
-      slot_decoded <= {SLOTS{1'b0}};
-      slot_gend    <= {SLOTS{1'b0}};
-      slot_bdone   <= {SLOTS{1'b0}};
-      slot_rec_ok  <= {SLOTS{1'b0}};
+      slot_used      <= {SLOTS{1'b0}};
+      slot_busy      <= {SLOTS{1'b0}};
+      slot_ready     <= {SLOTS{1'b0}};
+      slot_scrub     <= {SLOTS{1'b0}};
+      slot_invalid   <= {SLOTS{1'b0}};
+      slot_dma       <= {SLOTS{1'b0}};
+      slot_unrec     <= {SLOTS{1'b0}};
+      slot_corrupt   <= {SLOTS{1'b0}};
+      slot_rs        <= {SLOTS{1'b0}};
+      slot_decoded   <= {SLOTS{1'b0}};
+      slot_gend      <= {SLOTS{1'b0}};
+      slot_bdone     <= {SLOTS{1'b0}};
+      slot_mask_wait <= {SLOTS{1'b0}};
+      slot_rec_ok    <= {SLOTS{1'b0}};
     end else begin
       if (cpl_load) begin
         slot_used[cpl_slot]  <= 1'b0;
@@ -626,19 +644,20 @@ module en_get_ctl (
         slot_ready[cpl_slot] <= 1'b0;
       end
       if (adm_fire) begin
-        slot_used[free_slot]    <= 1'b1;
-        slot_busy[free_slot]    <= 1'b0;
-        slot_ready[free_slot]   <= !adm_ok;
-        slot_scrub[free_slot]   <= adm_scrub;
-        slot_invalid[free_slot] <= !adm_ok;
-        slot_dma[free_slot]     <= 1'b0;
-        slot_unrec[free_slot]   <= 1'b0;
-        slot_corrupt[free_slot] <= 1'b0;
-        slot_rs[free_slot]      <= 1'b0;
-        slot_decoded[free_slot] <= 1'b0;
-        slot_gend[free_slot]    <= 1'b0;
-        slot_bdone[free_slot]   <= 1'b0;
-        slot_rec_ok[free_slot]  <= 1'b0;
+        slot_used[free_slot]      <= 1'b1;
+        slot_busy[free_slot]      <= 1'b0;
+        slot_ready[free_slot]     <= !adm_ok;
+        slot_scrub[free_slot]     <= adm_scrub;
+        slot_invalid[free_slot]   <= !adm_ok;
+        slot_dma[free_slot]       <= 1'b0;
+        slot_unrec[free_slot]     <= 1'b0;
+        slot_corrupt[free_slot]   <= 1'b0;
+        slot_rs[free_slot]        <= 1'b0;
+        slot_decoded[free_slot]   <= 1'b0;
+        slot_gend[free_slot]      <= 1'b0;
+        slot_bdone[free_slot]     <= 1'b0;
+        slot_mask_wait[free_slot] <= 1'b0;
+        slot_rec_ok[free_slot]    <= 1'b0;
       end
       if (rec_state == R_DATA && rec_dat_valid && rec_dat_err) slot_dma[rec_slot] <= 1'b1;
       if (rec_state == R_BUSY) slot_busy[rec_slot] <= rc_profile < 8'd8;
@@ -662,9 +681,11 @@ module en_get_ctl (
           slot_ready[fin_slot] <= 1'b1;
         end
       end
+      if (pha_mask_valid) slot_mask_wait[pha_mask_slot] <= 1'b0;
       if (fin_push) begin
-        slot_decoded[fin_slot] <= 1'b1;
-        slot_rs[fin_slot]      <= fin_rs;
+        slot_mask_wait[fin_slot] <= fin_scrub && fin_rs;
+        slot_decoded[fin_slot]   <= 1'b1;
+        slot_rs[fin_slot]        <= fin_rs;
       end
       if (phb_done_valid) begin
         slot_bdone[phb_slot] <= 1'b1;
@@ -740,6 +761,7 @@ module en_get_ctl (
     end
     if (fin_state == F_PUSH && !fin_scrub) slot_surv[fin_slot] <= fin_surv;
     if (phb_done_valid) slot_count[phb_slot] <= phb_done_count;
+    if (pha_mask_valid) slot_fail[pha_mask_slot] <= pha_mask_fail;
   end
 
   // verify pass
@@ -749,7 +771,7 @@ module en_get_ctl (
   en_get_ctl_ver u_ver (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start_valid   (rec_state == R_PUSH && fin_state == F_IDLE),
+      .start_valid   (rec_state == R_PUSH && !rec_bypass && fin_state == F_IDLE),
       .start_ready   (ver_start_ready),
       .start_slot    (rec_slot),
       .slot          (ver_slot),
@@ -806,6 +828,12 @@ module en_get_ctl (
       .enc_borrow     (enc_borrow),
       .hdl_shard      (pha_hdl_shard),
       .hdl_addr       (slot_handle[shard_index(pha_slot, pha_hdl_shard)]),
+      .crc_slot       (pha_crc_slot),
+      .crc_shard      (pha_crc_shard),
+      .crc_value      (slot_crc[shard_index(pha_crc_slot, pha_crc_shard)]),
+      .mask_valid     (pha_mask_valid),
+      .mask_slot      (pha_mask_slot),
+      .mask_fail      (pha_mask_fail),
       .pha_cmd_valid  (pha_cmd_valid),
       .pha_cmd_ready  (pha_cmd_ready),
       .pha_cmd_addr   (pha_cmd_addr),

@@ -22,9 +22,17 @@ module en_get_ctl_pha (
     input wire dec_busy,
     input wire enc_borrow,
 
-    // record lookup
+    // record lookups
     output reg  [ 4:0] hdl_shard,
     input  wire [63:0] hdl_addr,
+    output reg         crc_slot,
+    output reg  [ 4:0] crc_shard,
+    input  wire [31:0] crc_value,
+
+    // shard crcs of a check job
+    output reg        mask_valid,
+    output reg        mask_slot,
+    output reg [19:0] mask_fail,
 
     // read client
     output wire         pha_cmd_valid,
@@ -61,7 +69,8 @@ module en_get_ctl_pha (
   localparam integer REM_W = 33;
   localparam integer BEAT_DEPTH = 128;
   localparam integer COL_DEPTH = 8;
-  localparam integer COL_W = 1 + 1 + 5 + 10 + 10 + 1 + 3 + 16 + 20;
+  localparam integer COL_W = 1 + 1 + 5 + 10 + 10 + 1 + 3 + 16 + 20 + 1 + 1;
+  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam integer DAT_W = 256 + 5 + 9 + 1 + 10;
 
   // walker states
@@ -94,6 +103,11 @@ module en_get_ctl_pha (
   wire walk_pick = info_check ? 1'b1 : surv_all[walk_col];
   wire walk_first = walk_taken == 5'd0;
   wire walk_final = info_check ? walk_col == col_max : walk_taken == info_k - 5'd1;
+  wire walk_job_end = info_check && walk_final && $signed(
+      walk_stripe_rem
+  ) <= $signed(
+      {14'd0, stripe_bytes}
+  );
   // verilator lint_off UNUSEDSIGNAL
   wire [     14:0] rem_len = (!walk_rem[REM_W-1] && walk_rem >= {18'd0, unit_bytes}) ?
                              unit_bytes : (walk_rem[14:0] + 15'd63) & 15'h7FC0;
@@ -203,7 +217,9 @@ module en_get_ctl_pha (
         info_check,
         info_profile,
         info_erase & ~(16'hFFFF << info_k),
-        info_surv
+        info_surv,
+        walk_job_end,
+        slot
       }),
       .out_valid(col_valid),
       .out_ready(col_pop),
@@ -217,10 +233,14 @@ module en_get_ctl_pha (
   wire [9:0] col_nread = col_data[COL_W-8-:10];
   wire [9:0] col_words = col_data[COL_W-18-:10];
 
-  assign dec_cmd_check   = col_data[39];
-  assign dec_cmd_profile = col_data[38:36];
-  assign dec_cmd_erase   = col_data[35:20];
-  assign dec_cmd_surv    = col_data[19:0];
+  wire       col_job_end = col_data[1];
+  wire       col_slot = col_data[0];
+  wire       col_check = col_data[41];
+
+  assign dec_cmd_check   = col_data[41];
+  assign dec_cmd_profile = col_data[40:38];
+  assign dec_cmd_erase   = col_data[37:22];
+  assign dec_cmd_surv    = col_data[21:2];
 
   // survivor beats
   wire         beat_valid;
@@ -245,13 +265,15 @@ module en_get_ctl_pha (
   );
 
   // column words, zero past the unit
-  reg        emit_cmd_done;
-  reg  [9:0] emit_word;
-  wire       dat_in_ready;
-  wire       emit_read = emit_word < col_nread;
-  wire       emit_end = emit_word == col_words - 10'd1;
-  wire       emit_go = col_valid && (!col_first || emit_cmd_done) && (!emit_read || beat_valid);
-  wire       emit_fire = emit_go && dat_in_ready;
+  reg emit_cmd_done;
+  reg [9:0] emit_word;
+  wire dat_in_ready;
+  wire emit_read = emit_word < col_nread;
+  wire emit_end = emit_word == col_words - 10'd1;
+  wire crc_idle;
+  wire       emit_go = col_valid && crc_idle && (!col_first || emit_cmd_done) &&
+      (!emit_read || beat_valid);
+  wire emit_fire = emit_go && dat_in_ready;
 
   assign dec_cmd_valid = col_valid && col_first && !emit_cmd_done;
   assign col_pop       = emit_fire && emit_end;
@@ -285,5 +307,73 @@ module en_get_ctl_pha (
       .out_ready(dec_dat_ready),
       .out_data ({dec_dat_data, dec_dat_col, dec_dat_word, dec_dat_last, dec_dat_words})
   );
+
+  // shard crcs of a check job, compared with the record once its last column has left
+  localparam [1:0] C_IDLE = 2'd0;
+  localparam [1:0] C_FLUSH = 2'd1;
+  localparam [1:0] C_CMP = 2'd2;
+  localparam [1:0] C_DONE = 2'd3;
+
+  integer        i;
+  reg     [ 1:0] crc_state;
+  reg     [31:0] shard_crc                                      [0:EN_SHARDS-1];
+  reg            crc_word_s1;
+  reg     [ 4:0] crc_col_s1;
+  wire    [31:0] crc_out;
+  wire           crc_word = emit_fire && emit_read && col_check;
+
+  assign crc_idle = crc_state == C_IDLE;
+
+  en_crc32c_32p u_crc (
+      .clk    (clk),
+      .data   (emit_data),
+      .bytes  (6'd32),
+      .crc_in (shard_crc[crc_col_s1]),
+      .crc_out(crc_out)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_state   <= C_IDLE;
+      crc_word_s1 <= 1'b0;
+      crc_col_s1  <= 5'd0;
+      crc_slot    <= 1'b0;
+      crc_shard   <= 5'd0;
+      mask_valid  <= 1'b0;
+      mask_slot   <= 1'b0;
+      mask_fail   <= 20'd0;
+      for (i = 0; i < EN_SHARDS; i = i + 1) shard_crc[i] <= CRC_INIT;
+    end else begin
+      crc_word_s1 <= crc_word;
+      mask_valid  <= 1'b0;
+      if (crc_word) crc_col_s1 <= col_shard;
+      if (crc_word_s1) shard_crc[crc_col_s1] <= crc_out;
+      case (crc_state)
+        C_IDLE: begin
+          if (col_pop && col_job_end) begin
+            crc_slot  <= col_slot;
+            crc_shard <= 5'd0;
+            mask_fail <= 20'd0;
+            crc_state <= C_FLUSH;
+          end
+        end
+        C_FLUSH: begin
+          if (!crc_word_s1) crc_state <= C_CMP;
+        end
+        C_CMP: begin
+          // unused and empty shards read 0 in the record and keep the initial value here
+          if (~shard_crc[crc_shard] != crc_value) mask_fail[crc_shard] <= 1'b1;
+          shard_crc[crc_shard] <= CRC_INIT;
+          crc_shard <= crc_shard + 5'd1;
+          if (crc_shard == 5'd19) crc_state <= C_DONE;
+        end
+        default: begin
+          mask_valid <= 1'b1;
+          mask_slot  <= crc_slot;
+          crc_state  <= C_IDLE;
+        end
+      endcase
+    end
+  end
 
 endmodule
