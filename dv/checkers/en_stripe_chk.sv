@@ -45,8 +45,29 @@ module en_stripe_chk (
     input logic [  8:0] place_word,
     input logic [  3:0] place_col,
     input logic [  4:0] par_pending,
-    input logic         enc_stripe_out
+    input logic         enc_stripe_out,
+    input logic         plan_mig,
+    input logic         mobj_valid,
+    input logic         mobj_ready,
+    input logic [  5:0] mobj_bytes,
+    input logic         mobj_last,
+    input logic [  3:0] mobj_job,
+    input logic [ 31:0] mobj_clen,
+    input logic         mgo_valid,
+    input logic         mgo_ready,
+    input logic [  3:0] mgo_job,
+    input logic         mgo_ok,
+    input logic         mgo_seen,
+    input logic         mgo_pass,
+    input logic         mdone_valid,
+    input logic         mdone_ready,
+    input logic [  3:0] mdone_job,
+    input logic         mdone_ok,
+    input logic         writes_ok,
+    input logic         writes_done
 );
+
+  localparam logic [2:0] ST_REC = 3'd4;
 
   localparam logic [2:0] ST_RUN = 3'd2;
 
@@ -123,6 +144,56 @@ module en_stripe_chk (
   assert property (@(posedge clk) disable iff (!rst_n) enc_stripe_out |-> par_pending != 5'd0)
   else $error("en_stripe: parity stripe without a data stripe");
 
+  // migrate objects, go and result
+  a_mobj_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mobj_valid && mobj_ready |-> plan_mig && mobj_job == plan_job)
+  else $error("en_stripe: migrate word of job %0d during plan of job %0d", mobj_job, plan_job);
+
+  a_obj_plan :
+  assert property (@(posedge clk) disable iff (!rst_n) obj_valid && obj_ready |-> !plan_mig)
+  else $error("en_stripe: object word taken during a migrate plan");
+
+  a_mobj_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mobj_valid |-> mobj_bytes != 6'd0 && mobj_bytes <= 6'd32 &&
+      (!mobj_last || mobj_clen != 32'd0))
+  else $error("en_stripe: migrate word with %0d bytes", mobj_bytes);
+
+  a_mgo_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mgo_valid && !mgo_ready |=> mgo_valid && $stable(
+      {mgo_job, mgo_ok}
+  ))
+  else $error("en_stripe: mgo dropped or changed while stalled");
+
+  a_mgo_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mgo_valid && mgo_ready |-> mgo_job == plan_job)
+  else $error("en_stripe: mgo of job %0d during plan of job %0d", mgo_job, plan_job);
+
+  a_mdone_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mdone_valid && !mdone_ready |=> mdone_valid && $stable(
+      {mdone_job, mdone_ok}
+  ))
+  else $error("en_stripe: mdone dropped or changed while stalled");
+
+  a_mig_no_scpl :
+  assert property (@(posedge clk) disable iff (!rst_n) scpl_valid |-> !plan_mig)
+  else $error("en_stripe: scpl for a migrate");
+
+  // the record of a migrate only after its go and every shard write without error
+  a_mig_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_REC && plan_mig |-> mgo_seen && mgo_pass && writes_ok)
+  else $error("en_stripe: migrate record before its go or after a write error");
+
+  a_mdone_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mdone_valid && mdone_ok |-> plan_mig && mgo_pass && writes_ok && writes_done)
+  else $error("en_stripe: mdone ok without go, with a write error or an open write");
+
 endmodule
 
 bind en_stripe en_stripe_chk u_chk (
@@ -172,5 +243,24 @@ bind en_stripe en_stripe_chk u_chk (
     .place_word     (place_word),
     .place_col      (place_col),
     .par_pending    (par_pending),
-    .enc_stripe_out (enc_stripe_out)
+    .enc_stripe_out (enc_stripe_out),
+    .plan_mig       (plan_mig),
+    .mobj_valid     (mobj_valid),
+    .mobj_ready     (mobj_ready),
+    .mobj_bytes     (mobj_bytes),
+    .mobj_last      (mobj_last),
+    .mobj_job       (mobj_job),
+    .mobj_clen      (mobj_clen),
+    .mgo_valid      (mgo_valid),
+    .mgo_ready      (mgo_ready),
+    .mgo_job        (mgo_job),
+    .mgo_ok         (mgo_ok),
+    .mgo_seen       (mgo_seen),
+    .mgo_pass       (mgo_pass),
+    .mdone_valid    (mdone_valid),
+    .mdone_ready    (mdone_ready),
+    .mdone_job      (mdone_job),
+    .mdone_ok       (mdone_ok),
+    .writes_ok      (writes_ok),
+    .writes_done    (writes_done)
 );

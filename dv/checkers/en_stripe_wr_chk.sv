@@ -12,7 +12,10 @@ module en_stripe_wr_chk (
     input logic         wr_dat_valid,
     input logic         wr_dat_ready,
     input logic [255:0] wr_dat_data,
-    input logic         wr_dat_last
+    input logic         wr_dat_last,
+    input logic         wr_done_valid,
+    input logic [  7:0] done_open,
+    input logic [  7:0] done_skip
 );
 
   a_data_room :
@@ -44,6 +47,20 @@ module en_stripe_wr_chk (
       (wr_cmd_len <= 13'd32 || wr_cmd_addr[5:0] == 6'd0))
   else $error("en_stripe_wr: command addr %h len %0d", wr_cmd_addr, wr_cmd_len);
 
+  // completions match commands, and the open count never wraps
+  a_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done_valid |-> done_open != 8'd0)
+  else $error("en_stripe_wr: completion without an open command");
+
+  a_done_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_cmd_valid && wr_cmd_ready && !wr_done_valid |-> done_open != 8'hFF)
+  else $error("en_stripe_wr: open command count overflows");
+
+  a_done_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) done_skip <= done_open)
+  else $error("en_stripe_wr: %0d skipped completions above %0d open", done_skip, done_open);
+
 endmodule
 
 bind en_stripe_wr en_stripe_wr_chk u_chk (
@@ -60,5 +77,8 @@ bind en_stripe_wr en_stripe_wr_chk u_chk (
     .wr_dat_valid (wr_dat_valid),
     .wr_dat_ready (wr_dat_ready),
     .wr_dat_data  (wr_dat_data),
-    .wr_dat_last  (wr_dat_last)
+    .wr_dat_last  (wr_dat_last),
+    .wr_done_valid(wr_done_valid),
+    .done_open    (done_open),
+    .done_skip    (done_skip)
 );

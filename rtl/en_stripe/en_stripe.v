@@ -16,6 +16,7 @@ module en_stripe (
     input  [31:0] wplan_len,
     input  [63:0] wplan_ctime,
     input  [63:0] wplan_rec,
+    input         wplan_mig,
 
     // buffer handles
     input         whdl_valid,
@@ -35,6 +36,18 @@ module en_stripe (
     // verilator lint_on UNUSEDSIGNAL
     input  [ 31:0] obj_clen,
 
+    // object stream of a migrate
+    input          mobj_valid,
+    output         mobj_ready,
+    input  [255:0] mobj_data,
+    input  [  5:0] mobj_bytes,
+    input          mobj_last,
+    // verilator lint_off UNUSEDSIGNAL
+    // compared with the plan by the checker
+    input  [  3:0] mobj_job,
+    // verilator lint_on UNUSEDSIGNAL
+    input  [ 31:0] mobj_clen,
+
     // data shards and record, write client 1
     output         wr1_cmd_valid,
     input          wr1_cmd_ready,
@@ -46,6 +59,8 @@ module en_stripe (
     input          wr1_dat_ready,
     output [255:0] wr1_dat_data,
     output         wr1_dat_last,
+    input          wr1_done_valid,
+    input          wr1_done_err,
 
     // parity shards, write client 2
     output         wr2_cmd_valid,
@@ -58,6 +73,8 @@ module en_stripe (
     input          wr2_dat_ready,
     output [255:0] wr2_dat_data,
     output         wr2_dat_last,
+    input          wr2_done_valid,
+    input          wr2_done_err,
 
     // encoder
     output         enc_dat_valid,
@@ -86,7 +103,20 @@ module en_stripe (
     output [ 3:0] scpl_pool,
     output [ 4:0] scpl_k,
     output [ 2:0] scpl_m,
-    output [31:0] scpl_clen
+    output [31:0] scpl_clen,
+
+    // migrate release and result
+    input        mgo_valid,
+    output       mgo_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // compared with the plan by the checker
+    input  [3:0] mgo_job,
+    // verilator lint_on UNUSEDSIGNAL
+    input        mgo_ok,
+    output       mdone_valid,
+    input        mdone_ready,
+    output [3:0] mdone_job,
+    output       mdone_ok
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -108,6 +138,8 @@ module en_stripe (
   localparam [2:0] ST_WAIT = 3'd3;
   localparam [2:0] ST_REC = 3'd4;
   localparam [2:0] ST_CPL = 3'd5;
+  localparam [2:0] ST_DRAIN = 3'd6;
+  localparam [2:0] ST_MDONE = 3'd7;
 
   integer i;
   genvar g;
@@ -127,6 +159,10 @@ module en_stripe (
   reg [63:0] plan_ctime;
   reg [63:0] plan_rec;
   reg [31:0] plan_clen;
+  reg plan_mig;
+  reg mgo_seen;
+  reg mgo_pass;
+  reg mdone_pass;
   reg [63:0] data_handle[0:EN_K_MAX-1];
   reg [63:0] par_handle[0:EN_M_MAX-1];
   reg [4:0] hdl_index;
@@ -144,9 +180,15 @@ module en_stripe (
   assign enc_busy    = has_parity && (state == ST_HDL || state == ST_RUN || state == ST_WAIT);
   assign whdl_ready  = state == ST_HDL;
 
-  // byte packer
+  // byte packer, fed from obj or from mobj by the plan
   wire         obj_taken;
   reg          obj_closed;
+  wire         src_valid = plan_mig ? mobj_valid : obj_valid;
+  wire [255:0] src_data = plan_mig ? mobj_data : obj_data;
+  wire [  5:0] src_bytes = plan_mig ? mobj_bytes : obj_bytes;
+  wire         src_last = plan_mig ? mobj_last : obj_last;
+  wire [ 31:0] src_clen = plan_mig ? mobj_clen : obj_clen;
+  wire         src_ready;
   wire         pack_valid;
   wire         pack_ready;
   wire [255:0] pack_data;
@@ -154,8 +196,10 @@ module en_stripe (
   wire         pack_last;
   wire         pack_in_ready;
 
-  assign obj_ready = pack_in_ready && state == ST_RUN && !obj_closed;
-  assign obj_taken = obj_valid && obj_ready;
+  assign src_ready  = pack_in_ready && state == ST_RUN && !obj_closed;
+  assign obj_ready  = src_ready && !plan_mig;
+  assign mobj_ready = src_ready && plan_mig;
+  assign obj_taken  = src_valid && src_ready;
 
   en_pack #(
       .IN_BYTES (32),
@@ -163,11 +207,11 @@ module en_stripe (
   ) u_pack (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (obj_valid && state == ST_RUN && !obj_closed),
+      .in_valid (src_valid && state == ST_RUN && !obj_closed),
       .in_ready (pack_in_ready),
-      .in_data  (obj_data),
-      .in_bytes (obj_bytes),
-      .in_last  (obj_last),
+      .in_data  (src_data),
+      .in_bytes (src_bytes),
+      .in_last  (src_last),
       .out_valid(pack_valid),
       .out_ready(pack_ready),
       .out_data (pack_data),
@@ -226,7 +270,7 @@ module en_stripe (
       place_done   <= 1'b0;
       obj_closed   <= 1'b0;
     end else begin
-      if (obj_taken && obj_last) begin
+      if (obj_taken && src_last) begin
         obj_closed <= 1'b1;
       end
       if (place_go) begin
@@ -300,6 +344,8 @@ module en_stripe (
   reg  [255:0] rec_word;
   wire         wr1_cmd_idle;
   wire         wr1_mark_sent;
+  wire         wr1_done_idle;
+  wire         wr1_done_bad;
   wire         rec_go = state == ST_REC && wr1_room;
   wire         rec_end = rec_index == REC_LAST;
 
@@ -318,6 +364,9 @@ module en_stripe (
       .room         (wr1_room),
       .cmd_idle     (wr1_cmd_idle),
       .mark_sent    (wr1_mark_sent),
+      .watch        (wplan_valid && wplan_ready),
+      .done_idle    (wr1_done_idle),
+      .done_err     (wr1_done_bad),
       .wr_cmd_valid (wr1_cmd_valid),
       .wr_cmd_ready (wr1_cmd_ready),
       .wr_cmd_addr  (wr1_cmd_addr),
@@ -327,7 +376,9 @@ module en_stripe (
       .wr_dat_valid (wr1_dat_valid),
       .wr_dat_ready (wr1_dat_ready),
       .wr_dat_data  (wr1_dat_data),
-      .wr_dat_last  (wr1_dat_last)
+      .wr_dat_last  (wr1_dat_last),
+      .wr_done_valid(wr1_done_valid),
+      .wr_done_err  (wr1_done_err)
   );
 
   // parity shard writes
@@ -337,6 +388,8 @@ module en_stripe (
   wire [31:0] par_crc_next;
   wire        wr2_room;
   wire        wr2_cmd_idle;
+  wire        wr2_done_idle;
+  wire        wr2_done_bad;
   // verilator lint_off UNUSEDSIGNAL
   // parity commands carry no record mark
   wire        wr2_mark_sent;
@@ -392,6 +445,9 @@ module en_stripe (
       .room         (wr2_room),
       .cmd_idle     (wr2_cmd_idle),
       .mark_sent    (wr2_mark_sent),
+      .watch        (wplan_valid && wplan_ready),
+      .done_idle    (wr2_done_idle),
+      .done_err     (wr2_done_bad),
       .wr_cmd_valid (wr2_cmd_valid),
       .wr_cmd_ready (wr2_cmd_ready),
       .wr_cmd_addr  (wr2_cmd_addr),
@@ -401,7 +457,9 @@ module en_stripe (
       .wr_dat_valid (wr2_dat_valid),
       .wr_dat_ready (wr2_dat_ready),
       .wr_dat_data  (wr2_dat_data),
-      .wr_dat_last  (wr2_dat_last)
+      .wr_dat_last  (wr2_dat_last),
+      .wr_done_valid(wr2_done_valid),
+      .wr_done_err  (wr2_done_err)
   );
 
   // stripes sent to the encoder and not yet drained
@@ -525,7 +583,26 @@ module en_stripe (
 
   // object sequence
   wire parity_idle = par_pending == {PEND_W{1'b0}} && wr2_cmd_idle && !par_crc_valid_s1;
+  wire writes_done = wr1_done_idle && wr2_done_idle;
+  wire writes_ok = !wr1_done_bad && !wr2_done_bad;
   reg  cpl_pending;
+
+  // a migrate takes its go any time after its plan, before or after the object ends
+  assign mgo_ready = plan_mig && !mgo_seen &&
+      (state == ST_HDL || state == ST_RUN || state == ST_WAIT || state == ST_DRAIN);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mgo_seen <= 1'b0;
+      mgo_pass <= 1'b0;
+    end else if (wplan_valid && wplan_ready) begin
+      mgo_seen <= 1'b0;
+      mgo_pass <= 1'b0;
+    end else if (mgo_valid && mgo_ready) begin
+      mgo_seen <= 1'b1;
+      mgo_pass <= mgo_ok;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -533,6 +610,7 @@ module en_stripe (
       hdl_index   <= 5'd0;
       rec_index   <= 4'd0;
       cpl_pending <= 1'b0;
+      mdone_pass  <= 1'b0;
     end else begin
       case (state)
         ST_PLAN: begin
@@ -556,8 +634,26 @@ module en_stripe (
         end
         ST_WAIT: begin
           if (parity_idle && wr1_cmd_idle && !data_crc_valid_s1) begin
-            state     <= ST_REC;
+            state     <= plan_mig ? ST_DRAIN : ST_REC;
             rec_index <= 4'd0;
+          end
+        end
+
+        // the record of a migrate waits for its go and for every shard write's response
+        ST_DRAIN: begin
+          if (mgo_seen && writes_done) begin
+            if (mgo_pass && writes_ok) begin
+              state <= ST_REC;
+            end else begin
+              mdone_pass <= 1'b0;
+              state      <= ST_MDONE;
+            end
+          end
+        end
+
+        ST_MDONE: begin
+          if (mdone_ready) begin
+            state <= ST_PLAN;
           end
         end
         ST_REC: begin
@@ -576,6 +672,11 @@ module en_stripe (
             cpl_pending <= 1'b0;
             state       <= ST_PLAN;
           end
+          if (plan_mig && cpl_pending && wr1_done_idle) begin
+            cpl_pending <= 1'b0;
+            mdone_pass  <= !wr1_done_bad;
+            state       <= ST_MDONE;
+          end
         end
       endcase
     end
@@ -592,7 +693,9 @@ module en_stripe (
       plan_pool    <= 4'd0;
       plan_tier    <= 2'd0;
       plan_policy  <= 6'd0;
+      plan_mig     <= 1'b0;
     end else if (wplan_valid && wplan_ready) begin
+      plan_mig     <= wplan_mig;
       plan_job     <= wplan_job;
       plan_k       <= wplan_k;
       plan_m       <= wplan_m;
@@ -610,8 +713,8 @@ module en_stripe (
       plan_ctime <= wplan_ctime;
       plan_rec   <= wplan_rec;
     end
-    if (obj_taken && obj_last) begin
-      plan_clen <= obj_clen;
+    if (obj_taken && src_last) begin
+      plan_clen <= src_clen;
     end
     if (whdl_valid && whdl_ready) begin
       if (hdl_index < plan_k) begin
@@ -622,7 +725,7 @@ module en_stripe (
     end
   end
 
-  assign scpl_valid   = cpl_pending;
+  assign scpl_valid   = cpl_pending && !plan_mig;
   assign scpl_job     = plan_job;
   assign scpl_tier    = plan_tier;
   assign scpl_profile = plan_profile;
@@ -631,5 +734,9 @@ module en_stripe (
   assign scpl_k       = plan_k;
   assign scpl_m       = plan_m;
   assign scpl_clen    = plan_clen;
+
+  assign mdone_valid  = state == ST_MDONE;
+  assign mdone_job    = plan_job;
+  assign mdone_ok     = mdone_pass;
 
 endmodule

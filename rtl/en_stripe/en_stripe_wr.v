@@ -1,6 +1,7 @@
 module en_stripe_wr #(
     parameter integer DATA_DEPTH = 64,
-    parameter integer CMD_DEPTH  = 8
+    parameter integer CMD_DEPTH  = 8,
+    parameter integer DONE_W     = 8
 ) (
     input clk,
     input rst_n,
@@ -19,6 +20,11 @@ module en_stripe_wr #(
     output         cmd_idle,
     output         mark_sent,
 
+    // completions of the commands issued since watch
+    input  watch,
+    output done_idle,
+    output done_err,
+
     // dma write client
     output         wr_cmd_valid,
     input          wr_cmd_ready,
@@ -29,7 +35,9 @@ module en_stripe_wr #(
     output         wr_dat_valid,
     input          wr_dat_ready,
     output [255:0] wr_dat_data,
-    output         wr_dat_last
+    output         wr_dat_last,
+    input          wr_done_valid,
+    input          wr_done_err
 );
 
   localparam integer CMD_W = 64 + 13 + 1;
@@ -141,7 +149,38 @@ module en_stripe_wr #(
   wire [CMD_CNT_W-1:0] cmd_pending = cmd_count + {{(CMD_CNT_W - 1) {1'b0}}, add_valid_s1} +
       {{(CMD_CNT_W - 1) {1'b0}}, add_valid_s2};
 
-  assign room     = data_count != DATA_FULL && cmd_pending <= CMD_ROOM;
-  assign cmd_idle = !add_valid_s1 && !add_valid_s2 && cmd_count == {CMD_CNT_W{1'b0}};
+  // commands accepted by the client and not yet done, in command order
+  reg [DONE_W-1:0] done_open;
+  reg [DONE_W-1:0] done_skip;
+  reg done_bad;
+  wire done_issue = wr_cmd_valid && wr_cmd_ready;
+  wire [DONE_W-1:0] done_open_next = done_open + {{(DONE_W - 1) {1'b0}}, done_issue} -
+      {{(DONE_W - 1) {1'b0}}, wr_done_valid};
+  wire done_mine = wr_done_valid && done_skip == {DONE_W{1'b0}};
+
+  // completions of commands issued before watch are skipped, so an error there is not counted
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_open <= {DONE_W{1'b0}};
+      done_skip <= {DONE_W{1'b0}};
+      done_bad  <= 1'b0;
+    end else begin
+      done_open <= done_open_next;
+      if (watch) begin
+        done_skip <= done_open_next;
+        done_bad  <= 1'b0;
+      end else if (wr_done_valid && !done_mine) begin
+        done_skip <= done_skip - 1'b1;
+      end else if (done_mine && wr_done_err) begin
+        done_bad <= 1'b1;
+      end
+    end
+  end
+
+  assign done_idle = done_open == {DONE_W{1'b0}};
+  assign done_err  = done_bad;
+
+  assign room      = data_count != DATA_FULL && cmd_pending <= CMD_ROOM;
+  assign cmd_idle  = !add_valid_s1 && !add_valid_s2 && cmd_count == {CMD_CNT_W{1'b0}};
 
 endmodule

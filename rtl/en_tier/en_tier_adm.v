@@ -30,6 +30,27 @@ module en_tier_adm (
     input  wire [15:0] adm_sglcnt,
     input  wire [63:0] adm_rec,
 
+    input  wire        madm_valid,
+    output wire        madm_ready,
+    input  wire [ 3:0] madm_job,
+    input  wire [ 5:0] madm_policy,
+    input  wire [31:0] madm_len,
+    input  wire [63:0] madm_ctime,
+    input  wire [31:0] madm_clen,
+    input  wire [ 1:0] madm_tier,
+    input  wire [63:0] madm_rec,
+
+    output reg        mres_valid,
+    input  wire       mres_ready,
+    output reg  [3:0] mres_job,
+    output reg  [7:0] mres_status,
+    output reg  [1:0] mres_tier,
+    output reg  [2:0] mres_profile,
+    output reg  [1:0] mres_unit,
+    output reg  [3:0] mres_pool,
+    output reg  [4:0] mres_k,
+    output reg  [2:0] mres_m,
+
     output reg        tcpl_valid,
     input  wire       tcpl_ready,
     output reg  [3:0] tcpl_job,
@@ -55,6 +76,7 @@ module en_tier_adm (
     output reg  [31:0] wplan_len,
     output reg  [63:0] wplan_ctime,
     output reg  [63:0] wplan_rec,
+    output reg         wplan_mig,
 
     input wire [39:0] prof_cfg_k,
     input wire [23:0] prof_cfg_m,
@@ -126,7 +148,10 @@ module en_tier_adm (
 
   reg [2:0] adm_state;
   reg [4:0] ev_step;
-  wire adm_take = adm_valid && adm_ready;
+  reg arb_last_mig;
+  wire put_take = adm_valid && adm_ready;
+  wire mig_take = madm_valid && madm_ready;
+  wire adm_take = put_take || mig_take;
 
   // admission fields
   reg [3:0] ad_job;
@@ -137,6 +162,9 @@ module en_tier_adm (
   reg [15:0] ad_sglcnt;
   reg [63:0] ad_rec;
   reg [63:0] ad_now;
+  reg ad_mig;
+  reg [31:0] ad_clen;
+  reg [1:0] ad_old_tier;
 
   // policy rows
   reg [63:0] ev_thr[0:3];
@@ -181,12 +209,15 @@ module en_tier_adm (
   reg [36:0] ev_cap;
   reg [37:0] ev_limit;
   reg ev_too_large;
+  reg ev_unchanged;
   reg [1:0] ev_pick;
   wire [3:0] ev_ge = ev_hi_gt | (ev_hi_eq & ev_lo_ge);
   wire [8:0] ev_sel = ev_entry[ev_tier];
   wire [16:0] ev_len_up = {1'b0, ad_len[31:16]} + {16'd0, (ad_len[15:0] != 16'd0)};
   wire [31:0] ev_unit_mask = {18'd0, (ev_unit == EN_UNIT_16K), (ev_unit != EN_UNIT_4K), 12'hFFF};
   wire ev_short = (pq_avail < {13'd0, pq_need});
+  wire ev_fail = ev_unchanged || ev_invalid || ev_too_large || !pq_ok || !pq_live || ev_short;
+  reg [7:0] ev_status;
 
   // policy register port
   reg pp_pending;
@@ -291,6 +322,23 @@ module en_tier_adm (
     end
   end
 
+  // first failing check
+  always @(*) begin
+    if (ev_unchanged) begin
+      ev_status = EN_ST_UNCHANGED;
+    end else if (ev_invalid) begin
+      ev_status = EN_ST_INVALID;
+    end else if (ev_too_large) begin
+      ev_status = EN_ST_TOO_LARGE;
+    end else if (!pq_ok || !pq_live) begin
+      ev_status = EN_ST_POOL_ERROR;
+    end else if (ev_short) begin
+      ev_status = EN_ST_NO_BUFFER;
+    end else begin
+      ev_status = EN_ST_OK;
+    end
+  end
+
   // highest tier whose threshold the age reaches
   always @(*) begin
     ev_pick = 2'd0;
@@ -325,6 +373,12 @@ module en_tier_adm (
       tcpl_status <= 8'd0;
       splan_valid <= 1'b0;
       wplan_valid <= 1'b0;
+      mres_valid <= 1'b0;
+      mres_status <= 8'd0;
+      ad_mig <= 1'b0;
+      ad_clen <= 32'd0;
+      ad_old_tier <= 2'd0;
+      arb_last_mig <= 1'b0;
     end else begin
       alloc_start <= 1'b0;
       pol_rd_s1   <= adm_reading;
@@ -338,17 +392,34 @@ module en_tier_adm (
       if (tcpl_valid && tcpl_ready) begin
         tcpl_valid <= 1'b0;
       end
+      if (mres_valid && mres_ready) begin
+        mres_valid <= 1'b0;
+      end
 
       case (adm_state)
         A_IDLE: begin
+          if (put_take) begin
+            ad_job       <= adm_job;
+            ad_len       <= adm_len;
+            ad_ctime     <= adm_ctime;
+            ad_policy    <= adm_policy;
+            ad_sgl       <= adm_sgl;
+            ad_sglcnt    <= adm_sglcnt;
+            ad_rec       <= adm_rec;
+            ad_mig       <= 1'b0;
+            arb_last_mig <= 1'b0;
+          end else if (mig_take) begin
+            ad_job       <= madm_job;
+            ad_len       <= madm_len;
+            ad_ctime     <= madm_ctime;
+            ad_policy    <= madm_policy;
+            ad_rec       <= madm_rec;
+            ad_clen      <= madm_clen;
+            ad_old_tier  <= madm_tier;
+            ad_mig       <= 1'b1;
+            arb_last_mig <= 1'b1;
+          end
           if (adm_take) begin
-            ad_job    <= adm_job;
-            ad_len    <= adm_len;
-            ad_ctime  <= adm_ctime;
-            ad_policy <= adm_policy;
-            ad_sgl    <= adm_sgl;
-            ad_sglcnt <= adm_sglcnt;
-            ad_rec    <= adm_rec;
             ad_now    <= now;
             ev_step   <= 5'd0;
             adm_state <= A_EVAL;
@@ -365,23 +436,18 @@ module en_tier_adm (
             pq_need <= ev_k + {2'd0, ev_m};
           end
           if (ev_step == S_DECIDE) begin
-            tcpl_job <= ad_job;
-            if (ev_invalid) begin
-              tcpl_status <= EN_ST_INVALID;
-            end else if (ev_too_large) begin
-              tcpl_status <= EN_ST_TOO_LARGE;
-            end else if (!pq_ok || !pq_live) begin
-              tcpl_status <= EN_ST_POOL_ERROR;
-            end else begin
-              tcpl_status <= EN_ST_NO_BUFFER;
-            end
-            if (ev_invalid || ev_too_large || !pq_ok || !pq_live || ev_short) begin
-              tcpl_valid <= 1'b1;
+            tcpl_job    <= ad_job;
+            tcpl_status <= ev_status;
+            mres_status <= ev_status;
+            if (ev_fail) begin
+              tcpl_valid <= !ad_mig;
+              mres_valid <= ad_mig;
               adm_state  <= A_CPL;
             end else if (pq_serve) begin
               alloc_start <= 1'b1;
-              splan_valid <= 1'b1;
+              splan_valid <= !ad_mig;
               wplan_valid <= 1'b1;
+              mres_valid  <= ad_mig;
               adm_state   <= A_ALLOC;
             end else begin
               adm_state <= A_WAIT;
@@ -394,33 +460,39 @@ module en_tier_adm (
         // pq_live is the pool state of this cycle, so a pool that fails while pq_serve is
         // in flight is not used.
         A_WAIT: begin
-          tcpl_job <= ad_job;
           if (!pq_ok || !pq_live) begin
             tcpl_status <= EN_ST_POOL_ERROR;
-            tcpl_valid  <= 1'b1;
+            mres_status <= EN_ST_POOL_ERROR;
+            tcpl_valid  <= !ad_mig;
+            mres_valid  <= ad_mig;
             adm_state   <= A_CPL;
           end else if (pq_serve) begin
+            tcpl_status <= EN_ST_OK;
+            mres_status <= EN_ST_OK;
             alloc_start <= 1'b1;
-            splan_valid <= 1'b1;
+            splan_valid <= !ad_mig;
             wplan_valid <= 1'b1;
+            mres_valid  <= ad_mig;
             adm_state   <= A_ALLOC;
           end else if (pq_stuck) begin
             tcpl_status <= EN_ST_NO_BUFFER;
-            tcpl_valid  <= 1'b1;
+            mres_status <= EN_ST_NO_BUFFER;
+            tcpl_valid  <= !ad_mig;
+            mres_valid  <= ad_mig;
             adm_state   <= A_CPL;
           end
         end
 
         A_ALLOC: begin
           if (!alloc_start && !alloc_busy && !(splan_valid && !splan_ready) &&
-              !(wplan_valid && !wplan_ready)) begin
+              !(wplan_valid && !wplan_ready) && !(mres_valid && !mres_ready)) begin
             ev_hold   <= 1'b0;
             adm_state <= A_IDLE;
           end
         end
 
         default: begin
-          if (tcpl_ready) begin
+          if (ad_mig ? mres_ready : tcpl_ready) begin
             ev_hold   <= 1'b0;
             adm_state <= A_IDLE;
           end
@@ -481,6 +553,7 @@ module en_tier_adm (
 
     if ((adm_state == A_EVAL) && (ev_step == S_TIER)) begin
       ev_tier <= ev_pick;
+      ev_unchanged <= ad_mig && (ev_pick == ad_old_tier);
     end
 
     if ((adm_state == A_EVAL) && (ev_step == S_ENTRY)) begin
@@ -494,7 +567,7 @@ module en_tier_adm (
     end
 
     if ((adm_state == A_EVAL) && (ev_step == S_WORST)) begin
-      ev_worst <= {2'd0, ad_len} + {14'd0, ev_blocks, 3'd0};
+      ev_worst <= ad_mig ? {2'd0, ad_clen} : {2'd0, ad_len} + {14'd0, ev_blocks, 3'd0};
     end
 
     // prof_busy has covered this profile for two cycles before k and m are sampled
@@ -542,10 +615,20 @@ module en_tier_adm (
       wplan_len     <= ad_len;
       wplan_ctime   <= ad_ctime;
       wplan_rec     <= ad_rec;
+      wplan_mig     <= ad_mig;
+      mres_job      <= ad_job;
+      mres_tier     <= ev_tier;
+      mres_profile  <= ev_profile;
+      mres_unit     <= ev_unit;
+      mres_pool     <= ev_pool;
+      mres_k        <= ev_k;
+      mres_m        <= ev_m;
     end
   end
 
-  assign adm_ready     = (adm_state == A_IDLE);
+  // when both requests wait, the kind not served last goes first
+  assign adm_ready     = (adm_state == A_IDLE) && !(madm_valid && !arb_last_mig);
+  assign madm_ready    = (adm_state == A_IDLE) && !(adm_valid && arb_last_mig);
   assign pq_lock       = (adm_state != A_IDLE);
   assign pq_wait       = (adm_state == A_WAIT);
   assign alloc_job     = ad_job;

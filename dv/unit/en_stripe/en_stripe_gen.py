@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Objects, plans and the expected shards, CRCs and records for the en_stripe testbench."""
+"""Objects, plans and the expected shards, CRCs and records for the en_stripe testbench.
+
+With "mig", about half of the objects are MIGRATE objects with their own go, write errors and
+results.
+"""
 import os
 import random
 import struct
@@ -11,6 +15,9 @@ import numpy as np
 
 GF = galois.GF(2**8, irreducible_poly=0x11D)
 UNIT_BYTES = (4096, 8192, 16384)
+
+# outcomes of the MIGRATE objects, in turn
+MIG_OUTCOMES = ("ok", "no_go", "data_error", "parity_error", "late_go", "record_error", "ok")
 
 # profile: (k, m)
 PROFILES = [(4, 2), (8, 3), (16, 4), (1, 3), (4, 0), (6, 1), (12, 4), (2, 2)]
@@ -119,6 +126,7 @@ def main():
     build = sys.argv[1]
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
     small = len(sys.argv) > 3 and sys.argv[3] == "small"
+    mig = len(sys.argv) > 3 and sys.argv[3] == "mig"
     rng = random.Random(seed)
     nrng = np.random.default_rng(seed)
 
@@ -133,7 +141,8 @@ def main():
                 regs.append((base + 0x40 + 16 * r + 4 * q, word))
 
     plans, handle_words, obj_words, expect, completions = [], [], [], [], []
-    parity_bytes = []
+    parity_bytes, mobj_words, goes, results, records, error_lines = [], [], [], [], [], []
+    mig_count = 0
     parity_total = 0
     next_buffer = 0x10_0000_0000
     for index, (profile, unit_code, clen) in enumerate(cases(rng, small)):
@@ -155,9 +164,33 @@ def main():
         crcs = [crc32c.crc32c(bytes(shard)) for shard in shards]
         rec = record(plan, clen, handles, crcs)
 
+        # a MIGRATE object writes its record only with a go of ok and no write error
+        is_mig = mig and (index % 2 == 1 or rng.random() < 0.3)
+        outcome = "put"
+        if is_mig:
+            outcome = MIG_OUTCOMES[mig_count % len(MIG_OUTCOMES)]
+            mig_count += 1
+            if outcome == "parity_error" and m == 0:
+                outcome = "data_error"
+            if outcome == "data_error":
+                shard = rng.randrange(k)
+                if len(shards[shard]) == 0:
+                    shard = 0
+                line = rng.randrange(len(shards[shard])) // 1024 * 1024
+                error_lines.append(handles[shard] + line)
+            elif outcome == "parity_error":
+                error_lines.append(handles[k + m - 1] + (len(shards[k + m - 1]) - 1) // 1024 * 1024)
+            elif outcome == "record_error":
+                error_lines.append(plan["rec"])
+            good = outcome in ("ok", "late_go")
+            goes.append(plan["job"] | int(outcome != "no_go") << 4 | int(outcome == "late_go") << 5)
+            results.append(plan["job"] | int(good) << 4)
+        write_record = not is_mig or good or outcome == "record_error"
+
         plans.append(plan["job"] | k << 4 | m << 9 | profile << 12 | unit_code << 15 |
                      plan["pool"] << 17 | plan["tier"] << 21 | plan["policy"] << 23 |
-                     plan["len"] << 29 | plan["ctime"] << 61 | plan["rec"] << 125)
+                     plan["len"] << 29 | plan["ctime"] << 61 | plan["rec"] << 125 |
+                     int(is_mig) << 189)
         for i, handle in enumerate(handles):
             handle_words.append(handle | int(i == len(handles) - 1) << 64)
 
@@ -168,21 +201,25 @@ def main():
             last = position + size == clen
             piece = obj[position:position + size]
             clen_field = clen if last else rng.getrandbits(32)
-            obj_words.append(int.from_bytes(piece, "little") | size << 256 | int(last) << 262 |
-                             clen_field << 263 | plan["job"] << 295)
+            (mobj_words if is_mig else obj_words).append(
+                int.from_bytes(piece, "little") | size << 256 | int(last) << 262 |
+                clen_field << 263 | plan["job"] << 295)
             position += size
 
         for shard, handle in zip(shards, handles):
             for offset in range(0, len(shard), 32):
                 expect.append(handle + offset | int.from_bytes(shard[offset:offset + 32],
                                                                "little") << 64)
-        for offset in range(0, 320, 32):
-            expect.append(plan["rec"] + offset | int.from_bytes(rec[offset:offset + 32],
-                                                                "little") << 64)
         parity_total += sum(len(shard) for shard in shards[k:])
-        parity_bytes.append(parity_total)
-        completions.append(plan["job"] | plan["tier"] << 4 | profile << 6 | unit_code << 9 |
-                           plan["pool"] << 11 | k << 15 | m << 20 | clen << 23)
+        if write_record:
+            for offset in range(0, 320, 32):
+                expect.append(plan["rec"] + offset | int.from_bytes(rec[offset:offset + 32],
+                                                                    "little") << 64)
+            parity_bytes.append(parity_total)
+            records.append(plan["rec"])
+        if not is_mig:
+            completions.append(plan["job"] | plan["tier"] << 4 | profile << 6 | unit_code << 9 |
+                               plan["pool"] << 11 | k << 15 | m << 20 | clen << 23)
 
     os.makedirs(build, exist_ok=True)
 
@@ -198,7 +235,14 @@ def main():
     dump("st_exp.hex", expect, 80)
     dump("st_cpl.hex", completions, 14)
     dump("st_pbytes.hex", parity_bytes, 16)
-    dump("st_count.hex", [len(regs), len(plans), len(handle_words), len(obj_words), len(expect)], 8)
+    dump("st_mobj.hex", mobj_words or [0], 75)
+    dump("st_go.hex", goes or [0], 2)
+    dump("st_result.hex", results or [0], 2)
+    dump("st_rec.hex", records, 16)
+    dump("st_errline.hex", error_lines or [0], 16)
+    dump("st_count.hex", [len(regs), len(plans), len(handle_words), len(obj_words), len(expect),
+                          len(mobj_words), len(goes), len(records), len(error_lines),
+                          len(completions)], 8)
 
 
 if __name__ == "__main__":

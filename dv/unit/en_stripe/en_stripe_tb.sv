@@ -21,8 +21,13 @@ module en_stripe_tb;
   logic [319:0] exp_mem[MAX_EXP];
   logic [55:0] cpl_mem[MAX_PLANS];
   logic [63:0] pbytes_mem[MAX_PLANS];
-  logic [31:0] count_mem[5];
-  int n_regs, n_plans, n_hdl, n_obj, n_exp;
+  logic [299:0] mobj_mem[MAX_OBJ];
+  logic [7:0] go_mem[MAX_PLANS];
+  logic [7:0] result_mem[MAX_PLANS];
+  logic [63:0] rec_mem[MAX_PLANS];
+  logic [63:0] errline_mem[MAX_PLANS];
+  logic [31:0] count_mem[10];
+  int n_regs, n_plans, n_hdl, n_obj, n_exp, n_mobj, n_go, n_rec, n_errline, n_cpl;
   int            errors = 0;
   int            cycles = 0;
   int            rate = 80;
@@ -38,6 +43,19 @@ module en_stripe_tb;
   logic          obj_valid;
   logic          obj_ready;
   logic  [299:0] obj_bus;
+  logic          mobj_valid;
+  logic          mobj_ready;
+  logic  [299:0] mobj_bus;
+  logic          wr_done_valid   [1:2];
+  logic          wr_done_err     [1:2];
+  logic          mgo_valid;
+  logic          mgo_ready;
+  logic  [  3:0] mgo_job;
+  logic          mgo_ok;
+  logic          mdone_valid;
+  logic          mdone_ready;
+  logic  [  3:0] mdone_job;
+  logic          mdone_ok;
   logic          wr_cmd_valid    [1:2];
   logic          wr_cmd_ready    [1:2];
   logic  [ 63:0] wr_cmd_addr     [1:2];
@@ -65,6 +83,7 @@ module en_stripe_tb;
   logic          scpl_valid;
   logic          scpl_ready;
   logic  [ 54:0] scpl_bus;
+  logic          enc_busy;
   logic          creg_valid;
   logic          creg_write;
   logic  [ 15:0] creg_addr;
@@ -89,6 +108,7 @@ module en_stripe_tb;
       .wplan_len      (plan_bus[60:29]),
       .wplan_ctime    (plan_bus[124:61]),
       .wplan_rec      (plan_bus[188:125]),
+      .wplan_mig      (plan_bus[189]),
       .whdl_valid     (whdl_valid),
       .whdl_ready     (whdl_ready),
       .whdl_handle    (hdl_bus[63:0]),
@@ -100,6 +120,13 @@ module en_stripe_tb;
       .obj_last       (obj_bus[262]),
       .obj_job        (obj_bus[298:295]),
       .obj_clen       (obj_bus[294:263]),
+      .mobj_valid     (mobj_valid),
+      .mobj_ready     (mobj_ready),
+      .mobj_data      (mobj_bus[255:0]),
+      .mobj_bytes     (mobj_bus[261:256]),
+      .mobj_last      (mobj_bus[262]),
+      .mobj_job       (mobj_bus[298:295]),
+      .mobj_clen      (mobj_bus[294:263]),
       .wr1_cmd_valid  (wr_cmd_valid[1]),
       .wr1_cmd_ready  (wr_cmd_ready[1]),
       .wr1_cmd_addr   (wr_cmd_addr[1]),
@@ -110,6 +137,8 @@ module en_stripe_tb;
       .wr1_dat_ready  (wr_dat_ready[1]),
       .wr1_dat_data   (wr_dat_data[1]),
       .wr1_dat_last   (wr_dat_last[1]),
+      .wr1_done_valid (wr_done_valid[1]),
+      .wr1_done_err   (wr_done_err[1]),
       .wr2_cmd_valid  (wr_cmd_valid[2]),
       .wr2_cmd_ready  (wr_cmd_ready[2]),
       .wr2_cmd_addr   (wr_cmd_addr[2]),
@@ -120,6 +149,8 @@ module en_stripe_tb;
       .wr2_dat_ready  (wr_dat_ready[2]),
       .wr2_dat_data   (wr_dat_data[2]),
       .wr2_dat_last   (wr_dat_last[2]),
+      .wr2_done_valid (wr_done_valid[2]),
+      .wr2_done_err   (wr_done_err[2]),
       .enc_dat_valid  (enc_dat_valid),
       .enc_dat_ready  (enc_dat_ready),
       .enc_dat_data   (enc_dat_data),
@@ -143,7 +174,16 @@ module en_stripe_tb;
       .scpl_pool      (scpl_bus[14:11]),
       .scpl_k         (scpl_bus[19:15]),
       .scpl_m         (scpl_bus[22:20]),
-      .scpl_clen      (scpl_bus[54:23])
+      .scpl_clen      (scpl_bus[54:23]),
+      .mgo_valid      (mgo_valid),
+      .mgo_ready      (mgo_ready),
+      .mgo_job        (mgo_job),
+      .mgo_ok         (mgo_ok),
+      .mdone_valid    (mdone_valid),
+      .mdone_ready    (mdone_ready),
+      .mdone_job      (mdone_job),
+      .mdone_ok       (mdone_ok),
+      .enc_busy       (enc_busy)
   );
 
   en_rs rs (
@@ -161,6 +201,7 @@ module en_stripe_tb;
       .prof_cfg_m     (),
       .prof_cfg_valid (),
       .dec_busy       (1'b0),
+      .enc_busy       (enc_busy),
       .enc_borrow     (),
       .enc_dat_valid  (enc_dat_valid),
       .enc_dat_ready  (enc_dat_ready),
@@ -175,7 +216,28 @@ module en_stripe_tb;
       .enc_par_ready  (enc_par_ready),
       .enc_par_data   (enc_par_data),
       .enc_par_row    (enc_par_row),
-      .enc_par_last   (enc_par_last)
+      .enc_par_last   (enc_par_last),
+      .dec_cmd_valid  (1'b0),
+      .dec_cmd_ready  (),
+      .dec_cmd_check  (1'b0),
+      .dec_cmd_profile(3'd0),
+      .dec_cmd_erase  (16'd0),
+      .dec_cmd_surv   (20'd0),
+      .dec_dat_valid  (1'b0),
+      .dec_dat_ready  (),
+      .dec_dat_data   (256'd0),
+      .dec_dat_col    (5'd0),
+      .dec_dat_word   (9'd0),
+      .dec_dat_last   (1'b0),
+      .dec_dat_words  (10'd0),
+      .dec_par_valid  (),
+      .dec_par_ready  (1'b0),
+      .dec_par_data   (),
+      .dec_par_row    (),
+      .dec_par_last   (),
+      .dec_chk_valid  (),
+      .dec_chk_ready  (1'b0),
+      .dec_chk_bad    ()
   );
 
   // watchdog
@@ -186,11 +248,40 @@ module en_stripe_tb;
 
   // plan, handle and object sources
   logic feed = 1'b0;
-  int plan_index, hdl_index, obj_index;
+  int plan_index, hdl_index, obj_index, mobj_index, go_index, mig_taken;
 
   assign plan_bus = plan_mem[plan_index];
   assign hdl_bus  = hdl_mem[hdl_index];
   assign obj_bus  = obj_mem[obj_index];
+  assign mobj_bus = mobj_mem[mobj_index];
+  assign mgo_job  = go_mem[go_index][3:0];
+  assign mgo_ok   = go_mem[go_index][4];
+
+  // a late go waits until the object is placed and its writes are draining
+  always @(posedge clk) begin
+    if (!rst_n || !feed) begin
+      mobj_valid <= 1'b0;
+      mgo_valid  <= 1'b0;
+      mobj_index <= 0;
+      go_index   <= 0;
+      mig_taken  <= 0;
+    end else begin
+      if (wplan_valid && wplan_ready && plan_bus[189]) mig_taken <= mig_taken + 1;
+      if (mobj_valid && mobj_ready) begin
+        mobj_index <= mobj_index + 1;
+        mobj_valid <= (mobj_index + 1 < n_mobj) && ($urandom % 100 < rate);
+      end else if (!mobj_valid) begin
+        mobj_valid <= (mobj_index < n_mobj) && ($urandom % 100 < rate);
+      end
+      if (mgo_valid && mgo_ready) begin
+        go_index  <= go_index + 1;
+        mgo_valid <= 1'b0;
+      end else if (!mgo_valid) begin
+        mgo_valid <= go_index < mig_taken && ($urandom % 100 < rate / 4) &&
+            (!go_mem[go_index][5] || dut.state == 3'd6);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || !feed) begin
@@ -237,6 +328,16 @@ module en_stripe_tb;
   longint dat_addr [1:2];
   int     dat_left [1:2];
 
+  // completions in command order, after a random latency, with err on the chosen lines
+  typedef struct {
+    int due;
+    bit err;
+  } done_t;
+
+  done_t done_queue    [1:2] [$];
+  int    open_cmds     [1:2];
+  bit    err_line  [longint];
+
   for (genvar c = 1; c <= 2; c++) begin : g_client
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -270,23 +371,49 @@ module en_stripe_tb;
             $error("client %0d: last %0d with %0d words left", c, wr_dat_last[c], dat_left[c]);
             errors++;
           end
-          if (dat_left[c] == 0) void'(cmd_queue[c].pop_front());
+          if (dat_left[c] == 0) begin
+            done_queue[c].push_back('{cycles + $urandom_range(40),
+                                    err_line.exists(cmd_queue[c][0].addr)});
+            void'(cmd_queue[c].pop_front());
+          end
         end
         wr_cmd_ready[c] <= $urandom % 100 < rate;
         wr_dat_ready[c] <= cmd_queue[c].size() > 0 && $urandom % 100 < rate;
       end
     end
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        wr_done_valid[c] <= 1'b0;
+        wr_done_err[c]   <= 1'b0;
+        open_cmds[c] = 0;
+      end else begin
+        if (wr_cmd_valid[c] && wr_cmd_ready[c]) open_cmds[c]++;
+        if (wr_done_valid[c]) open_cmds[c]--;
+        wr_done_valid[c] <= 1'b0;
+        if (done_queue[c].size() != 0 && done_queue[c][0].due <= cycles) begin
+          wr_done_valid[c] <= 1'b1;
+          wr_done_err[c]   <= done_queue[c][0].err;
+          void'(done_queue[c].pop_front());
+        end
+      end
+    end
   end
 
-  // completions
+  // completions of PUT objects on scpl, of MIGRATE objects on mdone
   int cpl_index;
+  int result_index;
+  int go_taken_ok;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      scpl_ready <= 1'b0;
-      cpl_index  <= 0;
+      scpl_ready   <= 1'b0;
+      mdone_ready  <= 1'b0;
+      cpl_index    <= 0;
+      result_index <= 0;
     end else begin
-      scpl_ready <= $urandom % 100 < rate;
+      scpl_ready  <= $urandom % 100 < rate;
+      mdone_ready <= $urandom % 100 < rate;
       if (scpl_valid && scpl_ready) begin
         if (scpl_bus !== cpl_mem[cpl_index]) begin
           $error("completion %0d: got %h, expected %h", cpl_index, scpl_bus, cpl_mem[cpl_index]);
@@ -294,7 +421,25 @@ module en_stripe_tb;
         end
         cpl_index <= cpl_index + 1;
       end
+      if (mdone_valid && mdone_ready) begin
+        if ({mdone_ok, mdone_job} !== result_mem[result_index][4:0]) begin
+          $error("migrate result %0d: job %0d ok %0d, expected job %0d ok %0d", result_index,
+                 mdone_job, mdone_ok, result_mem[result_index][3:0], result_mem[result_index][4]);
+          errors++;
+        end
+        if (mdone_ok && (open_cmds[1] != 0 || open_cmds[2] != 0)) begin
+          $error("migrate result %0d: ok with %0d and %0d writes open", result_index, open_cmds[1],
+                 open_cmds[2]);
+          errors++;
+        end
+        result_index <= result_index + 1;
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) go_taken_ok <= 0;
+    else if (mgo_valid && mgo_ready) go_taken_ok <= mgo_ok ? go_index + 1 : -1;
   end
 
   // data commands of one object carry its job
@@ -314,10 +459,16 @@ module en_stripe_tb;
   always @(posedge clk) begin
     if (rst_n && wr_cmd_valid[2] && wr_cmd_ready[2]) parity_accepted += wr_cmd_len[2];
     if (rst_n && wr_cmd_valid[1] && wr_cmd_ready[1] &&
-        wr_cmd_addr[1] == plan_mem[record_index][188:125]) begin
+        wr_cmd_addr[1] == rec_mem[record_index]) begin
       if (parity_accepted != pbytes_mem[record_index]) begin
         $error("record %0d: %0d parity bytes commanded, %0d expected", record_index,
                parity_accepted, pbytes_mem[record_index]);
+        errors++;
+      end
+      // a migrate record follows its go and the completion of every earlier write
+      if (dut.plan_mig && (go_taken_ok != go_index || open_cmds[1] != 0 || open_cmds[2] != 0)) begin
+        $error("migrate record %0d: go %0d of %0d, %0d and %0d writes open", record_index,
+               go_taken_ok, go_index, open_cmds[1], open_cmds[2]);
         errors++;
       end
       record_index++;
@@ -343,11 +494,16 @@ module en_stripe_tb;
     if (!$value$plusargs("build=%s", build)) $fatal(1, "missing +build=");
     void'($value$plusargs("rate=%d", rate));
     $readmemh({build, "/st_count.hex"}, count_mem);
-    n_regs  = count_mem[0];
-    n_plans = count_mem[1];
-    n_hdl   = count_mem[2];
-    n_obj   = count_mem[3];
-    n_exp   = count_mem[4];
+    n_regs    = count_mem[0];
+    n_plans   = count_mem[1];
+    n_hdl     = count_mem[2];
+    n_obj     = count_mem[3];
+    n_exp     = count_mem[4];
+    n_mobj    = count_mem[5];
+    n_go      = count_mem[6];
+    n_rec     = count_mem[7];
+    n_errline = count_mem[8];
+    n_cpl     = count_mem[9];
     $readmemh({build, "/st_regs.hex"}, reg_mem);
     $readmemh({build, "/st_plan.hex"}, plan_mem);
     $readmemh({build, "/st_hdl.hex"}, hdl_mem);
@@ -355,6 +511,12 @@ module en_stripe_tb;
     $readmemh({build, "/st_exp.hex"}, exp_mem);
     $readmemh({build, "/st_cpl.hex"}, cpl_mem);
     $readmemh({build, "/st_pbytes.hex"}, pbytes_mem);
+    $readmemh({build, "/st_mobj.hex"}, mobj_mem);
+    $readmemh({build, "/st_go.hex"}, go_mem);
+    $readmemh({build, "/st_result.hex"}, result_mem);
+    if (n_rec != 0) $readmemh({build, "/st_rec.hex"}, rec_mem);
+    $readmemh({build, "/st_errline.hex"}, errline_mem);
+    for (int i = 0; i < n_errline; i++) err_line[errline_mem[i]] = 1'b1;
 
     rst_n      = 1'b0;
     creg_valid = 1'b0;
@@ -370,9 +532,9 @@ module en_stripe_tb;
 
     @(posedge clk);
     feed <= 1'b1;
-    while (cpl_index < n_plans) @(posedge clk);
+    while (cpl_index < n_cpl || result_index < n_go) @(posedge clk);
     while (cmd_queue[1].size() != 0 || cmd_queue[2].size() != 0 || wr_cmd_valid[1] ||
-           wr_cmd_valid[2])
+           wr_cmd_valid[2] || done_queue[1].size() != 0 || done_queue[2].size() != 0)
     @(posedge clk);
     repeat (50) @(posedge clk);
 
@@ -388,15 +550,21 @@ module en_stripe_tb;
       end
       if (errors > 20) break;
     end
-    if (record_index != n_plans) begin
-      $error("%0d record commands seen, %0d expected", record_index, n_plans);
+    if (record_index != n_rec) begin
+      $error("%0d record commands seen, %0d expected", record_index, n_rec);
+      errors++;
+    end
+    if (cpl_index + result_index != n_plans || go_index != n_go) begin
+      $error("%0d completions, %0d migrate results, %0d goes for %0d objects", cpl_index,
+             result_index, go_index, n_plans);
       errors++;
     end
     if (written != n_exp) begin
       $error("%0d words written, %0d expected", written, n_exp);
       errors++;
     end
-    $display("%0d objects, %0d words written in %0d cycles", n_plans, written, cycles);
+    $display("%0d objects (%0d migrate, %0d records), %0d words written in %0d cycles", n_plans,
+             n_go, n_rec, written, cycles);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;

@@ -1,4 +1,4 @@
-// covers: REQ-TIER-001 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081
+// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081
 module tb_en_tier;
 
   `include "en_defs.vh"
@@ -37,6 +37,20 @@ module tb_en_tier;
   logic [31:0] adm_len;
   logic [63:0] adm_ctime, adm_sgl, adm_rec;
   logic [15:0] adm_sglcnt;
+  logic madm_valid, madm_ready;
+  logic [3:0] madm_job;
+  logic [5:0] madm_policy;
+  logic [31:0] madm_len, madm_clen;
+  logic [63:0] madm_ctime, madm_rec;
+  logic [1:0] madm_tier;
+  logic mres_valid, mres_ready;
+  logic [3:0] mres_job;
+  logic [7:0] mres_status;
+  logic [1:0] mres_tier, mres_unit;
+  logic [2:0] mres_profile, mres_m;
+  logic [3:0] mres_pool;
+  logic [4:0] mres_k;
+  logic wplan_mig;
   logic tcpl_valid, tcpl_ready;
   logic [3:0] tcpl_job;
   logic [7:0] tcpl_status;
@@ -267,6 +281,7 @@ module tb_en_tier;
     bit [31:0] len;
     bit [63:0] ctime;
     bit [63:0] rec;
+    bit        mig;
   } plan_t;
 
   typedef struct {
@@ -286,8 +301,21 @@ module tb_en_tier;
   int tcpl_stats[$];
   int live_jobs[int];
 
+  typedef struct {
+    int job;
+    int status;
+    int tier;
+    int profile;
+    int unit;
+    int pool;
+    int k;
+    int m;
+  } mres_t;
+  mres_t mresults[$];
+
   always @(posedge clk) begin
     tcpl_ready  <= ($urandom_range(99) < ready_percent);
+    mres_ready  <= ($urandom_range(99) < ready_percent);
     splan_ready <= ($urandom_range(99) < ready_percent);
     wplan_ready <= ($urandom_range(99) < ready_percent);
     whdl_ready  <= !hold_whdl && ($urandom_range(99) < ready_percent);
@@ -295,6 +323,18 @@ module tb_en_tier;
       if (tcpl_valid && tcpl_ready) begin
         tcpl_jobs.push_back(tcpl_job);
         tcpl_stats.push_back(tcpl_status);
+      end
+      if (mres_valid && mres_ready) begin
+        mres_t r;
+        r.job = mres_job;
+        r.status = mres_status;
+        r.tier = mres_tier;
+        r.profile = mres_profile;
+        r.unit = mres_unit;
+        r.pool = mres_pool;
+        r.k = mres_k;
+        r.m = mres_m;
+        mresults.push_back(r);
       end
       if (splan_valid && splan_ready) begin
         splan_t s;
@@ -317,6 +357,7 @@ module tb_en_tier;
         w.len = wplan_len;
         w.ctime = wplan_ctime;
         w.rec = wplan_rec;
+        w.mig = wplan_mig;
         wplans.push_back(w);
       end
       if (whdl_valid && whdl_ready) begin
@@ -368,6 +409,23 @@ module tb_en_tier;
     pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4);
     if (!v.valid || e.unit == 3 || !pvalid || (is_small && e.k != 1)) e.status = EN_ST_INVALID;
     else if (worst_size(len) > fit_limit(bufsize[e.pool], e.unit, e.k)) e.status = EN_ST_TOO_LARGE;
+    else if (!pool_enabled[e.pool] || pool_failed[e.pool]) e.status = EN_ST_POOL_ERROR;
+    else if (buffers >= 0 && buffers < e.k + e.m) e.status = EN_ST_NO_BUFFER;
+    else e.status = EN_ST_OK;
+    return e;
+  endfunction
+
+  // a MIGRATE: unchanged tier first, then the PUT checks with clen in place of the worst case
+  function automatic expect_t model_mig(int p, longint unsigned now, longint unsigned ctime,
+                                        longint unsigned len, longint unsigned clen, int old_tier,
+                                        int buffers);
+    expect_t e = model(p, now, ctime, len, buffers);
+    policy_t v = pol[p];
+    bit is_small = (len < v.small_len);
+    bit pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4);
+    if (e.tier == old_tier) e.status = EN_ST_UNCHANGED;
+    else if (!v.valid || e.unit == 3 || !pvalid || (is_small && e.k != 1)) e.status = EN_ST_INVALID;
+    else if (clen > fit_limit(bufsize[e.pool], e.unit, e.k)) e.status = EN_ST_TOO_LARGE;
     else if (!pool_enabled[e.pool] || pool_failed[e.pool]) e.status = EN_ST_POOL_ERROR;
     else if (buffers >= 0 && buffers < e.k + e.m) e.status = EN_ST_NO_BUFFER;
     else e.status = EN_ST_OK;
@@ -458,6 +516,108 @@ module tb_en_tier;
       end
     end
   endtask
+
+  function automatic bit [63:0] aux_of(int job);
+    return 64'hA000_0000 + 64'(job) * 64'h140;
+  endfunction
+
+  task automatic drive_madm(input int job, input int p, input longint unsigned len,
+                            input longint unsigned ctime, input longint unsigned clen,
+                            input int old_tier);
+    madm_valid <= 1'b1;
+    madm_job <= 4'(job);
+    madm_policy <= 6'(p);
+    madm_len <= 32'(len);
+    madm_ctime <= ctime;
+    madm_clen <= 32'(clen);
+    madm_tier <= 2'(old_tier);
+    madm_rec <= aux_of(job);
+    do @(posedge clk); while (!madm_ready);
+    madm_valid <= 1'b0;
+  endtask
+
+  // check the answer to a MIGRATE whose mres is number nres, plan number nplan
+  task automatic check_mig(input int job, input expect_t e, input int nres, input int nplan,
+                           input int nlist, output hlist_t got);
+    got = {};
+    while (mresults.size() == nres) @(posedge clk);
+    checks++;
+    if (mresults[nres].job != job || mresults[nres].status != e.status)
+      fail($sformatf(
+           "migrate job %0d: mres job %0d status %0d, expected status %0d",
+           job,
+           mresults[nres].job,
+           mresults[nres].status,
+           e.status
+           ));
+    if (e.status != EN_ST_OK) begin
+      repeat (4) @(posedge clk);
+      if (wplans.size() != nplan || hlists.size() != nlist || hcur.size() != 0)
+        fail($sformatf("migrate job %0d: plan or handles sent with status %0d", job, e.status));
+      return;
+    end
+    while (wplans.size() == nplan || hlists.size() == nlist) @(posedge clk);
+    begin
+      mres_t r = mresults[nres];
+      plan_t w = wplans[nplan];
+      if (r.tier != e.tier || r.profile != e.profile || r.unit != e.unit || r.pool != e.pool ||
+          r.k != e.k || r.m != e.m)
+        fail($sformatf(
+             "migrate job %0d: mres tier %0d prof %0d unit %0d pool %0d k %0d m %0d, expected %0d %0d %0d %0d %0d %0d",
+             job,
+             r.tier,
+             r.profile,
+             r.unit,
+             r.pool,
+             r.k,
+             r.m,
+             e.tier,
+             e.profile,
+             e.unit,
+             e.pool,
+             e.k,
+             e.m
+             ));
+      if (w.job != job || !w.mig || w.tier != e.tier || w.profile != e.profile ||
+          w.unit != e.unit || w.pool != e.pool || w.k != e.k || w.m != e.m ||
+          w.rec != aux_of(
+              job
+          ))
+        fail($sformatf("migrate job %0d: plan fields differ (mig %0d rec 0x%h)", job, w.mig, w.rec
+             ));
+      got = hlists[nlist];
+      if (got.size() != e.k + e.m)
+        fail($sformatf("migrate job %0d: %0d handles, expected %0d", job, got.size(), e.k + e.m));
+      foreach (got[i]) begin
+        longint unsigned h = got[i];
+        if (!owner.exists(h) || owner[h] != -1 || handle_pool[h] != e.pool)
+          fail($sformatf("migrate job %0d: handle 0x%h not free in pool %0d", job, h, e.pool));
+        owner[h] = job;
+      end
+      live_jobs[job] = e.pool;
+    end
+  endtask
+
+  task automatic migrate(int job, int p, longint unsigned len, longint unsigned ctime,
+                         longint unsigned clen, int old_tier, int buffers = -1);
+    expect_t e = model_mig(p, now_value, ctime, len, clen, old_tier, buffers);
+    int nres = mresults.size();
+    int nplan = wplans.size();
+    int nlist = hlists.size();
+    int nsplan = splans.size();
+    int ntcpl = tcpl_jobs.size();
+    hlist_t got;
+    drive_madm(job, p, len, ctime, clen, old_tier);
+    check_mig(job, e, nres, nplan, nlist, got);
+    if (splans.size() != nsplan || tcpl_jobs.size() != ntcpl)
+      fail($sformatf("migrate job %0d: source plan or tcpl sent", job));
+  endtask
+
+  // tier a MIGRATE gets under policy p at the frozen clock
+  function automatic int tier_of(int p, longint unsigned ctime);
+    expect_t e = model(p, now_value, ctime, 100000, -1);
+    return e.tier;
+  endfunction
 
   // releases go out one per cycle from a queue, so that back-to-back pulses do not depend on the
   // order of nonblocking assignments within one time step
@@ -1234,6 +1394,240 @@ module tb_en_tier;
     end
   endtask
 
+  // MIGRATE outcomes and their side effects
+  task automatic case_migrate();
+    bit [31:0] st_before, st_after, cons_before, cons_after;
+    int cmds;
+    int t;
+    longint unsigned now = 64'd5_000_000;
+    longint unsigned old = now - 2_000_000;
+    policy_t v = base_policy;
+    set_clock(now, 32'd0);
+    for (int f = 0; f < 4; f++) supply(f, 60);
+    drain_idle(300);
+    t = tier_of(1, old);
+    // unchanged tier: nothing taken, nothing sent
+    reg_read(pool_addr(t, 6'h18), st_before);
+    cmds = rd_cmds;
+    migrate(0, 1, 100000, old, 60000, t);
+    drain_idle(5);
+    reg_read(pool_addr(t, 6'h18), st_after);
+    if (st_after != st_before || rd_cmds != cmds)
+      fail($sformatf("UNCHANGED changed pool %0d: status 0x%h -> 0x%h", t, st_before, st_after));
+    if (prof_busy != 0) fail($sformatf("prof_busy 0x%h after UNCHANGED", prof_busy));
+    // tier change from every other tier, released to software
+    for (int o = 0; o < 4; o++) begin
+      if (o == t) continue;
+      migrate(1 + o, 1, 100000, old, 60000, o);
+      if (prof_busy != (8'd1 << pol[1].prof[t]))
+        fail($sformatf("prof_busy 0x%h while a MIGRATE holds profile %0d", prof_busy, pol[1].prof[t]
+             ));
+      release_job(1 + o, 0);
+      release_sync();
+      if (prof_busy != 0) fail($sformatf("prof_busy 0x%h after jrel", prof_busy));
+    end
+    // a tier change returned by an abort: every buffer back in the store
+    reg_read(pool_addr(t, 6'h18), st_before);
+    migrate(5, 1, 100000, old, 60000, (t + 1) % 4);
+    reg_read(pool_addr(t, 6'h18), st_after);
+    if (pool_status_field(st_after, 16) != cfg_k[pol[1].prof[t]] + cfg_m[pol[1].prof[t]])
+      fail($sformatf("held %0d after a MIGRATE", pool_status_field(st_after, 16)));
+    release_job(5, 1);
+    release_sync();
+    drain_idle(100);
+    reg_read(pool_addr(t, 6'h18), st_after);
+    if (st_after != st_before)
+      fail($sformatf("pool %0d status 0x%h after the abort, expected 0x%h", t, st_after, st_before
+           ));
+    // NO_BUFFER without side effects on an empty pool
+    v.pool[t] = 4'd5;
+    set_policy(20, v);
+    setup_pool(5, 8, 64'd1048576);
+    supply(5, 2);
+    drain_idle(200);
+    reg_read(pool_addr(5, 6'h18), st_before);
+    reg_read(pool_addr(5, 6'h10), cons_before);
+    cmds = rd_cmds;
+    migrate(6, 20, 100000, old, 60000, (t + 1) % 4, 2);
+    reg_read(pool_addr(5, 6'h18), st_after);
+    reg_read(pool_addr(5, 6'h10), cons_after);
+    if (st_after != st_before || cons_after != cons_before || rd_cmds != cmds)
+      fail($sformatf(
+           "NO_BUFFER MIGRATE changed pool 5: status 0x%h -> 0x%h cons %0d -> %0d",
+           st_before,
+           st_after,
+           cons_before,
+           cons_after
+           ));
+    if (prof_busy != 0) fail($sformatf("prof_busy 0x%h after NO_BUFFER", prof_busy));
+    // POOL_ERROR on a disabled pool, nothing taken
+    reg_write(pool_addr(5, 6'h1C), 32'd0);
+    pool_enabled[5] = 0;
+    supply(5, 30);
+    reg_read(pool_addr(5, 6'h18), st_before);
+    migrate(7, 20, 100000, old, 60000, (t + 1) % 4);
+    reg_read(pool_addr(5, 6'h18), st_after);
+    if (st_after != st_before)
+      fail($sformatf("POOL_ERROR MIGRATE changed pool 5: status 0x%h -> 0x%h", st_before, st_after
+           ));
+    // invalid profile and invalid policy
+    v = base_policy;
+    v.prof[t] = 3'd7;
+    set_policy(21, v);
+    migrate(8, 21, 100000, old, 60000, (t + 1) % 4);
+    v = base_policy;
+    v.valid = 0;
+    set_policy(22, v);
+    migrate(9, 22, 100000, old, 60000, (t + 1) % 4);
+    // a small object takes the replication profile
+    migrate(10, 1, 100, old, 120, (t + 1) % 4);
+    release_job(10, 0);
+    release_sync();
+    // the PUT path still answers on tcpl only
+    put(11, 1, 100000, old);
+    release_job(11, 0);
+    release_sync();
+    if (mresults.size() != 10) fail($sformatf("%0d mres answers, expected 10", mresults.size()));
+  endtask
+
+  // TOO_LARGE compares clen itself with the limit, for every unit code
+  task automatic case_mig_too_large();
+    policy_t v = base_policy;
+    longint unsigned now = 64'd10;
+    int job = 0;
+    int ks[4] = '{1, 3, 8, 16};
+    int pr[4] = '{5, 6, 2, 3};
+    longint unsigned sizes[3] = '{64'd1048576, 64'd20480 + 64'd4096 * 3 + 64'd192, 64'd8192};
+    set_clock(now, 32'd0);
+    for (int f = 0; f < 4; f++) supply(f, 1000);
+    drain_idle(300);
+    for (int unit = 0; unit < 3; unit++) begin
+      for (int ki = 0; ki < 4; ki++) begin
+        for (int si = 0; si < 3; si++) begin
+          longint unsigned limit;
+          longint unsigned tries [4];
+          v = base_policy;
+          v.thr[0] = 0;
+          v.thr[1] = 64'hFFFF_FFFF_FFFF_FFFF;
+          v.thr[2] = 64'hFFFF_FFFF_FFFF_FFFF;
+          v.thr[3] = 64'hFFFF_FFFF_FFFF_FFFF;
+          v.unit[0] = 2'(unit);
+          v.prof[0] = 3'(pr[ki]);
+          v.pool[0] = 4'(si);
+          v.small_len = 0;
+          set_policy(9, v);
+          if (bufsize[si] != sizes[si]) begin
+            reg_write(pool_addr(si, 6'h14), 32'(sizes[si]));
+            bufsize[si] = sizes[si];
+          end
+          limit = fit_limit(sizes[si], unit, ks[ki]);
+          // at the limit, one byte and one 64-byte unit past it, and one unit below
+          tries = '{limit, limit + 1, limit + 64, limit - 64};
+          foreach (tries[i]) begin
+            if (tries[i] < 1 || tries[i] > 32'hFFFF_FFFF) continue;
+            // len of the limit itself: its worst case does not fit, its clen does
+            migrate(job, 9, tries[i], now, tries[i], 2);
+            if (live_jobs.exists(job)) release_job(job, 0);
+            job = (job + 1) % 16;
+          end
+          drain_idle(60);
+        end
+      end
+    end
+  endtask
+
+  // PUT and MIGRATE admissions waiting together are served alternately
+  int arb_kinds[$];
+  int arb_both [$];
+
+  always @(posedge clk) begin
+    if (rst_n && ((adm_valid && adm_ready) || (madm_valid && madm_ready))) begin
+      arb_kinds.push_back(madm_valid && madm_ready);
+      arb_both.push_back(adm_valid && madm_valid);
+    end
+  end
+
+  task automatic case_mig_arb();
+    longint unsigned now = 64'd5_000_000;
+    longint unsigned old = now - 2_000_000;
+    int t;
+    int rounds = 6;
+    expect_t ep;
+    expect_t em;
+    set_clock(now, 32'd0);
+    for (int f = 0; f < 4; f++) supply(f, 200);
+    drain_idle(300);
+    t  = tier_of(1, old);
+    ep = model(1, now, old, 100000, -1);
+    em = model_mig(1, now, old, 100000, 60000, (t + 1) % 4, -1);
+    fork
+      for (int n = 0; n < rounds; n++) begin
+        adm_valid <= 1'b1;
+        adm_job <= 4'(n);
+        adm_queue <= 6'(n);
+        adm_len <= 32'd100000;
+        adm_ctime <= old;
+        adm_policy <= 6'd1;
+        adm_sgl <= 64'h7000_0000 + 64'(n) * 64'h100;
+        adm_sglcnt <= 16'(n + 1);
+        adm_rec <= 64'h9000_0000 + 64'(n) * 64'h140;
+        do @(posedge clk); while (!adm_ready);
+        adm_valid <= 1'b0;
+      end
+      for (int n = 0; n < rounds; n++) drive_madm(8 + n, 1, 100000, old, 60000, (t + 1) % 4);
+    join
+    while (wplans.size() < 2 * rounds || hlists.size() < 2 * rounds) @(posedge clk);
+    drain_idle(20);
+    for (int i = 1; i < arb_kinds.size(); i++)
+      if (arb_both[i] && arb_kinds[i] == arb_kinds[i-1])
+        fail($sformatf("take %0d: kind %0d served twice while both waited", i, arb_kinds[i]));
+    if (arb_kinds.size() != 2 * rounds) fail($sformatf("%0d takes", arb_kinds.size()));
+    // plans follow the take order, MIGRATE answers on mres only
+    foreach (wplans[i]) begin
+      plan_t   w = wplans[i];
+      expect_t e = w.mig ? em : ep;
+      checks++;
+      if (w.mig != arb_kinds[i] || w.tier != e.tier || w.k != e.k || w.m != e.m ||
+          w.pool != e.pool || hlists[i].size() != e.k + e.m)
+        fail($sformatf(
+             "plan %0d: job %0d mig %0d tier %0d k %0d, take kind %0d",
+             i,
+             w.job,
+             w.mig,
+             w.tier,
+             w.k,
+             arb_kinds[i]
+             ));
+      if (w.rec != (w.mig ? aux_of(w.job) : 64'h9000_0000 + 64'(w.job) * 64'h140))
+        fail($sformatf("plan %0d: rec 0x%h", i, w.rec));
+      for (int j = 0; j < hlists[i].size(); j++) begin
+        if (owner[hlists[i][j]] != -1) fail($sformatf("handle 0x%h given twice", hlists[i][j]));
+        owner[hlists[i][j]] = w.job;
+      end
+      live_jobs[w.job] = e.pool;
+    end
+    if (splans.size() != rounds || mresults.size() != rounds || tcpl_jobs.size() != 0)
+      fail($sformatf(
+           "%0d source plans, %0d mres, %0d tcpl", splans.size(), mresults.size(), tcpl_jobs.size()
+           ));
+    foreach (mresults[i])
+      if (mresults[i].status != EN_ST_OK || mresults[i].job != 8 + i)
+        fail($sformatf("mres %0d: job %0d status %0d", i, mresults[i].job, mresults[i].status));
+    // return the MIGRATE buffers, release the PUT buffers
+    for (int n = 0; n < rounds; n++) begin
+      release_job(n, 0);
+      release_job(8 + n, 1);
+    end
+    release_sync();
+    drain_idle(200);
+    begin
+      bit [31:0] st;
+      reg_read(pool_addr(em.pool, 6'h18), st);
+      if (pool_status_field(st, 16) != 0)
+        fail($sformatf("pool %0d holds %0d after every jrel", em.pool, pool_status_field(st, 16)));
+    end
+  endtask
+
   // ---------------------------------------------------------------- run
   string name;
 
@@ -1251,6 +1645,14 @@ module tb_en_tier;
     adm_sgl = 0;
     adm_sglcnt = 0;
     adm_rec = 0;
+    madm_valid = 0;
+    madm_job = 0;
+    madm_policy = 0;
+    madm_len = 0;
+    madm_ctime = 0;
+    madm_clen = 0;
+    madm_tier = 0;
+    madm_rec = 0;
     jrel_valid = 0;
     jrel_job = 0;
     jrel_abort = 0;
@@ -1287,6 +1689,9 @@ module tb_en_tier;
         "setstall": case_setstall();
         "late_fail": case_late_fail();
         "clock": case_clock();
+        "migrate": case_migrate();
+        "mig_too_large": case_mig_too_large();
+        "mig_arb": case_mig_arb();
         default: $fatal(1, "unknown case %s", name);
       endcase
     end
