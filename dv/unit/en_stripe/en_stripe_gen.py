@@ -185,6 +185,9 @@ def main():
             good = outcome in ("ok", "late_go")
             goes.append(plan["job"] | int(outcome != "no_go") << 4 | int(outcome == "late_go") << 5)
             results.append(plan["job"] | int(good) << 4)
+        elif mig and rng.random() < 0.5:
+            # a failed PUT record write completes after the next plan and must not fail it
+            error_lines.append(plan["rec"])
         write_record = not is_mig or good or outcome == "record_error"
 
         plans.append(plan["job"] | k << 4 | m << 9 | profile << 12 | unit_code << 15 |
