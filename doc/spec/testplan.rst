@@ -172,7 +172,8 @@ The read-path tests run on the same testbench. Their cases are written by
 the file formats of the PUT cases. An object is either stored by a PUT of the same case, whose
 completion a wait step collects before the GET doorbell, or placed in the memory image as a PUT
 would leave it (shards, parity, CRCs and record, in buffers at 0x0000_0002_0000_0000 outside every
-pool). Every GET writes into its own destination area at 0x0000_0000_8000_0000. The area is filled
+pool). The shards and record of a stored object are checked unchanged at the end, except in
+top_perf_get. Every GET writes into its own destination area at 0x0000_0000_8000_0000. The area is filled
 with 0xC3, and every byte of it that the GET must not write is checked unchanged, so an
 UNRECOVERABLE or INVALID GET must leave the whole area as it was. For DATA_CORRUPT and DMA_ERROR
 the bytes named by the list are not checked. A SCRUB report buffer is filled with 0x5A and checked

@@ -1171,6 +1171,10 @@ module tb_top;
                last_cq - first_doorbell, rate, PERF_TARGET);
       if (rate < PERF_TARGET) fail("throughput below target");
 
+      for (int q = 0; q < QUEUES; q++)
+      foreach (cq_time[q][i])
+      $display("perf: queue %0d completion %0d at cycle %0d", q, i, cq_time[q][i] - first_doorbell);
+
       // rate after the first completion, without the pipeline fill
       if (cq_count > 1 && cq_expect.size() > 1) begin
         longint first_cq;

@@ -240,9 +240,11 @@ class Case:
         self.command(queue, command)
         return aux
 
-    def store(self, data, profile, unit, policy=0, tier=0, pool=0, ctime=None, obj=None):
+    def store(self, data, profile, unit, policy=0, tier=0, pool=0, ctime=None, obj=None,
+              keep=True):
         """Places an object in memory as a PUT would, without a command, and returns its record.
-        Its buffers lie in a region of their own, away from every pool."""
+        Its buffers lie in a region of their own, away from every pool, and with keep they must
+        read unchanged at the end."""
         coef = self.dev.profiles[profile]
         if obj is None:
             obj = compress_object(data)
@@ -251,6 +253,8 @@ class Case:
         for shard in shards:
             handles.append(self.alloc(STORE_REGION, max(len(shard), 1), 4096))
             self.poke(handles[-1], shard)
+            if keep:
+                self.dev.expect_keep(handles[-1], len(shard))
         record = Record(1, profile, coef.k, coef.m, tier, pool, unit, policy, len(data), len(obj),
                         CLOCK - 1_000_000 if ctime is None else ctime,
                         handles + [0] * (20 - len(handles)), crcs + [0] * (20 - len(crcs)))

@@ -505,7 +505,7 @@ def perf_get():
     case.start()
     for index in range(16):
         data = gen.gen_2to1(1 << 20, 5000 + index)
-        record = case.store(data, 0, 2)
+        record = case.store(data, 0, 2, keep=False)
         case.get(GET_QUEUE, record, len(data), case.destination(len(data), fill=False),
                  erase=shards_of([0, 5]))
     case.doorbell(GET_QUEUE)
