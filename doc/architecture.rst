@@ -64,7 +64,8 @@ adm             host -> tier    job, queue[5:0], len[31:0], ctime[63:0], policy[
 tcpl            tier -> host    job, status[7:0]; only for jobs that take no buffers
 splan           tier -> split   job, len[31:0], sgl[63:0], sglcnt[15:0]
 wplan           tier -> stripe  job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                                tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0]
+                                tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0],
+                                mig; mig is set for a MIGRATE, whose object comes on ``mobj``
 whdl            tier -> stripe  handle[63:0], last; k + m handles after each wplan, data
                                 shards first
 scpl            stripe -> host  job, tier, profile, unit, pool, k, m, clen[31:0]; after the
@@ -181,7 +182,10 @@ gcpl            get -> host     job, status[7:0], tier[1:0], profile[2:0], unit[
 gprof_busy      get -> rs       8-bit vector: a read-path job in flight uses the profile; ORed
                                 with the vector of en_tier
 dec_busy        get -> rs       the decoder role has a job in progress
-enc_busy        stripe -> rs    the encoder role has an object in progress
+enc_busy        stripe, get ->  the encoder role has an object in progress: en_stripe's
+                rs              ``enc_busy`` ORed in en_top with ``mig_busy`` of en_get, which
+                                is high for a whole MIGRATE, so both roles stay in progress
+                                from its start to its end
 dec_cmd         get -> rs       check, profile[2:0], erase[15:0], surv[19:0]; one command
                                 before the columns of every stripe
 dec_dat         get -> rs       data[255:0], col[4:0] (shard), word[8:0], last, words[9:0];
@@ -204,11 +208,19 @@ ldin[i]         get -> lzd i    data[255:0], bytes[5:0] (1 to 32), last; the pay
 ldout[i]        lzd i -> get    data[255:0], bytes[5:0] (0 to 32), last, err[2:0]; the decoded
                                 block, err valid with last
 madm            get -> tier     job, policy[5:0], len[31:0], ctime[63:0], clen[31:0],
-                                tier[1:0]; MIGRATE re-evaluation and allocation
+                                tier[1:0], rec[63:0]; MIGRATE re-evaluation and allocation,
+                                with the record's fields and tier and rec = aux
 mres            tier -> get     job, status[7:0], tier[1:0], profile[2:0], unit[1:0], pool[3:0],
-                                k[4:0], m[2:0]; OK means buffers were taken and ``wplan`` and
-                                ``whdl`` were sent to en_stripe with rec = aux
-mobj            get -> stripe   as ``obj``; the compressed object of a MIGRATE
+                                k[4:0], m[2:0]; status OK, UNCHANGED, INVALID, TOO_LARGE,
+                                POOL_ERROR or NO_BUFFER. OK means k + m buffers were taken and
+                                ``wplan`` (mig = 1, rec = aux) and ``whdl`` go to en_stripe.
+                                The other fields are defined for OK only
+mobj            get -> stripe   as ``obj``; the compressed object of a MIGRATE, cut at clen
+mgo             get -> stripe   job, ok; once per MIGRATE answered OK, when its rebuilt-shard
+                                CRCs are known. ok = 0 when one did not match or a read failed
+mdone           stripe -> get   job, ok; once per MIGRATE answered OK, in place of ``scpl``.
+                                ok = 1 when the new record was written after ``mgo`` ok, and
+                                every shard write and the record write had OKAY
 =============== =============== ===============================================================
 
 en_get uses five read clients and two write clients of en_dma (see ``en_defs.vh``): the record

@@ -5,6 +5,7 @@ en_stripe lays the compressed object from en_merge out over the k data shards of
 writes the data units through DMA write client 1, feeds them to en_rs, and writes the parity units
 that en_rs returns through DMA write client 2. It keeps the CRC32C of every shard, writes the
 placement record when the object is complete and then reports the job to en_host on ``scpl``.
+The same path re-stripes the object of a MIGRATE, which en_get supplies on ``mobj``.
 
 Every byte is placed as it arrives. Byte x of the object goes to stripe x / (kU), data shard
 (x mod kU) / U and shard offset s * U + (x mod U), so the object's length is needed only at its
@@ -18,7 +19,8 @@ Module        Contents
 ============= ========================================================================
 en_stripe     plan and handle intake, byte packer, placement, padding, CRCs, record,
               completion
-en_stripe_wr  address adder, command queue and data queue of one DMA write client
+en_stripe_wr  address adder, command queue and data queue of one DMA write client, and the
+              count of its commands that have no completion yet
 ============= ========================================================================
 
 Ports
@@ -30,22 +32,29 @@ All streams follow the handshake rules of the architecture document.
 Port        Dir   Fields
 =========== ===== ==============================================================================
 wplan       in    valid/ready, job[3:0], k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                  tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0]
+                  tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0], mig
 whdl        in    valid/ready, handle[63:0], last; k + m handles after each plan, data first
 obj         in    valid/ready, data[255:0], bytes[5:0], last, job[3:0], clen[31:0]
+mobj        in    as ``obj``, the object of a plan with mig = 1
 wr1_cmd     out   valid/ready, addr[63:0], len[12:0], job[3:0], tagged (1)
 wr1_dat     out   valid/ready, data[255:0], last
+wr1_done    in    valid, err (pulse)
 wr2_cmd     out   valid/ready, addr[63:0], len[12:0], job[3:0], tagged (1)
 wr2_dat     out   valid/ready, data[255:0], last
+wr2_done    in    valid, err (pulse)
 enc_dat     out   valid/ready, data[255:0], col[3:0], word[8:0], profile[2:0], m[2:0], last,
                   words[9:0]
 enc_par     in    valid/ready, data[255:0], row[1:0], last
+enc_busy    out   an object with parity is between its plan and its last parity word
 scpl        out   valid/ready, job[3:0], tier[1:0], profile[2:0], unit[1:0], pool[3:0], k[4:0],
-                  m[2:0], clen[31:0]
+                  m[2:0], clen[31:0]; PUT only
+mgo         in    valid/ready, job[3:0], ok; once per MIGRATE plan
+mdone       out   valid/ready, job[3:0], ok; once per MIGRATE plan
 =========== ===== ==============================================================================
 
-``wr1`` and ``wr2`` connect to write clients 1 and 2 of en_dma. The unit does not use
+``wr1`` and ``wr2`` connect to write clients 1 and 2 of en_dma. A PUT does not wait for
 ``wr_done``, because en_host waits for en_dma to report the job idle before it completes it.
+Only a MIGRATE uses the completions.
 
 Object sequence
 ---------------
@@ -116,6 +125,28 @@ and clen.
 
 With m = 0 no word goes to en_rs, no parity is written and the record lists only the data shards.
 
+MIGRATE
+-------
+
+A plan with mig = 1 is served in its place in plan order like any other. Its object is taken from
+``mobj`` instead of ``obj`` and is placed, encoded, written and checksummed exactly as a PUT's.
+The record it writes at ``rec`` holds the plan's new placement with version 1, and the object's
+len, clen, ctime and policy.
+
+The record of a MIGRATE names new buffers and must not exist unless they hold the object, so it
+waits for two conditions. en_get must have sent ``mgo`` with ok = 1, which it does once the
+CRCs of the shards it rebuilt have matched the old record, and every shard and parity command
+of the object must have its ``wr_done`` without err. ``mgo`` is taken at any time after the plan,
+before or after the object ends. With ok = 0 on ``mgo`` or an err on any completion, no record is
+written and ``mdone`` reports ok = 0. Otherwise the record is written, and ``mdone`` follows the
+completion of the record command with ok = 1 when it has no err. A MIGRATE produces no ``scpl``,
+and the next plan is accepted once ``mdone`` has been taken.
+
+Each write client counts its commands that en_dma has accepted and not yet completed.
+Completions arrive in command order, so when a MIGRATE plan is accepted the count of older
+commands is kept, and that many completions are passed over before errors are counted for the
+MIGRATE. A late error of an earlier PUT therefore never fails a MIGRATE.
+
 Requirements
 ------------
 
@@ -146,6 +177,17 @@ Requirements
 - REQ-STRIPE-021: ``enc_dat`` carries each stripe's units in column order from word 0, with
   ``last`` on the stripe's final word and ``words`` equal to the length of unit 0 in words.
 - REQ-STRIPE-022: ``clen`` is taken from the object's last word only.
+- REQ-STRIPE-030: the object of a plan with mig = 1 is taken from ``mobj`` only, and the object of
+  any other plan from ``obj`` only, in plan order.
+- REQ-STRIPE-031: a MIGRATE object's shards, parity, CRCs and record fields follow REQ-STRIPE-001
+  to 007 as for a PUT.
+- REQ-STRIPE-032: the record of a MIGRATE is commanded only after ``mgo`` with ok = 1 and after
+  every command of the object has its ``wr_done``, none with err.
+- REQ-STRIPE-033: every MIGRATE plan gets exactly one ``mdone`` and no ``scpl``. ok is 1 exactly
+  when ``mgo`` had ok = 1, every shard command and the record command completed without err, and
+  the record command has completed.
+- REQ-STRIPE-034: a completion with err of a command issued before a MIGRATE plan was accepted
+  does not change that MIGRATE's result.
 
 Verification
 ------------
@@ -159,6 +201,16 @@ every completion. The cases include RS(4,2), RS(8,3), RS(16,4), RS(12,4), k = 1 
 all three unit sizes, objects ending exactly on a stripe boundary, one byte past it and
 64 * k + 1 bytes past it, objects ending on a unit boundary inside a stripe and on a 1 KiB command
 boundary, and objects of 1, 31 and 33 bytes. The tests run these cases at ready and valid rates of
-80, 45 and 100 percent, and a fourth test runs 48 objects of 1 to 299 bytes back to back. The
+80, 45 and 100 percent, and a fourth test runs 48 objects of 1 to 299 bytes back to back.
+
+The MIGRATE tests (en_stripe_migrate at 80 percent, en_stripe_migrate_slow at 45 percent) turn
+about half of these objects into MIGRATE objects on ``mobj``, interleaved with PUT objects in
+plan order. The write clients complete every command after 0 to 40 cycles, in order, with err
+on chosen commands. The MIGRATE outcomes cycle through an early go with ok, a go with ok = 0,
+an error on one data command, an error on the last parity command, a go held until the writes
+drain, and an error on the record command. Half of the PUT record commands fail as well, and
+their errors arrive after the next plan. The testbench checks that a MIGRATE record command is
+accepted only after its go and with no write outstanding, that no other record is written, and
+every ``mdone``. The
 bound checkers dv/checkers/en_stripe_chk.sv and dv/checkers/en_stripe_wr_chk.sv hold the
 handshake, command shape, queue and placement assertions.

@@ -4,7 +4,8 @@ en_tier
 en_tier keeps the block's nanosecond clock, the 64 placement policies and the 16 buffer pools. It
 admits every PUT that en_host passes on: it picks the tier from the object's age, checks that the
 object fits, takes k + m buffers from the chosen pool and sends the plans to en_split and
-en_stripe. A job that cannot be placed is completed at once on ``tcpl`` and takes nothing. The
+en_stripe. A job that cannot be placed is completed at once on ``tcpl`` and takes nothing. It
+also admits the MIGRATE requests of en_get, which re-place an object that is already stored. The
 pools' free rings are read ahead through DMA read client 1 into an on-chip store, so that an
 admission finds its buffers on chip.
 
@@ -14,7 +15,7 @@ The unit is built from four modules:
 Module         Contents
 ============== =====================================================================
 en_tier        register decode for ``treg``, the clock, response merge
-en_tier_adm    policy table, admission sequence, plans and ``tcpl``
+en_tier_adm    policy table, admission sequence, plans, ``tcpl`` and ``mres``
 en_tier_pool   pool registers and counts, pool store, return store, job and set tables
 en_tier_refill refill scan, read commands, beat buffer and the writes of ring entries
 ============== =====================================================================
@@ -35,10 +36,14 @@ Port            Dir   Fields
 treg            in    valid, write, addr[15:0], wdata[31:0], and the response done, rdata[31:0], err
 adm             in    valid/ready, job[3:0], queue[5:0], len[31:0], ctime[63:0], policy[5:0],
                       sgl[63:0], sglcnt[15:0], rec[63:0]
+madm            in    valid/ready, job[3:0], policy[5:0], len[31:0], ctime[63:0], clen[31:0],
+                      tier[1:0] (the record's tier), rec[63:0] (where the new record goes)
 tcpl            out   valid/ready, job[3:0], status[7:0]
+mres            out   valid/ready, job[3:0], status[7:0], tier[1:0], profile[2:0], unit[1:0],
+                      pool[3:0], k[4:0], m[2:0]
 splan           out   valid/ready, job, len, sgl, sglcnt
 wplan           out   valid/ready, job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                      tier[1:0], policy[5:0], len, ctime, rec
+                      tier[1:0], policy[5:0], len, ctime, rec, mig
 whdl            out   valid/ready, handle[63:0], last
 jrel            in    valid, job[3:0], abort
 prof_busy       out   [7:0], one bit per coefficient profile
@@ -77,8 +82,11 @@ happens, so an admission in the cycle of a load sees the old value.
 Admission
 ---------
 
-Admissions are served one at a time in arrival order. ``adm_ready`` is high only while no
-admission is in progress. An accepted admission runs a fixed sequence of 20 cycles:
+Admissions are served one at a time in arrival order. ``adm_ready`` and ``madm_ready`` are high
+only while no admission is in progress, and the two kinds share one admission sequence. When a
+PUT and a MIGRATE wait together, the kind that was not served last is taken, so neither can hold
+the other off for more than one admission. An accepted admission runs a fixed sequence of 20
+cycles:
 
 ======= ==================================================================================
 Cycles  Step
@@ -155,6 +163,44 @@ queued for ``whdl``.
 - REQ-TIER-017: a policy write issued during an admission is seen by later admissions only.
 - REQ-TIER-018: ``prof_busy`` has the bit of a job's profile set from before k and m are sampled
   until the job's ``jrel``, and of a failed admission until its ``tcpl`` is taken.
+
+MIGRATE
+~~~~~~~
+
+A MIGRATE admission (``madm``) runs the same sequence as a PUT, with the clock sampled in the
+cycle of its transfer, and chooses tier, profile, unit and pool by the same rules from its
+policy, len and ctime. It then differs in these points:
+
+- When the chosen tier equals ``madm_tier``, the answer is UNCHANGED, and no other check is
+  made.
+- Otherwise the checks of the table above follow in the same order, except that TOO_LARGE
+  compares clen itself with L, because the stored size of the object is known. This is exactly
+  the largest clen whose shards, with the padding of the last stripe, fit k buffers of the new
+  pool.
+- Every answer goes to en_get on ``mres`` and none on ``tcpl``. With OK, the buffers are taken
+  as for a PUT and ``mres`` is offered together with ``wplan``. The plan carries mig = 1 and
+  rec = ``madm_rec``, and no ``splan`` is sent, because en_get supplies the object.
+
+The fields of ``mres`` other than job and status are defined only for OK. The buffers of a
+MIGRATE are held until its ``jrel`` and are then released or returned as for a PUT, and
+``prof_busy`` covers its new profile in the same way.
+
+- REQ-TIER-050: PUT and MIGRATE admissions are taken one at a time, never both in one cycle,
+  and when both wait the kind not taken last goes first.
+- REQ-TIER-051: a MIGRATE whose chosen tier equals its record's tier is answered UNCHANGED and
+  takes no buffer, changes no pool count and sends no plan.
+- REQ-TIER-052: a MIGRATE is TOO_LARGE exactly when clen > L, for every unit code 0 to 2 and
+  every k, so clen at L is admitted and L + 1 and L + 64 are not, whatever the worst-case size
+  of len.
+- REQ-TIER-053: a MIGRATE that fails INVALID, TOO_LARGE, POOL_ERROR or NO_BUFFER, checked in
+  that order, is answered on ``mres`` with that status, takes no buffer, changes no pool count or
+  CONS, and issues no read.
+- REQ-TIER-054: an admitted MIGRATE gets ``mres`` OK with the tier, profile, unit, pool, k and
+  m of REQ-TIER-010 to 012, one ``wplan`` with mig = 1, rec = ``madm_rec`` and those fields, and
+  exactly k + m distinct handles on ``whdl``. It gets no ``splan`` and no ``tcpl``.
+- REQ-TIER-055: the buffers of an admitted MIGRATE are held until its ``jrel``, which releases
+  them to software or returns them to the store as for a PUT, and ``prof_busy`` holds its profile
+  until then.
 
 Pools
 -----
@@ -331,6 +377,13 @@ setstall          16 aborts leave every set waiting for a full store, an admissi
                   pool, 53 admissions to the full pool over waiting sets, every handle back
 late_fail         refill read error right behind the buffers a waiting admission needs, CLEAR
                   during the wait
+migrate           UNCHANGED without side effects, a change from every other tier released by
+                  ``jrel``, a change returned by an abort, NO_BUFFER and POOL_ERROR without side
+                  effects, invalid profile and policy, a small object, a PUT beside them
+mig_too_large     clen at L, L + 1, L + 64 and L - 64 for unit codes 0 to 2, k of 1, 3, 8 and
+                  16, three buffer sizes, with len equal to clen
+mig_arb           six PUTs and six MIGRATEs offered together: alternate service, plans in the
+                  order taken, every buffer back after the ``jrel`` pulses
 clock             staged write, load, increment across bit 32, load in an admission's cycle
 reset_access      register accesses from the first cycle after reset
 ================= =========================================================================
