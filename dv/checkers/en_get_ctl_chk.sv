@@ -49,7 +49,18 @@ module en_get_ctl_chk (
     input logic         cpl_load,
     input logic         cpl_slot,
     input logic         madm_valid,
+    input logic         madm_ready,
+    input logic [  3:0] madm_job,
     input logic         mobj_valid,
+    input logic         mobj_ready,
+    input logic [  3:0] mobj_job,
+    input logic         mobj_last,
+    input logic         mgo_valid,
+    input logic         mgo_ready,
+    input logic [  3:0] mgo_job,
+    input logic         mgo_ok,
+    input logic         mig_busy,
+    input logic         gcpl_rel,
     input logic [  3:0] rd_cmd_valid,
     input logic [  3:0] rd_cmd_ready,
     input logic [255:0] rd_cmd_addr,
@@ -225,8 +236,7 @@ module en_get_ctl_chk (
   else $error("en_get_ctl: gend of job %0d, which is not decoding", gend_job);
 
   a_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gcpl_valid |-> gcpl_status inside {8'h00, 8'h01, 8'h05, 8'h06, 8'h07})
+  assert property (@(posedge clk) disable iff (!rst_n) gcpl_valid |-> gcpl_status <= 8'h08)
   else $error("en_get_ctl: completion status %0d", gcpl_status);
 
   // profile busy around the record check
@@ -248,9 +258,37 @@ module en_get_ctl_chk (
     else $error("en_get_ctl: slot %0d left its profile before completing", s);
   end
 
-  a_no_migrate :
-  assert property (@(posedge clk) disable iff (!rst_n) !madm_valid && !mobj_valid)
-  else $error("en_get_ctl: migrate stream active");
+  // migrate
+  a_madm_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      madm_valid && !madm_ready |=> madm_valid && $stable(
+      madm_job
+  ))
+  else $error("en_get_ctl: madm changed while stalled");
+
+  a_mobj_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mobj_valid && !mobj_ready |=> mobj_valid && $stable(
+      {mobj_job, mobj_last}
+  ))
+  else $error("en_get_ctl: mobj changed while stalled");
+
+  a_mgo_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mgo_valid && !mgo_ready |=> mgo_valid && $stable(
+      {mgo_job, mgo_ok}
+  ))
+  else $error("en_get_ctl: mgo changed while stalled");
+
+  a_mig_roles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      madm_valid || mobj_valid || mgo_valid |-> mig_busy && dec_busy)
+  else $error("en_get_ctl: migrate traffic without both roles busy");
+
+  a_rel_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcpl_valid && gcpl_rel |-> gcpl_status inside {8'h00, 8'h05, 8'h07})
+  else $error("en_get_ctl: buffers released with status %0d", gcpl_status);
 
   a_gadm_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({gadm_valid, gadm_ready}))
@@ -309,7 +347,18 @@ bind en_get_ctl en_get_ctl_chk u_chk (
     .cpl_load       (cpl_load),
     .cpl_slot       (cpl_slot),
     .madm_valid     (madm_valid),
+    .madm_ready     (madm_ready),
+    .madm_job       (madm_job),
     .mobj_valid     (mobj_valid),
+    .mobj_ready     (mobj_ready),
+    .mobj_job       (mobj_job),
+    .mobj_last      (mobj_last),
+    .mgo_valid      (mgo_valid),
+    .mgo_ready      (mgo_ready),
+    .mgo_job        (mgo_job),
+    .mgo_ok         (mgo_ok),
+    .mig_busy       (mig_busy),
+    .gcpl_rel       (gcpl_rel),
     .rd_cmd_valid   ({phb_cmd_valid, pha_cmd_valid, ver_cmd_valid, rec_cmd_valid}),
     .rd_cmd_ready   ({phb_cmd_ready, pha_cmd_ready, ver_cmd_ready, rec_cmd_ready}),
     .rd_cmd_addr    ({phb_cmd_addr, pha_cmd_addr, ver_cmd_addr, rec_cmd_addr}),

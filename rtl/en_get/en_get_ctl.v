@@ -68,10 +68,7 @@ module en_get_ctl (
 
     // migrate
     output wire         madm_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // migrate is refused at intake
     input  wire         madm_ready,
-    // verilator lint_on UNUSEDSIGNAL
     output wire [  3:0] madm_job,
     output wire [  5:0] madm_policy,
     output wire [ 31:0] madm_len,
@@ -79,11 +76,12 @@ module en_get_ctl (
     output wire [ 31:0] madm_clen,
     output wire [  1:0] madm_tier,
     output wire [ 63:0] madm_rec,
-    // verilator lint_off UNUSEDSIGNAL
-    // migrate is refused at intake
     input  wire         mres_valid,
     output wire         mres_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // one admission is outstanding, so the result is always that job's
     input  wire [  3:0] mres_job,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire [  7:0] mres_status,
     input  wire [  1:0] mres_tier,
     input  wire [  2:0] mres_profile,
@@ -91,17 +89,22 @@ module en_get_ctl (
     input  wire [  3:0] mres_pool,
     input  wire [  4:0] mres_k,
     input  wire [  2:0] mres_m,
-    // verilator lint_on UNUSEDSIGNAL
     output wire         mobj_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // migrate is refused at intake
     input  wire         mobj_ready,
-    // verilator lint_on UNUSEDSIGNAL
     output wire [255:0] mobj_data,
     output wire [  5:0] mobj_bytes,
     output wire         mobj_last,
     output wire [  3:0] mobj_job,
     output wire [ 31:0] mobj_clen,
+    output wire         mgo_valid,
+    input  wire         mgo_ready,
+    output wire [  3:0] mgo_job,
+    output wire         mgo_ok,
+    input  wire         mdone_valid,
+    output wire         mdone_ready,
+    input  wire [  3:0] mdone_job,
+    input  wire         mdone_ok,
+    output wire         mig_busy,
 
     // record fetch, read client ID 7
     output wire         rec_cmd_valid,
@@ -231,6 +234,8 @@ module en_get_ctl (
   localparam [2:0] F_EVAL = 3'd1;
   localparam [2:0] F_SURV = 3'd2;
   localparam [2:0] F_PUSH = 3'd3;
+  localparam [2:0] F_MADM = 3'd5;
+  localparam [2:0] F_MRES = 3'd6;
 
   integer             i;
 
@@ -251,6 +256,21 @@ module en_get_ctl (
   reg     [SLOTS-1:0] slot_bdone;
   reg     [SLOTS-1:0] slot_mask_wait;
   reg     [SLOTS-1:0] slot_rec_ok;
+  reg     [SLOTS-1:0] slot_mig;
+  reg     [SLOTS-1:0] slot_rel;
+  reg     [SLOTS-1:0] slot_refused;
+  reg     [SLOTS-1:0] slot_mgo;
+  reg     [SLOTS-1:0] slot_mdone;
+  reg     [SLOTS-1:0] slot_mdone_ok;
+  reg     [      7:0] slot_policy    [0:SLOTS-1];
+  reg     [     63:0] slot_ctime     [0:SLOTS-1];
+  reg     [      7:0] slot_mstatus   [0:SLOTS-1];
+  reg     [      1:0] slot_ntier     [0:SLOTS-1];
+  reg     [      2:0] slot_nprofile  [0:SLOTS-1];
+  reg     [      1:0] slot_nunit     [0:SLOTS-1];
+  reg     [      3:0] slot_npool     [0:SLOTS-1];
+  reg     [      4:0] slot_nk        [0:SLOTS-1];
+  reg     [      2:0] slot_nm        [0:SLOTS-1];
   reg     [      3:0] slot_job       [0:SLOTS-1];
   reg     [     63:0] slot_sgl       [0:SLOTS-1];
   reg     [     15:0] slot_sglcnt    [0:SLOTS-1];
@@ -283,21 +303,23 @@ module en_get_ctl (
   endfunction
 
   // free slot, lowest first
-  wire        slot_free = !slot_used[0] || !slot_used[1];
-  wire        free_slot = slot_used[0];
+  wire slot_free = !slot_used[0] || !slot_used[1];
+  wire free_slot = slot_used[0];
 
   // record stage
-  reg  [ 2:0] rec_state;
-  reg         rec_slot;
-  reg  [ 2:0] rec_beat;
-  reg  [63:0] rec_addr;
+  reg [2:0] rec_state;
+  reg rec_slot;
+  reg [2:0] rec_beat;
+  reg [63:0] rec_addr;
 
-  wire        adm_get = gadm_op == EN_OP_GET;
-  wire        adm_scrub = gadm_op == EN_OP_SCRUB;
-  wire        adm_ok = (adm_get || adm_scrub && gadm_aux[3:0] == 4'd0) && gadm_rec[5:0] == 6'd0;
-  wire        adm_fire = gadm_valid && gadm_ready;
-  wire        ver_start_ready;
-  wire        rec_fire = rec_cmd_valid && rec_cmd_ready;
+  wire adm_get = gadm_op == EN_OP_GET;
+  wire adm_scrub = gadm_op == EN_OP_SCRUB;
+  wire adm_mig = gadm_op == EN_OP_MIGRATE;
+  wire        adm_ok = (adm_get || adm_scrub && gadm_aux[3:0] == 4'd0 ||
+                        adm_mig && gadm_aux[5:0] == 6'd0) && gadm_rec[5:0] == 6'd0;
+  wire adm_fire = gadm_valid && gadm_ready;
+  wire ver_start_ready;
+  wire rec_fire = rec_cmd_valid && rec_cmd_ready;
 
   assign gadm_ready     = rec_state == R_IDLE && slot_free;
   assign rec_cmd_valid  = rec_state == R_CMD;
@@ -440,8 +462,14 @@ module en_get_ctl (
           if (fin_err || job_err[slot_job[fin_slot]] || !fin_scrub && fin_count > {2'd0, fin_m}) begin
             fin_state <= F_IDLE;
           end else begin
-            fin_state <= fin_scrub ? F_PUSH : F_SURV;
+            fin_state <= fin_scrub ? F_PUSH : slot_mig[fin_slot] ? F_MADM : F_SURV;
           end
+        end
+        F_MADM: begin
+          if (madm_ready) fin_state <= F_MRES;
+        end
+        F_MRES: begin
+          if (mres_valid) fin_state <= mres_status == EN_ST_OK ? F_SURV : F_IDLE;
         end
         F_SURV: begin
           if (fin_index == 5'd19) fin_state <= F_PUSH;
@@ -537,7 +565,7 @@ module en_get_ctl (
       dec_busy_r <= 1'b0;
     end else begin
       if (pha_rs_start != rs_end) rs_jobs <= pha_rs_start ? rs_jobs + 2'd1 : rs_jobs - 2'd1;
-      dec_busy_r <= rs_jobs != 2'd0 || pha_rs_start;
+      dec_busy_r <= rs_jobs != 2'd0 || pha_rs_start || mig_any;
     end
   end
 
@@ -554,9 +582,11 @@ module en_get_ctl (
   reg [31:0] cpl_clen;
   reg [31:0] cpl_len;
   reg [63:0] cpl_result;
+  reg cpl_rel;
+  reg cpl_mig;
 
   wire [SLOTS-1:0] slot_done = slot_used & (slot_ready | slot_decoded & slot_bdone &
-      (slot_scrub & ~slot_mask_wait | ~slot_scrub & slot_gend));
+      (slot_scrub & ~slot_mask_wait | slot_mig & slot_mdone | ~slot_scrub & ~slot_mig & slot_gend));
   wire cpl_load = slot_done != {SLOTS{1'b0}} && (!cpl_valid || gcpl_ready);
   wire cpl_slot = !slot_done[0];
   wire cs_dma = slot_dma[cpl_slot] || job_err[slot_job[cpl_slot]];
@@ -574,8 +604,13 @@ module en_get_ctl (
   always @(posedge clk) begin
     if (cpl_load) begin
       cpl_job <= slot_job[cpl_slot];
+      cpl_rel <= slot_rel[cpl_slot];
+      cpl_mig <= slot_mig[cpl_slot];
       if (slot_invalid[cpl_slot]) cpl_status <= EN_ST_INVALID;
+      else if (slot_refused[cpl_slot]) cpl_status <= slot_mstatus[cpl_slot];
+      else if (slot_rel[cpl_slot] && slot_mdone_ok[cpl_slot]) cpl_status <= EN_ST_OK;
       else if (cs_dma) cpl_status <= EN_ST_DMA_ERROR;
+      else if (slot_rel[cpl_slot]) cpl_status <= EN_ST_DATA_CORRUPT;
       else if (slot_unrec[cpl_slot]) cpl_status <= EN_ST_UNRECOVERABLE;
       else if (slot_corrupt[cpl_slot]) cpl_status <= EN_ST_DATA_CORRUPT;
       else cpl_status <= EN_ST_OK;
@@ -585,8 +620,26 @@ module en_get_ctl (
       cpl_pool    <= cs_fields ? slot_pool[cpl_slot][3:0] : 4'd0;
       cpl_clen    <= cs_fields ? slot_clen[cpl_slot][31:0] : 32'd0;
       cpl_len     <= cs_fields ? slot_len[cpl_slot][31:0] : 32'd0;
-      if (!cs_fields) cpl_result <= 64'd0;
-      else if (slot_scrub[cpl_slot]) begin
+      if (slot_rel[cpl_slot]) begin
+        cpl_tier    <= slot_ntier[cpl_slot];
+        cpl_profile <= slot_nprofile[cpl_slot];
+        cpl_unit    <= slot_nunit[cpl_slot];
+        cpl_pool    <= slot_npool[cpl_slot];
+      end
+      if (slot_refused[cpl_slot] && slot_mstatus[cpl_slot] != EN_ST_UNCHANGED) begin
+        cpl_tier    <= 2'd0;
+        cpl_profile <= 3'd0;
+        cpl_unit    <= 2'd0;
+        cpl_pool    <= 4'd0;
+        cpl_clen    <= 32'd0;
+        cpl_len     <= 32'd0;
+      end
+      if (!cs_fields || slot_refused[cpl_slot]) cpl_result <= 64'd0;
+      else if (slot_rel[cpl_slot]) begin
+        cpl_result <= {
+          12'd0, slot_erase[cpl_slot], 16'd0, 5'd0, slot_nm[cpl_slot], 3'd0, slot_nk[cpl_slot]
+        };
+      end else if (slot_scrub[cpl_slot]) begin
         cpl_result <= {12'd0, slot_fail[cpl_slot], 15'd0, cs_over, cs_count16};
       end else begin
         cpl_result <= {44'd0, slot_erase[cpl_slot]};
@@ -604,7 +657,12 @@ module en_get_ctl (
   assign gcpl_clen    = cpl_clen;
   assign gcpl_len     = cpl_len;
   assign gcpl_result  = cpl_result;
-  assign gcpl_rel     = 1'b0;
+  assign gcpl_rel     = cpl_rel;
+
+  // a migrate holds both roles of en_rs from intake until its completion is taken
+  wire mig_any = (slot_used & slot_mig) != {SLOTS{1'b0}} || cpl_valid && cpl_mig;
+
+  assign mig_busy = mig_any;
 
   // profiles in use
   reg [7:0] prof_busy;
@@ -636,6 +694,12 @@ module en_get_ctl (
       slot_gend      <= {SLOTS{1'b0}};
       slot_bdone     <= {SLOTS{1'b0}};
       slot_mask_wait <= {SLOTS{1'b0}};
+      slot_mig       <= {SLOTS{1'b0}};
+      slot_rel       <= {SLOTS{1'b0}};
+      slot_refused   <= {SLOTS{1'b0}};
+      slot_mgo       <= {SLOTS{1'b0}};
+      slot_mdone     <= {SLOTS{1'b0}};
+      slot_mdone_ok  <= {SLOTS{1'b0}};
       slot_rec_ok    <= {SLOTS{1'b0}};
     end else begin
       if (cpl_load) begin
@@ -657,6 +721,12 @@ module en_get_ctl (
         slot_gend[free_slot]      <= 1'b0;
         slot_bdone[free_slot]     <= 1'b0;
         slot_mask_wait[free_slot] <= 1'b0;
+        slot_mig[free_slot]       <= adm_mig;
+        slot_rel[free_slot]       <= 1'b0;
+        slot_refused[free_slot]   <= 1'b0;
+        slot_mgo[free_slot]       <= 1'b0;
+        slot_mdone[free_slot]     <= 1'b0;
+        slot_mdone_ok[free_slot]  <= 1'b0;
         slot_rec_ok[free_slot]    <= 1'b0;
       end
       if (rec_state == R_DATA && rec_dat_valid && rec_dat_err) slot_dma[rec_slot] <= 1'b1;
@@ -687,7 +757,21 @@ module en_get_ctl (
         slot_decoded[fin_slot]   <= 1'b1;
         slot_rs[fin_slot]        <= fin_rs;
       end
+      if (fin_state == F_MRES && mres_valid) begin
+        if (mres_status == EN_ST_OK) begin
+          slot_rel[fin_slot] <= 1'b1;
+        end else begin
+          slot_refused[fin_slot] <= 1'b1;
+          slot_ready[fin_slot]   <= 1'b1;
+        end
+      end
+      if (mgo_load) slot_mgo[mgo_slot] <= 1'b0;
+      if (mdone_valid) begin
+        slot_mdone[mdone_slot]    <= 1'b1;
+        slot_mdone_ok[mdone_slot] <= mdone_ok;
+      end
       if (phb_done_valid) begin
+        slot_mgo[phb_slot]   <= slot_mig[phb_slot];
         slot_bdone[phb_slot] <= 1'b1;
         if (phb_done_corrupt) slot_corrupt[phb_slot] <= 1'b1;
         if (phb_done_err) slot_dma[phb_slot] <= 1'b1;
@@ -721,6 +805,8 @@ module en_get_ctl (
         3'd0: begin
           slot_version[rec_slot] <= rec_dat_data[EN_REC_VERSION+:8];
           slot_profile[rec_slot] <= rec_dat_data[EN_REC_PROFILE+:8];
+          slot_policy[rec_slot]  <= rec_dat_data[EN_REC_POLICY+:8];
+          slot_ctime[rec_slot]   <= rec_dat_data[EN_REC_CTIME+:64];
           slot_k[rec_slot]       <= rec_dat_data[EN_REC_K+:8];
           slot_m[rec_slot]       <= rec_dat_data[EN_REC_M+:8];
           slot_tier[rec_slot]    <= rec_dat_data[EN_REC_TIER+:8];
@@ -762,6 +848,15 @@ module en_get_ctl (
     if (fin_state == F_PUSH && !fin_scrub) slot_surv[fin_slot] <= fin_surv;
     if (phb_done_valid) slot_count[phb_slot] <= phb_done_count;
     if (pha_mask_valid) slot_fail[pha_mask_slot] <= pha_mask_fail;
+    if (fin_state == F_MRES && mres_valid) begin
+      slot_mstatus[fin_slot]  <= mres_status;
+      slot_ntier[fin_slot]    <= mres_tier;
+      slot_nprofile[fin_slot] <= mres_profile;
+      slot_nunit[fin_slot]    <= mres_unit;
+      slot_npool[fin_slot]    <= mres_pool;
+      slot_nk[fin_slot]       <= mres_k;
+      slot_nm[fin_slot]       <= mres_m;
+    end
   end
 
   // verify pass
@@ -879,6 +974,7 @@ module en_get_ctl (
       .info_sgl      (slot_sgl[phb_slot]),
       .info_sglcnt   (slot_sglcnt[phb_slot]),
       .info_check    (slot_scrub[phb_slot]),
+      .info_mig      (slot_mig[phb_slot]),
       .info_erase    (slot_erase[phb_slot]),
       .info_aux      (slot_aux[phb_slot]),
       .info_auxlen   (slot_auxlen[phb_slot]),
@@ -914,6 +1010,13 @@ module en_get_ctl (
       .gstr_data     (gstr_data),
       .gstr_bytes    (gstr_bytes),
       .gstr_last     (gstr_last),
+      .mobj_valid    (mobj_valid),
+      .mobj_ready    (mobj_ready),
+      .mobj_data     (mobj_data),
+      .mobj_bytes    (mobj_bytes),
+      .mobj_last     (mobj_last),
+      .mobj_job      (mobj_job),
+      .mobj_clen     (mobj_clen),
       .rpt_cmd_valid (rpt_cmd_valid),
       .rpt_cmd_ready (rpt_cmd_ready),
       .rpt_cmd_addr  (rpt_cmd_addr),
@@ -932,21 +1035,42 @@ module en_get_ctl (
       .done_count    (phb_done_count)
   );
 
-  // migrate is refused at intake, so these streams stay idle
-  assign madm_valid  = 1'b0;
-  assign madm_job    = 4'd0;
-  assign madm_policy = 6'd0;
-  assign madm_len    = 32'd0;
-  assign madm_ctime  = 64'd0;
-  assign madm_clen   = 32'd0;
-  assign madm_tier   = 2'd0;
-  assign madm_rec    = 64'd0;
-  assign mres_ready  = 1'b1;
-  assign mobj_valid  = 1'b0;
-  assign mobj_data   = 256'd0;
-  assign mobj_bytes  = 6'd0;
-  assign mobj_last   = 1'b0;
-  assign mobj_job    = 4'd0;
-  assign mobj_clen   = 32'd0;
+  // migrate admission to en_tier
+  assign madm_valid  = fin_state == F_MADM;
+  assign madm_job    = slot_job[fin_slot];
+  assign madm_policy = slot_policy[fin_slot][5:0];
+  assign madm_len    = slot_len[fin_slot][31:0];
+  assign madm_ctime  = slot_ctime[fin_slot];
+  assign madm_clen   = slot_clen[fin_slot][31:0];
+  assign madm_tier   = slot_tier[fin_slot][1:0];
+  assign madm_rec    = slot_aux[fin_slot];
+  assign mres_ready  = fin_state == F_MRES;
+
+  // go and done of the re-striped object
+  reg mgo_valid_r;
+  reg [3:0] mgo_job_r;
+  reg mgo_ok_r;
+  wire mgo_pick = slot_mgo[0] ? 1'b0 : 1'b1;
+  wire mgo_slot = mgo_pick;
+  wire mgo_load = slot_mgo != {SLOTS{1'b0}} && (!mgo_valid_r || mgo_ready);
+  wire mdone_slot = !(slot_used[0] && slot_rel[0] && slot_job[0] == mdone_job);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mgo_valid_r <= 1'b0;
+    else if (mgo_load) mgo_valid_r <= 1'b1;
+    else if (mgo_ready) mgo_valid_r <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (mgo_load) begin
+      mgo_job_r <= slot_job[mgo_slot];
+      mgo_ok_r  <= !slot_corrupt[mgo_slot] && !slot_dma[mgo_slot] && !job_err[slot_job[mgo_slot]];
+    end
+  end
+
+  assign mgo_valid   = mgo_valid_r;
+  assign mgo_job     = mgo_job_r;
+  assign mgo_ok      = mgo_ok_r;
+  assign mdone_ready = 1'b1;
 
 endmodule

@@ -16,6 +16,7 @@ module en_get_ctl_phb (
     input  wire [63:0] info_sgl,
     input  wire [15:0] info_sglcnt,
     input  wire        info_check,
+    input  wire        info_mig,
     input  wire [19:0] info_erase,
     input  wire [63:0] info_aux,
     input  wire [31:0] info_auxlen,
@@ -60,6 +61,15 @@ module en_get_ctl_phb (
     output wire [  5:0] gstr_bytes,
     output wire         gstr_last,
 
+    // re-striped object of a migrate
+    output wire         mobj_valid,
+    input  wire         mobj_ready,
+    output wire [255:0] mobj_data,
+    output wire [  5:0] mobj_bytes,
+    output wire         mobj_last,
+    output wire [  3:0] mobj_job,
+    output wire [ 31:0] mobj_clen,
+
     // scrub report
     output wire         rpt_cmd_valid,
     input  wire         rpt_cmd_ready,
@@ -89,7 +99,7 @@ module en_get_ctl_phb (
   localparam integer BEAT_DEPTH = 128;
   localparam integer UNIT_DEPTH = 8;
   localparam integer UNIT_W = 2 + 10 + 10 + 2 + 32;
-  localparam integer STR_W = 256 + 6 + 1;
+  localparam integer STR_W = 256 + 6 + 1 + 1 + 4 + 32;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [12:0] RPT_LEN = EN_SCRE_BYTES[12:0];
 
@@ -145,7 +155,7 @@ module en_get_ctl_phb (
   wire emit_job_done;
 
   assign start_ready    = walk_state == W_IDLE;
-  assign gjob_valid     = walk_state == W_JOB && !info_check;
+  assign gjob_valid     = walk_state == W_JOB && !info_check && !info_mig;
   assign gjob_job       = info_job;
   assign gjob_sgl       = info_sgl;
   assign gjob_sglcnt    = info_sglcnt;
@@ -175,7 +185,7 @@ module en_get_ctl_phb (
         W_JOB: begin
           if (info_check) begin
             walk_state <= info_m == 3'd0 ? W_END : W_PUSH;
-          end else if (gjob_ready) begin
+          end else if (gjob_ready || info_mig) begin
             walk_state <= W_SEL;
           end
         end
@@ -471,7 +481,12 @@ module en_get_ctl_phb (
     end
   end
 
-  // compressed stream to the output part
+  // compressed stream to the output part, or to en_stripe for a migrate
+  wire        str_valid;
+  wire        str_mig;
+  wire [ 3:0] str_job;
+  wire [31:0] str_clen;
+
   en_pipe #(
       .WIDTH(STR_W)
   ) u_str (
@@ -479,11 +494,19 @@ module en_get_ctl_phb (
       .rst_n    (rst_n),
       .in_valid (emit_out),
       .in_ready (str_in_ready),
-      .in_data  ({emit_data, emit_bytes, emit_final}),
-      .out_valid(gstr_valid),
-      .out_ready(gstr_ready),
-      .out_data ({gstr_data, gstr_bytes, gstr_last})
+      .in_data  ({emit_data, emit_bytes, emit_final, info_mig, info_job, info_clen}),
+      .out_valid(str_valid),
+      .out_ready(str_mig ? mobj_ready : gstr_ready),
+      .out_data ({gstr_data, gstr_bytes, gstr_last, str_mig, str_job, str_clen})
   );
+
+  assign gstr_valid = str_valid && !str_mig;
+  assign mobj_valid = str_valid && str_mig;
+  assign mobj_data  = gstr_data;
+  assign mobj_bytes = gstr_bytes;
+  assign mobj_last  = gstr_last;
+  assign mobj_job   = str_job;
+  assign mobj_clen  = str_clen;
 
   // report entries
   assign rpt_cmd_valid  = emit_state == E_RPT && !rpt_cmd_done;

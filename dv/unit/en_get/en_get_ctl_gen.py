@@ -13,6 +13,7 @@ from enmodel import stripe  # noqa: E402
 UNIT_BYTES = (4096, 8192, 16384)
 OP_GET, OP_MIGRATE, OP_SCRUB = 2, 3, 4
 ST_OK, ST_INVALID, ST_DMA, ST_UNREC, ST_CORRUPT = 0, 1, 5, 6, 7
+ST_TOO_LARGE, ST_NO_BUFFER, ST_UNCHANGED = 2, 3, 8
 REC_BASE = 0x1000_0000
 BUF_BASE = 0x2000_0000
 BUF_BYTES = 1 << 20
@@ -66,6 +67,7 @@ def main():
     image = Image()
     coef = [coefficients(k, m, rng) for k, m in PROFILES]
     jobs, cpls, gjobs, strs, cmds, cols, pars, chks, rpts = [], [], [], [], [], [], [], [], []
+    madm, mobjs, mgos = [], [], []
     buffer_index = 0
     count = {"mix": 40, "small": 60, "scrub": 24, "perf": 6}[mode]
 
@@ -73,7 +75,7 @@ def main():
         job = number % 16
         kind = rng.choice(["clean", "clean", "degraded", "degraded", "degraded", "unrec",
                            "invalid", "scrub", "scrub", "dmarec", "dmaver", "corrupt",
-                           "gend_corrupt", "gend_dma"])
+                           "gend_corrupt", "gend_dma", "migrate", "migrate", "migrate"])
         if mode == "scrub":
             kind = "scrub"
         profile = rng.choice([0, 1, 2, 3, 4, 5, 6, 7])
@@ -105,8 +107,9 @@ def main():
         rec = REC_BASE + number * 0x1000
         tier, pool = rng.randrange(4), rng.randrange(16)
         record = bytearray(320)
-        struct.pack_into("<BBBBBBBB", record, 0, 1, profile, k, m, tier, pool, unit_code, 0)
-        struct.pack_into("<QQQ", record, 8, length, clen, 0)
+        policy, ctime = rng.randrange(64), rng.getrandbits(63)
+        struct.pack_into("<BBBBBBBB", record, 0, 1, profile, k, m, tier, pool, unit_code, policy)
+        struct.pack_into("<QQQ", record, 8, length, clen, ctime)
         for i, handle in enumerate(handles):
             struct.pack_into("<Q", record, 64 + 8 * i, handle)
         for i, crc in enumerate(crcs):
@@ -134,10 +137,25 @@ def main():
                 rec += 8
             elif fault == 5:
                 op = OP_MIGRATE
+                aux += 16
             else:
                 struct.pack_into("<Q", record, 8, 0)
             status = ST_INVALID
-        if kind in ("degraded", "unrec", "corrupt") and m > 0:
+        mig = None
+        if kind == "migrate":
+            op = OP_MIGRATE
+            outcome = rng.choice(["ok", "ok", "ok", "unchanged", "too_large", "no_buffer",
+                                  "write_err", "corrupt"])
+            mstatus = {"unchanged": ST_UNCHANGED, "too_large": ST_TOO_LARGE,
+                       "no_buffer": ST_NO_BUFFER}.get(outcome, ST_OK)
+            new = (rng.randrange(4), rng.randrange(8), rng.randrange(3), rng.randrange(16),
+                   rng.randrange(1, 17), rng.randrange(5))
+            mig = [mstatus, new, outcome != "write_err", outcome]
+            if outcome == "corrupt" and m > 0:
+                kind = "corrupt_mig"
+            elif m > 0 and rng.random() < 0.5:
+                kind = "degraded_mig"
+        if kind in ("degraded", "unrec", "corrupt", "corrupt_mig", "degraded_mig") and m > 0:
             lost = m + 1 if kind == "unrec" else rng.randrange(1, m + 1)
             chosen = rng.sample(range(k + m), min(lost, k + m))
             if kind != "unrec" and rng.random() < 0.7:
@@ -153,7 +171,7 @@ def main():
                 named |= 1 << rng.randrange(k + m, 20) if k + m < 20 else 0
             if kind == "unrec":
                 status = ST_UNREC
-            if kind == "corrupt":
+            if kind in ("corrupt", "corrupt_mig"):
                 rs_corrupt = 1
         if kind == "perf":
             named = (1 << 2) | (1 << 5)
@@ -188,18 +206,24 @@ def main():
                 struct.pack_into("<Q", record, 64 + 8 * victim, handles_err)
                 image.write(rec, bytes(record))
                 status = ST_DMA
-        jobs.append((op, job, rec, number, named, aux, auxlen, gend_status, rs_corrupt))
+        mline = (0, 0, 0, 0, 0, 0, 0, 0)
+        if mig:
+            mline = (mig[0],) + mig[1] + (int(mig[2]),)
+        jobs.append((op, job, rec, number, named, aux, auxlen, gend_status, rs_corrupt) + mline)
+        madm.append((job, policy, length, ctime, clen, tier, aux) if mig else None)
         if status in (ST_INVALID, ST_DMA) and kind in ("invalid", "dmarec"):
-            cpls.append((job, status, 0, 0, 0, 0, 0, 0, 0))
+            cpls.append((job, status, 0, 0, 0, 0, 0, 0, 0, 0))
             continue
         if kind == "dmaver" and status == ST_DMA:
-            cpls.append((job, ST_DMA, tier, profile, unit_code, pool, clen, length, None))
+            cpls.append((job, ST_DMA, tier, profile, unit_code, pool, clen, length, None, 0))
+            madm[-1] = None
             continue
 
         mask = (1 << (k + m)) - 1
         erase = 0 if op == OP_SCRUB else (named & mask) | failing
         if op == OP_GET and bin(erase).count("1") > m:
-            cpls.append((job, ST_UNREC, tier, profile, unit_code, pool, clen, length, erase))
+            cpls.append((job, ST_UNREC, tier, profile, unit_code, pool, clen, length, erase, 0))
+            madm[-1] = None
             continue
         stripes = (clen + k * unit - 1) // (k * unit)
 
@@ -229,11 +253,18 @@ def main():
                         rpts.append((aux + 16 * bad_count, entry))
                     bad_count += 1
             result = (failing << 32) | (int(bad_count > auxlen) << 16) | min(bad_count, 0xFFFF)
-            cpls.append((job, ST_OK, tier, profile, unit_code, pool, clen, length, result))
+            cpls.append((job, ST_OK, tier, profile, unit_code, pool, clen, length, result, 0))
+            continue
+        if mig and mig[0] != ST_OK:
+            if mig[0] == ST_UNCHANGED:
+                cpls.append((job, ST_UNCHANGED, tier, profile, unit_code, pool, clen, length, 0, 0))
+            else:
+                cpls.append((job, mig[0], 0, 0, 0, 0, 0, 0, 0, 0))
             continue
 
-        # get
-        gjobs.append((job, number, length, clen))
+        # get, or the rebuild of a migrate
+        if not mig:
+            gjobs.append((job, number, length, clen))
         data_erased = [j for j in range(k) if erase >> j & 1]
         degraded = bool(data_erased)
         surv = 0
@@ -267,27 +298,49 @@ def main():
                         pars.append((rank, w == words_n - 1, word))
         for x in range(0, clen, 32):
             piece = bytes(out[x:x + 32])
-            strs.append((x + 32 >= clen, len(piece), piece))
+            (mobjs if mig else strs).append((x + 32 >= clen, len(piece), piece))
+        if mig:
+            mgos.append((job, int(not corrupt)))
+            nt, np_, nu, npool, nk, nm = mig[1]
+            result = (erase << 32) | (nm << 8) | nk
+            if corrupt:
+                status = ST_CORRUPT
+            elif not mig[2]:
+                status = ST_DMA
+            else:
+                status = ST_OK
+            cpls.append((job, status, nt, np_, nu, npool, clen, length,
+                         None if status != ST_OK else result, 1))
+            continue
         status = ST_OK
         if gend_status == ST_DMA:
             status = ST_DMA
         elif corrupt or gend_status == ST_CORRUPT:
             status = ST_CORRUPT
-        cpls.append((job, status, tier, profile, unit_code, pool, clen, length, erase))
+        cpls.append((job, status, tier, profile, unit_code, pool, clen, length, erase, 0))
 
     os.makedirs(build, exist_ok=True)
     with open(os.path.join(build, "mem.hex"), "w") as out:
         for line in sorted(image.lines):
             out.write("%x %s\n" % (line * 64, bytes(reversed(image.lines[line])).hex()))
     with open(os.path.join(build, "jobs.hex"), "w") as out:
-        for op, job, rec, number, named, aux, auxlen, gend_status, rs_corrupt in jobs:
-            out.write("%x %x %x %x %x %x %x %x %x\n" % (op, job, rec, number, named, aux, auxlen,
-                                                     gend_status, rs_corrupt))
+        for line in jobs:
+            out.write(" ".join("%x" % value for value in line) + "\n")
     with open(os.path.join(build, "cpl.hex"), "w") as out:
-        for job, status, tier, profile, unit_code, pool, clen, length, result in cpls:
-            out.write("%x %x %x %x %x %x %x %x %x %x\n" % (
+        for job, status, tier, profile, unit_code, pool, clen, length, result, rel in cpls:
+            out.write("%x %x %x %x %x %x %x %x %x %x %x\n" % (
                 job, status, tier, profile, unit_code, pool, clen, length,
-                0 if result is None else result, 1 if result is None else 0))
+                0 if result is None else result, 1 if result is None else 0, rel))
+    with open(os.path.join(build, "madm.hex"), "w") as out:
+        for entry in madm:
+            if entry:
+                out.write("%x %x %x %x %x %x %x\n" % entry)
+    with open(os.path.join(build, "mobj.hex"), "w") as out:
+        for last, count_bytes, piece in mobjs:
+            out.write("%x %x %s\n" % (int(last), count_bytes, hexword(piece)))
+    with open(os.path.join(build, "mgo.hex"), "w") as out:
+        for job, ok in mgos:
+            out.write("%x %x\n" % (job, ok))
     with open(os.path.join(build, "gjob.hex"), "w") as out:
         for job, number, length, clen in gjobs:
             out.write("%x %x %x %x\n" % (job, number, length, clen))

@@ -31,11 +31,12 @@ module en_get_ctl_tb;
     int number, named;
     longint aux;
     int auxlen, gend_status, rs_corrupt;
+    int mstatus, ntier, nprofile, nunit, npool, nk, nm, mdone_ok;
   } job_t;
   typedef struct {
     int job, status, tier, profile, unit, pool;
     longint clen, len, result;
-    int any_result;
+    int any_result, rel;
   } cpl_t;
   typedef struct {
     int last, bytes;
@@ -64,6 +65,10 @@ module en_get_ctl_tb;
   logic [127:0] rpt_data[$];
   int prof_k[8], prof_m[8];
   int gend_of_job[16];
+  job_t line_of_job[16];
+  longint madm_exp[$][7];
+  str_t mobjs[$];
+  int mgo_exp[$][2];
 
   task automatic load();
     int fd, n;
@@ -76,6 +81,7 @@ module en_get_ctl_tb;
     cmd_t cmd;
     par_t p;
     int g[4];
+    longint e[7];
     int v0, v1;
     logic [127:0] r;
     fd = $fopen({build, "/mem.hex"}, "r");
@@ -84,7 +90,7 @@ module en_get_ctl_tb;
     fd = $fopen({build, "/jobs.hex"}, "r");
     while ($fscanf(
         fd,
-        "%h %h %h %h %h %h %h %h %h\n",
+        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
         j.op,
         j.job,
         j.rec,
@@ -93,14 +99,22 @@ module en_get_ctl_tb;
         j.aux,
         j.auxlen,
         j.gend_status,
-        j.rs_corrupt
-    ) == 9)
+        j.rs_corrupt,
+        j.mstatus,
+        j.ntier,
+        j.nprofile,
+        j.nunit,
+        j.npool,
+        j.nk,
+        j.nm,
+        j.mdone_ok
+    ) == 17)
       jobs.push_back(j);
     $fclose(fd);
     fd = $fopen({build, "/cpl.hex"}, "r");
     while ($fscanf(
         fd,
-        "%h %h %h %h %h %h %h %h %h %h\n",
+        "%h %h %h %h %h %h %h %h %h %h %h\n",
         c.job,
         c.status,
         c.tier,
@@ -110,9 +124,22 @@ module en_get_ctl_tb;
         c.clen,
         c.len,
         c.result,
-        c.any_result
-    ) == 10)
+        c.any_result,
+        c.rel
+    ) == 11)
       cpls.push_back(c);
+    $fclose(fd);
+    fd = $fopen({build, "/madm.hex"}, "r");
+    while ($fscanf(
+        fd, "%h %h %h %h %h %h %h\n", e[0], e[1], e[2], e[3], e[4], e[5], e[6]
+    ) == 7)
+      madm_exp.push_back(e);
+    $fclose(fd);
+    fd = $fopen({build, "/mobj.hex"}, "r");
+    while ($fscanf(fd, "%h %h %h\n", s.last, s.bytes, s.data) == 3) mobjs.push_back(s);
+    $fclose(fd);
+    fd = $fopen({build, "/mgo.hex"}, "r");
+    while ($fscanf(fd, "%h %h\n", v0, v1) == 2) mgo_exp.push_back('{v0, v1});
     $fclose(fd);
     fd = $fopen({build, "/gjob.hex"}, "r");
     while ($fscanf(fd, "%h %h %h %h\n", g[0], g[1], g[2], g[3]) == 4) gjob_exp.push_back(g);
@@ -208,6 +235,8 @@ module en_get_ctl_tb;
   logic [2:0] mres_profile, mres_m;
   logic [  4:0] mres_k;
   logic [255:0] mobj_data;
+  logic mgo_valid, mgo_ready, mgo_ok, mdone_valid, mdone_ready, mdone_ok, mig_busy;
+  logic [3:0] mgo_job, mdone_job;
   logic cmd_valid[4], cmd_ready[4], cmd_tagged[4], cmd_eop[4];
   logic [63:0] cmd_addr[4];
   logic [23:0] cmd_len [4];
@@ -309,6 +338,15 @@ module en_get_ctl_tb;
       .mobj_last      (mobj_last),
       .mobj_job       (mobj_job),
       .mobj_clen      (mobj_clen),
+      .mgo_valid      (mgo_valid),
+      .mgo_ready      (mgo_ready),
+      .mgo_job        (mgo_job),
+      .mgo_ok         (mgo_ok),
+      .mdone_valid    (mdone_valid),
+      .mdone_ready    (mdone_ready),
+      .mdone_job      (mdone_job),
+      .mdone_ok       (mdone_ok),
+      .mig_busy       (mig_busy),
       .rec_cmd_valid  (cmd_valid[0]),
       .rec_cmd_ready  (cmd_ready[0]),
       .rec_cmd_addr   (cmd_addr[0]),
@@ -401,17 +439,101 @@ module en_get_ctl_tb;
     end
   end
 
-  assign madm_ready = 1'b0;
-  assign mres_valid = 1'b0;
-  assign mres_job = 4'd0;
-  assign mres_status = 8'd0;
-  assign mres_tier = 2'd0;
-  assign mres_profile = 3'd0;
-  assign mres_unit = 2'd0;
-  assign mres_pool = 4'd0;
-  assign mres_k = 5'd0;
-  assign mres_m = 3'd0;
-  assign mobj_ready = 1'b0;
+  // migrate side of en_tier and en_stripe
+  int madm_index = 0, mobj_index = 0, mgo_index = 0;
+  int mres_q[$];
+  int mres_due[$];
+  int mdone_q[$][2];
+  int mdone_due[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      madm_ready  <= 1'b0;
+      mres_valid  <= 1'b0;
+      mobj_ready  <= 1'b0;
+      mgo_ready   <= 1'b0;
+      mdone_valid <= 1'b0;
+    end else begin
+      madm_ready <= chance(rate);
+      mobj_ready <= chance(rate);
+      mgo_ready  <= chance(rate);
+
+      if (madm_valid && madm_ready) begin
+        if (madm_index >= madm_exp.size() || madm_job !== madm_exp[madm_index][0][3:0] ||
+            madm_policy !== madm_exp[madm_index][1][5:0] ||
+            madm_len !== madm_exp[madm_index][2][31:0] ||
+            madm_ctime !== madm_exp[madm_index][3] ||
+            madm_clen !== madm_exp[madm_index][4][31:0] ||
+            madm_tier !== madm_exp[madm_index][5][1:0] || madm_rec !== madm_exp[madm_index][6])
+        begin
+          $error("madm %0d of job %0d differs", madm_index, madm_job);
+          errors++;
+        end
+        madm_index++;
+        mres_q.push_back(madm_job);
+        mres_due.push_back(cycles + $urandom_range(3, 30));
+      end
+      if (mres_valid && mres_ready) mres_valid <= 1'b0;
+      if ((!mres_valid || mres_ready) && mres_q.size() != 0 && mres_due[0] <= cycles) begin
+        job_t l;
+        int   jb;
+        jb = mres_q.pop_front();
+        void'(mres_due.pop_front());
+        l = line_of_job[jb];
+        mres_valid   <= 1'b1;
+        mres_job     <= jb[3:0];
+        mres_status  <= l.mstatus[7:0];
+        mres_tier    <= l.ntier[1:0];
+        mres_profile <= l.nprofile[2:0];
+        mres_unit    <= l.nunit[1:0];
+        mres_pool    <= l.npool[3:0];
+        mres_k       <= l.nk[4:0];
+        mres_m       <= l.nm[2:0];
+      end
+
+      if (mobj_valid && mobj_ready) begin
+        str_t e;
+        logic [255:0] mask;
+        if (mobj_index >= mobjs.size()) begin
+          $error("unexpected mobj word");
+          errors++;
+        end else begin
+          e = mobjs[mobj_index];
+          mask = e.bytes == 32 ? '1 : (256'd1 << (8 * e.bytes)) - 1;
+          if ((mobj_data & mask) !== (e.data & mask) || mobj_bytes !== e.bytes[5:0] ||
+              mobj_last !== e.last[0] || !line_of_job[mobj_job].op[1] ||
+              mobj_last && mobj_clen !== cpl_wait[mobj_job][0].clen[31:0]) begin
+            $error("mobj %0d: job %0d bytes %0d last %0d differs", mobj_index, mobj_job,
+                   mobj_bytes, mobj_last);
+            errors++;
+          end
+        end
+        mobj_index++;
+      end
+
+      if (mgo_valid && mgo_ready) begin
+        if (mgo_index >= mgo_exp.size() || mgo_job !== mgo_exp[mgo_index][0][3:0] ||
+            mgo_ok !== mgo_exp[mgo_index][1][0]) begin
+          $error("mgo %0d: job %0d ok %0d differs", mgo_index, mgo_job, mgo_ok);
+          errors++;
+        end
+        mgo_index++;
+        mdone_q.push_back('{mgo_job, mgo_ok && line_of_job[mgo_job].mdone_ok});
+        mdone_due.push_back(cycles + $urandom_range(5, 60));
+      end
+      mdone_valid <= 1'b0;
+      if (mdone_q.size() != 0 && mdone_due[0] <= cycles) begin
+        int d[2];
+        d = mdone_q.pop_front();
+        void'(mdone_due.pop_front());
+        // a failed shard or record write marks the job in en_dma
+        if (!line_of_job[d[0]].mdone_ok) job_err[d[0]] <= 1'b1;
+        mdone_valid <= 1'b1;
+        mdone_job   <= d[0][3:0];
+        mdone_ok    <= d[1][0];
+      end
+    end
+  end
 
   // requests
   int busy_job[16];
@@ -430,10 +552,12 @@ module en_get_ctl_tb;
       if (busy_job[j.job] || !chance(rate)) continue;
       busy_job[j.job] = 1;
       // reads that the job may make: 0 none, 1 record, 2 record and verify, 3 all
-      job_reads[j.job] = j.op == 3 || j.rec[5:0] != 0 ? 0 : cpls[next_job].status == 1 ? 1 :
-          cpls[next_job].status == 6 ? 2 : 3;
+      job_reads[j.job] = j.op == 3 && j.aux[5:0] != 0 || j.rec[5:0] != 0 ? 0 :
+          cpls[next_job].status == 1 ? 1 :
+          cpls[next_job].status == 6 || j.op == 3 && j.mstatus != 0 ? 2 : 3;
       cpl_wait[j.job].push_back(cpls[next_job]);
       gend_of_job[j.job] = j.gend_status;
+      line_of_job[j.job] = j;
       job_err[j.job] <= 1'b0;
       gadm_valid     <= 1'b1;
       gadm_job       <= j.job[3:0];
@@ -755,7 +879,7 @@ module en_get_ctl_tb;
           errors++;
         end else begin
           e = cpl_wait[gcpl_job].pop_front();
-          if (gcpl_status !== e.status[7:0] || gcpl_rel !== 1'b0 ||
+          if (gcpl_status !== e.status[7:0] || gcpl_rel !== e.rel[0] ||
               e.status != 1 && e.status != 5 && (gcpl_tier !== e.tier[1:0] ||
               gcpl_profile !== e.profile[2:0] || gcpl_unit !== e.unit[1:0] ||
               gcpl_pool !== e.pool[3:0] || gcpl_len !== e.len[31:0]) ||
@@ -793,7 +917,8 @@ module en_get_ctl_tb;
     repeat (20) @(posedge clk);
     if (str_index != strs.size() || col_index != cols.size() || cmd_index != cmds.size() ||
         gjob_index != gjob_exp.size() || rpt_index != rpt_addr.size() ||
-        par_q.size() != 0 || chk_q.size() != 0) begin
+        par_q.size() != 0 || chk_q.size() != 0 || madm_index != madm_exp.size() ||
+        mobj_index != mobjs.size() || mgo_index != mgo_exp.size()) begin
       $error("streams incomplete: str %0d/%0d col %0d/%0d cmd %0d/%0d gjob %0d/%0d rpt %0d/%0d",
              str_index, strs.size(), col_index, cols.size(), cmd_index, cmds.size(), gjob_index,
              gjob_exp.size(), rpt_index, rpt_addr.size());
