@@ -302,6 +302,18 @@ module en_get_ctl (
     end
   endfunction
 
+  // verify, migrate and completion handshakes used ahead of their logic
+  wire ver_done_valid;
+  wire mig_any;
+  reg cpl_valid;
+  reg cpl_mig;
+  reg mgo_valid_r;
+  reg [3:0] mgo_job_r;
+  reg mgo_ok_r;
+  wire mgo_slot = !slot_mgo[0];
+  wire mgo_load = slot_mgo != {SLOTS{1'b0}} && (!mgo_valid_r || mgo_ready);
+  wire mdone_slot = !(slot_used[0] && slot_rel[0] && slot_job[0] == mdone_job);
+
   // free slot, lowest first
   wire slot_free = !slot_used[0] || !slot_used[1];
   wire free_slot = slot_used[0];
@@ -407,7 +419,6 @@ module en_get_ctl (
   wire [19:0] pha_mask_fail;
 
   // verify result
-  wire        ver_done_valid;
   wire [19:0] ver_done_fail;
   wire        ver_done_err;
   wire        ver_slot;
@@ -572,7 +583,6 @@ module en_get_ctl (
   assign dec_busy = dec_busy_r;
 
   // completion
-  reg cpl_valid;
   reg [3:0] cpl_job;
   reg [7:0] cpl_status;
   reg [1:0] cpl_tier;
@@ -583,7 +593,6 @@ module en_get_ctl (
   reg [31:0] cpl_len;
   reg [63:0] cpl_result;
   reg cpl_rel;
-  reg cpl_mig;
 
   wire [SLOTS-1:0] slot_done = slot_used & (slot_ready | slot_decoded & slot_bdone &
       (slot_scrub & ~slot_mask_wait | slot_mig & slot_mdone | ~slot_scrub & ~slot_mig & slot_gend));
@@ -660,9 +669,9 @@ module en_get_ctl (
   assign gcpl_rel     = cpl_rel;
 
   // a migrate holds both roles of en_rs from intake until its completion is taken
-  wire mig_any = (slot_used & slot_mig) != {SLOTS{1'b0}} || cpl_valid && cpl_mig;
+  assign mig_any      = (slot_used & slot_mig) != {SLOTS{1'b0}} || cpl_valid && cpl_mig;
 
-  assign mig_busy = mig_any;
+  assign mig_busy     = mig_any;
 
   // profiles in use
   reg [7:0] prof_busy;
@@ -1047,13 +1056,6 @@ module en_get_ctl (
   assign mres_ready  = fin_state == F_MRES;
 
   // go and done of the re-striped object
-  reg mgo_valid_r;
-  reg [3:0] mgo_job_r;
-  reg mgo_ok_r;
-  wire mgo_pick = slot_mgo[0] ? 1'b0 : 1'b1;
-  wire mgo_slot = mgo_pick;
-  wire mgo_load = slot_mgo != {SLOTS{1'b0}} && (!mgo_valid_r || mgo_ready);
-  wire mdone_slot = !(slot_used[0] && slot_rel[0] && slot_job[0] == mdone_job);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) mgo_valid_r <= 1'b0;

@@ -316,7 +316,7 @@ module en_get_ctl_pha (
 
   integer        i;
   reg     [ 1:0] crc_state;
-  reg     [31:0] shard_crc                                      [0:EN_SHARDS-1];
+  reg     [31:0] shard_crc                                      [0:31];
   reg            crc_word_s1;
   reg     [ 4:0] crc_col_s1;
   wire    [31:0] crc_out;
@@ -342,7 +342,7 @@ module en_get_ctl_pha (
       mask_valid  <= 1'b0;
       mask_slot   <= 1'b0;
       mask_fail   <= 20'd0;
-      for (i = 0; i < EN_SHARDS; i = i + 1) shard_crc[i] <= CRC_INIT;
+      for (i = 0; i < 32; i = i + 1) shard_crc[i] <= CRC_INIT;
     end else begin
       crc_word_s1 <= crc_word;
       mask_valid  <= 1'b0;
