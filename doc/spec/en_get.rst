@@ -40,7 +40,11 @@ dec_busy            out   the decoder role of en_rs has a job in progress
 enc_borrow          in    the encoder role holds bank 1
 dec_cmd, dec_dat    out   stripe commands and columns to en_rs
 dec_par, dec_chk    in    rebuilt rows and check results from en_rs
-madm, mres, mobj    both  MIGRATE streams to en_tier and en_stripe, idle in this version
+madm, mres          both  MIGRATE admission to en_tier and its result
+mobj                out   the rebuilt compressed object of a MIGRATE, to en_stripe
+mgo                 out   job, ok: the rebuilt-shard CRCs of a MIGRATE are known
+mdone               in    job, ok: en_stripe has written the new shards and record
+mig_busy            out   a MIGRATE is in flight, ORed into ``enc_busy`` of en_rs
 rec_*               both  read client 7 (ID 7), record fetch
 ver_*               both  read client 8 (ID 8), verify pass
 pha_*               both  read client 9 (ID 9), decode phase A
@@ -54,6 +58,7 @@ job_err             in    failed jobs of en_dma
 
 ``madm`` carries ``madm_rec[63:0]`` beside the fields of the architecture document, the aux
 address where the new record of a MIGRATE is written, which en_tier passes on in ``wplan``.
+``mgo`` and ``mdone`` are valid/ready streams, and ``mdone_ready`` is always high.
 
 Control part
 ------------
@@ -65,9 +70,9 @@ The control part holds two job slots. A slot keeps the request fields, the recor
 profile, k, m, tier, pool, unit, len, clen, 20 handles and 20 CRCs), the erasure and survivor sets
 and the status flags of one job, from its intake until its completion is loaded into the output
 register. ``gadm_ready`` is high while the record stage is idle and a slot is free. A request with
-an opcode other than GET or SCRUB, a record address that is not 64-byte aligned, or a SCRUB whose
-report address is not 16-byte aligned completes INVALID at once with no memory access. MIGRATE therefore completes INVALID in this version, and
-``madm_valid`` and ``mobj_valid`` stay low.
+an unknown opcode, a record address that is not 64-byte aligned, a SCRUB whose report address is
+not 16-byte aligned or a MIGRATE whose new record address is not 64-byte aligned completes INVALID
+at once with no memory access.
 
 With two slots, the verify pass of a job runs while the previous job decodes, and its first
 phase A starts while the previous job is still in its last phase B. The next record fetch waits
@@ -173,12 +178,34 @@ aux + 16 * n on write client 4. The job ends when every report write has its ``r
 ``rpt_done_err`` makes it DMA_ERROR. The per-shard CRC mask comes from phase A, or from the verify
 pass for a profile without parity. A SCRUB therefore reads every unit once.
 
+MIGRATE
+~~~~~~~
+
+A MIGRATE runs the record fetch, the record check and the verify pass of a GET. DMA_ERROR and
+UNRECOVERABLE complete there, before anything is allocated. Otherwise the verify result stage
+sends ``madm`` with the record's policy, len, ctime, clen and tier and the aux address, and waits
+for ``mres``. A result other than OK completes with that status and nothing is written. For
+UNCHANGED the completion carries the record's placement, and for the other refusals the
+placement fields are zero.
+
+After an OK result en_tier has already planned the new object in en_stripe. The job then
+decodes as a GET, with phase A whenever E holds a data shard, but phase B sends the object on
+``mobj`` instead of ``gstr`` and no ``gjob`` is sent. ``mobj_clen`` and ``mobj_job`` travel with
+every word. When phase B has checked the rebuilt shards, ``mgo`` carries the job and ``ok``, which
+is clear after a rebuilt CRC mismatch or a DMA error of the job. The job completes after
+``mdone`` with ``rel`` set. It is OK with the new tier, profile, unit and pool, k' and m' in bytes
+16 and 17 of ``result`` and E in bits 51:32 when ``mdone_ok`` is set. Otherwise it is DMA_ERROR
+when the job has a DMA error, and DATA_CORRUPT when it has not.
+
+``mig_busy`` is high from the intake of a MIGRATE until its completion has been taken, and it also
+holds ``dec_busy`` high, so that each role of en_rs keeps to its own bank for the whole MIGRATE.
+
 Completion
 ~~~~~~~~~~
 
-A slot is ready to complete when it ended early (INVALID, DMA_ERROR, UNRECOVERABLE), when a SCRUB
-has finished phase B and has its CRC mask, or when a GET has finished phase B and received
-``gend``. The ready slot is
+A slot is ready to complete when it ended early (INVALID, DMA_ERROR, UNRECOVERABLE, a refused
+MIGRATE), when a SCRUB has finished phase B and has its CRC mask, when a GET has finished phase B
+and received ``gend``, or when a MIGRATE has finished phase B and received ``mdone``. The ready slot is
 loaded into the ``gcpl`` output register and freed in the same cycle. The status is the first that
 applies of:
 
@@ -196,7 +223,8 @@ OK              none of the above
 ``gcpl`` carries the record's tier, profile, unit, pool, clen and len once the record has passed
 its check, and zero otherwise. ``result`` holds E in bits 19:0 for a GET. For a SCRUB it holds the
 failing stripe count saturated at 65535 in bits 15:0, the overflow flag (count above auxlen) in bit
-16 and the CRC mask in bits 51:32. ``rel`` is 0.
+16 and the CRC mask in bits 51:32. The fields of a MIGRATE are those of the section above, and
+``rel`` is set only for a MIGRATE that took buffers.
 
 Read credits
 ~~~~~~~~~~~~
@@ -252,6 +280,14 @@ Requirements
 - REQ-GET-052: every read command of the control part is tagged, carries eop and covers whole
   64-byte beats, and phase A and phase B each emit one 32-byte word per cycle when their streams
   are ready.
+- REQ-GET-053: a MIGRATE sends ``madm`` only after its verify pass found at most m erasures and
+  no DMA error, and a refused ``mres`` completes with its status, no ``mobj`` and no ``mgo``.
+- REQ-GET-054: after an OK ``mres`` the MIGRATE sends exactly clen bytes of the object on
+  ``mobj``, one ``mgo`` whose ``ok`` is clear after a rebuilt CRC mismatch or a DMA error, and
+  completes with ``rel`` only after ``mdone``: OK when ``mdone_ok`` is set, otherwise DMA_ERROR
+  or DATA_CORRUPT.
+- REQ-GET-055: ``mig_busy`` and ``dec_busy`` are high from the intake of a MIGRATE until its
+  completion is taken.
 
 Verification
 ~~~~~~~~~~~~
@@ -263,8 +299,10 @@ that checks ``gjob`` and ``gstr`` and answers with ``gend``. The generator
 ``en_get_ctl_gen.py`` builds the objects, shards, parity and CRCs with the reference model and the
 crc32c package. It mixes clean and degraded GETs (erasures named and by corrupt CRC, on data and
 parity shards), unrecoverable GETs, every record check, record and shard read errors, a corrupt
-rebuilt row, ``gend`` with DATA_CORRUPT and DMA_ERROR, and SCRUBs with corrupt data and parity and
-small report buffers. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
+rebuilt row, ``gend`` with DATA_CORRUPT and DMA_ERROR, SCRUBs with corrupt data and parity and
+small report buffers, and MIGRATEs that are refused (UNCHANGED, TOO_LARGE, NO_BUFFER), succeed,
+meet a corrupt rebuilt row or a failed shard write. An en_tier and en_stripe model checks
+``madm``, ``mobj`` and ``mgo`` and answers with ``mres`` and ``mdone``. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
 credit, bank and ordering assertions.
 
 ============== ====================================================================
