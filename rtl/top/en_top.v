@@ -333,8 +333,7 @@ module en_top (
   wire [                      3:0] dec_chk_bad;
   wire                             enc_busy;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // the migrate side of en_tier and en_stripe is not built
+  // migrate
   wire                             madm_valid;
   wire [                      3:0] madm_job;
   wire [                      5:0] madm_policy;
@@ -350,7 +349,28 @@ module en_top (
   wire                             mobj_last;
   wire [                      3:0] mobj_job;
   wire [                     31:0] mobj_clen;
-  // verilator lint_on UNUSEDSIGNAL
+  wire                             madm_ready;
+  wire                             mres_valid;
+  wire [                      3:0] mres_job;
+  wire [                      7:0] mres_status;
+  wire [                      1:0] mres_tier;
+  wire [                      2:0] mres_profile;
+  wire [                      1:0] mres_unit;
+  wire [                      3:0] mres_pool;
+  wire [                      4:0] mres_k;
+  wire [                      2:0] mres_m;
+  wire                             mobj_ready;
+  wire                             wplan_mig;
+  wire                             mgo_valid;
+  wire                             mgo_ready;
+  wire [                      3:0] mgo_job;
+  wire                             mgo_ok;
+  wire                             mdone_valid;
+  wire                             mdone_ready;
+  wire [                      3:0] mdone_job;
+  wire                             mdone_ok;
+  wire                             mig_busy;
+  wire                             stripe_enc_busy;
 
   // decompressors
   wire [                      1:0] lblk_ready;
@@ -370,6 +390,9 @@ module en_top (
   wire [                      1:0] ldout_ready;
 
   assign prof_busy = tier_prof_busy | gprof_busy;
+
+  // a migrate keeps the encoder role in progress from start to end
+  assign enc_busy  = stripe_enc_busy | mig_busy;
 
 
   en_rst_sync u_rst_sync (
@@ -542,6 +565,7 @@ module en_top (
       .wplan_len     (wplan_len),
       .wplan_ctime   (wplan_ctime),
       .wplan_rec     (wplan_rec),
+      .wplan_mig     (wplan_mig),
       .whdl_valid    (whdl_valid),
       .whdl_ready    (whdl_ready),
       .whdl_handle   (whdl_handle),
@@ -549,6 +573,25 @@ module en_top (
       .jrel_valid    (jrel_valid),
       .jrel_job      (jrel_job),
       .jrel_abort    (jrel_abort),
+      .madm_valid    (madm_valid),
+      .madm_ready    (madm_ready),
+      .madm_job      (madm_job),
+      .madm_policy   (madm_policy),
+      .madm_len      (madm_len),
+      .madm_ctime    (madm_ctime),
+      .madm_clen     (madm_clen),
+      .madm_tier     (madm_tier),
+      .madm_rec      (madm_rec),
+      .mres_valid    (mres_valid),
+      .mres_ready    (mres_ready),
+      .mres_job      (mres_job),
+      .mres_status   (mres_status),
+      .mres_tier     (mres_tier),
+      .mres_profile  (mres_profile),
+      .mres_unit     (mres_unit),
+      .mres_pool     (mres_pool),
+      .mres_k        (mres_k),
+      .mres_m        (mres_m),
       .prof_busy     (tier_prof_busy),
       .prof_cfg_k    (prof_cfg_k),
       .prof_cfg_m    (prof_cfg_m),
@@ -692,6 +735,7 @@ module en_top (
       .wplan_len      (wplan_len),
       .wplan_ctime    (wplan_ctime),
       .wplan_rec      (wplan_rec),
+      .wplan_mig      (wplan_mig),
       .whdl_valid     (whdl_valid),
       .whdl_ready     (whdl_ready),
       .whdl_handle    (whdl_handle),
@@ -703,6 +747,13 @@ module en_top (
       .obj_last       (obj_last),
       .obj_job        (obj_job),
       .obj_clen       (obj_clen),
+      .mobj_valid     (mobj_valid),
+      .mobj_ready     (mobj_ready),
+      .mobj_data      (mobj_data),
+      .mobj_bytes     (mobj_bytes),
+      .mobj_last      (mobj_last),
+      .mobj_job       (mobj_job),
+      .mobj_clen      (mobj_clen),
       .wr1_cmd_valid  (wr_cmd_valid[EN_WC_SHARD]),
       .wr1_cmd_ready  (wr_cmd_ready[EN_WC_SHARD]),
       .wr1_cmd_addr   (wr_cmd_addr[EN_WC_SHARD*64+:64]),
@@ -713,6 +764,8 @@ module en_top (
       .wr1_dat_ready  (wr_dat_ready[EN_WC_SHARD]),
       .wr1_dat_data   (wr_dat_data[EN_WC_SHARD*256+:256]),
       .wr1_dat_last   (wr_dat_last[EN_WC_SHARD]),
+      .wr1_done_valid (wr_done_valid[EN_WC_SHARD]),
+      .wr1_done_err   (wr_done_err[EN_WC_SHARD]),
       .wr2_cmd_valid  (wr_cmd_valid[EN_WC_PARITY]),
       .wr2_cmd_ready  (wr_cmd_ready[EN_WC_PARITY]),
       .wr2_cmd_addr   (wr_cmd_addr[EN_WC_PARITY*64+:64]),
@@ -723,6 +776,8 @@ module en_top (
       .wr2_dat_ready  (wr_dat_ready[EN_WC_PARITY]),
       .wr2_dat_data   (wr_dat_data[EN_WC_PARITY*256+:256]),
       .wr2_dat_last   (wr_dat_last[EN_WC_PARITY]),
+      .wr2_done_valid (wr_done_valid[EN_WC_PARITY]),
+      .wr2_done_err   (wr_done_err[EN_WC_PARITY]),
       .enc_dat_valid  (enc_dat_valid),
       .enc_dat_ready  (enc_dat_ready),
       .enc_dat_data   (enc_dat_data),
@@ -747,7 +802,15 @@ module en_top (
       .scpl_k         (scpl_k),
       .scpl_m         (scpl_m),
       .scpl_clen      (scpl_clen),
-      .enc_busy       (enc_busy)
+      .enc_busy       (stripe_enc_busy),
+      .mgo_valid      (mgo_valid),
+      .mgo_ready      (mgo_ready),
+      .mgo_job        (mgo_job),
+      .mgo_ok         (mgo_ok),
+      .mdone_valid    (mdone_valid),
+      .mdone_ready    (mdone_ready),
+      .mdone_job      (mdone_job),
+      .mdone_ok       (mdone_ok)
   );
 
   en_rs u_rs (
@@ -886,7 +949,7 @@ module en_top (
       .dec_chk_ready  (dec_chk_ready),
       .dec_chk_bad    (dec_chk_bad),
       .madm_valid     (madm_valid),
-      .madm_ready     (1'b0),
+      .madm_ready     (madm_ready),
       .madm_job       (madm_job),
       .madm_policy    (madm_policy),
       .madm_len       (madm_len),
@@ -894,23 +957,32 @@ module en_top (
       .madm_clen      (madm_clen),
       .madm_tier      (madm_tier),
       .madm_rec       (madm_rec),
-      .mres_valid     (1'b0),
+      .mres_valid     (mres_valid),
       .mres_ready     (mres_ready),
-      .mres_job       (4'd0),
-      .mres_status    (8'd0),
-      .mres_tier      (2'd0),
-      .mres_profile   (3'd0),
-      .mres_unit      (2'd0),
-      .mres_pool      (4'd0),
-      .mres_k         (5'd0),
-      .mres_m         (3'd0),
+      .mres_job       (mres_job),
+      .mres_status    (mres_status),
+      .mres_tier      (mres_tier),
+      .mres_profile   (mres_profile),
+      .mres_unit      (mres_unit),
+      .mres_pool      (mres_pool),
+      .mres_k         (mres_k),
+      .mres_m         (mres_m),
       .mobj_valid     (mobj_valid),
-      .mobj_ready     (1'b0),
+      .mobj_ready     (mobj_ready),
       .mobj_data      (mobj_data),
       .mobj_bytes     (mobj_bytes),
       .mobj_last      (mobj_last),
       .mobj_job       (mobj_job),
       .mobj_clen      (mobj_clen),
+      .mgo_valid      (mgo_valid),
+      .mgo_ready      (mgo_ready),
+      .mgo_job        (mgo_job),
+      .mgo_ok         (mgo_ok),
+      .mdone_valid    (mdone_valid),
+      .mdone_ready    (mdone_ready),
+      .mdone_job      (mdone_job),
+      .mdone_ok       (mdone_ok),
+      .mig_busy       (mig_busy),
       .rec_cmd_valid  (rd_cmd_valid[EN_RC_GREC]),
       .rec_cmd_ready  (rd_cmd_ready[EN_RC_GREC]),
       .rec_cmd_addr   (rd_cmd_addr[EN_RC_GREC*64+:64]),
