@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Objects, plans and the expected shards, CRCs and records for the en_stripe testbench.
-
-With "mig", about half of the objects are MIGRATE objects with their own go, write errors and
-results.
-"""
+"""Objects, plans and the expected shards, CRCs and records for the en_stripe testbench."""
 import os
 import random
 import struct
