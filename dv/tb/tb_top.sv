@@ -1172,7 +1172,7 @@ module tb_top;
       if (rate < PERF_TARGET) fail("throughput below target");
 
       for (int q = 0; q < QUEUES; q++)
-      foreach (cq_time[q][i])
+      for (int i = 0; i < cq_time[q].size(); i++)
       $display("perf: queue %0d completion %0d at cycle %0d", q, i, cq_time[q][i] - first_doorbell);
 
       // rate after the first completion, without the pipeline fill

@@ -1,4 +1,4 @@
-// covers: REQ-GET-007 REQ-GET-002
+// covers: REQ-GET-007 REQ-GET-002 REQ-IF-060
 package tb_test;
   localparam longint BUDGET = 2000000;
   localparam int READY_PCT = 10;

@@ -199,15 +199,24 @@ def get_reload():
     case.queue(0)
     case.queue(GET_QUEUE)
     case.start()
-    objects = [(gen.gen_2to1(120000, 3300), 0), (gen.gen_2to1(300000, 3301), 1)]
+    objects = [(gen.gen_2to1(300000, 3301), 1), (gen.gen_2to1(120000, 3300), 0)]
     records = put_then_get(case, objects)
-    patterns = [shards_of([0, 1]), shards_of([2, 5, 7])]
+    patterns = [shards_of([2, 5, 7]), shards_of([0, 1])]
     for _ in range(2):
         for (data, _), record, erase in zip(objects, records, patterns):
             case.get(GET_QUEUE, record, len(data), case.destination(len(data), [(9, 40000)]),
                      erase=erase)
     case.doorbell(0)
     case.wait_cq(0)
+
+    # profile writes refused while a GET of the profile runs, once its record has been read
+    case.doorbell(GET_QUEUE, 1)
+    case.wait(0x00C, 0x1F, 1)
+    case.wait_reads(4)
+    case.refused(0x4100, 4 | (2 << 8))
+    case.refused(0x4140, 0x01020304)
+    case.check(0x4100, 0x71F, 8 | (3 << 8))
+    case.wait_cq(GET_QUEUE)
     case.doorbell(GET_QUEUE, 2)
     case.wait_cq(GET_QUEUE)
     case.wait(0x00C, 0x1F, 0)
