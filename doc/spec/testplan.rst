@@ -210,9 +210,11 @@ top_get_degraded         RS(4,2), RS(8,3) and RS(12,4): 1 to 4 named erasures ov
 top_get_unrecoverable    m + 1 shards lost by CRC, by name or both, including RS(6,0) with one
                          failing shard; UNRECOVERABLE with the destination unchanged, and the
                          next GET completes OK
-top_get_reload (DR-4)    degraded GETs of an RS(4,2) and an RS(8,3) object, the profiles
-                         reloaded with the Cauchy matrix of x_r = 100 + r and y_j = j and the
-                         parity and record rewritten, then the same GETs again
+top_get_reload (DR-4)    degraded GETs of an RS(8,3) and an RS(4,2) object, with CFG and COEF
+                         writes to the RS(8,3) profile refused while its GET has verify reads in
+                         flight; the profiles reloaded with the Cauchy matrix of x_r = 100 + r
+                         and y_j = j and the parity and record rewritten, then the same GETs
+                         again
 top_get_corrupt          reserved header bits, the raw flag on a compressed block, match offset
                          0 and 65,535, a payload three bytes short, a block CRC, five bytes
                          past the last payload, a record len ten bytes short, and a parity
@@ -226,9 +228,10 @@ top_get_dma_err          SLVERR on a data shard and DECERR on a parity shard rea
 top_get_reset            reset during a degraded 400,000-byte GET, after the GET before it
                          completed, with the first-cycle accesses, then the whole case again
                          with a PUT and a degraded GET of the new object
-top_get_mixed            GETs on queues 1 and 2 beside PUTs on queue 0, then GETs of those PUTs
-                         on queue 3 beside more PUTs, at 30% ready deassertion, a latency of 200
-                         cycles and up to 100 cycles of jitter
+top_get_mixed            GETs on queues 1 and 2 and two SCRUBs of objects with a corrupt parity
+                         unit on queue 2 beside PUTs on queue 0, then GETs of those PUTs on queue
+                         3 beside more PUTs, at 30% ready deassertion, a latency of 200 cycles
+                         and up to 100 cycles of jitter
 top_scrub                a clean object, a corrupt parity unit, a corrupt data unit, four
                          failing stripes with room for two report entries, three shards failing
                          their CRC, and RS(8,3) with a corrupt padding byte and parity byte in

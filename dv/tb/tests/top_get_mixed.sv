@@ -1,4 +1,4 @@
-// covers: REQ-GET-001 REQ-GET-002 REQ-IF-003
+// covers: REQ-GET-001 REQ-GET-002 REQ-GET-030 REQ-IF-003
 package tb_test;
   localparam longint BUDGET = 3000000;
   localparam int READY_PCT = 30;

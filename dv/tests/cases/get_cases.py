@@ -440,6 +440,11 @@ def get_mixed():
             erase = shards_of([index, 4 + queue]) if index % 2 else 0
             case.get(queue, record, len(data), case.destination(len(data), [(queue, 12345)]),
                      erase=erase)
+    for index in range(2):
+        data = gen.gen_2to1(90000 + 10000 * index, seed + 40 + index)
+        record = case.store(data, index, 0)
+        corrupt_shard(case, record_of(case, record), 4 + 4 * index, 4096 + 64 * index)
+        case.scrub(2, record, len(data), 4)
     for index, ((data, _), record) in enumerate(zip(puts, records)):
         case.get(3, record, len(data), case.destination(len(data), [(5, 8191)]),
                  erase=shards_of([index % 3]))
