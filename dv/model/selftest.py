@@ -457,6 +457,38 @@ def device_scrub():
     assert report[32:] == bytes([0x5A]) * 16
 
 
+@test
+def device_migrate():
+    case = Case("selftest")
+    case.profile(0, 8, 3)
+    case.profile(1, 4, 2)
+    case.pool(1, 12)
+    never = (1 << 63) - 1
+    case.policy(0, [(0, 0, 2), (1, 1, 0), (1, 1, 0), (1, 1, 0)], thresholds=(0, 1, never, never))
+    case.policy(1, (0, 0, 2))
+    case.queue(0)
+    case.start()
+    data = gen.gen_2to1(300000, 34)
+    moved = case.store(data, 0, 2)
+    stored = readpath.Record.unpack(case.dev.mem.read(moved, 320))
+    case.poke(stored.handles[2] + 5, b"\x00\x00")
+    same = case.store(data, 0, 2, policy=1)
+    targets = [case.migrate(0, moved, len(data)), case.migrate(0, same, len(data))]
+    case.doorbell(0)
+    first, second = case.dev.completions
+    assert first.status == 0 and second.status == tier.ST_UNCHANGED
+    assert struct.unpack_from("<Q", first.entry, 16)[0] == 4 | 2 << 8 | 0b100 << 32
+    record = readpath.Record.unpack(case.dev.mem.read(targets[0], 320))
+    assert (record.profile, record.k, record.m, record.tier, record.pool, record.unit) == \
+        (1, 4, 2, 1, 1, 0)
+    assert record.handles[:6] == first.handles and record.clen == stored.clen
+    lengths = record.lengths()
+    shards = [case.dev.mem.read(h, n) for h, n in zip(record.handles, lengths)]
+    obj = block.compress_object(data)
+    check_stripes(obj, shards, record.crcs[:6], 4, 2, 4096, stripe.cauchy(4, 2))
+    assert case.dev.mem.read(targets[1], 320) == bytes([0xA5]) * 320
+
+
 GOLDEN = {}
 
 
