@@ -30,7 +30,7 @@ Name      Default Meaning
 ========= ======= ==================================================================
 QUEUES    64      number of ring pairs, a multiple of 8, with queue pages above it
                   unmapped
-CREDITS   4       read credits of client 0 and depth of the admission queue, which
+CREDITS   4       read credits of client 0 and depth of each admission queue, which
                   en_dma must use as the start count of client 0
 SLOTS     16      usable job slots, lower values are for proofs only
 ========= ======= ==================================================================
@@ -362,7 +362,7 @@ for equality only, against a 24-bit cycle counter.
 Storage
 -------
 
-The queue registers, ring indices, counters and the job table are flops, about 29,000 in all, of
+The queue registers, ring indices, counters and the job table are flops, about 31,000 in all, of
 which 18,000 hold the queue registers. No array is a RAM, because the fields of one queue are read
 by the register path, the fetch commit and the writer in the same cycle.
 
