@@ -61,6 +61,8 @@ module en_get_ctl_chk (
     input logic         mgo_ok,
     input logic         mig_busy,
     input logic         gcpl_rel,
+    input logic         ver_done,
+    input logic         fin_idle,
     input logic [  3:0] rd_cmd_valid,
     input logic [  3:0] rd_cmd_ready,
     input logic [255:0] rd_cmd_addr,
@@ -258,6 +260,10 @@ module en_get_ctl_chk (
     else $error("en_get_ctl: slot %0d left its profile before completing", s);
   end
 
+  a_ver_result_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) ver_done |-> fin_idle)
+  else $error("en_get_ctl: verify result while the result stage is busy");
+
   // migrate
   a_madm_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -359,6 +365,8 @@ bind en_get_ctl en_get_ctl_chk u_chk (
     .mgo_ok         (mgo_ok),
     .mig_busy       (mig_busy),
     .gcpl_rel       (gcpl_rel),
+    .ver_done       (ver_done_valid),
+    .fin_idle       (fin_state == 3'd0),
     .rd_cmd_valid   ({phb_cmd_valid, pha_cmd_valid, ver_cmd_valid, rec_cmd_valid}),
     .rd_cmd_ready   ({phb_cmd_ready, pha_cmd_ready, ver_cmd_ready, rec_cmd_ready}),
     .rd_cmd_addr    ({phb_cmd_addr, pha_cmd_addr, ver_cmd_addr, rec_cmd_addr}),

@@ -357,7 +357,9 @@ module en_get_ctl (
                            {3'd0, rc_cfg_k} != rc_k || {5'd0, rc_cfg_m} != rc_m;
   wire rc_dma = slot_dma[rec_slot] || job_err[slot_job[rec_slot]];
 
-  // a scrub with parity takes its shard crcs in phase a, so it needs no verify pass
+  // a scrub with parity takes its shard crcs in phase a, so it needs no verify pass. it enters
+  // the verify result stage only while the verify pass is idle, because that stage takes the
+  // verify result as a pulse
   wire rec_bypass = slot_scrub[rec_slot] && slot_m[rec_slot] != 8'd0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -389,7 +391,7 @@ module en_get_ctl (
         R_WAIT:  rec_state <= R_CHECK;
         R_CHECK: rec_state <= rc_dma || rc_invalid ? R_IDLE : R_PUSH;
         R_PUSH: begin
-          if (fin_state == F_IDLE && (rec_bypass ? !ver_done_valid : ver_start_ready)) begin
+          if (fin_state == F_IDLE && ver_start_ready && !(rec_bypass && ver_done_valid)) begin
             rec_state <= R_IDLE;
           end
         end
@@ -463,7 +465,7 @@ module en_get_ctl (
           if (ver_done_valid) begin
             fin_slot  <= ver_slot;
             fin_state <= F_MASK;
-          end else if (rec_state == R_PUSH && rec_bypass) begin
+          end else if (rec_state == R_PUSH && rec_bypass && ver_start_ready) begin
             fin_slot  <= rec_slot;
             fin_state <= F_MASK;
           end
