@@ -55,8 +55,8 @@ module en_get_out_buf #(
   wire out_final = rd_count == blk_words - 12'd1;
   wire row_done = out_take && (rd_word || out_final);
 
-  // the port serves a read when the engine has nothing to take, otherwise the pending row
-  // two output rows let a read run ahead, so the engine can take a word every cycle
+  // reads run ahead into two output rows and take the port before a waiting write, so the
+  // engine can take a word every cycle
   wire               rd_want = (rd_rows == 2'd0 || (rd_rows == 2'd1 && !rd_inflight)) &&
       held != {COUNT_W{1'b0}} && !start;
   wire wr_room = held != ROWS_FULL;
