@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Objects, destination lists and expected results for the en_get_out testbench.
-
-Writes BUILD/vectors.txt. Expected statuses and block outputs come from the reference model
-(enmodel.readpath.decode_object and enmodel.lz4fmt.decode_block) over blocks compressed by the
-lz4 library.
-"""
+"""Objects compressed by the lz4 library, destination lists and the model's expected results."""
 import os
 import random
 import struct
