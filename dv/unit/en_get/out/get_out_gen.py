@@ -44,7 +44,7 @@ def object_data(rng, length, kind):
     return data_2to1(rng, length)
 
 
-def corrupt(rng, obj, length, fault):
+def corrupt(rng, obj, fault):
     """A stored object with one fault of the named kind."""
     blocks = parse_object(obj)
     index = rng.randrange(len(blocks))
@@ -135,7 +135,7 @@ def main():
             elif fault == "listerr":
                 list_err = True
             elif fault:
-                obj = corrupt(rng, obj, length, fault)
+                obj = corrupt(rng, obj, fault)
         job = number % 16
         entries = make_list(rng, length, list_mode, DST_BASE + number * 0x100_0000)
         out, reason = decode_object(obj, length)
