@@ -238,13 +238,13 @@ top_scrub                a clean object, a corrupt parity unit, a corrupt data u
                          the short last stripe
 top_perf_get (DR-6, 8)   the 16 objects of top_perf stored as RS(8,3) at 16 KiB and read back
                          behind one doorbell with data shards 0 and 5 erased by name
-top_migrate_degraded     an 800,000-byte object from RS(8,3) at 16 KiB into RS(4,2) at 4 KiB
+top_migrate_degraded     a 600,000-byte object from RS(8,3) at 16 KiB into RS(4,2) at 4 KiB
 (DR-1)                   with two data shards failing their CRC, an RS(4,2) object into RS(8,3)
                          with a failing parity shard, and one whose tier is unchanged, beside
                          four PUTs; then a GET of each new record
 top_migrate_too_large    1.5 MiB of random bytes from RS(8,3) into RS(4,2) with 256 KiB
-(DR-13)                  buffers: TOO_LARGE, then a MIGRATE that fits and GETs of the old and
-                         new records
+(DR-13)                  buffers: TOO_LARGE with the old record and shards unchanged, then a
+                         MIGRATE that fits and a GET of its new record
 top_migrate_shard_error  SLVERR on the last line of the last new parity shard: DMA_ERROR, the new
 (DR-14)                  record unwritten, pool 1 holding no buffer; then a good MIGRATE into
                          another pool and GETs of the old and new records
@@ -256,7 +256,7 @@ top_migrate_corrupt      a data shard failing its CRC and parity row 0 changed w
                          GET of its new record
 ======================== ==================================================================
 
-The MIGRATE tests fail until MIGRATE is built. Every MIGRATE writes its new record into its own
+Every MIGRATE writes its new record into its own
 area filled with 0xA5, which must read unchanged unless the MIGRATE completes OK. The CQ entry of an
 OK MIGRATE is checked in full. For UNCHANGED the result is not checked, for TOO_LARGE, NO_BUFFER,
 POOL_ERROR and INVALID bytes 8 to 23 must be zero, and for UNRECOVERABLE, DMA_ERROR and

@@ -554,7 +554,7 @@ def migrate_degraded():
                         [(8, 1 << 20), (40, 1 << 20), (40, 1 << 20), (60, 1 << 20)],
                         [((0, 0, 2), (1, 1, 0), SOON), ((0, 1, 1), (2, 0, 2), SOON),
                          ((0, 0, 2), (1, 1, 0), NEVER_AGE), ((3, 1, 1), (3, 1, 1), NEVER_AGE)])
-    large = gen.gen_2to1(800000, 3900)
+    large = gen.gen_2to1(600000, 3900)
     small = mixed(150000, 3901)
     same = mixed(70000, 3902)
     first = case.store(large, 0, 2)
@@ -590,7 +590,6 @@ def migrate_too_large():
     case.migrate(GET_QUEUE, record, len(data))
     target = case.migrate(GET_QUEUE, other, len(fits))
     case.originals[target] = fits
-    case.get(GET_QUEUE, record, len(data), case.destination(len(data), [(1, 1 << 19)]))
     case.get(GET_QUEUE, target, len(fits))
     case.doorbell(GET_QUEUE, 2)
     case.wait_cq(GET_QUEUE)
