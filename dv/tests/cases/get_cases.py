@@ -18,13 +18,17 @@ from put_cases import mixed, search_length  # noqa: E402
 
 GET_QUEUE = 1
 
+# tier 1 thresholds that every object's age has passed, and that none reaches
+PASSED = 1
+NEVER = (1 << 63) - 1
+
 
 def shards_of(mask):
     return sum(1 << i for i in mask)
 
 
-def put_then_get(case, objects, queue=0, get_queue=GET_QUEUE):
-    """PUTs of (data, policy) behind one doorbell, then a GET of each on get_queue."""
+def put_then_get(case, objects, queue=0):
+    """PUTs of (data, policy) on queue, with their record addresses returned."""
     records = []
     for data, policy in objects:
         record = case.record()
@@ -103,7 +107,7 @@ def get_clean():
 
 # degraded
 def coded_setup(case, codes, buffers=0):
-    """Profiles from (k, m) pairs, a policy for each, and queues 0 and 1."""
+    """Profiles from (k, m) pairs, an optional pool 0, and queues 0 and 1."""
     for index, (k, m) in enumerate(codes):
         case.profile(index, k, m)
     if buffers:
@@ -527,9 +531,6 @@ def perf_get():
 
 
 # migrate
-SOON = 1
-
-
 def migrate_case(name, text, pools, policies):
     case = Case(name, text)
     case.profile(0, 8, 3)
@@ -539,21 +540,18 @@ def migrate_case(name, text, pools, policies):
         case.pool(index, buffers, bufsize)
     for index, (first, second, threshold) in enumerate(policies):
         case.policy(index, [first, second, second, second],
-                    thresholds=(0, threshold, NEVER_AGE, NEVER_AGE))
+                    thresholds=(0, threshold, NEVER, NEVER))
     case.queue(0)
     case.queue(GET_QUEUE)
     case.start()
     return case
 
 
-NEVER_AGE = (1 << 63) - 1
-
-
 def migrate_degraded():
     case = migrate_case("migrate_degraded", "degraded MIGRATEs between RS(8,3) and RS(4,2)",
                         [(8, 1 << 20), (40, 1 << 20), (40, 1 << 20), (60, 1 << 20)],
-                        [((0, 0, 2), (1, 1, 0), SOON), ((0, 1, 1), (2, 0, 2), SOON),
-                         ((0, 0, 2), (1, 1, 0), NEVER_AGE), ((3, 1, 1), (3, 1, 1), NEVER_AGE)])
+                        [((0, 0, 2), (1, 1, 0), PASSED), ((0, 1, 1), (2, 0, 2), PASSED),
+                         ((0, 0, 2), (1, 1, 0), NEVER), ((3, 1, 1), (3, 1, 1), NEVER)])
     large = gen.gen_2to1(600000, 3900)
     small = mixed(150000, 3901)
     same = mixed(70000, 3902)
@@ -582,7 +580,7 @@ def migrate_degraded():
 def migrate_too_large():
     case = migrate_case("migrate_too_large", "incompressible RS(8,3) object into RS(4,2) buffers",
                         [(16, 1 << 18), (12, 1 << 18), (12, 1 << 18)],
-                        [((0, 0, 2), (1, 1, 2), SOON), ((0, 0, 2), (2, 1, 0), SOON)])
+                        [((0, 0, 2), (1, 1, 2), PASSED), ((0, 0, 2), (2, 1, 0), PASSED)])
     data = gen.gen_random(3 << 19, 4000)
     record = case.store(data, 0, 2)
     fits = gen.gen_random(200000, 4001)
@@ -600,7 +598,7 @@ def migrate_too_large():
 def migrate_shard_error():
     case = migrate_case("migrate_shard_error", "a new shard write fails after the others",
                         [(16, 1 << 20), (12, 1 << 20), (12, 1 << 20)],
-                        [((0, 0, 2), (1, 1, 0), SOON), ((0, 0, 2), (2, 1, 0), SOON)])
+                        [((0, 0, 2), (1, 1, 0), PASSED), ((0, 0, 2), (2, 1, 0), PASSED)])
     data = gen.gen_2to1(300000, 4100)
     record = case.store(data, 0, 2)
     good = gen.gen_2to1(100000, 4101)
@@ -626,7 +624,7 @@ def migrate_shard_error():
 def migrate_unrecover():
     case = migrate_case("migrate_unrecover", "four unrecoverable MIGRATEs into RS(12,4), then PUTs",
                         [(16, 1 << 20), (40, 1 << 20)],
-                        [((0, 1, 0), (1, 2, 0), SOON), ((1, 2, 0), (1, 2, 0), NEVER_AGE)])
+                        [((0, 1, 0), (1, 2, 0), PASSED), ((1, 2, 0), (1, 2, 0), NEVER)])
     records = []
     for index in range(4):
         data = mixed(60000 + 5000 * index, 4200 + index)
@@ -651,7 +649,7 @@ def migrate_unrecover():
 def migrate_corrupt():
     case = migrate_case("migrate_corrupt", "a MIGRATE whose rebuilt shard does not match",
                         [(16, 1 << 20), (12, 1 << 20), (12, 1 << 20)],
-                        [((0, 0, 2), (1, 1, 0), SOON), ((0, 0, 2), (2, 1, 0), SOON)])
+                        [((0, 0, 2), (1, 1, 0), PASSED), ((0, 0, 2), (2, 1, 0), PASSED)])
     data = gen.gen_2to1(250000, 4300)
     record = case.store(data, 0, 2)
     stored = record_of(case, record)
