@@ -82,8 +82,9 @@ Record fetch and check
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The record is read as one 320-byte command with eop on read client 7, and its five beats are
-written into the slot as they arrive. The slot then marks the record's profile in ``gprof_busy``,
-and two cycles later compares the record with the profile configuration. The wait makes a
+written into the slot as they arrive. From the intake until then, the job holds every bit of
+``gprof_busy``, because its profile is not known yet. The slot then marks only the record's
+profile, and two cycles later compares the record with the profile configuration. The wait makes a
 coefficient write that races the check either visible to the compare or refused by en_rs. The GET
 and SCRUB record checks are:
 
@@ -248,8 +249,10 @@ Requirements
 - REQ-GET-040: the record is read as one 320-byte command on read client 7 before any shard read.
   A failed record check completes INVALID with no other memory access, and MIGRATE and unknown
   opcodes complete INVALID with no memory access.
-- REQ-GET-041: the record's profile bit of ``gprof_busy`` is set at least two cycles before the
-  profile configuration is compared and stays set until the completion is loaded.
+- REQ-GET-041: every bit of ``gprof_busy`` is set from the cycle after the intake of a request
+  that reads a record until its record has arrived, and the record's profile bit is set at least
+  two cycles before the profile configuration is compared and stays set until the completion is
+  loaded.
 - REQ-GET-042: the verify pass of a GET reads every shard not named in the erase mask in commands
   of whole units, and compares the CRC32C of exactly the shard's length with the record. E is the
   named shards below k + m and the failed shards.

@@ -244,6 +244,7 @@ module en_get_ctl (
   // slots
   reg     [SLOTS-1:0] slot_used;
   reg     [SLOTS-1:0] slot_busy;
+  reg     [SLOTS-1:0] slot_unknown;
   reg     [SLOTS-1:0] slot_ready;
   reg     [SLOTS-1:0] slot_scrub;
   reg     [SLOTS-1:0] slot_invalid;
@@ -678,8 +679,10 @@ module en_get_ctl (
   // profiles in use
   reg [7:0] prof_busy;
 
+  // until its record names the profile, a job counts as using every profile, so no coefficient
+  // write can slip in between the intake and the record check
   always @(*) begin
-    prof_busy = 8'd0;
+    prof_busy = slot_unknown != {SLOTS{1'b0}} ? 8'hFF : 8'd0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (slot_busy[i]) prof_busy[slot_profile[i][2:0]] = 1'b1;
     end
@@ -694,6 +697,7 @@ module en_get_ctl (
     if (!rst_n) begin
       slot_used      <= {SLOTS{1'b0}};
       slot_busy      <= {SLOTS{1'b0}};
+      slot_unknown   <= {SLOTS{1'b0}};
       slot_ready     <= {SLOTS{1'b0}};
       slot_scrub     <= {SLOTS{1'b0}};
       slot_invalid   <= {SLOTS{1'b0}};
@@ -721,6 +725,7 @@ module en_get_ctl (
       if (adm_fire) begin
         slot_used[free_slot]      <= 1'b1;
         slot_busy[free_slot]      <= 1'b0;
+        slot_unknown[free_slot]   <= adm_ok;
         slot_ready[free_slot]     <= !adm_ok;
         slot_scrub[free_slot]     <= adm_scrub;
         slot_invalid[free_slot]   <= !adm_ok;
@@ -741,7 +746,10 @@ module en_get_ctl (
         slot_rec_ok[free_slot]    <= 1'b0;
       end
       if (rec_state == R_DATA && rec_dat_valid && rec_dat_err) slot_dma[rec_slot] <= 1'b1;
-      if (rec_state == R_BUSY) slot_busy[rec_slot] <= rc_profile < 8'd8;
+      if (rec_state == R_BUSY) begin
+        slot_busy[rec_slot]    <= rc_profile < 8'd8;
+        slot_unknown[rec_slot] <= 1'b0;
+      end
       if (rec_state == R_CHECK) begin
         if (rc_dma) begin
           slot_dma[rec_slot]   <= 1'b1;
