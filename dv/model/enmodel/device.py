@@ -3,6 +3,7 @@
 import struct
 from dataclasses import dataclass, field
 
+from . import readpath
 from . import tier as tiers
 from .block import compress_object
 from .memory import Memory
@@ -34,6 +35,7 @@ CQ_MASK_BASE = 0x0F00007F
 CQ_MASK_PLACED = 0x00000F00
 CQ_MASK_CLEN = 0x0000F000
 CQ_MASK_RESULT = 0x00FF0000
+CQ_MASK_LEN = 0x0F000000
 
 
 @dataclass
@@ -112,6 +114,10 @@ class Completion:
     record: int = 0
     tried: int = None
     note: str = ""
+    opcode: int = OP_PUT
+    result: int = None
+    erased: int = 0
+    length: int = 0
 
 
 def pack_record(policy, placement, length, clen, ctime, handles, crcs):
@@ -391,7 +397,10 @@ class Device:
 
     # commands
     def _decode(self, command):
-        # get, migrate and scrub are not built and complete invalid
+        if command.opcode in (OP_GET, OP_SCRUB, OP_MIGRATE):
+            if command.sglcnt == 0 or command.sglcnt > 0xFFFF or command.record % 64:
+                return tiers.ST_INVALID
+            return tiers.ST_OK
         if command.opcode != OP_PUT:
             return tiers.ST_INVALID
         if command.length == 0 or command.length > MASK32:
@@ -423,6 +432,14 @@ class Device:
         placement = None
         done = Completion(index, slot, slot, status, 0, b"", 0, True)
         done.record = command.record
+        done.opcode = command.opcode
+        if command.opcode in (OP_GET, OP_SCRUB, OP_MIGRATE):
+            if status == tiers.ST_OK:
+                self._read(command, done)
+            else:
+                done.status = status
+            self._complete(queue, done, command, None)
+            return
         if status == tiers.ST_OK:
             policy = self.policies[command.policy & 0x3F]
             placement = tiers.place(policy, self.profiles, self.pools, command.length,
@@ -478,12 +495,68 @@ class Device:
             return tiers.ST_DMA_ERROR
         return tiers.ST_OK
 
+    def _read(self, command, done):
+        """GET, SCRUB or MIGRATE through the read-path model."""
+        run = {OP_GET: readpath.get, OP_SCRUB: readpath.scrub, OP_MIGRATE: readpath.migrate}
+        outcome = run[command.opcode](self, command)
+        done.status, done.note = outcome.status, outcome.note
+        done.erased, done.source = outcome.erased, outcome.data
+        record = outcome.record
+        if command.opcode == OP_MIGRATE:
+            self._migrated(outcome, done)
+            return
+        if record is not None and outcome.status != tiers.ST_INVALID:
+            done.placement = Placement(tiers.ST_OK, record.tier, record.profile, record.unit,
+                                       record.pool, record.k, record.m)
+            done.clen, done.length = record.clen, record.length
+            done.result = outcome.result
+
+    def _migrated(self, outcome, done):
+        record, placement = outcome.record, outcome.placement
+        if placement is not None:
+            done.tried = placement.pool
+            if placement.margin < AGE_MARGIN:
+                raise ValueError(f"age within {placement.margin} ns of a tier threshold")
+        if outcome.status == tiers.ST_OK:
+            done.placement = placement
+            done.handles, done.crcs = outcome.handles, outcome.crcs
+            done.result = outcome.result
+        elif outcome.status == tiers.ST_UNCHANGED:
+            done.placement = Placement(tiers.ST_OK, record.tier, record.profile, record.unit,
+                                       record.pool, record.k, record.m)
+        if done.placement is not None:
+            done.clen, done.length = record.clen, record.length
+
+    def _read_cq(self, queue, done, command):
+        """Entry and byte mask of a GET, SCRUB or MIGRATE completion."""
+        entry = bytearray(pack_cq(command.cmd_id, done.status, queue.phase, done.sq_index,
+                                  done.queue, None, 0, 0))
+        mask = CQ_MASK_BASE & ~CQ_MASK_LEN
+        admission = (tiers.ST_INVALID, tiers.ST_TOO_LARGE, tiers.ST_POOL_ERROR,
+                     tiers.ST_NO_BUFFER)
+        if done.status in admission:
+            mask |= CQ_MASK_PLACED | CQ_MASK_CLEN | CQ_MASK_RESULT
+        elif command.opcode == OP_MIGRATE and done.placement is None:
+            pass
+        elif done.placement is not None:
+            p = done.placement
+            struct.pack_into("<BBBBIQI", entry, 8, p.tier, p.profile, p.unit, p.pool, done.clen,
+                             done.result or 0, done.length & MASK32)
+            mask |= CQ_MASK_PLACED | CQ_MASK_LEN
+            if done.status != tiers.ST_DMA_ERROR:
+                mask |= CQ_MASK_CLEN
+            if done.status != tiers.ST_DMA_ERROR and done.result is not None:
+                mask |= CQ_MASK_RESULT
+        return bytes(entry), mask
+
     def _complete(self, queue, done, command, placement):
         mask = CQ_MASK_BASE | CQ_MASK_PLACED | CQ_MASK_RESULT
         if placement is None or done.status == tiers.ST_OK:
             mask |= CQ_MASK_CLEN
         entry = pack_cq(command.cmd_id, done.status, queue.phase, done.sq_index, done.queue,
                         placement, done.clen, command.length)
+        if command.opcode in (OP_GET, OP_SCRUB, OP_MIGRATE):
+            entry, mask = self._read_cq(queue, done, command)
         address = queue.cq + CQE_BYTES * queue.cq_tail
         done.slot, done.address, done.entry, done.mask = queue.cq_tail, address, entry, mask
         if self.mem.error(address, CQE_BYTES, "w"):

@@ -1,0 +1,529 @@
+en_get
+======
+
+en_get serves GET, SCRUB and MIGRATE. It is built from a control part, ``en_get_ctl``, which reads
+the placement record, checks the shards, drives the rebuild and check roles of en_rs and produces
+the compressed object, and an output part, ``en_get_out``, which parses the blocks, feeds the
+decompressors and writes the destination. ``en_get`` only instantiates the two and passes their
+ports through. Requirements are numbered ``REQ-GET-nnn``: the calls document holds 001 to 031,
+this document 040 to 099 for the control part and 100 upwards for the output part.
+
+============== ===================================================================================
+Module         Contents
+============== ===================================================================================
+en_get         wrapper, the two parts and the gjob, gstr and gend streams between them
+en_get_ctl     request intake, two job slots, record fetch and check, verify result, erasure and
+               survivor sets, completion, profile and decoder busy flags
+en_get_ctl_ver verify pass: shard and unit walk on read client 8, shard CRCs at 64 bytes per cycle
+en_get_ctl_pha decode phase A: stripe walk, survivor reads on read client 9, ``dec_cmd`` and
+               ``dec_dat``
+en_get_ctl_phb decode phase B: data unit walk, reads on read client 10, rebuilt rows, ``gjob`` and
+               ``gstr``, rebuilt-shard CRCs, scrub results and report writes
+en_get_out     output part (see its own section)
+============== ===================================================================================
+
+Ports
+-----
+
+Every stream follows the handshake rules of the architecture document, and its fields are those of
+the section "Read path" there. The DMA clients follow the client protocol of en_dma.
+
+=================== ===== =========================================================================
+Port group          Dir   Use
+=================== ===== =========================================================================
+gadm                in    requests from en_host
+gcpl                out   completions to en_host
+gprof_busy          out   profiles in use by a read-path job, ORed with the vector of en_tier
+prof_cfg_k, _m,     in    profile configuration from en_rs
+_valid
+dec_busy            out   the decoder role of en_rs has a job in progress
+enc_borrow          in    the encoder role holds bank 1
+dec_cmd, dec_dat    out   stripe commands and columns to en_rs
+dec_par, dec_chk    in    rebuilt rows and check results from en_rs
+madm, mres          both  MIGRATE admission to en_tier and its result
+mobj                out   the rebuilt compressed object of a MIGRATE, to en_stripe
+mgo                 out   job, ok: the rebuilt-shard CRCs of a MIGRATE are known
+mdone               in    job, ok: en_stripe has written the new shards and record
+mig_busy            out   a MIGRATE is in flight, ORed into ``enc_busy`` of en_rs
+rec_*               both  read client 7 (ID 7), record fetch
+ver_*               both  read client 8 (ID 8), verify pass
+pha_*               both  read client 9 (ID 9), decode phase A
+phb_*               both  read client 10 (ID 10), decode phase B
+list_*              both  read client 11 (ID 11), destination list, output part
+dst_*               both  write client 3 (ID 3), destination writes, output part
+rpt_*               both  write client 4 (ID 4), scrub report entries
+lblk, ldin, ldout   both  the two en_lzd instances, output part
+job_err             in    failed jobs of en_dma
+=================== ===== =========================================================================
+
+``madm`` carries ``madm_rec[63:0]`` beside the fields of the architecture document, the aux
+address where the new record of a MIGRATE is written, which en_tier passes on in ``wplan``.
+``mgo`` and ``mdone`` are valid/ready streams, and ``mdone_ready`` is always high.
+
+Control part
+------------
+
+Requests and slots
+~~~~~~~~~~~~~~~~~~
+
+The control part holds two job slots. A slot keeps the request fields, the record (version,
+profile, k, m, tier, pool, unit, len, clen, 20 handles and 20 CRCs), the erasure and survivor sets
+and the status flags of one job, from its intake until its completion is loaded into the output
+register. ``gadm_ready`` is high while the record stage is idle and a slot is free. A request with
+an unknown opcode, a record address that is not 64-byte aligned, a SCRUB whose report address is
+not 16-byte aligned or a MIGRATE whose new record address is not 64-byte aligned completes INVALID
+at once with no memory access.
+
+With two slots, the verify pass of a job runs while the previous job decodes, and its first
+phase A starts while the previous job is still in its last phase B. The next record fetch waits
+for the completion of the older of the two jobs.
+
+Record fetch and check
+~~~~~~~~~~~~~~~~~~~~~~
+
+The record is read as one 320-byte command with eop on read client 7, and its five beats are
+written into the slot as they arrive. From the intake until then, the job holds every bit of
+``gprof_busy``, because its profile is not known yet. The slot then marks only the record's
+profile, and two cycles later compares the record with the profile configuration. The wait makes a
+coefficient write that races the check either visible to the compare or refused by en_rs. The GET
+and SCRUB record checks are:
+
+- version is 1,
+- k is 1 to 16 and m is at most 4,
+- the unit code is 0, 1 or 2,
+- len and clen are not 0 and below 2^32,
+- the profile is below 8, valid, and its configured k and m equal the record's.
+
+A failed check completes INVALID and the job makes no other memory access. An error beat or a
+``job_err`` of the job completes DMA_ERROR with the placement fields zero.
+
+Verify pass
+~~~~~~~~~~~
+
+The verify walker takes the shards in index order and skips those named in the erase mask. A SCRUB
+of a profile without parity runs the verify pass over every shard, and a SCRUB with parity skips it
+and takes its shard CRCs in phase A instead. For each shard it issues one read command per unit, stripe by stripe, at the handle
+plus s * U. Unit lengths follow the shard layout of the interface document. With rem the bytes of
+the object from the unit's first byte on, a unit holds U bytes when rem >= U, ceil64(rem) bytes
+when 0 < rem < U, and nothing otherwise. Parity units take the length of data unit 0 of their
+stripe. Every command is a whole number of 64-byte beats and carries eop, so a beat never holds
+bytes of two units.
+
+A shard's CRC32C is computed over its beats at one beat per cycle, from two 32-byte folds and one
+64-byte state advance. The shard index and a last-unit flag of each command go into a 32-entry
+queue, which the data side pops at each eop. A shard without bytes is not read and has the CRC
+0. A shard whose CRC differs from the record fails.
+
+When every unit has returned, the erasure set E is the named shards below k + m together with the
+failed shards. The job completes DMA_ERROR when any verify beat carried err or ``job_err`` of the
+job is set, and a GET completes UNRECOVERABLE when E holds more than m shards. Otherwise the
+survivor set is built in 20 cycles, the k lowest-index shards outside E, and the job enters the
+phase B queue, and also the phase A queue when it uses en_rs. A GET uses en_rs when E holds a data
+shard, a SCRUB when m is not 0.
+
+Decode phase A
+~~~~~~~~~~~~~~
+
+Phase A takes the jobs that use en_rs in order. Before its first stripe it counts the job into the
+decoder busy count, which raises ``dec_busy`` in the next cycle, and it starts only once
+``dec_busy`` is high and ``enc_borrow`` is low. ``dec_busy`` falls when phase B has taken the last
+row or check result of every such job.
+
+For every stripe the walker visits the shards in index order and pushes one column entry for each
+survivor (every shard for SCRUB) into an 8-entry column queue, together with a read command of the
+unit's bytes when the unit is not empty. The first column of a stripe carries the ``dec_cmd``
+fields: ``check``, the profile, the data shards of E in ``erase`` (0 for SCRUB) and the survivor
+set in ``surv`` (all k + m shards for SCRUB). The emitter sends ``dec_cmd`` and then the column,
+``words`` words long, where ``words`` is the length of data unit 0 of the stripe in 32-byte words.
+Word w of a column is half w mod 2 of the unit's beat w / 2 while w is below the unit's length, and
+zero beyond it. ``last`` marks the final word of the final column. Beats wait in a 128-beat queue
+(en_fifo on en_ram_1r1w), and a credit is returned for every beat taken from it.
+
+The phase A walker runs ahead of phase B by as many stripes as en_rs accepts, so the next stripe
+fills the free bank while the current one drains, within a job and across jobs.
+
+In a check job every column word that holds unit bytes also enters the CRC32C register of its
+shard, through one en_crc32c_32p and 20 registers. When the job's last column has left, the
+emitter pauses for 22 cycles, compares every register with the record and reports the failing
+shards to the slot. Shards that are empty or unused keep the initial value, which matches the
+record's 0.
+
+Decode phase B
+~~~~~~~~~~~~~~
+
+Phase B takes every job that passed its verify pass, in order. A GET first sends ``gjob``. For
+every stripe the walker then visits the data shards in index order and pushes one entry into an
+8-entry unit queue:
+
+- a read of the unit on client 10 when the shard is not in E and the unit is not empty,
+- a rebuilt unit when the shard is in E, with the unit's length and ``words``.
+
+Rebuilt units take their row from ``dec_par``, one row per erased data shard in shard order, and
+keep only the words below the unit's length. The kept words enter the CRC32C of the shard, one
+register for each of the up to four rebuilt shards, through en_crc32c_32p. After the job's last
+stripe every rebuilt shard's CRC is compared with the record, and a mismatch makes the job
+DATA_CORRUPT.
+
+Every emitted word counts down clen. A word goes to ``gstr`` with 32 bytes while more than 32
+bytes remain, with the remainder and ``last`` when 32 bytes or fewer remain, and padding after the
+end is dropped. The phase B walker starts a job only when the previous job has left the emitter,
+so ``gjob`` and ``gstr`` follow one job at a time.
+
+SCRUB
+~~~~~
+
+A SCRUB has no ``gjob``. Phase B pushes one check entry per stripe, and the emitter takes one
+``dec_chk`` result for each. A stripe with a non-zero ``bad`` is counted, and while the count before
+it is below auxlen a 16-byte report entry (stripe index, bad rows, zero) is written at
+aux + 16 * n on write client 4. The job ends when every report write has its ``rpt_done``, and a
+``rpt_done_err`` makes it DMA_ERROR. The per-shard CRC mask comes from phase A, or from the verify
+pass for a profile without parity. A SCRUB therefore reads every unit once.
+
+MIGRATE
+~~~~~~~
+
+A MIGRATE runs the record fetch, the record check and the verify pass of a GET. DMA_ERROR and
+UNRECOVERABLE complete there, before anything is allocated. Otherwise the verify result stage
+sends ``madm`` with the record's policy, len, ctime, clen and tier and the aux address, and waits
+for ``mres``. A result other than OK completes with that status and nothing is written. For
+UNCHANGED the completion carries the record's placement, and for the other refusals the
+placement fields are zero.
+
+After an OK result en_tier has already planned the new object in en_stripe. The job then
+decodes as a GET, with phase A whenever E holds a data shard, but phase B sends the object on
+``mobj`` instead of ``gstr`` and no ``gjob`` is sent. ``mobj_clen`` and ``mobj_job`` travel with
+every word. When phase B has checked the rebuilt shards, ``mgo`` carries the job and ``ok``, which
+is clear after a rebuilt CRC mismatch or a DMA error of the job. The job completes after
+``mdone`` with ``rel`` set. It is OK with the new tier, profile, unit and pool, k' and m' in bytes
+16 and 17 of ``result`` and E in bits 51:32 when ``mdone_ok`` is set. Otherwise it is DMA_ERROR
+when the job has a DMA error, and DATA_CORRUPT when it has not.
+
+``mig_busy`` is high from the intake of a MIGRATE until its completion has been taken, and it also
+holds ``dec_busy`` high, so that each role of en_rs keeps to its own bank for the whole MIGRATE.
+
+Completion
+~~~~~~~~~~
+
+A slot is ready to complete when it ended early (INVALID, DMA_ERROR, UNRECOVERABLE, a refused
+MIGRATE), when a SCRUB has finished phase B and has its CRC mask, when a GET has finished phase B
+and received ``gend``, or when a MIGRATE has finished phase B and received ``mdone``. The ready slot is
+loaded into the ``gcpl`` output register and freed in the same cycle. The status is the first that
+applies of:
+
+=============== ======================================================================
+Status          Cause
+=============== ======================================================================
+INVALID         opcode, record address or record check
+DMA_ERROR       ``job_err`` of the job, an err beat of the record or verify reads,
+                ``gend`` with DMA_ERROR, or a failed report write
+UNRECOVERABLE   more than m shards in E
+DATA_CORRUPT    a rebuilt shard CRC mismatch or ``gend`` with DATA_CORRUPT
+OK              none of the above
+=============== ======================================================================
+
+``gcpl`` carries the record's tier, profile, unit, pool, clen and len once the record has passed
+its check, and zero otherwise. ``result`` holds E in bits 19:0 for a GET. For a SCRUB it holds the
+failing stripe count saturated at 65535 in bits 15:0, the overflow flag (count above auxlen) in bit
+16 and the CRC mask in bits 51:32. The fields of a MIGRATE are those of the section above, and
+``rel`` is set only for a MIGRATE that took buffers.
+
+Read credits
+~~~~~~~~~~~~
+
+en_top sets the initial credits of the read clients with the en_dma parameter ``RD_CREDITS``.
+Phase A and phase B buffer their beats, so their credit must not exceed the 128-beat queue. The
+record and verify clients take every beat in the cycle it arrives.
+
+====== ================= ======================= ============================================
+Client User              Credit                  Reason
+====== ================= ======================= ============================================
+7      record fetch      at least 2, 8 suggested five beats per record
+8      verify pass       160                     one beat per cycle at 120 cycles of latency
+9      phase A           128 at most             a word per cycle for 16-beat bursts in flight
+10     phase B           128 at most             as phase A
+====== ================= ======================= ============================================
+
+Requirements
+~~~~~~~~~~~~
+
+- REQ-GET-040: the record is read as one 320-byte command on read client 7 before any shard read.
+  A failed record check completes INVALID with no other memory access, and MIGRATE and unknown
+  opcodes complete INVALID with no memory access.
+- REQ-GET-041: every bit of ``gprof_busy`` is set from the cycle after the intake of a request
+  that reads a record until its record has arrived, and the record's profile bit is set at least
+  two cycles before the profile configuration is compared and stays set until the completion is
+  loaded.
+- REQ-GET-042: the verify pass of a GET reads every shard not named in the erase mask in commands
+  of whole units, and compares the CRC32C of exactly the shard's length with the record. E is the
+  named shards below k + m and the failed shards.
+- REQ-GET-043: a GET with more than m shards in E completes UNRECOVERABLE with no ``gjob``, no
+  decode read and no ``dec_cmd``.
+- REQ-GET-044: a GET sends ``gjob`` and then exactly clen bytes on ``gstr`` in object order, full
+  32-byte words except the last, which carries ``last``.
+- REQ-GET-045: for a GET with a data shard in E, every stripe sends ``dec_cmd`` with the data
+  shards of E and the k lowest-index shards outside E, followed by the survivor columns in shard
+  order, each exactly ``words`` words long with zero words past the unit's end.
+- REQ-GET-046: rebuilt rows are taken in shard order, the words past the unit's length are
+  dropped, and the CRC32C of every rebuilt shard is compared with the record. A mismatch completes
+  DATA_CORRUPT.
+- REQ-GET-047: phase A of a stripe, including the first stripe of the next job, proceeds while
+  phase B drains the previous stripe, and the verify pass of the next job proceeds while the
+  current job decodes.
+- REQ-GET-048: ``dec_busy`` is high from before the first ``dec_cmd`` of a job that uses en_rs
+  until its last ``dec_par`` or ``dec_chk`` transfer, and a job's first ``dec_cmd`` is sent only
+  after ``enc_borrow`` was seen low with ``dec_busy`` high.
+- REQ-GET-049: a SCRUB reads every unit once, sends every stripe as a check with all k + m
+  columns, writes a report entry for each failing stripe while fewer than auxlen entries were
+  written, and completes with the count, the overflow flag and the mask of shards whose CRC32C
+  differs from the record.
+- REQ-GET-050: the completion status is the first of INVALID, DMA_ERROR, UNRECOVERABLE,
+  DATA_CORRUPT and OK that applies, and the completion fields are those of the record.
+- REQ-GET-051: a GET that decodes completes only after its ``gend`` and after phase B has checked
+  its rebuilt shards.
+- REQ-GET-052: every read command of the control part is tagged, carries eop and covers whole
+  64-byte beats, and phase A and phase B each emit one 32-byte word per cycle when their streams
+  are ready.
+- REQ-GET-053: a MIGRATE sends ``madm`` only after its verify pass found at most m erasures and
+  no DMA error, and a refused ``mres`` completes with its status, no ``mobj`` and no ``mgo``.
+- REQ-GET-054: after an OK ``mres`` the MIGRATE sends exactly clen bytes of the object on
+  ``mobj``, one ``mgo`` whose ``ok`` is clear after a rebuilt CRC mismatch or a DMA error, and
+  completes with ``rel`` only after ``mdone``: OK when ``mdone_ok`` is set, otherwise DMA_ERROR
+  or DATA_CORRUPT.
+- REQ-GET-055: ``mig_busy`` and ``dec_busy`` are high from the intake of a MIGRATE until its
+  completion is taken.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench ``dv/unit/en_get/en_get_ctl_tb.sv`` runs en_get_ctl against a memory image with
+random latency and credit return, an en_rs model that checks every ``dec_cmd`` and ``dec_dat``
+word and replies with the rows and check results that the generator computed, and an output model
+that checks ``gjob`` and ``gstr`` and answers with ``gend``. The generator
+``en_get_ctl_gen.py`` builds the objects, shards, parity and CRCs with the reference model and the
+crc32c package. It mixes clean and degraded GETs (erasures named and by corrupt CRC, on data and
+parity shards), unrecoverable GETs, every record check, record and shard read errors, a corrupt
+rebuilt row, ``gend`` with DATA_CORRUPT and DMA_ERROR, SCRUBs with corrupt data and parity and
+small report buffers, and MIGRATEs that are refused (UNCHANGED, TOO_LARGE, NO_BUFFER), succeed,
+meet a corrupt rebuilt row or a failed shard write. An en_tier and en_stripe model checks
+``madm``, ``mobj`` and ``mgo`` and answers with ``mres`` and ``mdone``. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
+credit, bank and ordering assertions.
+
+============== ====================================================================
+Test           Scenario
+============== ====================================================================
+get_ctl_mix    40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
+get_ctl_small  60 mixed requests with 4 KiB units and short objects
+get_ctl_scrub  24 SCRUBs
+get_ctl_slow   mixed requests, 40% ready, latency 150 cycles
+get_ctl_perf   six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
+               unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
+============== ====================================================================
+
+get_ctl_perf fails when ``gstr`` carries fewer than 0.85 words per cycle from its first to its
+last word, or when the first ``dec_cmd`` of a job does not arrive while the previous job's object
+is still streaming. It measures 0.880 words per cycle (28.2 compressed bytes per cycle) with every
+next job's first stripe overlapping.
+
+Output part
+-----------
+
+The output part takes a ``gjob`` for every GET that decodes and then that job's compressed object
+on ``gstr``. It parses the block headers, hands compressed blocks to the two decompressors and
+raw blocks to a bypass queue, takes the decoded blocks back in block order, checks each one, and
+writes the object through the destination list. It reports the end of each job on ``gend`` once
+every destination write of the job is done.
+
+================= ==============================================================================
+Module            Contents
+================= ==============================================================================
+en_get_out        job queues for the three sides, order queue, raw queue, status queue
+en_get_out_parse  word cursor, header collection and checks, engine choice, payload realigner
+en_get_out_buf    payload buffer of one decompressor, 32 KiB in en_ram_sp
+en_get_out_order  order restore, byte count, block CRC at 32 bytes per cycle, job status
+en_get_out_list   list read command, list beat queue, one entry per cycle
+en_get_out_wr     command cutter, packer, data cursor and realigner, write tracking, ``gend``
+================= ==============================================================================
+
+Parsing and dispatch
+~~~~~~~~~~~~~~~~~~~~
+
+The parser keeps a cursor into the current ``gstr`` word and a count of the object bytes left,
+loaded from clen. A header is collected from one or two words. Block i of a job of n blocks has
+ulen 65536, except the last, whose ulen is len modulo 65536, or 65536 when that is zero. The header
+is checked in two register stages, and the block is corrupt when any of the following holds:
+
+- bits 30:17 of the header are not zero,
+- a raw block's stored length differs from ulen,
+- a compressed block's stored length is 0 or not below ulen,
+- fewer than 8 bytes are left for the header, or the payload runs past clen,
+- the last block's payload does not end exactly at clen, or an earlier block's payload does.
+
+After a corrupt header no further block is dispatched. The rest of the object is dropped up to
+``gstr`` last, and the job is marked DATA_CORRUPT. Because every dispatched payload lies inside
+clen, a decompressor always receives the whole payload it was promised.
+
+A compressed block goes to the first idle decompressor. ``lblk`` is raised from a registered ready
+and held until taken, and the block's order entry is written at the same handshake. The payload
+then passes through an ``en_realign`` of 32-byte beats, which moves its first byte to lane 0, and
+enters the payload buffer of the chosen engine, from which it leaves on ``ldin`` as 32-byte words
+with a shorter last word. A raw block's
+payload takes the same realigner into the raw queue, and its order entry is written after the
+header check. A small route queue names the destination of each payload in the realigner.
+
+Order and block checks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The order queue holds one entry per block (source, ulen, header CRC) and one end entry per job. Only
+the source named by its head is drained, so ``ldout_ready`` is high for at most one engine, the one
+whose block is the oldest in flight, and the other engine's output waits in its own history. Each
+word taken is counted against ulen and fed to an ``en_crc32c_32p``. One cycle after a block's last
+word, its CRC, its byte count and the engine's error code are compared. A mismatch of any of them,
+or an error code other than OK, marks the job DATA_CORRUPT. The end entry closes the job's bytes in
+the packer and pushes the job's status into the status queue.
+
+Destination list and writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The list is read as one command of 16 x sglcnt bytes at sgl, tagged with the job, with eop. Bytes
+0 to 11 of the four entries of each beat are kept in an 8-beat queue, and one credit is returned
+for each beat when its last entry leaves. Every entry is read, including those after len is
+covered and those of a failed read, which arrive as zero entries and write nothing.
+
+The cutter takes entries in list order, limits each to the bytes the job still needs, and cuts it
+into write commands:
+
+================================ ===============================================
+Address of the next byte         Command length
+================================ ===============================================
+64-byte aligned                  min(bytes left in the entry, 4096)
+not 64-byte aligned              min(bytes left in the entry, 32 - address mod 32)
+================================ ===============================================
+
+A command of up to 32 bytes therefore stays inside one 64-byte line, and a longer one starts on a
+line. After the job's last entry, an end marker carries the short-list flag, which is set when
+the list held fewer than len bytes. A command is issued only when the size queue and the tracking
+queue have room, and its length enters the size queue when en_dma takes it.
+
+The data side packs the object bytes into full 32-byte words with ``en_pack`` and cuts them into
+commands with a word cursor and a second ``en_realign``, so every command's data starts in lane 0.
+A word that holds the end of one command and the start of the next is presented twice. When the
+object has fewer bytes than the commands (after a decompressor error), the missing bytes are
+written as zero so that no command waits for data. Bytes past the last command are dropped up to
+the job's end.
+
+Job end
+~~~~~~~
+
+The tracking queue holds every issued command and the end marker of each job in issue order. A
+command leaves it with its ``wr_done``, and the end marker raises ``gend`` once the job's status
+is in the status queue. The status is the first that applies of:
+
+============== ================================================================================
+Status         Cause
+============== ================================================================================
+DMA_ERROR      the list held fewer than len bytes, a write of the job completed with err, or
+               ``job_err`` of the job is set
+DATA_CORRUPT   a header fault, a decompressor error code, a byte count other than ulen, or a
+               block CRC mismatch
+OK             otherwise
+============== ================================================================================
+
+Queues
+~~~~~~
+
+========== ===== ========= ======================================================================
+Queue      Depth Width     Contents
+========== ===== ========= ======================================================================
+job (x3)   2     84/36/64  ``gjob`` fields for the list reader, the writer and the parser
+route      4     2         destination of each payload in the parser's realigner
+order      8     53        source, ulen, CRC, end and fault flag of each block and job end
+raw        8     263       raw payload words waiting for their turn
+status     4     1         corrupt flag of each finished job
+list beats 8     387       four entries of a list beat, its entry count and eop
+command    4     83        write command or end marker with the short-list flag
+size       4     13        length of each issued command, zero for a job's end
+tracking   32    6         issued commands and end markers
+done       32    1         ``wr_done`` errors waiting for their command to reach the head
+========== ===== ========= ======================================================================
+
+All queues are flop ``en_fifo`` instances. The list beat queue of eight beats matches the eight
+credits of read client 11, which sustain the full write rate when destination entries hold 128
+bytes or more at 120 cycles of memory latency.
+
+Payload buffers
+~~~~~~~~~~~~~~~
+
+The parser reaches the next header only after the current payload has been handed over, and a
+decompressor takes its payload only as fast as it decodes. Each engine therefore has a payload
+buffer of 512 rows of 64 bytes (2 x 2 fakeram7_256x256), so the parser can hand over a whole
+compressed block of up to 32 KiB at 32 bytes per cycle and go on to the next block while the
+engine decodes. An engine is idle when it is given a block, so its buffer is empty then and holds
+one block at a time. Two words are joined into a row before they are written. Reads run ahead into
+two output rows and take the single port before a waiting write, so the buffer takes and delivers
+a word per cycle. The length of the block sets the word count and the byte count of the last
+word.
+
+With two stand-in decompressors of 16 output bytes per cycle and a 512-byte input ring each, the
+unit testbench measures 28.2 output bytes per cycle on 2.4:1 data with the payload buffers. Without
+them it measured 16.2, because only one engine decodes at a time.
+
+Requirements
+~~~~~~~~~~~~
+
+- REQ-GET-100: every ``gjob`` produces one list read command of 16 x sglcnt bytes at sgl on read
+  client 11, tagged with the job and with eop. Every beat is taken and one credit is returned for
+  it.
+- REQ-GET-101: every block header of the object is parsed. The ulen of a block is 65536, except
+  that of the last block, which is len modulo 65536, or 65536 when that is zero.
+- REQ-GET-102: a compressed block is sent to one decompressor as one ``lblk`` with its stored
+  length and ulen, followed by its payload as 32-byte ``ldin`` words with a shorter last word that
+  carries last. A raw block bypasses the decompressors.
+- REQ-GET-103: output is taken only from the engine or raw path whose block is the oldest in
+  flight, and ``ldout_ready`` is never high for another engine.
+- REQ-GET-104: a block whose CRC32C differs from its header, whose byte count differs from ulen,
+  or that ends with a decompressor error code makes the job DATA_CORRUPT.
+- REQ-GET-105: a header with bits 30:17 set, a raw block whose stored length is not ulen, a
+  compressed block whose stored length is 0 or not below ulen, a header or payload past clen, or a
+  last payload that does not end exactly at clen makes the job DATA_CORRUPT, and no block after it
+  is dispatched.
+- REQ-GET-106: a job writes the first min(len, list bytes) bytes of the object through the list in
+  list order, at any byte alignment, and nothing outside the list or past len. A command longer
+  than 32 bytes starts 64-byte aligned and holds at most 4096 bytes, a shorter one stays inside one
+  64-byte line, and its data words start in lane 0.
+- REQ-GET-107: a job whose list holds fewer than len bytes, whose list read or writes fail, or
+  whose ``job_err`` is set ends DMA_ERROR, which takes precedence over DATA_CORRUPT.
+- REQ-GET-108: ``gend`` is sent in job order, and only after every write command of the job has
+  its ``wr_done``.
+- REQ-GET-109: under every fault above, every stream of the job is consumed to its end: ``gstr``
+  up to last, every dispatched block up to its last ``ldout`` word, and the list up to eop, and
+  every write command receives all of its data.
+- REQ-GET-110: with two decompressors of 16 output bytes per cycle, the output part writes at
+  least 24 bytes per cycle on 2:1 data.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench ``dv/unit/en_get/out/tb_en_get_out.sv`` drives en_get_out with objects that the
+generator ``get_out_gen.py`` compresses with the lz4 library and frames with the reference model.
+Two stand-in decompressors in the testbench take the blocks in dispatch order, compare every
+payload word, and return the output and error code that the reference model's block decoder gives,
+at a random rate and never before the payload has ended. Their input buffer is a knob. The list
+and write clients follow the en_dma protocol with a latency and random ready. The testbench
+checks the block descriptors, the engine that drains, every write command's shape, the status
+and order of every ``gend`` and that all of the job's writes were done before it, and at the end
+every destination byte of the jobs that wrote good data and that no byte outside the lists was
+written. The expected status comes from the reference model's object decoder and the list length.
+The bound checker ``dv/checkers/en_get_out_chk.sv`` holds the handshake, one-engine, command
+shape, status code and queue room assertions.
+
+============== =========================================================================
+Test           Scenario
+============== =========================================================================
+get_out_clean  14 objects of 1 byte to 300,000 bytes, compressible, random and mixed
+get_out_small  40 objects of 1 to 3,000 bytes, 50 to 60% ready
+get_out_faults 30 objects with header, CRC, payload, length, extra block, short list and
+               list read faults
+get_out_stall  as get_out_faults with 25 to 35% ready and 150 cycles of latency
+get_out_rate   four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
+               512-byte input ring, fails below 24 bytes per cycle
+============== =========================================================================
