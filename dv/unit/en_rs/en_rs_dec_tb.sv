@@ -9,6 +9,8 @@ module en_rs_dec_tb;
   localparam int MAX_ENC = 200000;
   localparam int WATCHDOG = 4000000;
   localparam int REWRITE_WORDS = 17;
+  localparam int HIT_SETUP = 2;
+  localparam int MISS_SETUP = 15;
 
   logic         clk = 1'b0;
   logic         rst_n;
@@ -525,6 +527,11 @@ module en_rs_dec_tb;
     end
     $display("cache: %0d hits, longest %0d cycles; %0d misses, longest %0d cycles", hits,
              hit_cycles, misses, miss_cycles);
+    if (hit_cycles > HIT_SETUP || miss_cycles > MISS_SETUP) begin
+      $error("command setup longer than %0d cycles on a hit or %0d on a miss", HIT_SETUP,
+             MISS_SETUP);
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;
