@@ -83,7 +83,7 @@ module en_rs_chk #(
   localparam logic ROLE_ENC = 1'b0;
   localparam logic ROLE_DEC = 1'b1;
 
-  logic [1:0] state[2];
+  logic [1:0] state [2];
   logic [4:0] cmd_k;
 
   assign state[0] = bank_state_0;
@@ -134,7 +134,9 @@ module en_rs_chk #(
 
   a_dec_chk_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_chk_valid && !dec_chk_ready |=> dec_chk_valid && $stable(dec_chk_bad))
+      dec_chk_valid && !dec_chk_ready |=> dec_chk_valid && $stable(
+      dec_chk_bad
+  ))
   else $error("en_rs: dec_chk dropped or changed while stalled");
 
   a_creg_response :
@@ -165,10 +167,21 @@ module en_rs_chk #(
   a_cmd_rebuild_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_cmd_valid && !dec_cmd_check |->
-      $countones(dec_cmd_erase) inside {[1 : 4]} && (dec_cmd_erase >> cmd_k) == '0 &&
-      $countones(dec_cmd_surv) == cmd_k && (dec_cmd_surv & {4'd0, dec_cmd_erase}) == '0)
-  else $error("en_rs: rebuild command with erase %h surv %h", $sampled(dec_cmd_erase),
-               $sampled(dec_cmd_surv));
+      $countones(
+      dec_cmd_erase
+  ) inside {[1 : 4]} && (dec_cmd_erase >> cmd_k) == '0 && $countones(
+      dec_cmd_surv
+  ) == cmd_k && (dec_cmd_surv & {4'd0, dec_cmd_erase}) == '0)
+  else
+    $error(
+        "en_rs: rebuild command with erase %h surv %h",
+        $sampled(
+            dec_cmd_erase
+        ),
+        $sampled(
+            dec_cmd_surv
+        )
+    );
 
   // parity reads still owed by each bank, counted from the fill and drain events
   logic [WORD_W+2:0] owed[2];
@@ -197,8 +210,10 @@ module en_rs_chk #(
 
   a_dec_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) dec_acc_write |-> owed[dec_bank_s4] == '0)
-  else $error("en_rs: bank %0d rebuilt into with %0d reads still owed", dec_bank_s4,
-               owed[dec_bank_s4]);
+  else
+    $error(
+        "en_rs: bank %0d rebuilt into with %0d reads still owed", dec_bank_s4, owed[dec_bank_s4]
+    );
 
   a_no_extra_read :
   assert property (@(posedge clk) disable iff (!rst_n) drain_read |-> owed[drain_bank] != '0)
@@ -234,8 +249,10 @@ module en_rs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_drain_read |-> state[dec_drain_bank] == BANK_DRAIN &&
       bank_role[dec_drain_bank] == ROLE_DEC)
-  else $error("en_rs: rebuild drain from bank %0d in state %0d", dec_drain_bank,
-               state[dec_drain_bank]);
+  else
+    $error(
+        "en_rs: rebuild drain from bank %0d in state %0d", dec_drain_bank, state[dec_drain_bank]
+    );
 
   a_no_borrow_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -130,32 +130,32 @@ module en_rs #(
 
   // bank allocation
 
-  reg  [1:0] bank_state[0:1];
-  reg  [1:0] bank_role;
-  reg        fill_open;
-  reg        fill_bank;
+  reg  [          1:0] bank_state                                                           [0:1];
+  reg  [          1:0] bank_role;
+  reg                  fill_open;
+  reg                  fill_bank;
 
-  wire       dec_start_req;
-  wire       dec_start_check;
+  wire                 dec_start_req;
+  wire                 dec_start_check;
   reg  [CHK_CNT_W-1:0] chk_owed;
 
-  wire       bank0_free = bank_state[0] == BANK_FREE;
-  wire       bank1_free = bank_state[1] == BANK_FREE;
-  wire       enc_start_req = enc_dat_valid && !fill_open;
+  wire                 bank0_free = bank_state[0] == BANK_FREE;
+  wire                 bank1_free = bank_state[1] == BANK_FREE;
+  wire                 enc_start_req = enc_dat_valid && !fill_open;
 
   // each role takes its own bank first and borrows only from an idle role, and a role wins its
   // own bank when both ask for it in the same cycle
-  wire       enc_take0 = bank0_free;
-  wire       enc_take1 = !bank0_free && bank1_free && !dec_busy && !dec_start_req;
-  wire       dec_take1 = bank1_free;
-  wire       dec_take0 = !bank1_free && bank0_free && !enc_busy && !enc_start_req;
-  wire       chk_room = !dec_start_check || chk_owed != CHK_FULL;
+  wire                 enc_take0 = bank0_free;
+  wire                 enc_take1 = !bank0_free && bank1_free && !dec_busy && !dec_start_req;
+  wire                 dec_take1 = bank1_free;
+  wire                 dec_take0 = !bank1_free && bank0_free && !enc_busy && !enc_start_req;
+  wire                 chk_room = !dec_start_check || chk_owed != CHK_FULL;
 
-  wire       start_ok = enc_take0 || enc_take1;
-  wire       start_pick = !enc_take0;
-  wire       dec_start_ok = (dec_take0 || dec_take1) && chk_room;
-  wire       dec_start_pick = dec_take1;
-  wire       dec_start = dec_start_req && dec_start_ok;
+  wire                 start_ok = enc_take0 || enc_take1;
+  wire                 start_pick = !enc_take0;
+  wire                 dec_start_ok = (dec_take0 || dec_take1) && chk_room;
+  wire                 dec_start_pick = dec_take1;
+  wire                 dec_start = dec_start_req && dec_start_ok;
 
   assign enc_dat_ready = fill_open || start_ok;
   assign enc_borrow    = bank_state[1] != BANK_FREE && bank_role[1] == ROLE_ENC;
@@ -304,7 +304,7 @@ module en_rs #(
   // decoder pipeline
 
   wire              dec_valid_s4;
-  wire [4*DW-1:0]   dec_prod_s4;
+  wire [  4*DW-1:0] dec_prod_s4;
   wire              dec_first_s4;
   wire [WORD_W-1:0] dec_word_s4;
   wire              dec_last_s4;
@@ -354,8 +354,8 @@ module en_rs #(
 
   // even words read their row pair and odd words write it back, so reads and writes alternate
 
-  reg  [    DW-1:0] even_s4    [0:ROWS-1];
-  reg  [    DW-1:0] dec_even_s5[0:ROWS-1];
+  reg  [    DW-1:0] even_s4                                        [0:ROWS-1];
+  reg  [    DW-1:0] dec_even_s5                                    [0:ROWS-1];
 
   wire              acc_read = valid_s3 && !word_s3[0];
   wire              acc_write = valid_s3 && word_s3[0];
@@ -379,11 +379,11 @@ module en_rs #(
 
   // write data of both roles: the first column replaces, later columns add
 
-  wire [      DW-1:0] ram_rdata    [0:1][0:ROWS-1][0:1];
+  wire [         DW-1:0] ram_rdata      [     0:1][0:ROWS-1] [0:1];
   wire [2*ROWS*2*DW-1:0] ram_rdata_flat;
-  wire [      DW-1:0] enc_wdata    [0:ROWS-1][0:1];
-  wire [      DW-1:0] dec_wdata    [0:ROWS-1][0:1];
-  wire [    ROWS-1:0] dec_nonzero;
+  wire [         DW-1:0] enc_wdata      [0:ROWS-1][     0:1];
+  wire [         DW-1:0] dec_wdata      [0:ROWS-1][     0:1];
+  wire [       ROWS-1:0] dec_nonzero;
 
   generate
     for (gr = 0; gr < ROWS; gr = gr + 1) begin : g_wdata
@@ -443,8 +443,8 @@ module en_rs #(
 
   // drains, one per role
 
-  reg  [WORD_W-1:0] bank_pairs[0:1];
-  reg  [       2:0] bank_rows [0:1];
+  reg  [WORD_W-1:0] bank_pairs           [0:1];
+  reg  [       2:0] bank_rows            [0:1];
 
   wire [       1:0] enc_full;
   wire [       1:0] dec_full;
@@ -568,7 +568,7 @@ module en_rs #(
 
   // check results
 
-  reg  [ROWS-1:0] chk_flags;
+  reg [ROWS-1:0] chk_flags;
   wire [ROWS-1:0] chk_sum = (dec_acc_addr == {ADDR_W{1'b0}} ? {ROWS{1'b0}} : chk_flags) |
       dec_nonzero;
   wire [ROWS-1:0] chk_mask = {

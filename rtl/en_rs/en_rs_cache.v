@@ -24,18 +24,18 @@ module en_rs_cache (
   localparam integer ENTRIES = 4;
   localparam [1:0] OLDEST = 2'd3;
 
-  integer i;
+  integer               i;
 
-  reg  [ENTRIES-1:0] ent_valid;
-  reg  [        2:0] ent_profile[0:ENTRIES-1];
-  reg  [       15:0] ent_erase  [0:ENTRIES-1];
-  reg  [       19:0] ent_surv   [0:ENTRIES-1];
-  reg  [      127:0] ent_inv    [0:ENTRIES-1];
-  reg  [        1:0] ent_age    [0:ENTRIES-1];
+  reg     [ENTRIES-1:0] ent_valid;
+  reg     [        2:0] ent_profile[0:ENTRIES-1];
+  reg     [       15:0] ent_erase  [0:ENTRIES-1];
+  reg     [       19:0] ent_surv   [0:ENTRIES-1];
+  reg     [      127:0] ent_inv    [0:ENTRIES-1];
+  reg     [        1:0] ent_age    [0:ENTRIES-1];
 
   // lookup, blind to an entry flushed in the same cycle
-  reg  [ENTRIES-1:0] look_match;
-  reg  [      127:0] look_data;
+  reg     [ENTRIES-1:0] look_match;
+  reg     [      127:0] look_data;
 
   always @(*) begin
     look_data = 128'd0;

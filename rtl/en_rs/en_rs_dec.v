@@ -39,15 +39,15 @@ module en_rs_dec #(
     input  start_bank,
 
     // products towards the banks
-    output reg                     valid_s4,
-    output reg [4*8*LANES-1:0]     prod_s4,
-    output reg                     first_s4,
-    output reg [       WORD_W-1:0] word_s4,
-    output reg                     last_s4,
-    output reg [       WORD_W-1:0] pairs_s4,
-    output reg [              2:0] rows_s4,
-    output reg                     check_s4,
-    output reg                     bank_s4
+    output reg                 valid_s4,
+    output reg [4*8*LANES-1:0] prod_s4,
+    output reg                 first_s4,
+    output reg [   WORD_W-1:0] word_s4,
+    output reg                 last_s4,
+    output reg [   WORD_W-1:0] pairs_s4,
+    output reg [          2:0] rows_s4,
+    output reg                 check_s4,
+    output reg                 bank_s4
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -70,16 +70,16 @@ module en_rs_dec #(
   genvar gr, gt, gl;
 
   // stripe contexts, filled by the setup and used by the columns in order
-  reg [  1:0] slot_full;
-  reg         slot_check  [0:1];
-  reg [  2:0] slot_profile[0:1];
-  reg [  4:0] slot_k      [0:1];
-  reg [  2:0] slot_rows   [0:1];
-  reg [  7:0] slot_rsel   [0:1];
-  reg [  3:0] slot_rvalid [0:1];
-  reg [127:0] slot_inv    [0:1];
-  reg         slot_head;
-  reg         slot_tail;
+  reg  [  1:0] slot_full;
+  reg          slot_check                                [0:1];
+  reg  [  2:0] slot_profile                              [0:1];
+  reg  [  4:0] slot_k                                    [0:1];
+  reg  [  2:0] slot_rows                                 [0:1];
+  reg  [  7:0] slot_rsel                                 [0:1];
+  reg  [  3:0] slot_rvalid                               [0:1];
+  reg  [127:0] slot_inv                                  [0:1];
+  reg          slot_head;
+  reg          slot_tail;
 
   // command setup
 
@@ -109,7 +109,7 @@ module en_rs_dec #(
   assign dec_cmd_ready = su_state == SU_IDLE && !slot_full[slot_tail];
 
   // erasure count as a tree of nibble counts
-  reg [2:0] nibble_count[0:3];
+  reg [2:0] nibble_count [0:3];
   reg [4:0] erased_count;
 
   always @(*) begin
@@ -172,8 +172,8 @@ module en_rs_dec #(
   );
 
   // erased column of this gather step and its coefficients in the chosen parity rows
-  reg  [ 3:0] gather_col;
-  reg  [15:0] gather_onehot;
+  reg [ 3:0] gather_col;
+  reg [15:0] gather_onehot;
 
   always @(*) begin
     gather_col    = 4'd0;
@@ -231,13 +231,13 @@ module en_rs_dec #(
           end
         end
         SU_DECODE: begin
-          su_state  <= SU_RESOLVE;
-          dx_rows   <= cmd_check ? m_clip : erased_clip;
+          su_state <= SU_RESOLVE;
+          dx_rows <= cmd_check ? m_clip : erased_clip;
           dx_erased <= erased_clip;
-          dx_rsel   <= cmd_check ? 8'b11_10_01_00 : parity_rsel;
+          dx_rsel <= cmd_check ? 8'b11_10_01_00 : parity_rsel;
           dx_rvalid <= cmd_check ? {m_clip > 3'd3, m_clip > 3'd2, m_clip > 3'd1, m_clip > 3'd0} :
               parity_rvalid;
-          dx_hit    <= cache_hit;
+          dx_hit <= cache_hit;
         end
         SU_RESOLVE: begin
           if (cmd_check || dx_hit) begin
@@ -351,13 +351,13 @@ module en_rs_dec #(
 
   // column intake
 
-  reg       fill_open;
-  reg       fill_bank;
-  reg [4:0] first_col;
+  reg        fill_open;
+  reg        fill_bank;
+  reg  [4:0] first_col;
 
-  wire      slot_ready = slot_full[slot_head];
-  wire      dat_fire = dec_dat_valid && dec_dat_ready;
-  wire      dat_bank = fill_open ? fill_bank : start_bank;
+  wire       slot_ready = slot_full[slot_head];
+  wire       dat_fire = dec_dat_valid && dec_dat_ready;
+  wire       dat_bank = fill_open ? fill_bank : start_bank;
 
   assign start_req     = dec_dat_valid && !fill_open && slot_ready;
   assign start_check   = slot_check[slot_head];

@@ -6,20 +6,20 @@ module en_rs_drain #(
     input rst_n,
 
     // banks of this role
-    input [                 1:0] full,
-    input [        2*WORD_W-1:0] pairs,
-    input [                 5:0] rows,
+    input [              1:0] full,
+    input [     2*WORD_W-1:0] pairs,
+    input [              5:0] rows,
     input [2*4*2*8*LANES-1:0] rdata,
 
     // bank control
-    output              take,
-    output              take_bank,
-    output              take_empty,
-    output              read,
-    output reg          bank,
-    output reg [   1:0] row,
+    output                  take,
+    output                  take_bank,
+    output                  take_empty,
+    output                  read,
+    output reg              bank,
+    output reg [       1:0] row,
     output reg [WORD_W-2:0] addr,
-    output              done,
+    output                  done,
 
     // rows out
     output               par_valid,
@@ -94,18 +94,18 @@ module en_rs_drain #(
   end
 
   // pair buffer
-  wire [          3:0] read_even_index = {read_bank, read_row, 1'b0};
-  wire [          3:0] read_odd_index = {read_bank, read_row, 1'b1};
-  wire [       DW-1:0] read_even = rdata[DW*read_even_index+:DW];
-  wire [       DW-1:0] read_odd = rdata[DW*read_odd_index+:DW];
+  wire [       3:0] read_even_index = {read_bank, read_row, 1'b0};
+  wire [       3:0] read_odd_index = {read_bank, read_row, 1'b1};
+  wire [    DW-1:0] read_even = rdata[DW*read_even_index+:DW];
+  wire [    DW-1:0] read_odd = rdata[DW*read_odd_index+:DW];
   // verilator lint_off UNUSEDSIGNAL
   // the drain leaves room for every read, and the checker watches this
-  wire                 pair_in_ready;
+  wire              pair_in_ready;
   // verilator lint_on UNUSEDSIGNAL
-  wire                 pair_valid;
-  wire                 pair_ready;
-  wire [   PAIR_W-1:0] pair_data;
-  reg                  half;
+  wire              pair_valid;
+  wire              pair_ready;
+  wire [PAIR_W-1:0] pair_data;
+  reg               half;
 
   en_fifo #(
       .WIDTH(PAIR_W),

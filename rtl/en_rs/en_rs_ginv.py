@@ -37,7 +37,7 @@ def main():
         "    case (a)",
     ]
     for a in range(256):
-        lines.append(f"      8'h{a:02X}: y = 8'h{inverse[a]:02X};")
+        lines.append(f"      8'h{a:02X}:   y = 8'h{inverse[a]:02X};")
     lines += [
         "      default: y = 8'h00;",
         "    endcase",

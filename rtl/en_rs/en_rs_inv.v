@@ -17,7 +17,7 @@ module en_rs_inv (
   genvar gs, gi, gj;
 
   wire [      N:0] step_valid;
-  wire [AUG_W-1:0] step_aug     [0:N];
+  wire [AUG_W-1:0] step_aug      [0:N];
   wire [      N:0] step_singular;
 
   // augmented matrix [m | i]
@@ -41,10 +41,10 @@ module en_rs_inv (
     for (gs = 0; gs < N; gs = gs + 1) begin : g_step
 
       // pivot search below the diagonal
-      wire [N-1:0] nonzero;
-      reg  [  1:0] pivot_row;
-      reg          pivot_found;
-      integer      i;
+      wire    [N-1:0] nonzero;
+      reg     [  1:0] pivot_row;
+      reg             pivot_found;
+      integer         i;
 
       for (gi = 0; gi < N; gi = gi + 1) begin : g_nz
         assign nonzero[gi] = gi >= gs && step_aug[gs][8*(COLS*gi+gs)+:8] != 8'd0;

@@ -46,18 +46,18 @@ module en_rs_regs (
   integer i;
   genvar gp;
 
-  reg  [EN_K_W-1:0] cfg_k        [0:EN_PROFILES-1];
-  reg  [EN_M_W-1:0] cfg_m        [0:EN_PROFILES-1];
-  reg  [      31:0] coef_word    [ 0:COEF_WORDS-1];
+  reg [EN_K_W-1:0] cfg_k[0:EN_PROFILES-1];
+  reg [EN_M_W-1:0] cfg_m[0:EN_PROFILES-1];
+  reg [31:0] coef_word[0:COEF_WORDS-1];
 
-  wire [       2:0] creg_profile = creg_addr[10:8];
-  wire [       5:0] creg_offset = creg_addr[7:2];
-  wire              creg_page_ok = creg_addr[15:11] == PAGE_HI;
-  wire              creg_is_cfg = creg_page_ok && creg_offset == OFF_CFG;
-  wire              creg_is_coef = creg_page_ok && creg_offset[5:4] == OFF_COEF_HI;
-  wire [       6:0] creg_coef_idx = {creg_profile, creg_offset[3:0]};
-  wire              creg_busy = prof_busy[creg_profile];
-  wire              creg_wr_ok = creg_write && !creg_busy && (creg_is_cfg || creg_is_coef);
+  wire [2:0] creg_profile = creg_addr[10:8];
+  wire [5:0] creg_offset = creg_addr[7:2];
+  wire creg_page_ok = creg_addr[15:11] == PAGE_HI;
+  wire creg_is_cfg = creg_page_ok && creg_offset == OFF_CFG;
+  wire creg_is_coef = creg_page_ok && creg_offset[5:4] == OFF_COEF_HI;
+  wire [6:0] creg_coef_idx = {creg_profile, creg_offset[3:0]};
+  wire creg_busy = prof_busy[creg_profile];
+  wire creg_wr_ok = creg_write && !creg_busy && (creg_is_cfg || creg_is_coef);
 
   assign flush_valid   = creg_valid && creg_wr_ok;
   assign flush_profile = creg_profile;

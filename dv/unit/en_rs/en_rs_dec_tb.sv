@@ -109,29 +109,29 @@ module en_rs_dec_tb;
       .dec_chk_bad    (dec_chk_bad)
   );
 
-  logic [ 47:0] reg_mem    [ MAX_REGS];
-  logic [ 47:0] rewrite_mem[ MAX_REGS];
-  logic [139:0] cmd_mem    [  MAX_CMD];
-  logic [280:0] dat_mem    [  MAX_DAT];
-  logic [258:0] par_mem    [  MAX_PAR];
-  logic [  3:0] chk_mem    [  MAX_CHK];
-  logic [285:0] enc_in_mem [  MAX_ENC];
-  logic [258:0] enc_exp_mem[  MAX_ENC];
-  logic [ 31:0] count_mem  [        9];
-  int           n_regs;
-  int           n_cmd;
-  int           n_dat;
-  int           n_par;
-  int           n_chk;
-  int           n_enc_in;
-  int           n_enc_exp;
-  int           reset_at;
-  int           errors = 0;
-  int           cycles = 0;
-  int           in_rate;
-  int           out_rate;
-  bit           do_reset;
-  string        build;
+  logic  [ 47:0] reg_mem    [MAX_REGS];
+  logic  [ 47:0] rewrite_mem[MAX_REGS];
+  logic  [139:0] cmd_mem    [ MAX_CMD];
+  logic  [280:0] dat_mem    [ MAX_DAT];
+  logic  [258:0] par_mem    [ MAX_PAR];
+  logic  [  3:0] chk_mem    [ MAX_CHK];
+  logic  [285:0] enc_in_mem [ MAX_ENC];
+  logic  [258:0] enc_exp_mem[ MAX_ENC];
+  logic  [ 31:0] count_mem  [       9];
+  int            n_regs;
+  int            n_cmd;
+  int            n_dat;
+  int            n_par;
+  int            n_chk;
+  int            n_enc_in;
+  int            n_enc_exp;
+  int            reset_at;
+  int            errors = 0;
+  int            cycles = 0;
+  int            in_rate;
+  int            out_rate;
+  bit            do_reset;
+  string         build;
 
   // watchdog
   always @(posedge clk) begin
@@ -155,7 +155,7 @@ module en_rs_dec_tb;
       enc_dat_valid <= 1'b0;
       enc_index     <= 0;
     end else if (enc_dat_valid && enc_dat_ready) begin
-      enc_index     <= enc_index + 1;
+      enc_index <= enc_index + 1;
       enc_dat_valid <= (enc_index + 1 < n_enc_in) && !(enc_pause && enc_dat_bus[275]) &&
           ($urandom % 100 < in_rate);
     end else if (!enc_dat_valid) begin
@@ -174,7 +174,7 @@ module en_rs_dec_tb;
       dec_dat_valid <= 1'b0;
       dat_index     <= 0;
     end else if (dec_dat_valid && dec_dat_ready) begin
-      dat_index     <= dat_index + 1;
+      dat_index <= dat_index + 1;
       dec_dat_valid <= (dat_index + 1 < n_dat) && !(dec_pause && dec_dat_bus[270]) &&
           ($urandom % 100 < in_rate);
     end else if (!dec_dat_valid) begin
@@ -346,13 +346,13 @@ module en_rs_dec_tb;
   end
 
   // inverse cache: hit or miss as the model expects, and the cost of each
-  int   cmd_taken;
+  int cmd_taken;
   logic [1:0] cmd_expect;
-  int   setup_start;
-  int   hits = 0;
-  int   misses = 0;
-  int   miss_cycles = 0;
-  int   hit_cycles = 0;
+  int setup_start;
+  int hits = 0;
+  int misses = 0;
+  int miss_cycles = 0;
+  int hit_cycles = 0;
 
   always @(posedge clk) begin
     if (!rst_n || !feed) begin
@@ -421,8 +421,8 @@ module en_rs_dec_tb;
       @(posedge clk);
       if (barrier_req && !barrier_done) begin
         for (int i = 0; i < REWRITE_WORDS; i++) begin
-          creg(1'b1, rewrite_mem[REWRITE_WORDS * barrier_count + i][47:32],
-               rewrite_mem[REWRITE_WORDS * barrier_count + i][31:0], rdata, err);
+          creg(1'b1, rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32],
+               rewrite_mem[REWRITE_WORDS*barrier_count+i][31:0], rdata, err);
         end
         barrier_count++;
         @(negedge clk);
