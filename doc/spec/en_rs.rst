@@ -1,12 +1,12 @@
 en_rs
 =====
 
-en_rs computes the parity of Cauchy Reed-Solomon stripes. It holds the coefficient matrices of the
-eight profiles, multiplies each incoming data word by the four coefficients of its column in
-GF(2^8) with the polynomial 0x11D, and sums the products of all columns of a stripe in one of two
-parity banks. When a stripe's last word has been added, the bank is drained row by row to
-en_stripe while the next stripe fills the other bank. The unit now serves the encoder role only.
-The rebuild and check roles of the later decoder will use the same datapath and banks.
+en_rs holds the coefficient matrices of the eight profiles and computes Cauchy Reed-Solomon sums
+over GF(2^8) with the polynomial 0x11D for three roles. The encoder role computes the parity of
+PUT stripes for en_stripe. The rebuild role recovers up to four erased data units of a stripe from
+k survivors for en_get, and the check role sums all k + m units of a SCRUB stripe and reports the
+parity rows that are not zero. Sums collect in two parity banks, so one stripe fills a bank while
+the previous stripe drains from the other.
 
 Register layouts are in the interface document. Requirements are numbered ``REQ-RS-nnn``.
 
@@ -22,19 +22,25 @@ Port           Dir   Fields
 creg           in    valid, write, addr[15:0], wdata[31:0]; response done, rdata[31:0], err
 prof_busy      in    [7:0], one bit per profile, set while a job in flight uses it
 prof_cfg       out   prof_cfg_k[39:0], prof_cfg_m[23:0], prof_cfg_valid[7:0]
-dec_busy       in    the decoder role has a job in progress (tied low until it exists)
+dec_busy       in    the decoder role has a job in progress
+enc_busy       in    the encoder role has an object in progress
 enc_borrow     out   the encoder role holds bank 1
 enc_dat        in    valid/ready, data[255:0], col[3:0], word[8:0], profile[2:0], m[2:0], last,
                      words[9:0]
 enc_par        out   valid/ready, data[255:0], row[1:0], last
+dec_cmd        in    valid/ready, check, profile[2:0], erase[15:0], surv[19:0]
+dec_dat        in    valid/ready, data[255:0], col[4:0], word[8:0], last, words[9:0]
+dec_par        out   valid/ready, data[255:0], row[1:0], last
+dec_chk        out   valid/ready, bad[3:0]
 ============== ===== ===========================================================================
 
 ``prof_cfg_k`` holds five bits and ``prof_cfg_m`` three bits per profile, profile 0 in the low
-bits. The parameters LANES (32) and WORD_W (9) set the bytes per word and the width of the word
-index. Only the formal proof uses other values.
+bits. ``enc_busy`` comes from en_stripe and is high from the handle intake of an object with
+parity until its last parity word is written. The parameters LANES (32) and WORD_W (9) set the
+bytes per word and the width of the word index. Only the formal proof uses other values.
 
-Column stream
--------------
+Encoder role
+------------
 
 en_stripe sends every stripe as its data units in column order, each unit from word 0 upwards.
 ``col`` is the data shard and ``word`` the 32-byte word in the unit. ``profile`` and ``m`` select
@@ -48,42 +54,107 @@ treats such a stripe as m = 4, so the drain still ends after row 3 and frees the
 Parity leaves on ``enc_par`` as m rows of ``words`` words, row 0 first. ``last`` marks the final
 word of every row. Stripes leave in the order they arrived.
 
+Decoder roles
+-------------
+
+en_get sends one ``dec_cmd`` before the columns of every stripe. The columns follow on ``dec_dat``
+in increasing shard order, each exactly ``words`` words long and zero past the end of a short
+unit. ``col`` is the shard index (data shards 0 to k - 1, parity shard k + r for row r). ``last``
+marks the final word of the final column. ``words`` is read only with ``last``, and it must be
+even. Commands are queued ahead of the columns, so a command sent while the previous stripe still
+streams costs no cycle at the stripe boundary.
+
+A rebuild (``check`` = 0) names in ``erase`` the e erased data shards (1 to 4, all below k) and in
+``surv`` the k survivors, which are the k lowest-index shards not erased. They are k - e data
+shards and e parity shards with rows r_1 < ... < r_e. With the erased shards j_1 < ... < j_e the
+unit inverts the e-by-e matrix M[t][l] = c(r_t, j_l). Survivor column i then enters with the
+coefficient sum_t Minv[l][t] * c(r_t, i) on output row l if it is a data shard, and with
+Minv[l][t] if it is parity shard k + r_t. The sums are the erased units. They leave on ``dec_par``
+as e rows of ``words`` words, row l holding shard j_l, with ``last`` on the final word of each
+row. Words past the end of a short erased unit come out as zero.
+
+A check (``check`` = 1) has ``erase`` = 0 and sends all k + m shards. Data shard j enters with the
+code coefficients c(r, j) and parity shard k + r with 1 on row r and 0 elsewhere, so every row of
+a clean stripe sums to zero. No ``dec_par`` word is produced. Instead one ``dec_chk`` entry per
+stripe gives in ``bad`` the rows r < m whose sum is not zero. It is taken from the write-back of the
+last column, and the bank is free again with the last write.
+
+Solve and inverse cache
+-----------------------
+
+The command setup decodes the erasure count and the parity rows of the survivors and looks up the
+inverse cache. The cache holds the last four inverses, keyed by profile, ``erase`` and ``surv``. On a
+miss, four cycles gather the columns c(r_t, j_l) of the erased shards into a 4-by-4 matrix, padded
+with the identity below and right of the e-by-e block, and the Gauss-Jordan unit inverts it. The
+unit has two register stages per pivot column: pivot search with row swap and the inverse of the
+pivot from a constant table (``en_rs_ginv.v``, written by ``en_rs_ginv.py``), then scaling of the
+pivot row and elimination in the other rows. There is no divider. A singular matrix, which a
+Cauchy profile never gives, is marked and kept out of the cache. The inverse is inserted into the
+first free entry, or else over the entry inserted longest ago. A hit does not change the order.
+
+Every accepted register write to a profile page clears that profile's cache entries, and a
+result whose profile was written during the solve is not inserted. Because a coefficient write
+to a profile in use is refused, a stripe never sees its coefficients change.
+
+=============================== ====================================================
+Setup case                      Cycles from the ``dec_cmd`` handshake to the context
+=============================== ====================================================
+check                           2
+rebuild, cache hit              2
+rebuild, cache miss             15
+=============================== ====================================================
+
+Two contexts are held (inverse, parity rows, k, row count, check flag), one for the stripe
+streaming and one for the next. ``dec_cmd_ready`` is low while both are in use or the setup is busy.
+
 Datapath
 --------
 
-A word passes three register stages before it reaches a bank.
+The encoder word passes three register stages before it reaches a bank, the decoder word four.
 
-===== =======================================================================================
+===== ====================================================================================
 Stage Work
-===== =======================================================================================
+===== ====================================================================================
 s1    the accepted word, its fields and the bank it fills
-s2    the four coefficients c(r, col) of its profile, read from the coefficient registers
-s3    the four products of 32 lanes (128 en_gf_mul instances)
-===== =======================================================================================
+s2    encoder: c(r, col) of its profile. Decoder: c(r_t, col) and the parity-row match
+s3    encoder: the four products of 32 lanes. Decoder: the four row coefficients, a sum of
+      four products of the inverse and the code coefficients
+s4    decoder: the four products of 32 lanes
+===== ====================================================================================
+
+The two roles have their own multiplier arrays (128 en_gf_mul instances each). The decoder adds
+16 multipliers for its row coefficients and 128 in the inverter. A shared array
+with an arbiter at stripe granularity would give each role half of 32 bytes per cycle while both
+are in use, which is the normal case of a MIGRATE, so it cannot meet the rate of either role.
 
 Each parity row of a bank is a pair of 256 x 256 single-port RAMs (en_ram_sp), one for even and
 one for odd words, so a RAM address holds a 64-byte row. A bank is two such pairs for each of the
-four parity rows, and the two banks use 16 macros. An even word in s3 reads its row pair, and the
-following odd word writes both words back. The write data is the product for column 0 and the
-product added to the read data for later columns. Reads and writes of a stripe therefore alternate
-on the RAMs at one word per cycle. A row pair is written back before the next pair is read, and
-the next column starts at word 0 only after the last pair of the previous column was written, so
-no read can see stale data.
+four rows, and the two banks use 16 macros. An even word reads its row pair, and the following odd
+word writes both words back. The write data is the product for the first column of the stripe
+(column 0 for the encoder, the lowest survivor for a rebuild) and the product added to the read
+data for later columns. Reads and writes of a stripe therefore alternate on the RAMs at one word
+per cycle. A row pair is written back before the next pair is read, and the next column starts at
+word 0 only after the last pair of the previous column was written, so no read sees stale data.
+Only rows below m (encoder, check) or e (rebuild) are accessed.
 
 Banks
 -----
 
-Each bank is free, filling, full or draining. The first word of a stripe takes a free bank, bank 0
-first. When the stripe's last pair has been written, the bank is full. The drain takes the full
-bank, reads one row pair every cycle that the four-entry pair buffer has room, and frees the bank
-with the read of the last pair of row m - 1. The pair buffer sends the even and then the odd word
-of every pair. A stripe therefore fills one bank while the previous stripe drains from the other.
-``enc_dat_ready`` is low only at the first word of a stripe that finds no bank it may take.
+Each bank is free, filling, full or draining, and records the role that took it. The first word of
+a stripe takes a free bank. When the stripe's last pair has been written, the bank is full, except
+after a check, which frees it. Each role has its own drain, which takes the full bank of its role,
+reads one row pair every cycle that its four-entry pair buffer has room, and frees the bank with
+the read of the last pair of the last row. The pair buffer sends the even and then the odd word of
+every pair. ``enc_dat_ready`` and ``dec_dat_ready`` are low only at the first word of a stripe that
+finds no bank it may take (or, for the decoder, no context or no room for a check result).
 
-The encoder role owns bank 0. It may borrow bank 1 only while ``dec_busy`` is low, and
-``enc_borrow`` is high while it holds bank 1. The decoder role must start a job only while
-``enc_borrow`` is low and must keep ``dec_busy`` high for the whole job. Raising ``dec_busy``
-never takes bank 1 away from a stripe that already holds it.
+The encoder role owns bank 0 and the decoder role bank 1. A role takes its own bank when it is
+free. It borrows the other bank only while the other role is idle (``dec_busy`` low for the
+encoder, ``enc_busy`` low for the decoder) and not asking for a bank in the same cycle. A stripe
+holds its bank from its first word to the end of its drain, and lowering or raising the busy
+inputs never takes a bank away. ``enc_borrow`` is high while the encoder holds bank 1. The decoder
+admits a check stripe only while fewer than four check results are owed, so the result buffer
+never overflows.
 
 Registers
 ---------
@@ -101,6 +172,21 @@ Offset Name   Stored
 ====== ====== ==============================================================================
 
 A profile is valid when 1 <= k <= 16 and m <= 4. All registers reset to zero.
+
+Files
+-----
+
+=================== ===========================================================================
+File                Contents
+=================== ===========================================================================
+en_rs.v             registers instance, encoder pipeline, bank arbitration, banks, check results
+en_rs_regs.v        profile registers and the cache flush on a write
+en_rs_dec.v         command setup, contexts and the decoder pipeline
+en_rs_inv.v         4-by-4 Gauss-Jordan inverter
+en_rs_ginv.v        inverse table over GF(2^8), generated by en_rs_ginv.py
+en_rs_cache.v       four-entry inverse cache
+en_rs_drain.v       bank drain and pair buffer, one instance per role
+=================== ===========================================================================
 
 Requirements
 ------------
@@ -124,28 +210,97 @@ Requirements
   returns zero.
 - REQ-RS-014: ``prof_cfg_valid`` of a profile is high exactly when 1 <= k <= 16 and m <= 4.
 - REQ-RS-020: a bank is never written while it still owes parity reads of an earlier stripe.
-- REQ-RS-021: while ``dec_busy`` is high no stripe starts in bank 1.
+- REQ-RS-021: while ``dec_busy`` is high no encoder stripe starts in bank 1.
 - REQ-RS-022: a stripe fills one bank while the previous stripe drains from the other.
+- REQ-RS-030: a rebuild sends on ``dec_par`` one row of ``words`` words for every erased data shard,
+  lowest shard first, each equal to the erased unit with zeros past its end, with ``row`` counting
+  the erased shards from 0 and ``last`` on the final word of each row. This holds for every
+  erasure count from 1 to 4, for erasures among data and parity shards together, and for
+  survivor sets of parity shards only.
+- REQ-RS-031: a check sends exactly one ``dec_chk`` entry per stripe and no ``dec_par`` word, and bit
+  r of ``bad`` is set exactly when r < m and the sum of row r over the data units with their
+  coefficients and parity unit r is not zero.
+- REQ-RS-032: the first column of a decoder stripe replaces the bank contents, whichever shard it
+  is, and later columns add to them.
+- REQ-RS-033: the cache returns the inverse of a pattern (profile, ``erase``, ``surv``) that is
+  among the last four inserted and not flushed. A miss inserts into the first free entry, or else
+  replaces the entry inserted longest ago.
+- REQ-RS-034: an accepted write to a profile page removes that profile's cache entries, so the next
+  rebuild of a pattern cached before the write is solved again with the new coefficients.
+- REQ-RS-035: the context of a stripe is ready 2 cycles after its ``dec_cmd`` handshake for a
+  check or a cache hit, and 15 cycles after it for a miss.
+- REQ-RS-036: ``dec_dat_ready`` is low only at the first word of a stripe while its context is not
+  ready, no bank can be taken, or four check results are owed. Both roles take a word every cycle
+  at the same time.
+- REQ-RS-037: the decoder takes bank 1 when it is free and bank 0 only while ``enc_busy`` is low
+  and the encoder does not ask for a bank in the same cycle. The encoder takes bank 0 when it is
+  free and bank 1 only while ``dec_busy`` is low and the decoder does not ask for a bank in the
+  same cycle.
+- REQ-RS-038: a bank is never written while it still owes reads of an earlier stripe of either
+  role, two roles never access one bank in the same cycle, and no drain reads a bank that owes
+  nothing.
+- REQ-RS-039: while ``enc_busy`` is high no decoder stripe starts in bank 0, and while ``dec_busy``
+  is high no encoder stripe starts in bank 1.
+- REQ-RS-040: a decoder stripe fills one bank while the previous decoder stripe drains from the
+  other, and the encoder can do the same with bank 1 borrowed.
+- REQ-RS-041: results of each role leave in the order of its stripes, with backpressure on
+  ``enc_par``, ``dec_par`` and ``dec_chk`` at any time.
+- REQ-RS-042: after a reset in mid-stripe both banks are free, no output is valid, the cache is
+  empty and every register reads zero, and a stream started afterwards gives the expected
+  results.
 
 Verification
 ------------
 
-The testbench dv/unit/en_rs/en_rs_tb.sv loads eight profiles with random Cauchy matrices, k from
-1 to 16 and m from 1 to 4, and checks register read-back, refused writes to busy profiles and
-unmapped offsets. It then streams stripes of all three unit sizes, full and short, with random
-gaps on both streams, and compares every parity word with values computed by the galois package.
-The first quarter of the stream runs with ``dec_busy`` high. The bound checker
-dv/checkers/en_rs_chk.sv holds the handshake, bank and pair buffer assertions and checks that m
-is at most 4 on every column word.
+The testbench dv/unit/en_rs/en_rs_tb.sv runs the encoder role alone. It loads eight profiles with
+random Cauchy matrices, k from 1 to 16 and m from 0 to 4, and checks register read-back, refused
+writes to busy profiles and unmapped offsets. It then streams stripes of all three unit sizes,
+full and short, with random gaps on both streams, and compares every parity word with values
+computed by the galois package. The first quarter of the stream runs with ``dec_busy`` high.
 
-The proof in formal/en_rs/ uses LANES = 1 and WORD_W = 2, so units of up to four words, and a
-legal column stream as assumption. It shows REQ-RS-020 and the drain bookkeeping with a shadow
-count of owed parity reads per bank, and REQ-RS-021. Each file runs one task.
+The testbench dv/unit/en_rs/en_rs_dec_tb.sv runs both roles at once from
+dv/unit/en_rs/en_rs_dec_gen.py, which draws random Cauchy profiles (k from 1 to 16, m from 1 to
+4), encodes the data units with galois and compares every rebuilt word with the original unit and
+every check entry with the syndrome galois computes. The stream opens with a fixed cache sequence
+on one profile (four misses, a hit, the oldest entry replaced and missed again), then rebuilds a
+pattern twice, reloads the profile with a new matrix at a barrier and rebuilds the pattern again.
+It goes on with every erasure count over data and parity shards, survivor sets of parity only,
+clean checks and checks with one corrupted data or parity unit, and a random mix of full and short
+stripes. The expected hit or miss of every rebuild comes from a model of the cache and is compared
+with the setup. The busy inputs step through all four combinations while either source pauses at
+stripe boundaries now and then, so that both roles borrow. The testbench fails on a stall inside a
+stripe of either role, on a borrow against the busy inputs, when either role never fills one bank
+beside its own drain, and when a setup takes longer than REQ-RS-035 allows.
 
-================ ================= ==================================================
+============================ =========================================================
+Test                         Stimulus
+============================ =========================================================
+en_rs_encode, _encode_long   encoder role, 40 and 80 stripes
+en_rs_decode                 both roles, 90% input and 85% output rate
+en_rs_decode_slow            both roles, 60% input and 40% output rate
+en_rs_decode_reset           reset in mid-stripe of both roles, then the whole stream
+============================ =========================================================
+
+The bound checker dv/checkers/en_rs_chk.sv holds the handshake assertions of all six streams, the
+legality of commands and column streams, the bank state and role of every write and drain read,
+the owed-read count of each bank for both roles, the borrowing rule and the room in the pair and
+check result buffers.
+
+The proof in formal/en_rs/ uses LANES = 1 and WORD_W = 2, so units of up to four words, and legal
+column streams and held commands as assumptions. Commands, profiles and register writes are
+otherwise free. It shows REQ-RS-020, REQ-RS-021, REQ-RS-038 and REQ-RS-039 with a shadow count of
+owed reads per bank for both roles, together with the room in both pair buffers. For the
+unbounded run the singular flag of the inverter is cut to a free input, which removes the
+inverter's data from the model and covers every cache outcome. The room in the check result
+buffer (``a_chk_room``) needs an invariant over the check stripes in flight, which the unbounded
+engine does not find in ten minutes, so it is removed from that run and holds in the bounded run
+and in simulation. Each file runs one task on one core.
+
+================ ================= ============================================================
 File             Engine            Result
-================ ================= ==================================================
-en_rs.sby        abc pdr           passes, unbounded
-en_rs_bmc.sby    smtbmc bitwuzla   passes to depth 24
-en_rs_cover.sby  smtbmc bitwuzla   both banks owe parity at once, reached at step 9
-================ ================= ==================================================
+================ ================= ============================================================
+en_rs.sby        abc pdr           ten properties pass, unbounded, in 3 minutes
+en_rs_bmc.sby    smtbmc bitwuzla   all eleven properties pass to depth 24, in 7.5 minutes
+en_rs_cover.sby  smtbmc bitwuzla   both banks owe reads at step 9, one for each role at step 24,
+                                   the decoder borrows bank 0 at step 8, in 5 minutes
+================ ================= ============================================================
