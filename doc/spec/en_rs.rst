@@ -86,9 +86,9 @@ The command setup decodes the erasure count and the parity rows of the survivors
 inverse cache. The cache holds the last four inverses, keyed by profile, ``erase`` and ``surv``. On a
 miss, four cycles gather the columns c(r_t, j_l) of the erased shards into a 4-by-4 matrix, padded
 with the identity below and right of the e-by-e block, and the Gauss-Jordan unit inverts it. The
-unit has two register stages per pivot column: pivot search with row swap and the inverse of the
-pivot from a constant table (``en_rs_ginv.v``, written by ``en_rs_ginv.py``), then scaling of the
-pivot row and elimination in the other rows. There is no divider. A singular matrix, which a
+unit has three register stages per pivot column: pivot search with row swap and the inverse of the
+pivot from a constant table (``en_rs_ginv.v``, written by ``en_rs_ginv.py``), scaling of the
+pivot row, and elimination in the other rows. There is no divider. A singular matrix, which a
 Cauchy profile never gives, is marked and kept out of the cache. The inverse is inserted into the
 first free entry, or else over the entry inserted longest ago. A hit does not change the order.
 
@@ -101,11 +101,12 @@ Setup case                      Cycles from the ``dec_cmd`` handshake to the con
 =============================== ====================================================
 check                           2
 rebuild, cache hit              2
-rebuild, cache miss             15
+rebuild, cache miss             19
 =============================== ====================================================
 
 Two contexts are held (inverse, parity rows, k, row count, check flag), one for the stripe
-streaming and one for the next. ``dec_cmd_ready`` is low while both are in use or the setup is busy.
+streaming and one for the next. A context is read only in stage s1 and is free again once the
+stripe's last word has left s1. ``dec_cmd_ready`` is low while both are in use or the setup is busy.
 
 Datapath
 --------
@@ -228,7 +229,7 @@ Requirements
 - REQ-RS-034: an accepted write to a profile page removes that profile's cache entries, so the next
   rebuild of a pattern cached before the write is solved again with the new coefficients.
 - REQ-RS-035: the context of a stripe is ready 2 cycles after its ``dec_cmd`` handshake for a
-  check or a cache hit, and 15 cycles after it for a miss.
+  check or a cache hit, and 19 cycles after it for a miss.
 - REQ-RS-036: ``dec_dat_ready`` is low only at the first word of a stripe while its context is not
   ready, no bank can be taken, or four check results are owed. Both roles take a word every cycle
   at the same time.

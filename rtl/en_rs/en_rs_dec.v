@@ -310,9 +310,9 @@ module en_rs_dec #(
   wire [127:0] slot_write_inv = cmd_check ? 128'h01000000_00010000_00000100_00000001 :
       dx_hit ? dx_inv : inv_result;
 
-  reg valid_s2;
-  reg last_s2;
-  reg slot_s2;
+  reg valid_s1;
+  reg last_s1;
+  reg slot_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,8 +337,8 @@ module en_rs_dec #(
         slot_rsel[slot_tail]    <= dx_rsel;
         slot_rvalid[slot_tail]  <= dx_rvalid;
       end
-      if (valid_s2 && last_s2) begin
-        slot_full[slot_s2] <= 1'b0;
+      if (valid_s1 && last_s1) begin
+        slot_full[slot_s1] <= 1'b0;
       end
     end
   end
@@ -383,15 +383,12 @@ module en_rs_dec #(
 
   // s1: accepted word
 
-  reg              valid_s1;
   reg [    DW-1:0] data_s1;
   reg [       4:0] col_s1;
   reg [WORD_W-1:0] word_s1;
-  reg              last_s1;
   reg [WORD_W-1:0] pairs_s1;
   reg              bank_s1;
   reg              first_s1;
-  reg              slot_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,6 +430,8 @@ module en_rs_dec #(
     end
   endgenerate
 
+  reg              valid_s2;
+  reg              last_s2;
   reg [    DW-1:0] data_s2;
   reg [      31:0] code_s2;
   reg              parity_s2;
@@ -443,6 +442,7 @@ module en_rs_dec #(
   reg              first_s2;
   reg [       2:0] rows_s2;
   reg              check_s2;
+  reg [     127:0] inv_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,9 +461,9 @@ module en_rs_dec #(
       pairs_s2  <= pairs_s1;
       bank_s2   <= bank_s1;
       first_s2  <= first_s1;
-      slot_s2   <= slot_s1;
       rows_s2   <= slot_rows[slot_s1];
       check_s2  <= slot_check[slot_s1];
+      inv_s2    <= slot_inv[slot_s1];
       for (t = 0; t < ROWS; t = t + 1) begin
         code_s2[8*t+:8] <= colvec_s1[8*rsel_s1[2*t+:2]+:8];
         match_s2[t]     <= parity_s1 && rvalid_s1[t] && parity_row_s1 == {3'd0, rsel_s1[2*t+:2]};
@@ -473,8 +473,7 @@ module en_rs_dec #(
 
   // s3: coefficient of the column for every output row
 
-  wire [127:0] inv_s2 = slot_inv[slot_s2];
-  wire [ 31:0] coef_s2;
+  wire [31:0] coef_s2;
 
   generate
     for (gl = 0; gl < ROWS; gl = gl + 1) begin : g_coef_row

@@ -36,7 +36,7 @@ module en_rs_inv (
   assign step_valid[0]    = in_valid;
   assign step_singular[0] = 1'b0;
 
-  // one pivot column per step, two register stages each
+  // one pivot column per step, three register stages each
   generate
     for (gs = 0; gs < N; gs = gs + 1) begin : g_step
 
@@ -102,9 +102,8 @@ module en_rs_inv (
         end
       end
 
-      // scale the pivot row and clear the column elsewhere
+      // scale the pivot row
       wire [8*COLS-1:0] scaled;
-      wire [ AUG_W-1:0] reduced;
 
       for (gj = 0; gj < COLS; gj = gj + 1) begin : g_scale
         en_gf_mul u_mul (
@@ -112,22 +111,6 @@ module en_rs_inv (
             .b(aug_s1[8*(COLS*gs+gj)+:8]),
             .p(scaled[8*gj+:8])
         );
-      end
-
-      for (gi = 0; gi < N; gi = gi + 1) begin : g_row
-        for (gj = 0; gj < COLS; gj = gj + 1) begin : g_col
-          if (gi == gs) begin : g_pivot
-            assign reduced[8*(COLS*gi+gj)+:8] = scaled[8*gj+:8];
-          end else begin : g_other
-            wire [7:0] product;
-            en_gf_mul u_mul (
-                .a(aug_s1[8*(COLS*gi+gs)+:8]),
-                .b(scaled[8*gj+:8]),
-                .p(product)
-            );
-            assign reduced[8*(COLS*gi+gj)+:8] = aug_s1[8*(COLS*gi+gj)+:8] ^ product;
-          end
-        end
       end
 
       reg             valid_s2;
@@ -144,14 +127,53 @@ module en_rs_inv (
 
       always @(posedge clk) begin
         if (valid_s1) begin
-          aug_s2      <= reduced;
-          singular_s2 <= singular_s1;
+          aug_s2                    <= aug_s1;
+          aug_s2[8*COLS*gs+:8*COLS] <= scaled;
+          singular_s2               <= singular_s1;
         end
       end
 
-      assign step_valid[gs+1]    = valid_s2;
-      assign step_aug[gs+1]      = aug_s2;
-      assign step_singular[gs+1] = singular_s2;
+      // clear the pivot column in the other rows
+      wire [AUG_W-1:0] reduced;
+
+      for (gi = 0; gi < N; gi = gi + 1) begin : g_row
+        for (gj = 0; gj < COLS; gj = gj + 1) begin : g_col
+          if (gi == gs) begin : g_pivot
+            assign reduced[8*(COLS*gi+gj)+:8] = aug_s2[8*(COLS*gi+gj)+:8];
+          end else begin : g_other
+            wire [7:0] product;
+            en_gf_mul u_mul (
+                .a(aug_s2[8*(COLS*gi+gs)+:8]),
+                .b(aug_s2[8*(COLS*gs+gj)+:8]),
+                .p(product)
+            );
+            assign reduced[8*(COLS*gi+gj)+:8] = aug_s2[8*(COLS*gi+gj)+:8] ^ product;
+          end
+        end
+      end
+
+      reg             valid_s3;
+      reg [AUG_W-1:0] aug_s3;
+      reg             singular_s3;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_s3 <= 1'b0;
+        end else begin
+          valid_s3 <= valid_s2;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (valid_s2) begin
+          aug_s3      <= reduced;
+          singular_s3 <= singular_s2;
+        end
+      end
+
+      assign step_valid[gs+1]    = valid_s3;
+      assign step_aug[gs+1]      = aug_s3;
+      assign step_singular[gs+1] = singular_s3;
     end
   endgenerate
 

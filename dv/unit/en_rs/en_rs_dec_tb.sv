@@ -10,7 +10,7 @@ module en_rs_dec_tb;
   localparam int WATCHDOG = 4000000;
   localparam int REWRITE_WORDS = 17;
   localparam int HIT_SETUP = 2;
-  localparam int MISS_SETUP = 15;
+  localparam int MISS_SETUP = 19;
 
   logic         clk = 1'b0;
   logic         rst_n;
