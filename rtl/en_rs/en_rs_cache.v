@@ -25,6 +25,8 @@ module en_rs_cache (
   localparam [1:0] OLDEST = 2'd3;
 
   integer               i;
+  integer               entry;
+  integer               candidate;
 
   reg     [ENTRIES-1:0] ent_valid;
   reg     [        2:0] ent_profile[0:ENTRIES-1];
@@ -39,12 +41,12 @@ module en_rs_cache (
 
   always @(*) begin
     look_data = 128'd0;
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      look_match[i] = ent_valid[i] && ent_profile[i] == look_profile &&
-          ent_erase[i] == look_erase && ent_surv[i] == look_surv &&
-          !(flush_valid && flush_profile == ent_profile[i]);
-      if (look_match[i]) begin
-        look_data = ent_inv[i];
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      look_match[entry] = ent_valid[entry] && ent_profile[entry] == look_profile &&
+          ent_erase[entry] == look_erase && ent_surv[entry] == look_surv &&
+          !(flush_valid && flush_profile == ent_profile[entry]);
+      if (look_match[entry]) begin
+        look_data = ent_inv[entry];
       end
     end
   end
@@ -59,16 +61,16 @@ module en_rs_cache (
   always @(*) begin
     victim      = 2'd0;
     victim_free = 1'b0;
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!ent_valid[i]) begin
-        victim      = i[1:0];
+    for (candidate = ENTRIES - 1; candidate >= 0; candidate = candidate - 1) begin
+      if (!ent_valid[candidate]) begin
+        victim      = candidate[1:0];
         victim_free = 1'b1;
       end
     end
     if (!victim_free) begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (ent_age[i] == OLDEST) begin
-          victim = i[1:0];
+      for (candidate = 0; candidate < ENTRIES; candidate = candidate + 1) begin
+        if (ent_age[candidate] == OLDEST) begin
+          victim = candidate[1:0];
         end
       end
     end

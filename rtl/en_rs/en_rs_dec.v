@@ -66,7 +66,11 @@ module en_rs_dec #(
   localparam [2:0] SU_GATHER = 3'd3;
   localparam [2:0] SU_INVERT = 3'd4;
 
-  integer i, t;
+  integer i;
+  integer t;
+  integer nibble;
+  integer parity_row;
+  integer bit_index;
   genvar gr, gt, gl;
 
   // stripe contexts, filled by the setup and used by the columns in order
@@ -113,9 +117,9 @@ module en_rs_dec #(
   reg [4:0] erased_count;
 
   always @(*) begin
-    for (i = 0; i < 4; i = i + 1) begin
-      nibble_count[i] = {2'd0, cmd_erase[4*i]} + {2'd0, cmd_erase[4*i+1]} +
-          {2'd0, cmd_erase[4*i+2]} + {2'd0, cmd_erase[4*i+3]};
+    for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+      nibble_count[nibble] = {2'd0, cmd_erase[4*nibble]} + {2'd0, cmd_erase[4*nibble+1]} +
+          {2'd0, cmd_erase[4*nibble+2]} + {2'd0, cmd_erase[4*nibble+3]};
     end
     erased_count = ({2'd0, nibble_count[0]} + {2'd0, nibble_count[1]}) +
         ({2'd0, nibble_count[2]} + {2'd0, nibble_count[3]});
@@ -137,9 +141,9 @@ module en_rs_dec #(
     parity_rsel   = 8'd0;
     parity_rvalid = 4'd0;
     parity_seen   = 3'd0;
-    for (i = 0; i < ROWS; i = i + 1) begin
-      if (parity_set[i]) begin
-        parity_rsel[2*parity_seen[1:0]+:2] = i[1:0];
+    for (parity_row = 0; parity_row < ROWS; parity_row = parity_row + 1) begin
+      if (parity_set[parity_row]) begin
+        parity_rsel[2*parity_seen[1:0]+:2] = parity_row[1:0];
         parity_rvalid[parity_seen[1:0]]    = parity_seen < erased_clip;
         parity_seen                        = parity_seen + 3'd1;
       end
@@ -178,10 +182,10 @@ module en_rs_dec #(
   always @(*) begin
     gather_col    = 4'd0;
     gather_onehot = 16'd0;
-    for (i = 15; i >= 0; i = i - 1) begin
-      if (gather_left[i]) begin
-        gather_col    = i[3:0];
-        gather_onehot = 16'd1 << i;
+    for (bit_index = 15; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (gather_left[bit_index]) begin
+        gather_col    = bit_index[3:0];
+        gather_onehot = 16'd1 << bit_index;
       end
     end
   end
@@ -477,8 +481,9 @@ module en_rs_dec #(
 
   generate
     for (gl = 0; gl < ROWS; gl = gl + 1) begin : g_coef_row
-      wire [31:0] term;
-      reg  [ 7:0] pick;
+      wire    [31:0] term;
+      reg     [ 7:0] pick;
+      integer        match;
       for (gt = 0; gt < ROWS; gt = gt + 1) begin : g_term
         en_gf_mul u_mul (
             .a(inv_s2[8*(4*gl+gt)+:8]),
@@ -488,9 +493,9 @@ module en_rs_dec #(
       end
       always @(*) begin
         pick = 8'd0;
-        for (i = 0; i < ROWS; i = i + 1) begin
-          if (match_s2[i]) begin
-            pick = pick | inv_s2[8*(4*gl+i)+:8];
+        for (match = 0; match < ROWS; match = match + 1) begin
+          if (match_s2[match]) begin
+            pick = pick | inv_s2[8*(4*gl+match)+:8];
           end
         end
       end
