@@ -373,8 +373,10 @@ module en_rs_dec_tb;
           errors++;
         end
       end
-      if (dut.u_dec.slot_write && !dut.u_dec.cmd_check) begin
-        if (cmd_expect == 2'd0) begin
+      if (dut.u_dec.slot_write) begin
+        if (dut.u_dec.cmd_check) begin
+          if (cycles - setup_start > hit_cycles) hit_cycles = cycles - setup_start;
+        end else if (cmd_expect == 2'd0) begin
           hits++;
           if (cycles - setup_start > hit_cycles) hit_cycles = cycles - setup_start;
         end else begin
@@ -525,10 +527,10 @@ module en_rs_dec_tb;
       $error("borrowing not seen: encoder %0d decoder %0d", enc_borrows, dec_borrows);
       errors++;
     end
-    $display("cache: %0d hits, longest %0d cycles; %0d misses, longest %0d cycles", hits,
-             hit_cycles, misses, miss_cycles);
+    $display("setup: %0d hits, longest hit or check %0d cycles; %0d misses, longest %0d cycles",
+             hits, hit_cycles, misses, miss_cycles);
     if (hit_cycles > HIT_SETUP || miss_cycles > MISS_SETUP) begin
-      $error("command setup longer than %0d cycles on a hit or %0d on a miss", HIT_SETUP,
+      $error("command setup longer than %0d cycles on a hit or check or %0d on a miss", HIT_SETUP,
              MISS_SETUP);
       errors++;
     end
