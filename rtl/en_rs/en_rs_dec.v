@@ -39,15 +39,15 @@ module en_rs_dec #(
     input  start_bank,
 
     // products towards the banks
-    output reg                     valid_s4,
-    output reg [4*8*LANES-1:0]     prod_s4,
-    output reg                     first_s4,
-    output reg [       WORD_W-1:0] word_s4,
-    output reg                     last_s4,
-    output reg [       WORD_W-1:0] pairs_s4,
-    output reg [              2:0] rows_s4,
-    output reg                     check_s4,
-    output reg                     bank_s4
+    output reg                 valid_s4,
+    output reg [4*8*LANES-1:0] prod_s4,
+    output reg                 first_s4,
+    output reg [   WORD_W-1:0] word_s4,
+    output reg                 last_s4,
+    output reg [   WORD_W-1:0] pairs_s4,
+    output reg [          2:0] rows_s4,
+    output reg                 check_s4,
+    output reg                 bank_s4
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -66,20 +66,24 @@ module en_rs_dec #(
   localparam [2:0] SU_GATHER = 3'd3;
   localparam [2:0] SU_INVERT = 3'd4;
 
-  integer i, t;
+  integer i;
+  integer t;
+  integer nibble;
+  integer parity_row;
+  integer bit_index;
   genvar gr, gt, gl;
 
   // stripe contexts, filled by the setup and used by the columns in order
-  reg [  1:0] slot_full;
-  reg         slot_check  [0:1];
-  reg [  2:0] slot_profile[0:1];
-  reg [  4:0] slot_k      [0:1];
-  reg [  2:0] slot_rows   [0:1];
-  reg [  7:0] slot_rsel   [0:1];
-  reg [  3:0] slot_rvalid [0:1];
-  reg [127:0] slot_inv    [0:1];
-  reg         slot_head;
-  reg         slot_tail;
+  reg  [  1:0] slot_full;
+  reg          slot_check                                [0:1];
+  reg  [  2:0] slot_profile                              [0:1];
+  reg  [  4:0] slot_k                                    [0:1];
+  reg  [  2:0] slot_rows                                 [0:1];
+  reg  [  7:0] slot_rsel                                 [0:1];
+  reg  [  3:0] slot_rvalid                               [0:1];
+  reg  [127:0] slot_inv                                  [0:1];
+  reg          slot_head;
+  reg          slot_tail;
 
   // command setup
 
@@ -109,13 +113,13 @@ module en_rs_dec #(
   assign dec_cmd_ready = su_state == SU_IDLE && !slot_full[slot_tail];
 
   // erasure count as a tree of nibble counts
-  reg [2:0] nibble_count[0:3];
+  reg [2:0] nibble_count [0:3];
   reg [4:0] erased_count;
 
   always @(*) begin
-    for (i = 0; i < 4; i = i + 1) begin
-      nibble_count[i] = {2'd0, cmd_erase[4*i]} + {2'd0, cmd_erase[4*i+1]} +
-          {2'd0, cmd_erase[4*i+2]} + {2'd0, cmd_erase[4*i+3]};
+    for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+      nibble_count[nibble] = {2'd0, cmd_erase[4*nibble]} + {2'd0, cmd_erase[4*nibble+1]} +
+          {2'd0, cmd_erase[4*nibble+2]} + {2'd0, cmd_erase[4*nibble+3]};
     end
     erased_count = ({2'd0, nibble_count[0]} + {2'd0, nibble_count[1]}) +
         ({2'd0, nibble_count[2]} + {2'd0, nibble_count[3]});
@@ -137,9 +141,9 @@ module en_rs_dec #(
     parity_rsel   = 8'd0;
     parity_rvalid = 4'd0;
     parity_seen   = 3'd0;
-    for (i = 0; i < ROWS; i = i + 1) begin
-      if (parity_set[i]) begin
-        parity_rsel[2*parity_seen[1:0]+:2] = i[1:0];
+    for (parity_row = 0; parity_row < ROWS; parity_row = parity_row + 1) begin
+      if (parity_set[parity_row]) begin
+        parity_rsel[2*parity_seen[1:0]+:2] = parity_row[1:0];
         parity_rvalid[parity_seen[1:0]]    = parity_seen < erased_clip;
         parity_seen                        = parity_seen + 3'd1;
       end
@@ -172,16 +176,16 @@ module en_rs_dec #(
   );
 
   // erased column of this gather step and its coefficients in the chosen parity rows
-  reg  [ 3:0] gather_col;
-  reg  [15:0] gather_onehot;
+  reg [ 3:0] gather_col;
+  reg [15:0] gather_onehot;
 
   always @(*) begin
     gather_col    = 4'd0;
     gather_onehot = 16'd0;
-    for (i = 15; i >= 0; i = i - 1) begin
-      if (gather_left[i]) begin
-        gather_col    = i[3:0];
-        gather_onehot = 16'd1 << i;
+    for (bit_index = 15; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (gather_left[bit_index]) begin
+        gather_col    = bit_index[3:0];
+        gather_onehot = 16'd1 << bit_index;
       end
     end
   end
@@ -231,13 +235,13 @@ module en_rs_dec #(
           end
         end
         SU_DECODE: begin
-          su_state  <= SU_RESOLVE;
-          dx_rows   <= cmd_check ? m_clip : erased_clip;
+          su_state <= SU_RESOLVE;
+          dx_rows <= cmd_check ? m_clip : erased_clip;
           dx_erased <= erased_clip;
-          dx_rsel   <= cmd_check ? 8'b11_10_01_00 : parity_rsel;
+          dx_rsel <= cmd_check ? 8'b11_10_01_00 : parity_rsel;
           dx_rvalid <= cmd_check ? {m_clip > 3'd3, m_clip > 3'd2, m_clip > 3'd1, m_clip > 3'd0} :
               parity_rvalid;
-          dx_hit    <= cache_hit;
+          dx_hit <= cache_hit;
         end
         SU_RESOLVE: begin
           if (cmd_check || dx_hit) begin
@@ -310,9 +314,9 @@ module en_rs_dec #(
   wire [127:0] slot_write_inv = cmd_check ? 128'h01000000_00010000_00000100_00000001 :
       dx_hit ? dx_inv : inv_result;
 
-  reg valid_s2;
-  reg last_s2;
-  reg slot_s2;
+  reg valid_s1;
+  reg last_s1;
+  reg slot_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,8 +341,8 @@ module en_rs_dec #(
         slot_rsel[slot_tail]    <= dx_rsel;
         slot_rvalid[slot_tail]  <= dx_rvalid;
       end
-      if (valid_s2 && last_s2) begin
-        slot_full[slot_s2] <= 1'b0;
+      if (valid_s1 && last_s1) begin
+        slot_full[slot_s1] <= 1'b0;
       end
     end
   end
@@ -351,13 +355,13 @@ module en_rs_dec #(
 
   // column intake
 
-  reg       fill_open;
-  reg       fill_bank;
-  reg [4:0] first_col;
+  reg        fill_open;
+  reg        fill_bank;
+  reg  [4:0] first_col;
 
-  wire      slot_ready = slot_full[slot_head];
-  wire      dat_fire = dec_dat_valid && dec_dat_ready;
-  wire      dat_bank = fill_open ? fill_bank : start_bank;
+  wire       slot_ready = slot_full[slot_head];
+  wire       dat_fire = dec_dat_valid && dec_dat_ready;
+  wire       dat_bank = fill_open ? fill_bank : start_bank;
 
   assign start_req     = dec_dat_valid && !fill_open && slot_ready;
   assign start_check   = slot_check[slot_head];
@@ -383,15 +387,12 @@ module en_rs_dec #(
 
   // s1: accepted word
 
-  reg              valid_s1;
   reg [    DW-1:0] data_s1;
   reg [       4:0] col_s1;
   reg [WORD_W-1:0] word_s1;
-  reg              last_s1;
   reg [WORD_W-1:0] pairs_s1;
   reg              bank_s1;
   reg              first_s1;
-  reg              slot_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,6 +434,8 @@ module en_rs_dec #(
     end
   endgenerate
 
+  reg              valid_s2;
+  reg              last_s2;
   reg [    DW-1:0] data_s2;
   reg [      31:0] code_s2;
   reg              parity_s2;
@@ -443,6 +446,7 @@ module en_rs_dec #(
   reg              first_s2;
   reg [       2:0] rows_s2;
   reg              check_s2;
+  reg [     127:0] inv_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,9 +465,9 @@ module en_rs_dec #(
       pairs_s2  <= pairs_s1;
       bank_s2   <= bank_s1;
       first_s2  <= first_s1;
-      slot_s2   <= slot_s1;
       rows_s2   <= slot_rows[slot_s1];
       check_s2  <= slot_check[slot_s1];
+      inv_s2    <= slot_inv[slot_s1];
       for (t = 0; t < ROWS; t = t + 1) begin
         code_s2[8*t+:8] <= colvec_s1[8*rsel_s1[2*t+:2]+:8];
         match_s2[t]     <= parity_s1 && rvalid_s1[t] && parity_row_s1 == {3'd0, rsel_s1[2*t+:2]};
@@ -473,13 +477,13 @@ module en_rs_dec #(
 
   // s3: coefficient of the column for every output row
 
-  wire [127:0] inv_s2 = slot_inv[slot_s2];
-  wire [ 31:0] coef_s2;
+  wire [31:0] coef_s2;
 
   generate
     for (gl = 0; gl < ROWS; gl = gl + 1) begin : g_coef_row
-      wire [31:0] term;
-      reg  [ 7:0] pick;
+      wire    [31:0] term;
+      reg     [ 7:0] pick;
+      integer        match;
       for (gt = 0; gt < ROWS; gt = gt + 1) begin : g_term
         en_gf_mul u_mul (
             .a(inv_s2[8*(4*gl+gt)+:8]),
@@ -489,9 +493,9 @@ module en_rs_dec #(
       end
       always @(*) begin
         pick = 8'd0;
-        for (i = 0; i < ROWS; i = i + 1) begin
-          if (match_s2[i]) begin
-            pick = pick | inv_s2[8*(4*gl+i)+:8];
+        for (match = 0; match < ROWS; match = match + 1) begin
+          if (match_s2[match]) begin
+            pick = pick | inv_s2[8*(4*gl+match)+:8];
           end
         end
       end
