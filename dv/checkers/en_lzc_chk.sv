@@ -23,6 +23,14 @@ module en_lzc_chk (
     // verilator lint_on UNUSEDSIGNAL
     input logic          piece_fifo_valid,
     input logic          piece_fifo_ready,
+    input logic          read_fifo_valid,
+    input logic          read_fifo_ready,
+    input logic          lit_fifo_valid,
+    input logic          lit_fifo_ready,
+    input logic [   2:0] read_count,
+    input logic [   2:0] lit_fifo_count,
+    input logic [   2:0] read_fifo_count,
+    input logic          read_done,
     input logic          info_fifo_valid,
     input logic          info_fifo_ready,
     input logic          word_fifo_valid,
@@ -56,8 +64,11 @@ module en_lzc_chk (
     input logic          copy_grant,
     input logic [  10:0] copy_row,
     input logic          copy_two,
-    input logic          copy_old,
     input logic [ 511:0] copy_data,
+    input logic          raw_grant,
+    input logic [  10:0] raw_row,
+    input logic          raw_old,
+    input logic [ 255:0] raw_data,
     input logic [  15:0] table_rd_en,
     input logic [ 127:0] table_rd_addr,
     input logic [  15:0] table_wr_en,
@@ -100,6 +111,28 @@ module en_lzc_chk (
   a_piece_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) piece_fifo_valid |-> piece_fifo_ready)
   else $error("en_lzc: piece pushed into a full fifo");
+
+  a_read_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fifo_valid |-> read_fifo_ready)
+  else $error("en_lzc: literal read queued into a full fifo");
+
+  a_lit_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lit_fifo_valid |-> lit_fifo_ready)
+  else $error("en_lzc: literal rows pushed into a full fifo");
+
+  // every literal read is counted from its request until its piece takes the rows
+  a_read_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(read_count) == int'(read_fifo_count) + int'(read_done) + int'(lit_fifo_count) &&
+      read_count <= 3'd4)
+  else
+    $error(
+        "en_lzc: %0d literal reads counted, %0d queued, %0d in flight, %0d held",
+        read_count,
+        read_fifo_count,
+        read_done,
+        lit_fifo_count
+    );
 
   a_info_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) info_fifo_valid |-> info_fifo_ready)
@@ -199,6 +232,9 @@ module en_lzc_chk (
   logic                copy_check;
   logic        [511:0] copy_expect;
   logic        [511:0] copy_mask;
+  logic                raw_check;
+  logic        [255:0] raw_expect;
+  logic        [255:0] raw_mask;
 
   function automatic logic [255:0] byte_mask(logic [31:0] known);
     for (int index = 0; index < 32; index++) begin
@@ -210,6 +246,7 @@ module en_lzc_chk (
     if (!rst_n) begin
       rd_check   <= 1'b0;
       copy_check <= 1'b0;
+      raw_check  <= 1'b0;
     end else begin
       rd_check <= rd_issue;
       if (rd_issue) begin
@@ -219,10 +256,15 @@ module en_lzc_chk (
         };
       end
       copy_check <= copy_grant;
-      if (copy_grant && copy_old) begin
-        copy_expect <= {256'd0, shadow_old[copy_row]};
-        copy_mask   <= {256'd0, byte_mask(shadow_old_known[copy_row])};
-      end else if (copy_grant) begin
+      raw_check  <= raw_grant;
+      if (raw_grant && raw_old) begin
+        raw_expect <= shadow_old[raw_row];
+        raw_mask   <= byte_mask(shadow_old_known[raw_row]);
+      end else if (raw_grant) begin
+        raw_expect <= shadow_data[raw_row];
+        raw_mask   <= byte_mask(shadow_known[raw_row]);
+      end
+      if (copy_grant) begin
         copy_expect <= {shadow_data[11'(copy_row+1)], shadow_data[copy_row]};
         copy_mask <= {
           copy_two ? byte_mask(shadow_known[11'(copy_row+1)]) : 256'd0,
@@ -257,6 +299,11 @@ module en_lzc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_check |-> ((copy_data ^ copy_expect) & copy_mask) == 512'd0)
   else $error("en_lzc: copy history read differs from the bytes written");
+
+  a_raw_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_check |-> ((raw_data ^ raw_expect) & raw_mask) == 256'd0)
+  else $error("en_lzc: raw copy history read differs from the bytes written");
 
   a_no_row_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_take && fill_full && !slot_free))
@@ -359,6 +406,14 @@ bind en_lzc en_lzc_chk u_chk (
     .seq_fifo_data(u_seq_fifo.in_data),
     .piece_fifo_valid(u_enc.u_piece_fifo.in_valid),
     .piece_fifo_ready(u_enc.u_piece_fifo.in_ready),
+    .read_fifo_valid(u_enc.u_read_fifo.in_valid),
+    .read_fifo_ready(u_enc.u_read_fifo.in_ready),
+    .lit_fifo_valid(u_enc.u_lit_fifo.in_valid),
+    .lit_fifo_ready(u_enc.u_lit_fifo.in_ready),
+    .read_count(u_enc.read_count),
+    .lit_fifo_count(u_enc.u_lit_fifo.count),
+    .read_fifo_count(u_enc.u_read_fifo.count),
+    .read_done(u_enc.read_done),
     .info_fifo_valid(u_out.u_info_fifo.in_valid),
     .info_fifo_ready(u_out.u_info_fifo.in_ready),
     .word_fifo_valid(u_out.u_word_fifo.in_valid),
@@ -428,8 +483,11 @@ bind en_lzc en_lzc_chk u_chk (
     .copy_grant(u_hist.lzc_copy_grant),
     .copy_row(u_hist.lzc_copy_row),
     .copy_two(u_hist.lzc_copy_two),
-    .copy_old(u_hist.lzc_copy_old),
     .copy_data(u_hist.lzc_copy_data),
+    .raw_grant(u_hist.lzc_raw_grant),
+    .raw_row(u_hist.lzc_raw_row),
+    .raw_old(u_hist.lzc_raw_old),
+    .raw_data(u_hist.lzc_raw_data),
     .table_rd_en({
       u_table.g_bank[15].u_bank.rd_en,
       u_table.g_bank[14].u_bank.rd_en,

@@ -250,28 +250,10 @@ module en_lzc #(
   wire         lzc_copy_two;
   wire         lzc_copy_grant;
   wire [511:0] lzc_copy_data;
-  wire         lzc_enc_req;
-  wire [ 10:0] lzc_enc_row;
-  wire         lzc_enc_two;
   wire         lzc_raw_req;
   wire [ 10:0] lzc_raw_row;
-
-  // the raw copy and the encoder take turns, so neither starves the other
-  reg          lzc_raw_turn;
-  wire         lzc_pick_raw = lzc_raw_req && (!lzc_enc_req || lzc_raw_turn);
-  wire         lzc_copy_old = lzc_pick_raw && lzc_hold_valid;
-
-  assign lzc_copy_req = lzc_enc_req || lzc_raw_req;
-  assign lzc_copy_row = lzc_pick_raw ? lzc_raw_row : lzc_enc_row;
-  assign lzc_copy_two = !lzc_pick_raw && lzc_enc_two;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lzc_raw_turn <= 1'b0;
-    end else if (lzc_copy_grant && lzc_enc_req && lzc_raw_req) begin
-      lzc_raw_turn <= !lzc_pick_raw;
-    end
-  end
+  wire         lzc_raw_grant;
+  wire [255:0] lzc_raw_data;
 
   en_lzc_hist u_hist (
       .clk            (clk),
@@ -293,9 +275,13 @@ module en_lzc #(
       .lzc_copy_req   (lzc_copy_req),
       .lzc_copy_row   (lzc_copy_row),
       .lzc_copy_two   (lzc_copy_two),
-      .lzc_copy_old   (lzc_copy_old),
       .lzc_copy_grant (lzc_copy_grant),
-      .lzc_copy_data  (lzc_copy_data)
+      .lzc_copy_data  (lzc_copy_data),
+      .lzc_raw_req    (lzc_raw_req),
+      .lzc_raw_row    (lzc_raw_row),
+      .lzc_raw_old    (lzc_hold_valid),
+      .lzc_raw_grant  (lzc_raw_grant),
+      .lzc_raw_data   (lzc_raw_data)
   );
 
   // parse, s6 to s9
@@ -385,10 +371,10 @@ module en_lzc #(
       .lzc_seq_valid (seq_enc_valid),
       .lzc_seq_data  (seq_enc_data),
       .lzc_seq_ready (seq_enc_ready),
-      .lzc_copy_req  (lzc_enc_req),
-      .lzc_copy_row  (lzc_enc_row),
-      .lzc_copy_two  (lzc_enc_two),
-      .lzc_copy_grant(lzc_copy_grant && !lzc_pick_raw),
+      .lzc_copy_req  (lzc_copy_req),
+      .lzc_copy_row  (lzc_copy_row),
+      .lzc_copy_two  (lzc_copy_two),
+      .lzc_copy_grant(lzc_copy_grant),
       .lzc_copy_data (lzc_copy_data),
       .lzc_row_valid (lzc_row_valid),
       .lzc_row_data  (lzc_row_data),
@@ -419,8 +405,8 @@ module en_lzc #(
       .lzc_raw_next   (lzc_raw_next),
       .lzc_raw_req    (lzc_raw_req),
       .lzc_raw_row    (lzc_raw_row),
-      .lzc_raw_grant  (lzc_copy_grant && lzc_pick_raw),
-      .lzc_raw_data   (lzc_copy_data[255:0]),
+      .lzc_raw_grant  (lzc_raw_grant),
+      .lzc_raw_data   (lzc_raw_data),
       .binfo_valid    (binfo_valid),
       .binfo_ready    (binfo_ready),
       .binfo_job      (binfo_job),

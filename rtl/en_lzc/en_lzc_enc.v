@@ -29,7 +29,9 @@ module en_lzc_enc (
   localparam integer CHUNK_BYTES = HEAD_BYTES + LIT_BYTES + END_BYTES;
   localparam integer PIECE_S1_W = HEAD_BYTES * 8 + 4 + 5 + 6 + TAIL_BYTES * 8 + 4 + 1;
   localparam integer PIECE_W = HEAD_BYTES * 8 + 4 + 5 + 6 + END_BYTES * 8 + 5 + 1;
-  localparam integer PF_DEPTH = 4;
+  localparam integer PF_DEPTH = 8;
+  localparam integer PF_W = PIECE_W + 64 + 1;
+  localparam integer READS = 4;
   localparam [1:0] PH_HEAD = 2'd0;
   localparam [1:0] PH_LEXT = 2'd1;
   localparam [1:0] PH_LIT = 2'd2;
@@ -37,7 +39,8 @@ module en_lzc_enc (
   localparam [16:0] LEN_LONG = 17'd15;
   localparam [16:0] MATCH_LONG = 17'd19;
   localparam [16:0] LIT_MAX = 17'd32;
-  localparam [3:0] PF_LIMIT = 4'd4;
+  localparam [4:0] PF_LIMIT = 5'd8;
+  localparam [2:0] READ_LIMIT = 3'd4;
   localparam integer ENTRY_SEQ0 = 2;
   localparam integer ENTRY_SEQ1 = 52;
   localparam integer ENTRY_LAST = 102;
@@ -252,24 +255,23 @@ module en_lzc_enc (
   reg [63:0] enc_inline_data_s1;
   reg [EXTRA_BYTES*8-1:0] enc_extra_s1;
   reg [2:0] enc_extra_count_s1;
-  reg enc_inline_s2;
   reg [63:0] enc_inline_data_s2;
   wire [5:0] enc_lit_count_s1 = enc_piece_s1[HEAD_BYTES*8+4+5+:6];
   wire [3:0] enc_tail_count_s1 = enc_piece_s1[HEAD_BYTES*8+15+TAIL_BYTES*8+:4];
   wire [TAIL_BYTES*8-1:0] enc_tail_s1 = enc_piece_s1[HEAD_BYTES*8+15+:TAIL_BYTES*8];
   reg enc_valid_s2;
+  reg enc_copy_s2;
   reg [PIECE_W-1:0] enc_piece_s2;
-  wire [2:0] piece_count;
-  wire piece_room = ({1'b0, piece_count} + {3'd0, enc_valid_s2}) < PF_LIMIT;
+  wire [3:0] piece_count;
+  reg [2:0] read_count;
+  wire piece_room = ({1'b0, piece_count} + {4'd0, enc_valid_s2}) < PF_LIMIT;
+  wire read_room = (read_count < READ_LIMIT);
   wire enc_copy_s1 = (enc_lit_count_s1 != 6'd0) && !enc_inline_s1;
-  wire enc_move_s1 = enc_valid_s1 && piece_room && (!enc_copy_s1 || lzc_copy_grant);
+  wire enc_move_s1 = enc_valid_s1 && piece_room && (!enc_copy_s1 || read_room);
   wire enc_fire = lzc_seq_valid && (!enc_valid_s1 || enc_move_s1);
   wire [2:0] enc_parts_done = {1'b0, enc_parts} + (enc_dual ? 3'd2 : 3'd1);
   wire enc_entry_done = enc_seq_done && (enc_parts_done == {1'b0, enc_parts_all});
 
-  assign lzc_copy_req  = enc_valid_s1 && piece_room && enc_copy_s1;
-  assign lzc_copy_row  = enc_lit_row_s1;
-  assign lzc_copy_two  = enc_lit_two_s1;
   assign lzc_seq_ready = enc_fire && enc_entry_done;
 
   always @(posedge clk or negedge rst_n) begin
@@ -321,6 +323,63 @@ module en_lzc_enc (
     end
   end
 
+  // literal reads run ahead of the pieces, so a read that waits for a macro holds up no other piece
+  wire read_valid;
+  wire [11:0] read_data;
+  reg read_done;
+  wire lit_valid;
+  wire [511:0] lit_data;
+  wire lit_pop;
+
+  // verilator lint_off PINCONNECTEMPTY
+  en_fifo #(
+      .WIDTH(12),
+      .DEPTH(READS)
+  ) u_read_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (enc_move_s1 && enc_copy_s1),
+      .in_ready (),
+      .in_data  ({enc_lit_two_s1, enc_lit_row_s1}),
+      .out_valid(read_valid),
+      .out_ready(lzc_copy_grant),
+      .out_data (read_data),
+      .count    ()
+  );
+
+  // read_count covers every read from its request to its use, so the data fifo is never full
+  en_fifo #(
+      .WIDTH(512),
+      .DEPTH(READS)
+  ) u_lit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_done),
+      .in_ready (),
+      .in_data  (lzc_copy_data),
+      .out_valid(lit_valid),
+      .out_ready(lit_pop),
+      .out_data (lit_data),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign lzc_copy_req = read_valid;
+  assign lzc_copy_row = read_data[10:0];
+  assign lzc_copy_two = read_data[11];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_done  <= 1'b0;
+      read_count <= 3'd0;
+    end else begin
+      read_done <= lzc_copy_grant;
+      if ((enc_move_s1 && enc_copy_s1) != lit_pop) begin
+        read_count <= lit_pop ? read_count - 3'd1 : read_count + 3'd1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (enc_fire) begin
       enc_piece_s1 <= {
@@ -347,27 +406,27 @@ module en_lzc_enc (
             ({{TAIL_BYTES * 8{1'b0}}, enc_extra_s1} << {enc_tail_count_s1, 3'b000}),
         enc_piece_s1[HEAD_BYTES*8+15-1:0]
       };
-      enc_inline_s2 <= enc_inline_s1;
+      enc_copy_s2 <= enc_copy_s1;
       enc_inline_data_s2 <= enc_inline_data_s1;
     end
   end
 
-  // s2, read data arrives and the piece is queued with it
-  wire                 piece_out_valid;
-  wire                 piece_out_ready;
-  wire [PIECE_W+511:0] piece_out_data;
+  // s2, pieces queue with their inline literals
+  wire            piece_out_valid;
+  wire            piece_out_ready;
+  wire [PF_W-1:0] piece_out_data;
 
-  // a read is issued only with room for its piece
+  // s1 moves only with room for its piece
   // verilator lint_off PINCONNECTEMPTY
   en_fifo #(
-      .WIDTH(PIECE_W + 512),
+      .WIDTH(PF_W),
       .DEPTH(PF_DEPTH)
   ) u_piece_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (enc_valid_s2),
       .in_ready (),
-      .in_data  ({enc_inline_s2 ? {448'd0, enc_inline_data_s2} : lzc_copy_data, enc_piece_s2}),
+      .in_data  ({enc_copy_s2, enc_inline_data_s2, enc_piece_s2}),
       .out_valid(piece_out_valid),
       .out_ready(piece_out_ready),
       .out_data (piece_out_data),
@@ -383,7 +442,8 @@ module en_lzc_enc (
   wire [END_BYTES*8-1:0] enc_tail_s3 = piece_out_data[HEAD_BYTES*8+15+:END_BYTES*8];
   wire [4:0] enc_tail_count_s3 = piece_out_data[HEAD_BYTES*8+15+END_BYTES*8+:5];
   wire enc_end_s3 = piece_out_data[PIECE_W-1];
-  wire [511:0] enc_rows_s3 = piece_out_data[PIECE_W+:512];
+  wire enc_copy_s3 = piece_out_data[PF_W-1];
+  wire [511:0] enc_rows_s3 = enc_copy_s3 ? lit_data : {448'd0, piece_out_data[PIECE_W+:64]};
   wire [511:0] enc_lit_all_s3 = enc_rows_s3 >> {enc_lit_shift_s3, 3'b000};
   reg [LIT_BYTES*8-1:0] enc_lit_s3;
   reg [CHUNK_BYTES*8-1:0] enc_chunk_s3;
@@ -439,10 +499,12 @@ module en_lzc_enc (
   wire pack_drop = ({pack_rows, 5'd0} >= lzc_len) || pack_empty;
   wire pack_word_done = pack_out_valid && pack_out_ready;
 
-  assign piece_out_ready = !enc_valid_s4 || pack_take;
-  assign pack_out_ready  = pack_drop || lzc_row_ready;
-  assign lzc_row_valid   = pack_out_valid && !pack_drop;
-  assign lzc_row_data    = pack_out_data;
+  assign piece_out_ready = (!enc_valid_s4 || pack_take) &&
+      !(piece_out_valid && enc_copy_s3 && !lit_valid);
+  assign lit_pop = piece_out_valid && piece_out_ready && enc_copy_s3;
+  assign pack_out_ready = pack_drop || lzc_row_ready;
+  assign lzc_row_valid = pack_out_valid && !pack_drop;
+  assign lzc_row_data = pack_out_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

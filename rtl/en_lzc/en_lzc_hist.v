@@ -18,9 +18,13 @@ module en_lzc_hist (
     input  wire         lzc_copy_req,
     input  wire [ 10:0] lzc_copy_row,
     input  wire         lzc_copy_two,
-    input  wire         lzc_copy_old,
     output wire         lzc_copy_grant,
-    output wire [511:0] lzc_copy_data
+    output wire [511:0] lzc_copy_data,
+    input  wire         lzc_raw_req,
+    input  wire [ 10:0] lzc_raw_row,
+    input  wire         lzc_raw_old,
+    output wire         lzc_raw_grant,
+    output wire [255:0] lzc_raw_data
 );
 
   localparam integer MACROS = 8;
@@ -128,6 +132,16 @@ module en_lzc_hist (
       hist_pend_row[1],
       hist_pend_data[1]
   );
+  wire [ROW_BITS:0] hist_raw_fwd = hist_lookup(
+      lzc_raw_row,
+      hist_fill_row,
+      hist_fill_data,
+      hist_pend_valid,
+      hist_pend_row[0],
+      hist_pend_data[0],
+      hist_pend_row[1],
+      hist_pend_data[1]
+  );
 
   reg [MACROS-1:0] hist_rd_use;
   reg [MACROS-1:0] hist_wr_use;
@@ -137,10 +151,14 @@ module en_lzc_hist (
   // rows found in the buffer need no macro
   wire hist_rd_need0 = hist_rd_issue && !hist_rd_fwd0[ROW_BITS];
   wire hist_rd_need1 = hist_rd_issue && lzc_rd_two_s5 && !hist_rd_fwd1[ROW_BITS];
-  wire hist_copy_hit0 = hist_copy_fwd0[ROW_BITS] && !lzc_copy_old;
-  wire hist_copy_hit1 = hist_copy_fwd1[ROW_BITS] && !lzc_copy_old;
+  wire hist_copy_hit0 = hist_copy_fwd0[ROW_BITS];
+  wire hist_copy_hit1 = hist_copy_fwd1[ROW_BITS];
   wire hist_copy_need0 = !hist_copy_hit0;
   wire hist_copy_need1 = lzc_copy_two && !hist_copy_hit1;
+
+  // the raw copy of an earlier block reads the macros only, because the buffer holds the new block
+  wire hist_raw_hit = hist_raw_fwd[ROW_BITS] && !lzc_raw_old;
+  wire hist_raw_need = !hist_raw_hit;
 
   always @(*) begin
     hist_rd_use = {MACROS{1'b0}};
@@ -166,14 +184,43 @@ module en_lzc_hist (
   wire [MACROS-1:0] hist_busy = hist_rd_use | hist_wr_use;
 
   // a copy row that the window reads in the same cycle shares that read
-  wire hist_copy_share0 = !lzc_copy_old && ((hist_rd_need0 && (lzc_copy_row == hist_rd_row0)) ||
-      (hist_rd_need1 && (lzc_copy_row == hist_rd_row1)));
-  wire hist_copy_share1 = !lzc_copy_old && ((hist_rd_need0 && (hist_copy_row1 == hist_rd_row0)) ||
-      (hist_rd_need1 && (hist_copy_row1 == hist_rd_row1)));
+  wire hist_copy_share0 = (hist_rd_need0 && (lzc_copy_row == hist_rd_row0)) ||
+      (hist_rd_need1 && (lzc_copy_row == hist_rd_row1));
+  wire hist_copy_share1 = (hist_rd_need0 && (hist_copy_row1 == hist_rd_row0)) ||
+      (hist_rd_need1 && (hist_copy_row1 == hist_rd_row1));
+  wire hist_raw_share = !lzc_raw_old && ((hist_rd_need0 && (lzc_raw_row == hist_rd_row0)) ||
+      (hist_rd_need1 && (lzc_raw_row == hist_rd_row1)));
   wire hist_copy_ok0 = !hist_copy_need0 || hist_copy_share0 || !hist_busy[lzc_copy_row[2:0]];
   wire hist_copy_ok1 = !hist_copy_need1 || hist_copy_share1 || !hist_busy[hist_copy_row1[2:0]];
+  wire hist_copy_go = lzc_copy_req && hist_copy_ok0 && hist_copy_ok1;
+  wire hist_raw_ok = !hist_raw_need || hist_raw_share || !hist_busy[lzc_raw_row[2:0]];
 
-  assign lzc_copy_grant = lzc_copy_req && hist_copy_ok0 && hist_copy_ok1;
+  // the encoder and the raw copy each read in a cycle when their macros differ
+  // a held row is written only once the raw copy passes it, so the raw copy goes first while the
+  // buffer is full
+  reg [MACROS-1:0] hist_copy_use;
+  reg [MACROS-1:0] hist_raw_use;
+
+  always @(*) begin
+    hist_copy_use = {MACROS{1'b0}};
+    if (hist_copy_need0 && !hist_copy_share0) begin
+      hist_copy_use[lzc_copy_row[2:0]] = 1'b1;
+    end
+    if (hist_copy_need1 && !hist_copy_share1) begin
+      hist_copy_use[hist_copy_row1[2:0]] = 1'b1;
+    end
+    hist_raw_use = {MACROS{1'b0}};
+    if (hist_raw_need && !hist_raw_share) begin
+      hist_raw_use[lzc_raw_row[2:0]] = 1'b1;
+    end
+  end
+
+  wire hist_raw_first = lzc_buf_stall;
+  wire hist_overlap = (hist_copy_use & hist_raw_use) != {MACROS{1'b0}};
+
+  assign lzc_copy_grant = hist_copy_go &&
+      !(hist_raw_first && lzc_raw_req && hist_raw_ok && hist_overlap);
+  assign lzc_raw_grant = lzc_raw_req && hist_raw_ok && !(lzc_copy_grant && hist_overlap);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,6 +273,8 @@ module en_lzc_hist (
   reg [2:0] hist_copy_macro1_s1;
   reg [ROW_BITS:0] hist_copy_fwd0_s1;
   reg [ROW_BITS:0] hist_copy_fwd1_s1;
+  reg [2:0] hist_raw_macro_s1;
+  reg [ROW_BITS:0] hist_raw_fwd_s1;
 
   always @(posedge clk) begin
     if (!lzc_stall) begin
@@ -233,6 +282,10 @@ module en_lzc_hist (
       hist_rd_macro1_s6 <= hist_rd_row1[2:0];
       hist_rd_fwd0_s6   <= hist_rd_fwd0;
       hist_rd_fwd1_s6   <= hist_rd_fwd1;
+    end
+    if (lzc_raw_grant) begin
+      hist_raw_macro_s1 <= lzc_raw_row[2:0];
+      hist_raw_fwd_s1   <= {hist_raw_hit, hist_raw_fwd[ROW_BITS-1:0]};
     end
     if (lzc_copy_grant) begin
       hist_copy_macro0_s1 <= lzc_copy_row[2:0];
@@ -252,6 +305,7 @@ module en_lzc_hist (
       wire hist_rd1 = hist_rd_need1 && (hist_rd_row1[2:0] == mac);
       wire hist_copy0 = lzc_copy_grant && hist_copy_need0 && (lzc_copy_row[2:0] == mac);
       wire hist_copy1 = lzc_copy_grant && hist_copy_need1 && (hist_copy_row1[2:0] == mac);
+      wire hist_raw = lzc_raw_grant && hist_raw_need && (lzc_raw_row[2:0] == mac);
       wire hist_w0 = hist_pend_write[0] && (hist_pend_row[0][2:0] == mac);
       wire hist_w1 = hist_pend_write[1] && (hist_pend_row[1][2:0] == mac);
       reg [7:0] hist_addr;
@@ -268,18 +322,20 @@ module en_lzc_hist (
           hist_addr = hist_pend_row[1][10:3];
         end else if (hist_copy0) begin
           hist_addr = lzc_copy_row[10:3];
-        end else begin
+        end else if (hist_copy1) begin
           hist_addr = hist_copy_row1[10:3];
+        end else begin
+          hist_addr = lzc_raw_row[10:3];
         end
       end
       en_ram_sp #(
           .WIDTH(ROW_BITS),
           .DEPTH(256)
       ) u_ram (
-          .clk  (clk),
-          .en   (hist_rd0 || hist_rd1 || hist_w0 || hist_w1 || hist_copy0 || hist_copy1),
-          .we   (!hist_rd0 && !hist_rd1 && (hist_w0 || hist_w1)),
-          .addr (hist_addr),
+          .clk(clk),
+          .en(hist_rd0 || hist_rd1 || hist_w0 || hist_w1 || hist_copy0 || hist_copy1 || hist_raw),
+          .we(!hist_rd0 && !hist_rd1 && (hist_w0 || hist_w1)),
+          .addr(hist_addr),
           .wdata(hist_w0 ? hist_pend_data[0] : hist_pend_data[1]),
           .rdata(hist_macro_rdata)
       );
@@ -318,5 +374,8 @@ module en_lzc_hist (
   assign lzc_copy_data[511:256] =
       hist_copy_fwd1_s1[ROW_BITS] ? hist_copy_fwd1_s1[ROW_BITS-1:0] :
       hist_ram_rdata[hist_copy_macro1_s1];
+
+  assign lzc_raw_data =
+      hist_raw_fwd_s1[ROW_BITS] ? hist_raw_fwd_s1[ROW_BITS-1:0] : hist_ram_rdata[hist_raw_macro_s1];
 
 endmodule

@@ -159,7 +159,10 @@ def case_blocks(name, rnd):
         blocks.append(small_alphabet(rnd, size, b"abcdefgh"))
         blocks.append(key_list(rnd, size))
         blocks.append(records_288(rnd))
+        blocks += two_blocks(rnd)
         return blocks
+    if name == "tail":
+        return [random_bytes(rnd, 60000) + bytes(size - 60000), random_bytes(rnd, 65000) + bytes(536)]
     if name == "mixed":
         makers = [text_log, json_records, columnar, random_bytes, half]
         blocks = []
