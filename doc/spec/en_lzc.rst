@@ -248,15 +248,20 @@ Every macro serves one access per cycle, in this order of priority:
 
 1. the window read of s5,
 2. the pending rows, each written when its macro is free,
-3. a copy read for the encoder, or for the output stage while a raw block is sent.
+3. the copy read of the encoder,
+4. the raw copy read of the output stage, one row, while a raw block is sent.
+
+The encoder and the raw copy are both served in a cycle when they need different macros. While no
+buffer row is free, the raw copy goes ahead of the encoder, because a row held back for a raw block
+is written only after the raw copy has read past it.
 
 A pending row leaves the buffer only in the cycle its macro writes it. Both pending rows can belong
 to the same macro, for example when window reads keep one row blocked while the other slot passes
 through the next seven rows. The macro then takes the row of slot 0 first, and the row of slot 1
 stays pending and is written in a later cycle.
 
-Reads of a row that is filling or pending are served from the buffer and take no macro. A copy read
-of a row that the window read fetches in the same cycle shares that access. When the filling row is
+Reads of a row that is filling or pending are served from the buffer and take no macro. A copy or
+raw copy read of a row that the window read fetches in the same cycle shares that access. When the filling row is
 full and both pending rows are still blocked, no row is free. The window pipeline then stalls for a
 cycle and no window read is issued, so every pending row is written, except that of two rows of one
 macro only the row of slot 0 is written. Such stalls occur when the history reads hit the macros of
@@ -283,11 +288,14 @@ first, so both leave in one cycle and a piece is at most 59 bytes long. The wind
 at most one entry per cycle, so the encoder keeps up with it unless a sequence needs several pieces.
 
 Inline literals come with the entry. Other literals are read from the history as two adjacent rows,
-so any 32 contiguous bytes take one read. A packer joins the pieces into 32-byte words, which are
-written to the output buffer. Literals are copied only after their sequence has ended, because the
-token in front of them holds the match length. A sequence with more than 32 literals or with more
-than eight length bytes therefore takes further cycles when it ends, which the 16 entries of the
-sequence FIFO absorb in the data measured below.
+so any 32 contiguous bytes take one read. The read of a piece is queued when the piece is built, and
+the piece waits in a piece FIFO (8 entries) until its rows arrive in a literal FIFO. Up to four reads
+are outstanding from their request until their piece takes the rows, and both FIFOs are sized for
+that. A read that waits for a free macro therefore holds up only the pieces behind it that need
+the rows, while pieces in between keep the packer busy. A packer joins the pieces into 32-byte
+words, which are written to the output buffer. Literals are copied only after their sequence has
+ended, because the token in front of them holds the match length. A sequence with more than 32
+literals or with more than eight length bytes therefore takes further cycles when it ends.
 
 The encoder counts the bytes of the pieces it has produced. Once that count reaches N, or the final
 sequence would bring it to N or more, the block is known to be raw, and the rest of its sequences
@@ -312,8 +320,8 @@ row. The engine does not take a block earlier, because en_split gives a block to
 ready engine, and a block given to an engine whose raw block en_merge has not reached yet would wait
 while another engine could have taken it. Held rows fill the buffer and stall the window
 pipeline while the raw copy is slower than the new block. The raw copy of an earlier block reads the
-macros only, never the buffer, which holds rows of the new block by then. The raw copy and the
-encoder share the copy read and take turns when both want it.
+macros only, never the buffer, which holds rows of the new block by then. The raw copy has its own
+read of one row per cycle and does not take the encoder's copy read (see History and write buffer).
 
 At most two raw blocks are held: the one being sent and the next block when it also went raw before
 the first one was sent. The engine takes no new block while it holds a raw block that is not being
@@ -326,30 +334,33 @@ Throughput
 With a ready output, a block of N bytes takes at most ceil(N / 8) + 64 cycles from its blk transfer
 to its binfo, plus its write buffer stall cycles. The 64 cycles cover the pipeline and the pieces
 that follow the last window, such as the length bytes of a match that runs to the end of the block.
-The bound holds for every block of the corpus, the 8-letter block, the key-list block and the block
-of records repeating every 288 bytes. The encoder copies literals only after their match ends, so a
-block whose last sequences have a literal run of L bytes can take up to L / 32 further cycles, and a
-run of such sequences followed by a sequence in every window stalls the window pipeline once the
-sequence FIFO is full. Literal runs of more than 8 bytes are read through the copy read, which
-yields to the window read. Data with a sequence in almost every window, most of them with such
-literal runs and far offsets, therefore fills the sequence FIFO. The second block of ``lzc_dr10``
-is such data and runs at 7.25 input bytes per cycle.
+The bound holds for every block of the corpus, the 8-letter block, the key-list block, the block of
+records repeating every 288 bytes and the second block of ``lzc_dr10``, which has a sequence in
+almost every window with literal runs of more than 8 bytes at far offsets.
 
-The unit test ``lzc_rate`` measures every 64 KiB block of the corpus and the three blocks below
-with a ready output. The largest count of each kind is given.
+The bound does not hold yet for a block whose last sequence has a literal run of L bytes, because
+its literals are copied only after its match ends. Such a block takes up to L / 32 further cycles
+(``lzc_tail``, see the table).
 
-================================= ========== =====================================================
-Block                             Cycles     Note
-================================= ========== =====================================================
-logs, JSON, sorted column         8,216
-random column                     8,222      raw
-random bytes                      8,214      raw, no sequence
-2:1 generator                     8,216
-zeros                             8,247      257 match length bytes after the last window
-8 letters, uniformly random       8,215      about one sequence per window
-key list                          8,217      2 write buffer stall cycles
-records repeating every 288 bytes 8,254      288 literals and 256 length bytes at the end
-================================= ========== =====================================================
+The unit tests ``lzc_rate`` and ``lzc_tail`` measure every 64 KiB block of the corpus and the blocks
+below with a ready output. The largest count of each kind is given. The bound is 8,256 cycles plus
+the stall cycles.
+
+=================================== ========== ===================================================
+Block                               Cycles     Note
+=================================== ========== ===================================================
+logs, JSON, sorted column           8,217
+random column                       8,221      raw
+random bytes                        8,214      raw, no sequence
+2:1 generator                       8,217      1 write buffer stall cycle
+zeros                               8,248      257 match length bytes after the last window
+8 letters, uniformly random         8,216      about one sequence per window
+key list                            8,218      2 write buffer stall cycles
+records repeating every 288 bytes   8,255      288 literals and 256 length bytes at the end
+``lzc_dr10`` second block           8,216      follows a raw block that is sent meanwhile
+60,000 random bytes, then zeros     10,122     above the bound
+65,000 random bytes, then zeros     10,278     above the bound
+=================================== ========== ===================================================
 
 Requirements
 ------------
@@ -382,11 +393,13 @@ Requirements
 - REQ-LZC-013: binfo of a block is offered only after the last bdat word of the previous block has
   been taken.
 - REQ-LZC-014: with a ready output, every 64 KiB block of the corpus, a block of uniformly random
-  bytes over 8 letters, a key-list block and a block of records repeating every 288 bytes takes at
-  most ceil(N / 8) + 64 cycles from the blk transfer to binfo, plus its write buffer stall cycles,
-  of which there is at most one per 32 bytes.
+  bytes over 8 letters, a key-list block, a block of records repeating every 288 bytes and the two
+  blocks of ``lzc_dr10`` take at most ceil(N / 8) + 64 cycles from the blk transfer to binfo, plus
+  their write buffer stall cycles, of which there is at most one per 32 bytes.
 - REQ-LZC-015: the next block can start while a raw block is still being sent, and a raw block's
   payload is the block even when later blocks are compressed meanwhile. Four engines on random data
   reach at least 26.04 input bytes per cycle in the PUT throughput run of 16 x 1 MiB objects at
   RS(12,4), 16 KiB unit and 10% ready deassertion.
 - REQ-LZC-016: no table bank reads and writes the same entry in one cycle.
+- REQ-LZC-017: the bound of REQ-LZC-014 also holds for a 64 KiB block that ends in a literal run of
+  60,000 bytes or more followed by a match.

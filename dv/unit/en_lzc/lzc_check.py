@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Check the blocks en_lzc sent against the input, the lz4 library and the reference model."""
 # covers: REQ-LZC-001 REQ-LZC-002 REQ-LZC-003 REQ-LZC-005 REQ-LZC-006 REQ-LZC-008 REQ-LZC-009
-# covers: REQ-LZC-011 REQ-LZC-014
+# covers: REQ-LZC-011 REQ-LZC-014 REQ-LZC-017
 import argparse
 import os
 import struct
