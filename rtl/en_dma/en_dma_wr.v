@@ -205,7 +205,8 @@ module en_dma_wr #(
 
       en_ram_1r1w #(
           .WIDTH(512),
-          .DEPTH(STAGE)
+          .DEPTH(STAGE),
+          .HOLD (0)
       ) u_stage (
           .clk    (clk),
           .rd_en  (ram_rd_en[c]),
