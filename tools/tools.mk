@@ -5,14 +5,12 @@ SIM        ?= tools/sim
 ELAB_CMD    = gatesyn lint --top $(TOP) --rules chip --no-latches --ours syn/macros.v \
               --empty-blackboxes -f $(TOP_F)
 
-# full-size synthesis at the slow corner, macros' libraries last
-ASAP7_LIB   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_LIBS  = $(foreach f,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
-                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
-                SIMPLE_RVT_SS_nldm_211120.lib.gz,--lib $(ASAP7_LIB)/asap7sc7p5t_$(f)) \
-              $(foreach m,fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64, \
-                --lib $(ASAP7_LIB)/$(m).lib)
-SYNTH_CMD   = mkdir -p build/synth && gatesyn --top $(TOP) $(SYNTH_LIBS) --threads $(JOBS) \
-              --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --sdc syn/constraints.sdc \
-              --same-polarity -o build/synth/$(TOP).v -f $(TOP_F) > build/synth/$(TOP).log 2>&1 \
-              && tail -n 40 build/synth/$(TOP).log
+# full-size synthesis at the slow corner, units kept apart so that the cell report splits by unit
+SYNTH_UNITS = en_host en_dma en_tier en_split en_lzc en_merge en_stripe en_rs en_get en_lzd
+SYNTH_KEEP  = $(filter-out $(TOP),$(filter $(SYNTH_UNITS), \
+                $(basename $(notdir $(shell grep -h '\.s\?v$$' $(TOP_F))))))
+SYNTH_OUT   = build/synth/$(TOP)
+SYNTH_CMD   = mkdir -p build/synth && gatesyn tools/synth.tcl $(TOP) $(TOP_F) $(SYNTH_OUT) $(JOBS) \
+              $(SYNTH_KEEP) > $(SYNTH_OUT).log 2>&1 \
+              && awk -v units='$(SYNTH_UNITS)' -f tools/synth_units.awk $(SYNTH_OUT).log \
+              > $(SYNTH_OUT).units && grep -h '^Note: \[FLOW-04[0-6]' $(SYNTH_OUT).log && cat $(SYNTH_OUT).units
