@@ -97,6 +97,73 @@ measured. Over the 35 tests that pass under Verilator, lines are 97.5% covered a
 with every unit above 90% except the lines of the common library (84.1%). The script takes about 16
 minutes, so CI does not run it yet.
 
+Synthesis
+---------
+
+``make synth`` synthesizes en_top for the slow corner of ASAP7 (RVT cells, SS libraries) against
+``syn/constraints.sdc``, which sets the 2,083 ps clock with 50 ps of uncertainty and leaves 60% of
+the cycle to the block at every port. The memory macros enter as library cells. The units below
+are kept as modules of their own so that the cell report splits by unit, and logic is not
+optimized across their ports. ``make synth SYNTH_KEEP=`` builds the same design flat. en_lzd is not
+yet instantiated in en_top and is synthesized alone with ``make synth TOP=en_lzd
+TOP_F=rtl/en_lzd.f``. The clock figures are the synthesis estimate of the layout (wires, clock tree
+and port buffers). No layout has been made, so timing after routing is not known.
+
+========== ========= ======= ========= ====== ==========================================
+Unit       Instances Cells   Registers Macros Target name
+========== ========= ======= ========= ====== ==========================================
+en_host    1         122,853 29,672    0      make synth
+en_dma     1         119,899 32,172    32     make synth
+en_tier    1         42,494  9,489     19     make synth
+en_split   1         23,280  6,341     0      make synth
+en_lzc     4         475,496 99,800    224    make synth
+en_merge   1         8,210   1,590     0      make synth
+en_stripe  1         33,078  7,221     8      make synth
+en_rs      1         69,866  13,110    16     make synth
+en_top     1         91      2         0      make synth
+en_lzd     1         101,783 13,519    8      make synth TOP=en_lzd TOP_F=rtl/en_lzd.f
+========== ========= ======= ========= ====== ==========================================
+
+The en_lzc row counts all four engines, and the en_top row holds the reset synchronizer and the
+glue between units.
+
+================================ ============================================= =====================
+Figure                           Measured                                      Target name
+================================ ============================================= =====================
+en_top with the units kept       895,267 cells, 199,397 registers, 299         make synth
+                                 macros, clock missed by 87 ps
+en_top flat                      967,176 cells, 217,619 registers, 299         make synth SYNTH_KEEP=
+                                 macros, clock met with 54 ps to spare
+en_lzd alone                     clock met with 68 ps to spare                 make synth TOP=en_lzd
+                                                                               TOP_F=rtl/en_lzd.f
+================================ ============================================= =====================
+
+The latest path of the build with the units kept runs in the en_lzc encoder from ``enc_parts`` to
+``enc_bytes``. It selects the literal length of the current part, adds it to the payload size,
+compares the sum with the block length and then adds the part's byte counts, so two 17-bit sums
+and a compare lie in series. en_lzc alone meets the clock on that path by 5 ps only. The flat
+build's latest path runs from the hold copy of an en_lzc position table bank to
+``table_offset_s4``.
+
+RAM read data
+~~~~~~~~~~~~~
+
+A macro's read data is defined only in the cycle after the read, and the macro models return X in
+every other cycle, so a stale read fails the simulation. A RAM wrapper keeps a register copy of the
+read word (``HOLD`` = 1) only where the consumer can stall after the read cycle.
+
+============================== ==== ============================================================
+Instance                       HOLD Consumer of the read data
+============================== ==== ============================================================
+en_dma_rd_buf ``u_ram``        0    output stage, in the cycle after the read
+en_dma_wr ``u_stage``          0    W output FIFO, which has room reserved for every read
+en_tier_pool ``u_store``,      0    registered in the cycle after the read
+``u_return``
+en_tier_adm ``u_policy_lo``,   1    policy register reads, which fail in simulation without the
+``u_policy_hi``                      copy
+en_lzd_hist ``u_ram``          0    registered in the cycle after the read
+============================== ==== ============================================================
+
 What is not run
 ---------------
 
