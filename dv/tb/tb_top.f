@@ -8,11 +8,14 @@ dv/checkers/en_dma_chk.sv
 dv/checkers/en_dma_rd_buf_chk.sv
 dv/checkers/en_dma_tagq_chk.sv
 dv/checkers/en_fifo_chk.sv
+dv/checkers/en_get_ctl_chk.sv
+dv/checkers/en_get_out_chk.sv
 dv/checkers/en_host_chk.sv
 dv/checkers/en_host_cpl_chk.sv
 dv/checkers/en_host_fetch_chk.sv
 dv/checkers/en_onehot_mux_chk.sv
 dv/checkers/en_lzc_chk.sv
+dv/checkers/en_lzd_chk.sv
 dv/checkers/en_merge_chk.sv
 dv/checkers/en_pack_chk.sv
 dv/checkers/en_pipe_chk.sv

@@ -73,6 +73,11 @@ module en_host_formal (
   logic scpl_valid;
   logic scpl_ready;
   logic [3:0] scpl_job;
+  logic gadm_valid;
+  logic [3:0] gadm_job;
+  logic gcpl_valid;
+  logic gcpl_ready;
+  logic [3:0] gcpl_job;
   logic jrel_valid;
   logic [3:0] jrel_job;
   logic jrel_abort;
@@ -91,6 +96,8 @@ module en_host_formal (
   logic [15:0] env_stripe;
   logic [15:0] env_tier_pick;
   logic [15:0] env_stripe_pick;
+  logic [15:0] env_get;
+  logic [15:0] env_get_pick;
 
   always_ff @(posedge clk) begin
     treg_done <= rst_n && treg_valid;
@@ -102,9 +109,11 @@ module en_host_formal (
   always_comb begin
     env_tier_pick   = 16'd0;
     env_stripe_pick = 16'd0;
+    env_get_pick    = 16'd0;
     for (int j = 15; j >= 0; j--) begin
-      if (env_pending[j] && !env_stripe[j]) env_tier_pick = 16'd1 << j;
+      if (env_pending[j] && !env_stripe[j] && !env_get[j]) env_tier_pick = 16'd1 << j;
       if (env_pending[j] && env_stripe[j]) env_stripe_pick = 16'd1 << j;
+      if (env_pending[j] && env_get[j]) env_get_pick = 16'd1 << j;
     end
   end
 
@@ -112,24 +121,34 @@ module en_host_formal (
     if (!rst_n) begin
       env_pending <= 16'd0;
       env_stripe  <= 16'd0;
+      env_get     <= 16'd0;
     end else begin
-      env_pending <= env_pending & ~env_tier_pick & ~env_stripe_pick;
+      env_pending <= env_pending & ~env_tier_pick & ~env_stripe_pick & ~env_get_pick;
       if (adm_valid) begin
         env_pending[adm_job] <= 1'b1;
         env_stripe[adm_job]  <= any_stripe;
+        env_get[adm_job]     <= 1'b0;
+      end
+      if (gadm_valid) begin
+        env_pending[gadm_job] <= 1'b1;
+        env_stripe[gadm_job]  <= 1'b0;
+        env_get[gadm_job]     <= 1'b1;
       end
     end
   end
 
   assign tcpl_valid = env_tier_pick != 16'd0;
   assign scpl_valid = env_stripe_pick != 16'd0;
+  assign gcpl_valid = env_get_pick != 16'd0;
 
   always_comb begin
     tcpl_job = 4'd0;
     scpl_job = 4'd0;
+    gcpl_job = 4'd0;
     for (int j = 0; j < 16; j++) begin
       if (env_tier_pick[j]) tcpl_job = j[3:0];
       if (env_stripe_pick[j]) scpl_job = j[3:0];
+      if (env_get_pick[j]) gcpl_job = j[3:0];
     end
   end
 
@@ -201,6 +220,29 @@ module en_host_formal (
       .tcpl_ready     (tcpl_ready),
       .tcpl_job       (tcpl_job),
       .tcpl_status    (any_status),
+      .gadm_valid     (gadm_valid),
+      .gadm_ready     (1'b1),
+      .gadm_job       (gadm_job),
+      .gadm_queue     (),
+      .gadm_op        (),
+      .gadm_rec       (),
+      .gadm_sgl       (),
+      .gadm_sglcnt    (),
+      .gadm_erase     (),
+      .gadm_aux       (),
+      .gadm_auxlen    (),
+      .gcpl_valid     (gcpl_valid),
+      .gcpl_ready     (gcpl_ready),
+      .gcpl_job       (gcpl_job),
+      .gcpl_status    (any_status),
+      .gcpl_tier      (2'd0),
+      .gcpl_profile   (3'd0),
+      .gcpl_unit      (2'd0),
+      .gcpl_pool      (4'd0),
+      .gcpl_clen      (32'd0),
+      .gcpl_len       (32'd0),
+      .gcpl_result    (64'd0),
+      .gcpl_rel       (1'b0),
       .scpl_valid     (scpl_valid),
       .scpl_ready     (scpl_ready),
       .scpl_job       (scpl_job),
