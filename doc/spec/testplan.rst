@@ -215,6 +215,9 @@ top_get_reload (DR-4)    degraded GETs of an RS(8,3) and an RS(4,2) object, with
                          flight; the profiles reloaded with the Cauchy matrix of x_r = 100 + r
                          and y_j = j and the parity and record rewritten, then the same GETs
                          again
+top_get_profile_busy     CFG and COEF writes to an RS(8,3) profile as soon as JOBS shows a
+                         degraded GET of it, before its record is read: refused, and the GET
+                         and a second one complete OK
 top_get_corrupt          reserved header bits, the raw flag on a compressed block, match offset
                          0 and 65,535, a payload three bytes short, a block CRC, five bytes
                          past the last payload, a record len ten bytes short, and a parity

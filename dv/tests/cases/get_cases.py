@@ -234,6 +234,30 @@ def get_reload():
     return case
 
 
+def get_profile_busy():
+    case = Case("get_profile_busy", "profile writes refused from the fetch of a GET of the profile")
+    case.profile(0, 4, 2)
+    case.profile(1, 8, 3)
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+    data = gen.gen_2to1(300000, 3350)
+    record = case.store(data, 1, 2)
+    case.get(GET_QUEUE, record, len(data), erase=shards_of([2, 5, 7]))
+    case.get(GET_QUEUE, record, len(data), erase=shards_of([2, 5, 7]))
+
+    # the record is not read yet when the writes arrive
+    case.doorbell(GET_QUEUE, 1)
+    case.wait(0x00C, 0x1F, 1)
+    case.refused(0x4100, 4 | (2 << 8))
+    case.refused(0x4140, 0x01020304)
+    case.check(0x4100, 0x71F, 8 | (3 << 8))
+    case.wait_cq(GET_QUEUE)
+    case.wait(0x00C, 0x1F, 0)
+    case.doorbell(GET_QUEUE, 2)
+    return case
+
+
 def object_bytes(case, record):
     """The compressed object held by the data shards of a record."""
     unit = UNIT_BYTES[record.unit]
@@ -677,6 +701,7 @@ CASES = {
     "get_degraded": get_degraded,
     "get_unrecoverable": get_unrecoverable,
     "get_reload": get_reload,
+    "get_profile_busy": get_profile_busy,
     "get_corrupt": get_corrupt,
     "get_dma_err": get_dma_err,
     "get_reset": get_reset,
