@@ -51,7 +51,6 @@ class Mix:
         self.rng = rng
         self.thresholds = {}
         self.tiers = {}
-        self.owner = {}
         self.spare_pool = FIRST_SPARE_POOL
         self.spare_handles = {}
         self.next_policy = 0
@@ -60,8 +59,7 @@ class Mix:
     # configuration
     def profiles(self):
         rng = self.rng
-        codes = [(rng.choice([1, 2, 3, 4, 5, 6, 8, 10, 12, 16]), rng.randint(0, 4))
-                 for _ in range(REPL_PROFILE)]
+        codes = [(rng.randint(1, 16), rng.randint(0, 4)) for _ in range(REPL_PROFILE)]
         codes[rng.randrange(REPL_PROFILE)] = (16, 4)
         codes[rng.randrange(REPL_PROFILE)] = (rng.randint(2, 12), 0)
         self.codes = codes
@@ -72,6 +70,8 @@ class Mix:
         self.codes.append((1, copies))
 
     def pools(self):
+        # each pool is taken from by one queue and one call kind, because the block and the
+        # model may order the allocations of concurrent jobs differently
         for queue in ALLOC_QUEUES:
             self.case.pool(queue, 200)
             self.case.pool(3 + queue, 120, (1 << 20) >> queue)
@@ -99,7 +99,6 @@ class Mix:
                          repl=REPL_PROFILE if small else 0)
         self.thresholds[index] = thresholds
         self.tiers[index] = tiers
-        self.owner[index] = queue
         return index
 
     def spare(self):
@@ -123,8 +122,8 @@ class Mix:
         if draw < 0.55:
             return self.rng.randint(1, 8000)
         if draw < 0.9:
-            return self.rng.randint(8001, 150000)
-        return self.rng.randint(150001, 500000)
+            return self.rng.randint(8001, 100000)
+        return self.rng.randint(100001, 300000)
 
     def data(self, length):
         return mixed(length, self.rng.randrange(1 << 20))
@@ -203,7 +202,12 @@ class Mix:
         data = self.data(length or self.length())
         record = case.record()
         ctime = self.ctime(policy, tier)
-        slot = case.put(queue, data, policy=policy, ctime=ctime, record=record)
+        segments = None
+        if self.rng.random() < 0.4:
+            segments = [(self.rng.randint(0, 100), self.rng.randint(1, max(1, len(data) // 2)))
+                        for _ in range(self.rng.randint(1, 3))]
+        slot = case.put(queue, data, policy=policy, ctime=ctime, record=record,
+                        segments=segments)
         case.originals[record] = data
         if error == "source":
             sgl = case.dev.mem.read_u64(case.dev.queues[queue].sq + SQE_BYTES * slot + 24)
@@ -243,7 +247,7 @@ def settle(case, queues):
     case.wait(0x00C, 0x1F, 0)
 
 
-def random_mix(seed, puts=10, reads=10, migrates=4, errors=4, large=1):
+def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1):
     rng = random.Random(seed)
     case = Case(f"random_{seed}", "random PUT, GET, SCRUB and MIGRATE traffic with AXI errors")
     mix = Mix(case, rng)
@@ -254,14 +258,14 @@ def random_mix(seed, puts=10, reads=10, migrates=4, errors=4, large=1):
         case.queue(queue, weight=rng.randint(1, 4))
     case.start()
     kinds = ["source", "shard", "get", "scrub", "migrate", "migrate_write", "dest", "list"]
-    planned = [rng.choice(kinds) for _ in range(errors)]
+    planned = kinds + [rng.choice(kinds) for _ in range(errors)]
 
     # stored objects for reads and MIGRATEs
     stored = []
     for _ in range(reads):
         queue = rng.choice(ALLOC_QUEUES)
         policy = rng.choice(policies[queue])
-        k, m = mix.codes[mix.tiers[policy][0][1]]
+        _, m = mix.codes[mix.tiers[policy][0][1]]
         stored.append(mix.store(policy=policy, failed=mix.failures(m)))
     moving = []
     for _ in range(migrates):
@@ -269,7 +273,7 @@ def random_mix(seed, puts=10, reads=10, migrates=4, errors=4, large=1):
         policy = rng.choice(policies[queue])
         old = rng.randint(0, 1)
         now = rng.choice([2, 3, 3, old])
-        k, m = mix.codes[mix.tiers[policy][old][1]]
+        _, m = mix.codes[mix.tiers[policy][old][1]]
         record, length = mix.store(policy=policy, tier=old, now_tier=now,
                                    failed=rng.choice([0, 0, m, m + 1]))
         moving.append((queue, record, length))
@@ -363,6 +367,11 @@ def issue(mix, job):
             record = mix.put(queue, job[2], 0, error=job[3])
         else:
             record = mix.put(queue, job[2], job[3], length=job[4])
+
+        # the record write of a PUT can be out before its shard write fails, so that record
+        # is never read back
+        if len(job) == 4 and job[3] == "shard":
+            kind = "lost"
         return kind, queue, record, len(mix.case.originals[record])
     if kind == "get":
         mix.get(queue, job[2], job[3], error=job[4] if len(job) > 4 else None)
@@ -373,9 +382,8 @@ def issue(mix, job):
     return kind, queue, job[2], job[3]
 
 
-# reset with every call kind in flight
-def two_tier(case, put_pool, migrate_pool, profiles=(0, 1)):
-    """A policy index per pool pair: tiers 0 and 1 in put_pool, 2 and 3 in migrate_pool."""
+def two_tier(put_pool, migrate_pool, profiles=(0, 1)):
+    """Tiers 0 and 1 in put_pool at 16 KiB, tiers 2 and 3 in migrate_pool at 4 KiB."""
     return [(put_pool, profiles[0], 2), (put_pool, profiles[0], 2),
             (migrate_pool, profiles[1], 0), (migrate_pool, profiles[1], 0)]
 
@@ -387,13 +395,14 @@ def moved_ctime():
     return CLOCK - 20 * SECOND
 
 
+# reset with every call kind in flight
 def random_reset():
     case = Case("random_reset", "reset with a PUT, GET, SCRUB and MIGRATE in flight")
     case.profile(0, 8, 3)
     case.profile(1, 4, 2)
     case.pool(0, 64)
     case.pool(1, 32)
-    case.policy(0, two_tier(case, 0, 1), thresholds=THRESHOLDS)
+    case.policy(0, two_tier(0, 1), thresholds=THRESHOLDS)
     for queue in range(4):
         case.queue(queue)
     case.start()
@@ -401,9 +410,8 @@ def random_reset():
 
     # long reads beside a short PUT, so the first completion leaves the others running
     degraded = case.store(gen.gen_2to1(400000, 4401), 0, 2)
-    stored = Record.unpack(case.dev.mem.read(degraded, 320))
-    case.poke(stored.handles[1] + 777, bytes([case.dev.mem.read(stored.handles[1] + 777, 1)[0]
-                                              ^ 0x11]))
+    address = record_of(case, degraded).handles[1] + 777
+    case.poke(address, bytes([case.dev.mem.read(address, 1)[0] ^ 0x11]))
     scrubbed = case.store(gen.gen_2to1(400000, 4402), 0, 2)
     moving = case.store(gen.gen_2to1(400000, 4403), 0, 2, ctime=moved_ctime())
     short = mixed(3000, 4404)
@@ -444,11 +452,11 @@ def disable_get(length=1 << 20):
     case.queue(0, size=4)
     case.start()
     seed = 4500
-    for round_ in range(2):
+    for number in range(2):
         case.put(0, gen.gen_2to1(length, seed))
         record = case.store(gen.gen_2to1(length, seed + 1), 0, 2)
         case.get(0, record, length, case.destination(length, [(0, 262144)]),
-                 erase=shards_of([round_, 9]))
+                 erase=shards_of([number, 9]))
         case.scrub(0, case.store(gen.gen_2to1(length, seed + 2), 0, 2), length, 2)
         seed += 3
     case.doorbell(0, 3)
@@ -479,7 +487,7 @@ def msi_calls():
     case.profile(1, 8, 3)
     for pool in range(5):
         case.pool(pool, 40)
-    tiers = {0: two_tier(case, 0, 2), 1: two_tier(case, 1, 3, (1, 0)), 2: two_tier(case, 0, 4)}
+    tiers = {0: two_tier(0, 2), 1: two_tier(1, 3, (1, 0)), 2: two_tier(0, 4)}
     for policy, entries in tiers.items():
         case.policy(policy, entries, thresholds=THRESHOLDS)
     for queue in range(3):
@@ -518,8 +526,8 @@ def msi_calls():
 
 CASES = {
     "random_1": lambda: random_mix(101),
-    "random_2": lambda: random_mix(202, puts=12, reads=8, migrates=5, errors=5),
-    "random_3": lambda: random_mix(303, puts=8, reads=12, migrates=4, errors=5, large=2),
+    "random_2": lambda: random_mix(202, puts=12, reads=8, migrates=5, errors=1),
+    "random_3": lambda: random_mix(303, puts=8, reads=12, migrates=4, errors=2),
     "random_reset": random_reset,
     "disable_get": disable_get,
     "msi_calls": msi_calls,
