@@ -124,9 +124,9 @@ s4    decoder: the four products of 32 lanes
 ===== ====================================================================================
 
 The two roles have their own multiplier arrays (128 en_gf_mul instances each). The decoder adds
-16 multipliers for its row coefficients and 128 in the inverter. A shared array
-with an arbiter at stripe granularity would give each role half of 32 bytes per cycle while both
-are in use, which is the normal case of a MIGRATE, so it cannot meet the rate of either role.
+16 multipliers for its row coefficients and 128 in the inverter. A shared array with an arbiter
+at stripe granularity would give each role half of 32 bytes per cycle while both are in use,
+which is the normal case of a MIGRATE, so it cannot meet the rate of either role.
 
 Each parity row of a bank is a pair of 256 x 256 single-port RAMs (en_ram_sp), one for even and
 one for odd words, so a RAM address holds a 64-byte row. A bank is two such pairs for each of the
@@ -290,18 +290,21 @@ check result buffers.
 The proof in formal/en_rs/ uses LANES = 1 and WORD_W = 2, so units of up to four words, and legal
 column streams and held commands as assumptions. Commands, profiles and register writes are
 otherwise free. It shows REQ-RS-020, REQ-RS-021, REQ-RS-038 and REQ-RS-039 with a shadow count of
-owed reads per bank for both roles, together with the room in both pair buffers. For the
-unbounded run the singular flag of the inverter is cut to a free input, which removes the
-inverter's data from the model and covers every cache outcome. The room in the check result
-buffer (``a_chk_room``) needs an invariant over the check stripes in flight, which the unbounded
-engine does not find in ten minutes, so it is removed from that run and holds in the bounded run
-and in simulation. Each file runs one task on one core.
+owed reads per bank for both roles, together with the room in both pair buffers. In every run the
+singular flag of the inverter is cut to a free input. This removes the inverter's data from the
+model and lets the cache insert or skip any solved pattern, so the runs cover more behaviour than
+the design has. The room in the check result buffer (``a_chk_room``) needs an invariant over the
+check stripes in flight, which the unbounded engine does not find in ten minutes, so it is
+removed from that run and holds in the bounded run and in simulation. A rebuild stripe first owes
+reads at step 28, so the bounded run needs a depth of at least 29 to reach the decoder drain.
+Each file runs one task on one core.
 
 ================ ================= ============================================================
 File             Engine            Result
 ================ ================= ============================================================
 en_rs.sby        abc pdr           ten properties pass, unbounded, in 3 minutes
-en_rs_bmc.sby    smtbmc bitwuzla   all eleven properties pass to depth 24, in 7.5 minutes
-en_rs_cover.sby  smtbmc bitwuzla   both banks owe reads at step 9, one for each role at step 24,
-                                   the decoder borrows bank 0 at step 8, in 5 minutes
+en_rs_bmc.sby    smtbmc bitwuzla   all eleven properties pass to depth 29, in 6.5 minutes
+en_rs_cover.sby  smtbmc bitwuzla   the decoder borrows bank 0 at step 8, both banks owe reads
+                                   at step 9, and one bank for each role at step 28, in 5
+                                   minutes
 ================ ================= ============================================================
