@@ -274,7 +274,8 @@ module en_lzc_hist (
       end
       en_ram_sp #(
           .WIDTH(ROW_BITS),
-          .DEPTH(256)
+          .DEPTH(256),
+          .HOLD (0)
       ) u_ram (
           .clk  (clk),
           .en   (hist_rd0 || hist_rd1 || hist_w0 || hist_w1 || hist_copy0 || hist_copy1),

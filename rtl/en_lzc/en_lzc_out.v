@@ -191,7 +191,8 @@ module en_lzc_out (
       assign out_ram_rdata[mac] = out_macro_rdata;
       en_ram_sp #(
           .WIDTH(256),
-          .DEPTH(256)
+          .DEPTH(256),
+          .HOLD (0)
       ) u_ram (
           .clk  (clk),
           .en   (out_rd || out_wr),

@@ -153,9 +153,11 @@ module en_lzc_table (
       assign table_rd_data_s3[bank] = table_fwd_s3[bank] ? table_fwd_entry_s3[bank] :
           table_bank_data_s3;
 
+      // a stall can leave the looked-up entry in s3 for several cycles, so the bank keeps its copy
       en_ram_1r1w #(
           .WIDTH(ENTRY_W),
-          .DEPTH(256)
+          .DEPTH(256),
+          .HOLD (1)
       ) u_bank (
           .clk    (clk),
           .rd_en  (table_access_s2 && !table_hit_s2),
