@@ -112,14 +112,14 @@ and port buffers). No layout has been made, so timing after routing is not known
 ========== ========= ======= ========= ====== ==========================================
 Unit       Instances Cells   Registers Macros Target name
 ========== ========= ======= ========= ====== ==========================================
-en_host    1         122,853 29,672    0      make synth
-en_dma     1         119,899 32,172    32     make synth
-en_tier    1         42,494  9,489     19     make synth
-en_split   1         23,280  6,341     0      make synth
-en_lzc     4         475,496 99,800    224    make synth
-en_merge   1         8,210   1,590     0      make synth
-en_stripe  1         33,078  7,221     8      make synth
-en_rs      1         69,866  13,110    16     make synth
+en_host    1         122,903 29,672    0      make synth
+en_dma     1         119,832 32,176    32     make synth
+en_tier    1         42,609  9,489     19     make synth
+en_split   1         23,352  6,341     0      make synth
+en_lzc     4         506,700 101,184   224    make synth
+en_merge   1         8,224   1,590     0      make synth
+en_stripe  1         32,924  7,221     8      make synth
+en_rs      1         69,893  13,110    16     make synth
 en_top     1         91      2         0      make synth
 en_lzd     1         101,783 13,519    8      make synth TOP=en_lzd TOP_F=rtl/en_lzd.f
 ========== ========= ======= ========= ====== ==========================================
@@ -130,27 +130,28 @@ glue between units.
 ================================ ============================================= =====================
 Figure                           Measured                                      Target name
 ================================ ============================================= =====================
-en_top with the units kept       895,267 cells, 199,397 registers, 299         make synth
-                                 macros, clock missed by 87 ps
-en_top flat                      967,176 cells, 217,619 registers, 299         make synth SYNTH_KEEP=
-                                 macros, clock met with 54 ps to spare
+en_top with the units kept       926,528 cells, 200,785 registers, 299         make synth
+                                 macros, clock missed by 49 ps
+en_top flat                      924,940 cells, 201,171 registers, 299         make synth SYNTH_KEEP=
+                                 macros, clock met with 91 ps to spare
 en_lzd alone                     clock met with 68 ps to spare                 make synth TOP=en_lzd
                                                                                TOP_F=rtl/en_lzd.f
 ================================ ============================================= =====================
 
-The latest path of the build with the units kept runs in the en_lzc encoder from ``enc_parts`` to
-``enc_bytes``. It selects the literal length of the current part, adds it to the payload size,
-compares the sum with the block length and then adds the part's byte counts, so two 17-bit sums
-and a compare lie in series. en_lzc alone meets the clock on that path by 5 ps only. The flat
-build's latest path runs from the hold copy of an en_lzc position table bank to
-``table_offset_s4``.
+The latest path of the flat build runs in en_tier from ``clk_inc`` to ``clk_carry``. With the units
+kept, the clock is missed on the en_lzc encoder path from ``enc_parts`` to ``enc_bytes``. That path
+selects the literal length of the current part, adds it to the payload size, compares the sum with
+the block length and adds the part's byte counts, so two 17-bit sums and a compare lie in series.
+en_lzc synthesized alone meets the clock with 48 ps to spare, and with 70 ps on this path.
 
 RAM read data
 ~~~~~~~~~~~~~
 
 A macro's read data is defined only in the cycle after the read, and the macro models return X in
-every other cycle, so a stale read fails the simulation. A RAM wrapper keeps a register copy of the
-read word (``HOLD`` = 1) only where the consumer can stall after the read cycle.
+every other cycle, so a stale read carries X into the design. A RAM wrapper keeps a register copy
+of the read word (``HOLD`` = 1) only where the consumer can stall after the read cycle. Note that a
+stale en_lzc position table entry only loses a match candidate and leaves a valid block, so the
+en_lzc tests would not show a missing copy there.
 
 ============================== ==== ============================================================
 Instance                       HOLD Consumer of the read data
@@ -161,6 +162,10 @@ en_tier_pool ``u_store``,      0    registered in the cycle after the read
 ``u_return``
 en_tier_adm ``u_policy_lo``,   1    policy register reads, which fail in simulation without the
 ``u_policy_hi``                      copy
+en_lzc_hist ``u_ram``          0    window reads keep a copy of their own, and literal and raw
+                                    copy reads enter a FIFO in the next cycle
+en_lzc_out ``u_ram``           0    word FIFO, which has room reserved for every read
+en_lzc_table ``u_bank``        1    s3, where a stall can hold the looked-up entry
 en_lzd_hist ``u_ram``          0    registered in the cycle after the read
 ============================== ==== ============================================================
 
