@@ -26,7 +26,8 @@ the case today.
        MIGRATE keeps both roles in progress (REQ-GET-008).
      - Degraded MIGRATE of three or more stripes into another profile at top level; the
        parity-bank proof with a MIGRATE.
-     - en_get not built
+     - runs: top_migrate_degraded, en_rs_decode, en_rs_decode_slow; proofs en_rs (bank ownership by
+       role)
    * - DR-2
      - Two single-block PUTs both carry tag 0. The second finishes first and en_merge emits it as
        the first object.
@@ -54,7 +55,9 @@ the case today.
        shards are checked against the record's CRC32C.
      - en_rs unit test: coefficient write refused while busy. Reload between degraded GETs and a
        corrupt-parity MIGRATE need en_get.
-     - runs: en_rs_encode; the GET part waits for en_get
+     - runs: en_rs_encode, en_rs_decode (reload between two rebuilds), top_get_reload,
+       top_migrate_corrupt, top_profile_busy; top_get_profile_busy is a known issue (a write between
+       a GET's fetch and its intake is accepted)
    * - DR-5
      - The first CQ write of a queue with six jobs in flight fails. The queue stops, and the other
        five jobs never free their slots or buffers.
@@ -71,7 +74,8 @@ the case today.
      - The oldest block drains as it is produced, the other engine's output waits in its history
        (REQ-LZD-004).
      - make perf, degraded GET.
-     - en_lzd not built
+     - runs: lzd_rate, lzd_hold, get_out_clean; make perf (top_perf_get) misses its target, 23.72
+       bytes per cycle (known issues)
    * - DR-7
      - A 1 MiB object at 2:1 ends 128 bytes into a fifth stripe, and a fully padded stripe adds
        176 KiB of writes.
@@ -88,14 +92,15 @@ the case today.
      - The next job's verify pass runs during the current decode, and its first phase A uses the
        free bank.
      - make perf, 16 back-to-back degraded GETs.
-     - en_get not built
+     - runs: get_ctl_perf (overlap checked); make perf (top_perf_get) misses its target (known
+       issues)
    * - DR-9
      - At one sequence per cycle a decompressor gives 10 to 11 bytes per cycle on 2:1 data, and
        two give about 21.
      - high
      - Each en_lzd decodes up to two sequences per cycle (REQ-LZD-001).
      - make perf, per-engine rate, and a unit test with runs of minimum-length sequences.
-     - en_lzd not built
+     - runs: lzd_pairs (1.33 sequences per cycle), lzd_rate (15.21 bytes per cycle per engine)
    * - DR-10
      - A table entry of block 0 is hit in block 4, whose bytes at that position differ, and the
        match decodes wrong.
@@ -103,14 +108,14 @@ the case today.
      - A 4,096-bit valid vector per compressor, cleared in one cycle at block start.
      - en_lzc unit test: consecutive blocks on one engine repeating strings of the first at other
        positions, decoded by the lz4 library and compared with the model.
-     - runs: lzc_dr10
+     - runs: lzc_dr10, lzc_rate
    * - DR-11
      - A long match at offset 288 makes every read of a row period touch the macro of the pending
        write, and the engine stalls one window in five.
      - medium
      - A history write buffer of three rows with forwarding.
      - en_lzc unit test: records repeating every 288 bytes, cycles per block measured.
-     - runs: lzc_dr11 (no stall, 8,253 cycles per 64 KiB block)
+     - runs: lzc_dr11 (no stall, 8,255 cycles per 64 KiB block), lzc_rate
    * - DR-12
      - A block of 64 keyed records followed by the list of their keys makes every window match a
        different record. All three write buffer rows fill, and the next row has no place.
@@ -127,7 +132,7 @@ the case today.
      - MIGRATE checks clen with its last-stripe rounding against k' buffers of the new pool before
        allocating, and completes TOO_LARGE otherwise (REQ-GET-022).
      - Top-level MIGRATE into a pool too small; in the test plan.
-     - en_get not built
+     - runs: tier_mig_too_large, top_migrate_too_large
    * - DR-14
      - A MIGRATE's record write succeeds before a shard write fails. The record then names the
        returned buffers, and the object is lost.
@@ -135,22 +140,22 @@ the case today.
      - The new record goes to the aux address, only after every shard write is OKAY and every
        rebuilt CRC matches. The named record is never written (REQ-GET-023).
      - Top-level MIGRATE with a shard write SLVERR; in the test plan.
-     - en_get not built
+     - runs: en_stripe_migrate, en_stripe_migrate_slow, top_migrate_shard_error
    * - DR-15
      - Four unrecoverable MIGRATEs into RS(12,4) each keep 16 new buffers, and the pool hangs.
      - high
      - The verify pass runs before allocation, and every unsuccessful end after allocation returns
        the new buffers (REQ-GET-021, REQ-GET-024).
      - Top-level MIGRATE with m + 1 failing shards, then PUTs to the new pool; in the test plan.
-     - en_get not built
+     - runs: tier_migrate, tier_mig_arb, top_migrate_unrecover
    * - DR-16
      - Incompressible RS(12,4) data sends data and parity through one 32-byte path, which limits
        input to 24 bytes per cycle. Raw blocks held in history limit four engines to 25.6.
      - high
-     - Parity has its own CRC and its own write client beside the data path. The raw-block limit
-       remains.
+     - Parity has its own CRC and its own write client beside the data path. A raw block no longer
+       holds its compressor while en_merge copies it out (CR-2).
      - An incompressible RS(12,4) throughput run; in the test plan.
-     - parity path built; raw-block limit open (known issues); no RS(12,4) run yet
+     - runs: make perf (top_perf_raw, 26.79 input bytes per cycle on incompressible RS(12,4)), lzc_rawnext
    * - DR-17
      - Three RS(16,4) PUTs hold 60 of a pool's 64 buffers, refill stops, and the fourth PUT waits on
        a ring read. One compressor is always idle.
@@ -172,3 +177,88 @@ the case today.
        arrives. The last stripe's parity can grow by up to m * U compared with the plan.
      - en_stripe unit test of the layout for objects ending inside unit 0 and inside later units.
      - runs: en_stripe_layout, top_stripe_edges
+
+Review of the PUT path RTL
+--------------------------
+
+A reading of the PUT path RTL, its known issues and a clean CI run found the faults below. Each was
+fixed at its cause with a test that fails on the old design, except where the status says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 26 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - CR-1
+     - en_lzc encodes one sequence per cycle, so random bytes over an 8-letter alphabet run at 6.8
+       input bytes per cycle.
+     - medium
+     - The encoder takes both sequences of a window in one cycle, and literal reads are queued ahead
+       of the encoder so they never wait on the window read.
+     - lzc_rate: cycles per block of every corpus part, the 2:1 generator, the 8-letter, key-list,
+       offset-288 and DR-10 blocks, bound 8,256 plus stated stall cycles.
+     - runs: lzc_rate; lzc_tail (a block ending in a long literal run) is a known issue
+   * - CR-2
+     - A raw block holds its compressor until en_merge has copied it, so incompressible data runs
+       at about 25.6 input bytes per cycle, below the 26.04 of a 100 Gb/s link.
+     - high
+     - The next block starts while the raw copy drains, and its history writes wait until the raw
+       copy has read past them. The raw copy has its own history read.
+     - make perf (top_perf_raw: 16 x 1 MiB of random data, RS(12,4), 16 KiB unit, at least 26.04),
+       lzc_rawnext.
+     - runs: top_perf_raw (26.79), lzc_rawnext
+   * - CR-3
+     - PUT reaches about 11 read bursts in flight, because each source stream holds 32 beats of
+       credit, and throughput falls to about 15 bytes per cycle at a 400-cycle latency.
+     - high
+     - A 64-slot read buffer in macros, one slot per burst tag, with a per-client cap, so issue
+       waits on free slots. Beats drain to each client by its credits.
+     - en_dma_slots; top_disable_inflight counts 64 reads in flight at the disable; top_latency_400
+       and top_latency_1000.
+     - runs: en_dma_slots, top_disable_inflight, top_latency_400 (29.94); top_latency_1000 (27.94)
+       is a known issue
+   * - CR-4
+     - top_disable_inflight used 16 KiB objects because a fixed drain bound of 20,000 cycles fired
+       on larger objects.
+     - medium
+     - The bound is a function of the jobs in flight, their lengths and the memory latency
+       (REQ-HOST-019), checked in that form by the host checker.
+     - top_disable_inflight with 1 MiB objects at a 400-cycle latency.
+     - runs: top_disable_inflight
+   * - CR-5
+     - Under Verilator two top-level tests stopped at the first edge: en_tier's return store was
+       written during reset from state that the reset had not yet cleared.
+     - medium
+     - en_tier's RAM enables are gated by the reset level.
+     - make coverage on top_no_buffer and top_perf, which failed on the old design.
+     - runs: make coverage on those two tests
+   * - CR-6
+     - The position table reads and writes one entry in a cycle and relies on the register file
+       returning the old word, which the platform's library does not state.
+     - high
+     - The register-file models return unknown data on such a read. The table writes an insert one
+       cycle after its lookup, with a forward to a later lookup of the same entry.
+     - The en_lzc tests under the new models (lzc_corpus and lzc_short failed on the old table).
+     - runs: lzc_*
+   * - CR-7
+     - The known-issue list said an admission could stall while every return set waits for a full
+       store, against REQ-TIER-038.
+     - medium
+     - The entry predated the take-over of waiting sets. REQ-TIER-038 holds, and the entry is gone.
+     - tier_setstall: with all 16 sets waiting for a full pool, an admission to another pool
+       completes NO_BUFFER at once. It reads signals added with the take-over, so it was not run
+       on the design before it.
+     - runs: tier_setstall
+   * - CR-8
+     - en_fifo's three-entry output buffer drew a synthesis warning for an index past its end, and
+       en_dma's read and write paths repeated one one-hot select.
+     - low
+     - The buffer uses explicit case selects, and a shared en_onehot_mux serves both paths.
+     - make elab (the old en_fifo gave the warning), common_onehot_mux.
+     - runs: make elab, common_onehot_mux

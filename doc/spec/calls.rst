@@ -91,9 +91,10 @@ bypass, and the output is restored to block order, checked against the header CR
 The GET entry names the record (``record``), the destination list (``sgl``, ``sglcnt``) and the
 erase mask. Mask bits at or above k + m are ignored. The record is checked before any shard read: a
 version other than 1, k outside 1 to 16, m above 4, a unit code of 3, len or clen of 0, or a profile
-whose current k and m differ from the record's completes INVALID with no other memory access. The
-destination list is read in full, and exactly len bytes are written through it in list order, at any
-byte alignment. A list that holds fewer than len bytes completes DMA_ERROR.
+whose current k and m differ from the record's completes INVALID with no other memory access. Once
+the verify pass has left at most m erasures, the destination list is read in full, and exactly len
+bytes are written through it in list order, at any byte alignment. An UNRECOVERABLE GET does not
+read the list. A list that holds fewer than len bytes completes DMA_ERROR.
 
 The compressed object is parsed as headers and payloads. A header with non-zero bits 30:17, a raw
 block whose stored length differs from its block length, a compressed block whose stored length is 0

@@ -261,14 +261,15 @@ def get(dev, command):
 
     if shards is None:
         return unknown(tiers.ST_DMA_ERROR, outcome.note)
-    if list_error:
-        return unknown(tiers.ST_DMA_ERROR, "list fetch")
-    if total < record.length:
-        return unknown(tiers.ST_DMA_ERROR, "short list")
+    # the destination list is read only once the verify pass allows a rebuild
     if popcount(erased) > record.m:
         outcome.status = tiers.ST_UNRECOVERABLE
         outcome.note = f"{popcount(erased)} erasures"
         return outcome
+    if list_error:
+        return unknown(tiers.ST_DMA_ERROR, "list fetch")
+    if total < record.length:
+        return unknown(tiers.ST_DMA_ERROR, "short list")
 
     coef = dev.profiles[record.profile].matrix()
     data, rebuilt = rebuild(record, coef, erased, shards)
