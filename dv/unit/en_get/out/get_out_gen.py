@@ -75,6 +75,11 @@ def corrupt(rng, obj, fault):
         return bytes(obj[:len(obj) - rng.randrange(1, min(20, len(obj)))])
     if fault == "extra":
         return bytes(obj) + rng.randbytes(rng.randrange(1, 40))
+    if fault == "tail":
+        return bytes(obj) + rng.randbytes(rng.randrange(1, 8))
+    if fault == "hcut":
+        last = sum(HEADER_BYTES + len(b["payload"]) for b in blocks[:-1])
+        return bytes(obj[:last + rng.randrange(1, HEADER_BYTES)]) if last else bytes(obj)
     if fault == "block":
         return bytes(obj) + pack_header(1, True, crc32c(b"\x00")) + b"\x00"
     return bytes(obj)
@@ -116,9 +121,10 @@ def main():
         "clean": [1, 31, 32, 33, 100, 4096, 65535, 65536, 65537, 131072, 200003, 300000],
         "small": [1, 2, 7, 8, 9, 31, 32, 33, 63, 64, 65, 100, 500, 1000, 3000],
         "faults": [100, 20000, 65536, 70000, 140000, 200000],
+        "tails": [70000, 140000, 200000],
         "rate": [1 << 20] * 4,
     }[mix]
-    count = {"clean": 14, "small": 40, "faults": 30, "rate": 4}[mix]
+    count = {"clean": 14, "small": 40, "faults": 30, "tails": 8, "rate": 4}[mix]
     for number in range(count):
         length = rng.choice(sizes) if mix != "rate" else sizes[number]
         kind = "2to1" if mix == "rate" else rng.choice(("2to1", "random", "mixed"))
@@ -136,6 +142,9 @@ def main():
                 list_err = True
             elif fault:
                 obj = corrupt(rng, obj, fault)
+        if mix == "tails":
+            fault = ("tail", "hcut")[number % 2]
+            obj = corrupt(rng, obj, fault)
         job = number % 16
         entries = make_list(rng, length, list_mode, DST_BASE + number * 0x100_0000)
         out, reason = decode_object(obj, length)
