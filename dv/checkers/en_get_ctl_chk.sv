@@ -242,12 +242,13 @@ module en_get_ctl_chk (
   else $error("en_get_ctl: completion status %0d", gcpl_status);
 
   // profile busy around the record check
+  logic [7:0] busy_past;
+  always_ff @(posedge clk) busy_past <= gprof_busy;
+
   a_busy_before_check :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_check && rec_profile < 8'd8 |-> gprof_busy[rec_profile[2:0]] &&
-      $past(
-      gprof_busy[rec_profile[2:0]]
-  ))
+      busy_past[rec_profile[2:0]])
   else $error("en_get_ctl: profile %0d compared before it was busy for two cycles", rec_profile);
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
