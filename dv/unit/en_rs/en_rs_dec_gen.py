@@ -84,6 +84,7 @@ class Stream:
             self.regs += profile_writes(p, self.ks[p], self.ms[p], self.matrices[p])
         self.cache = Cache()
         self.rewrites = []
+        self.sweeps = []
         self.cmds = []
         self.dat = []
         self.par = []
@@ -118,9 +119,9 @@ class Stream:
             return unit
         return 2 * self.rng.randrange(1, unit // 2)
 
-    def command(self, check, p, erase, surv, expect, barrier):
+    def command(self, check, p, erase, surv, expect, barrier, hold=0):
         self.cmds.append((check, p, erase, surv, barrier, expect, len(self.dat), len(self.par),
-                          len(self.chk)))
+                          len(self.chk), hold))
 
     def columns(self, shards, words):
         for n, shard in enumerate(shards):
@@ -133,7 +134,7 @@ class Stream:
                 value |= words << 271
                 self.dat.append(value)
 
-    def rebuild(self, p, erased, kind, barrier=False):
+    def rebuild(self, p, erased, kind, barrier=False, hold=0, unchecked=False):
         k, m = self.ks[p], self.ms[p]
         words = self.length(kind)
         data = self.units(k, words, kind)
@@ -143,12 +144,12 @@ class Stream:
         erase_mask = sum(1 << j for j in lost)
         surv_mask = sum(1 << s for s in surv)
         expect = self.cache.lookup((p, erase_mask, surv_mask))
-        self.command(0, p, erase_mask, surv_mask, expect, barrier)
+        self.command(0, p, erase_mask, surv_mask, NONE if hold else expect, barrier, hold)
         self.columns([(s, data[s] if s < k else parity[s - k]) for s in surv], words)
         for row, j in enumerate(lost):
             for w in range(words):
                 value = word_hex(data[j][w]) | (row << 256) | (int(w == words - 1) << 258)
-                self.par.append(value)
+                self.par.append(value | (int(unchecked) << 259))
         self.counts["e"].add(len(lost))
         self.counts["kinds"].add(kind)
         if all(s >= k for s in surv):
@@ -188,6 +189,34 @@ class Stream:
         lost = self.rng.sample(range(k), lost_data)
         lost += [k + r for r in self.rng.sample(range(m), lost_parity)]
         return lost
+
+
+def sweep(st, offsets):
+    """A coefficient write at every offset around the miss of a rebuild, then the pattern again."""
+    p = 7
+    k, m = st.ks[p], st.ms[p]
+    lost = [2, 9]
+    rows = list(range(len(lost)))
+    base = 0x4000 + 0x100 * p
+    for offset in offsets:
+        # the word of row 0 that holds c(0, 2), redrawn until the erased block stays invertible
+        address = base + 0x40 + 4 * (lost[0] // 4)
+        old = st.matrices[p].copy()
+        while True:
+            new = old.copy()
+            new[0, 0:4] = [st.rng.randrange(256) for _ in range(4)]
+            block = GF(new[np.ix_(rows, lost)])
+            if new[0, lost[0]] != old[0, lost[0]] and np.linalg.det(block) != 0:
+                break
+        word = sum(int(new[0, b]) << (8 * b) for b in range(4))
+        again = sum(int(old[0, b]) << (8 * b) for b in range(4))
+        st.sweeps.append((offset & 0xFF) | (address << 8) | (again << 24) | (address << 56) |
+                          (word << 72))
+        st.cache.flush(p)
+        st.rebuild(p, lost, "short", hold=1, unchecked=True)
+        st.matrices[p] = new
+        st.cache.flush(p)
+        st.rebuild(p, lost, "short", hold=2)
 
 
 def encoder_stream(stream, count):
@@ -233,11 +262,7 @@ def encoder_stream(stream, count):
     return inputs, expect
 
 
-def main():
-    build = sys.argv[1]
-    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
-    stripes = int(sys.argv[3]) if len(sys.argv) > 3 else 40
-    st = Stream(seed)
+def stream(st, stripes):
     rng = st.rng
 
     # cache: four misses, a hit, the oldest replaced, then the replaced pattern misses again
@@ -293,6 +318,20 @@ def main():
 
     assert st.counts["e"] == {1, 2, 3, 4} and st.counts["kinds"] == {"full", "short"}
     assert st.counts["all_parity"] >= 2 and st.counts["bad"] and st.counts["clean"]
+    return reset_at
+
+
+def main():
+    build = sys.argv[1]
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    stripes = int(sys.argv[3]) if len(sys.argv) > 3 else 40
+    st = Stream(seed)
+    reset_at = 0
+
+    if len(sys.argv) > 4 and sys.argv[4] == "sweep":
+        sweep(st, range(-4, 24))
+    else:
+        reset_at = stream(st, stripes)
 
     enc_in, enc_exp = encoder_stream(st, stripes)
 
@@ -306,18 +345,19 @@ def main():
     dump("rsd_regs.hex", [(a << 32) | d for a, d in st.regs], 12)
     dump("rsd_rewrite.hex", [(a << 32) | d for a, d in st.rewrites], 12)
     cmds = []
-    for check, p, erase, surv, barrier, expect, dat, par, chk in st.cmds:
+    for check, p, erase, surv, barrier, expect, dat, par, chk, hold in st.cmds:
         value = check | (p << 1) | (erase << 4) | (surv << 20) | (int(barrier) << 40)
-        value |= (expect << 41) | (dat << 43) | (par << 75) | (chk << 107)
+        value |= (expect << 41) | (dat << 43) | (par << 75) | (chk << 107) | (hold << 139)
         cmds.append(value)
-    dump("rsd_cmd.hex", cmds, 35)
+    dump("rsd_cmd.hex", cmds, 36)
     dump("rsd_dat.hex", st.dat, 71)
     dump("rsd_par.hex", st.par, 65)
+    dump("rsd_sweep.hex", st.sweeps or [0], 26)
     dump("rsd_chk.hex", st.chk, 1)
     dump("rsd_enc_in.hex", enc_in, 72)
     dump("rsd_enc_exp.hex", enc_exp, 65)
     counts = [len(st.regs), len(st.rewrites), len(cmds), len(st.dat), len(st.par), len(st.chk),
-              len(enc_in), len(enc_exp), reset_at]
+              len(enc_in), len(enc_exp), reset_at, len(st.sweeps)]
     dump("rsd_count.hex", counts, 8)
 
 

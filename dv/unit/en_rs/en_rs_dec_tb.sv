@@ -11,6 +11,8 @@ module en_rs_dec_tb;
   localparam int REWRITE_WORDS = 17;
   localparam int HIT_SETUP = 2;
   localparam int MISS_SETUP = 19;
+  localparam int MAX_SWEEP = 64;
+  localparam int SWEEP_LEAD = 8;
 
   logic         clk = 1'b0;
   logic         rst_n;
@@ -40,7 +42,7 @@ module en_rs_dec_tb;
 
   logic         dec_cmd_valid;
   logic         dec_cmd_ready;
-  logic [139:0] dec_cmd_bus;
+  logic [143:0] dec_cmd_bus;
   logic         dec_dat_valid;
   logic         dec_dat_ready;
   logic [280:0] dec_dat_bus;
@@ -109,15 +111,16 @@ module en_rs_dec_tb;
       .dec_chk_bad    (dec_chk_bad)
   );
 
-  logic  [ 47:0] reg_mem    [MAX_REGS];
-  logic  [ 47:0] rewrite_mem[MAX_REGS];
-  logic  [139:0] cmd_mem    [ MAX_CMD];
-  logic  [280:0] dat_mem    [ MAX_DAT];
-  logic  [258:0] par_mem    [ MAX_PAR];
-  logic  [  3:0] chk_mem    [ MAX_CHK];
-  logic  [285:0] enc_in_mem [ MAX_ENC];
-  logic  [258:0] enc_exp_mem[ MAX_ENC];
-  logic  [ 31:0] count_mem  [       9];
+  logic  [ 47:0] reg_mem    [ MAX_REGS];
+  logic  [ 47:0] rewrite_mem[ MAX_REGS];
+  logic  [143:0] cmd_mem    [  MAX_CMD];
+  logic  [280:0] dat_mem    [  MAX_DAT];
+  logic  [259:0] par_mem    [  MAX_PAR];
+  logic  [103:0] sweep_mem  [MAX_SWEEP];
+  logic  [  3:0] chk_mem    [  MAX_CHK];
+  logic  [285:0] enc_in_mem [  MAX_ENC];
+  logic  [258:0] enc_exp_mem[  MAX_ENC];
+  logic  [ 31:0] count_mem  [       10];
   int            n_regs;
   int            n_cmd;
   int            n_dat;
@@ -126,6 +129,7 @@ module en_rs_dec_tb;
   int            n_enc_in;
   int            n_enc_exp;
   int            reset_at;
+  int            n_sweep;
   int            errors = 0;
   int            cycles = 0;
   int            in_rate;
@@ -190,10 +194,14 @@ module en_rs_dec_tb;
   int   barrier_count;
   logic barrier_req;
   logic barrier_done;
+  logic sweep_req;
+  logic sweep_go;
+  logic sweep_busy;
 
   assign dec_cmd_bus = cmd_mem[cmd_index];
 
   wire cmd_barrier = dec_cmd_bus[40];
+  wire [1:0] cmd_hold = dec_cmd_bus[140:139];
   wire cmd_clear = dat_index == int'(dec_cmd_bus[74:43]) &&
       par_index == int'(dec_cmd_bus[106:75]) && chk_index == int'(dec_cmd_bus[138:107]);
 
@@ -202,11 +210,21 @@ module en_rs_dec_tb;
       dec_cmd_valid <= 1'b0;
       cmd_index     <= 0;
       barrier_req   <= 1'b0;
+      sweep_req     <= 1'b0;
     end else if (dec_cmd_valid && dec_cmd_ready) begin
       cmd_index     <= cmd_index + 1;
       dec_cmd_valid <= 1'b0;
     end else if (!dec_cmd_valid && cmd_index < n_cmd) begin
-      if (!cmd_barrier) begin
+      if (cmd_hold == 2'd1) begin
+        if (sweep_go) begin
+          sweep_req     <= 1'b0;
+          dec_cmd_valid <= 1'b1;
+        end else if (cmd_clear && !sweep_busy) begin
+          sweep_req <= 1'b1;
+        end
+      end else if (cmd_hold == 2'd2) begin
+        dec_cmd_valid <= cmd_clear && !sweep_busy && !sweep_req;
+      end else if (!cmd_barrier) begin
         dec_cmd_valid <= $urandom % 100 < in_rate;
       end else if (barrier_done) begin
         barrier_req   <= 1'b0;
@@ -247,7 +265,8 @@ module en_rs_dec_tb;
         if (par_index >= n_par) begin
           $error("rebuilt word %0d beyond the expected %0d", par_index, n_par);
           errors++;
-        end else if ({dec_par_last, dec_par_row, dec_par_data} !== par_mem[par_index]) begin
+        end else if (!par_mem[par_index][259] &&
+                     {dec_par_last, dec_par_row, dec_par_data} !== par_mem[par_index][258:0]) begin
           $error("rebuilt word %0d: got row %0d last %0d %h, expected row %0d last %0d %h",
                  par_index, dec_par_row, dec_par_last, dec_par_data, par_mem[par_index][257:256],
                  par_mem[par_index][258], par_mem[par_index][255:0]);
@@ -436,6 +455,72 @@ module en_rs_dec_tb;
     end
   end
 
+  // swept coefficient write
+  // the word is first rewritten with its own value to empty the cache, so the rebuild misses
+  int sweep_index = 0;
+  int sweep_cmd_cycle;
+  int sweep_write_cycle;
+  int sweep_coincide = 0;
+  int sweep_first;
+  int sweep_last;
+
+  always @(posedge clk) begin
+    if (rst_n && feed) begin
+      if (dec_cmd_valid && dec_cmd_ready && cmd_hold == 2'd1) sweep_cmd_cycle = cycles;
+      if (creg_valid && creg_write && sweep_busy) sweep_write_cycle = cycles;
+      if (dut.u_dec.u_cache.ins_valid && dut.u_dec.u_cache.flush_valid &&
+          dut.u_dec.u_cache.ins_profile == dut.u_dec.u_cache.flush_profile) begin
+        sweep_coincide++;
+      end
+    end
+  end
+
+  initial begin
+    logic [31:0] rdata;
+    logic        err;
+    int          offset;
+    sweep_go   = 1'b0;
+    sweep_busy = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (sweep_req && !sweep_busy) begin
+        sweep_busy = 1'b1;
+        offset = int'($signed(sweep_mem[sweep_index][7:0]));
+        creg(1'b1, sweep_mem[sweep_index][23:8], sweep_mem[sweep_index][55:24], rdata, err);
+        if (err) begin
+          $error("sweep %0d: flush write refused", sweep_index);
+          errors++;
+        end
+        fork
+          begin
+            repeat (SWEEP_LEAD) @(negedge clk);
+            sweep_go = 1'b1;
+            @(negedge clk);
+            sweep_go = 1'b0;
+          end
+          begin
+            repeat (SWEEP_LEAD + offset) @(negedge clk);
+            creg(1'b1, sweep_mem[sweep_index][71:56], sweep_mem[sweep_index][103:72], rdata, err);
+            if (err) begin
+              $error("sweep %0d: coefficient write refused", sweep_index);
+              errors++;
+            end
+          end
+        join
+        @(negedge clk);
+        if (sweep_write_cycle - sweep_cmd_cycle != offset) begin
+          $error("sweep %0d: write %0d cycles from the command, intended %0d", sweep_index,
+                 sweep_write_cycle - sweep_cmd_cycle, offset);
+          errors++;
+        end
+        if (sweep_index == 0) sweep_first = offset;
+        sweep_last = offset;
+        sweep_index++;
+        sweep_busy = 1'b0;
+      end
+    end
+  end
+
   initial begin
     if (!$value$plusargs("build=%s", build)) $fatal(1, "missing +build=");
     do_reset = $test$plusargs("reset");
@@ -450,12 +535,14 @@ module en_rs_dec_tb;
     n_enc_in  = count_mem[6];
     n_enc_exp = count_mem[7];
     reset_at  = count_mem[8];
+    n_sweep   = count_mem[9];
     $readmemh({build, "/rsd_regs.hex"}, reg_mem);
     $readmemh({build, "/rsd_rewrite.hex"}, rewrite_mem);
     $readmemh({build, "/rsd_cmd.hex"}, cmd_mem);
     $readmemh({build, "/rsd_dat.hex"}, dat_mem);
     $readmemh({build, "/rsd_par.hex"}, par_mem);
     $readmemh({build, "/rsd_chk.hex"}, chk_mem);
+    $readmemh({build, "/rsd_sweep.hex"}, sweep_mem);
     $readmemh({build, "/rsd_enc_in.hex"}, enc_in_mem);
     $readmemh({build, "/rsd_enc_exp.hex"}, enc_exp_mem);
 
@@ -511,21 +598,31 @@ module en_rs_dec_tb;
              dat_index, n_dat, cmd_index, n_cmd);
       errors++;
     end
-    if (!enc_overlap || !dec_overlap) begin
-      $error("fill beside drain not seen: encoder %0d decoder %0d", enc_overlap, dec_overlap);
-      errors++;
-    end
-    for (int c = 0; c < 4; c++) begin
-      $display("enc_busy %0d dec_busy %0d: %0d encoder and %0d decoder stripes started", c / 2,
-               c % 2, starts[c][0], starts[c][1]);
-      if (starts[c][0] == 0 || starts[c][1] == 0) begin
-        $error("no traffic of both roles with enc_busy %0d dec_busy %0d", c / 2, c % 2);
+    if (n_sweep > 0) begin
+      $display("sweep: %0d writes from %0d to %0d cycles after the command, %0d inserts flushed",
+               sweep_index, sweep_first, sweep_last, sweep_coincide);
+      if (sweep_index != n_sweep || sweep_coincide == 0) begin
+        $error("sweep incomplete: %0d of %0d writes, %0d inserts flushed in their own cycle",
+               sweep_index, n_sweep, sweep_coincide);
         errors++;
       end
-    end
-    if (enc_borrows == 0 || dec_borrows == 0) begin
-      $error("borrowing not seen: encoder %0d decoder %0d", enc_borrows, dec_borrows);
-      errors++;
+    end else begin
+      if (!enc_overlap || !dec_overlap) begin
+        $error("fill beside drain not seen: encoder %0d decoder %0d", enc_overlap, dec_overlap);
+        errors++;
+      end
+      for (int c = 0; c < 4; c++) begin
+        $display("enc_busy %0d dec_busy %0d: %0d encoder and %0d decoder stripes started", c / 2,
+                 c % 2, starts[c][0], starts[c][1]);
+        if (starts[c][0] == 0 || starts[c][1] == 0) begin
+          $error("no traffic of both roles with enc_busy %0d dec_busy %0d", c / 2, c % 2);
+          errors++;
+        end
+      end
+      if (enc_borrows == 0 || dec_borrows == 0) begin
+        $error("borrowing not seen: encoder %0d decoder %0d", enc_borrows, dec_borrows);
+        errors++;
+      end
     end
     $display("setup: %0d hits, longest hit or check %0d cycles; %0d misses, longest %0d cycles",
              hits, hit_cycles, misses, miss_cycles);
