@@ -268,6 +268,8 @@ en_lzc    position table    16 banks of 256 x 48 bits, 1R1W
 en_lzc    output buffer     64 KiB, 8 x fakeram7_256x256
 en_rs     parity banks      2 x 4 x 16 KiB, 16 x fakeram7_256x256 in pairs
 en_lzd    history           64 KiB, 8 x fakeram7_256x256, row-interleaved
+en_get    payload buffers   2 x 32 KiB, one per decompressor, 4 x fakeram7_256x256 each
+en_dma    read buffer       64 slots of 16 beats (64 KiB), 8 x fakeram7_256x256
 en_tier   pool store        16 x 64 x 64 bits
 en_tier   return store      320 x 64 bits
 ========= ================= =========================================================

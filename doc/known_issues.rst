@@ -8,43 +8,66 @@ entries. A release has none of the first three kinds and no known data corruptio
 Features not built
 ------------------
 
-- The read path is not built: en_get (GET, MIGRATE and SCRUB), the rebuild and check roles of en_rs
-  with the Gauss-Jordan inverter, and the two en_lzd decompressors. en_host completes GET, MIGRATE
-  and SCRUB commands INVALID, and the decoder-busy input of en_rs is held low in en_top. Their
-  requirements are shown as not built in the matrix: REQ-GET-*, REQ-LZD-*. The design-review cases
-  DR-1, DR-6, DR-8, DR-9, DR-13, DR-14 and DR-15 and the reload part of DR-4 wait for them. The
-  degraded GET throughput target (at least 24 output bytes per cycle) has not been measured.
-- The layout (``make pnr``), the equivalence check of the netlists and the gate-level run of one
-  top-level test have not been run. ``make synth`` has been run (see the README).
+Every call of the interface document is built. The layout (``make pnr``), the equivalence check of
+the netlists and the gate-level run of one top-level test have not been run. ``make synth`` has
+been run (see the verification document).
 
 Failing tests
 -------------
 
-- Under Verilator (``make coverage``), top_perf (seed 40) and top_no_buffer (seed 25) stop at the
-  first clock edge while reset is asserted: the checker of the en_tier return store's RAM reports a
-  write address of 382 outside its depth of 320. Both pass in the simulator. Either the RAM's write
-  enable in en_tier is driven from state that reset does not clear, or the RAM checker needs to be
-  disabled during reset. Because of this, ``make coverage`` exits non-zero and its figures come from
-  the other 35 tests.
+These tests run in ``make test`` and are marked ``known=`` in their lists, so they do not fail it.
+
+- top_perf_get: degraded GET throughput is 23.72 output bytes per cycle over the run, below the
+  24 of REQ-GET-006 (see Missed targets).
+- top_get_profile_busy: en_host counts a GET as a job from its SQ fetch, but its profile is known
+  only once en_get has read the record. A coefficient write in the roughly 130 cycles between the
+  fetch and the request reaching en_get is accepted instead of refused (REQ-IF-060). The GET then
+  sees the new profile and completes INVALID (other k or m) or DATA_CORRUPT through the rebuilt
+  shard CRCs, so no wrong data is returned.
+- top_latency_1000: PUT throughput at a memory latency of 1,000 cycles is 27.94 input bytes per
+  cycle. The customer's figure of 28 is set at the testbench latency of 120 cycles, where
+  top_perf gives 30.99. At 1,000 cycles each compressor appears to wait one memory latency at the
+  start of every block, because en_split issues a block's reads only once a compressor is free.
+- lzc_tail: a 64 KiB block whose random bytes end in a long literal run followed by a match takes
+  up to L/32 cycles more than the 8,256-cycle bound (10,122 cycles for 60,000 random bytes and
+  zeros, REQ-LZC-017). The token ahead of the literals holds the match length, so the literals
+  are copied only once the match ends.
 
 Missed targets
 --------------
 
-None of the measured targets is missed. The degraded GET target is not measured (above).
+- Degraded GET throughput (REQ-GET-006): 23.72 output bytes per cycle against 24 (top_perf_get).
+  After the first completion the run gives 24.30. The first GET costs about 17,000 cycles more,
+  for its verify pass and its first phase A, which the rule that the verify pass ends before any
+  destination write makes serial. In steady state both decompressors are busy 97.5% of the time
+  at 12.2 output bytes per busy cycle, below their unit rate of 15.2, because an engine whose
+  block finished while the other engine's block was the oldest must wait for its own block to
+  drain before it starts the next one (REQ-LZD-004).
 
 Weaknesses
 ----------
 
-- en_lzc encodes at most one sequence per cycle. Data with about one sequence per window fills the
-  sequence FIFO and stalls the window pipeline. A 64 KiB block of random bytes over an alphabet of
-  eight letters runs at 6.8 bytes per cycle instead of 8. The output is unchanged.
-- A raw block holds its compressor until en_merge has copied it out of the history, so four engines
-  on incompressible data reach at most about 25.6 input bytes per cycle (the second limit of
-  DR-16). Parity has its own write path, which removes the first limit. No incompressible RS(12,4)
-  throughput run exists yet.
-- en_tier can stall an admission while every free handle set is waiting to return to a pool whose
-  store stays full. This takes many failed jobs on pools that then go idle, and clears once one of
-  those pools is allocated from.
+- Clock: the full-size synthesis meets 2,083 ps only when the design is built flat (69 ps to
+  spare). With the units kept apart (``make synth``) it is missed by 84 ps on en_lzd's parser cone
+  (``pr_pos`` to the literal run FIFO), on en_lzc's encoder path from ``enc_parts`` to
+  ``enc_bytes`` (two 17-bit sums and a compare in series, 49 ps in an earlier run) and by 21 ps on
+  the reset release into the fourth en_lzc. Both units meet the clock when synthesized alone.
+  Their cones have not been cut into more stages.
+- en_rs: a singular matrix is kept out of the inverse cache but not reported, so its rebuilt data
+  is wrong and only en_get's CRC check of rebuilt shards catches it. The inverter is fully
+  unrolled (128 multipliers) although it solves at most one matrix per stripe.
+- en_lzc's position table keeps the hold copy of its read data because a stall can hold an entry
+  in s3. No test would show a missing copy there, because a stale entry only loses a match
+  candidate and still gives a valid block.
+
+- en_lzc: most kinds of block take one cycle more than before the literal read queue was added.
+  All stay within the bound (records every 288 bytes take 8,255 cycles).
+- en_lzd: the parser takes a second sequence in one cycle only when that sequence cannot fail a
+  check, and a pass whose two copies need two rows of one macro takes two cycles. Both cost rate
+  only.
+- en_dma: the rule that keeps a slow client from blocking the others relies on the per-client cap
+  RD_CAP of 16 against the 64 read slots. The caps must be checked again when clients are added.
+  A beat now reaches its client 8 cycles after its R beat instead of 5.
 - en_dma serves a failed job's remaining reads with zero beats only after the client's ID has
   nothing outstanding, and issues no new read burst while it does. This slows the error path only.
   ``job_start`` clears a job's counts, so a job number must not be reused while bursts of its
@@ -52,21 +75,38 @@ Weaknesses
   this holds today.
 - en_host fetches one SQ entry per read command, at most one every 7 cycles, and writes one CQ entry
   every 5 cycles. A CQ entry already being written when a ring error arrives is still written.
+- The drain bound of the en_host checker counts a job's len only for jobs admitted through ``adm``.
+  A GET, SCRUB or MIGRATE adds only its latency term.
 - en_stripe serves one object at a time, and each object costs the last stripe's parity drain and
-  about 40 cycles, so a stream of tiny objects runs at about one object per 52 cycles.
+  about 40 cycles, so a stream of tiny objects runs at about one object per 52 cycles. A MIGRATE's
+  ``mdone`` also waits for every open write of earlier PUTs.
+- The open-command counters of en_stripe's write clients are 8 bits. Staying below 255 open
+  commands is asserted in the checker, not proved.
 - A failed PUT can leave a complete-looking record at its record address, because the record is
   written once the shard commands are accepted. The interface document makes such a record
   undefined, and software must read a record only after an OK completion.
-- PUT traffic reaches only about 11 read bursts in flight, because each compressor's source stream
-  holds 32 beats of credit. The 120-cycle memory of the performance run is covered, but at a latency
-  of 400 cycles PUT throughput falls to about 15 input bytes per cycle, and the read side of the
-  64-burst limit is reached by no test (top_deep reaches 64 writes). REQ-CALL-031 asks for a queue
-  disabled with 64 reads in flight, and top_disable_inflight runs it with the reads that PUT traffic
-  reaches.
-- The drain bound of the en_host checker (20,000 cycles from DRAIN or disable until the queue has no
-  job) assumes that the units answer at once, as in the unit test and the proof. At top level, large
-  objects at a long memory latency take longer and fire it, so top_disable_inflight uses 16 KiB
-  objects.
+- A MIGRATE whose policy is no longer valid but whose tier is unchanged completes UNCHANGED,
+  because the tier is compared before the admission checks.
+- en_get holds two jobs, so a third record fetch waits for the completion of the older job, and
+  phase B leaves a gap of about 150 to 200 cycles on ``gstr`` between objects.
+- en_get_out relies on ``gstr`` carrying exactly clen bytes. Its destination-list client has 8
+  credits, which keeps the full write rate at a 120-cycle latency only for list entries of 128
+  bytes or more.
+- The register-file macro models now return unknown data on a read of the word written in the same
+  cycle. en_lzc's position table no longer does that. For en_tier_pool and en_dma_wr a checker saw
+  no such read in their unit tests and seven top-level tests, which shows the runs, not a proof.
+- The en_lzd tests cannot hold a 65,535-byte literal run, which does not fit a payload of at most
+  65,535 bytes (they use 65,278 literals and a cut-off 65,535-byte length), and never use the
+  offsets 65,520 to 65,523 and 65,525 to 65,531.
+- In the constrained-random tests about one completion in six is INVALID, because they read back
+  records that were never written (failed PUTs, refused MIGRATEs). top_random_reset relies on a
+  JOBS wait, not on a check, to have every call kind in flight at the reset. The random tests and
+  the MIGRATE tests never set the erase mask of a MIGRATE.
+- The constrained-random tests and the larger GET tests take 2 to 6 minutes each on a loaded
+  machine, above the aim of two minutes per test.
+- The top-level tests do not check the CQ fields that the interface document leaves undefined
+  (clen and result of a GET with DMA_ERROR, len of INVALID, the placement of a failed MIGRATE), and
+  the MIGRATE tests lose shards only through CRC failures.
 - The proofs are bounded except the en_rs bank proof and the en_dma order proof, and they run at
-  small sizes in reduced configurations (see the verification document). ``make formal`` is not run
-  by CI, because the en_tier proof takes about 30 minutes and the en_host proof about 4.
+  small sizes in reduced configurations (see the verification document). ``make formal`` and
+  ``make coverage`` are not run by CI because they take about 40 and 30 minutes.

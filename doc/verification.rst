@@ -23,32 +23,51 @@ is run and reported, and does not fail the run.
 ======================== ======== ================================================================
 Level                    Tests    Contents
 ======================== ======== ================================================================
-common library           12       RAM wrappers (flop and macro builds), FIFO, CRC32C against the
+common library           13       RAM wrappers (flop and macro builds), FIFO, CRC32C against the
                                   crc32c package, all GF(2^8) products against galois, arbiters,
-                                  packer, realigner, register slice
-en_host                  11       register map, doorbells, WRR, CQ order and phase, full rings and
-                                  job table, drain, MSI and coalescing, ring errors, INVALID
-en_dma                   8        random clients against an AXI4 memory with reordering, errors,
-                                  interleaving, deep and slow memories, throughput
-en_tier                  14       tier rule, admission checks, pools, refill, aborts, clock
+                                  one-hot select, packer, realigner, register slice
+en_host                  12       register map, doorbells, WRR, CQ order and phase, full rings and
+                                  job table, drain, MSI and coalescing, ring errors, INVALID,
+                                  read-path routing
+en_dma                   10       random clients against an AXI4 memory with reordering, errors,
+                                  interleaving, deep and slow memories, throughput, 64 read slots,
+                                  a client that holds its credit
+en_tier                  18       tier rule, admission checks, pools, refill, aborts, clock,
+                                  MIGRATE admission, TOO_LARGE on clen, arbitration with PUT
 en_split, en_merge       11       block cutting against a model, merge order with blocks finishing
                                   out of order (DR-2), backpressure
-en_lzc                   12       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
-                                  backpressure, write buffer collisions; every block compared with
-                                  the model and decoded by the lz4 library
-en_stripe, en_rs         6        layout, parity against galois, CRCs and record for RS(4,2) to
-                                  RS(16,4) and k = 1, DR-7 edges, coefficient writes while busy
-top level                37       PUT cases of ``doc/spec/testplan.rst``, including errors, resets
-                                  and the throughput run
+en_lzc                   15       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
+                                  backpressure, write buffer collisions, cycles per block of every
+                                  kind of data, raw blocks beside the next block; every block
+                                  compared with the model and decoded by the lz4 library
+en_lzd                   15       blocks from the lz4 library over the corpus and the 2:1
+                                  generator, every offset 1 to 64 at every lane, length edges,
+                                  every malformed case followed by a good block, random
+                                  corruption, backpressure, held output, resets, rate
+en_stripe, en_rs         11       layout, parity against galois, CRCs and record for RS(4,2) to
+                                  RS(16,4) and k = 1, DR-7 edges, coefficient writes while busy,
+                                  rebuild of 1 to 4 erasures and check against galois, inverse
+                                  cache and profile reload, bank borrowing by role, MIGRATE objects
+en_get                   10       control part against a memory model (record, verify, phases,
+                                  scrub, overlap of jobs), output part with stand-in engines
+                                  (parsing, order, faults, destination alignment, rate)
+top level                62       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
+                                  MIGRATE with errors, resets and the throughput runs, and
+                                  constrained-random traffic over all four calls
 ======================== ======== ================================================================
+
+Three tests fail and are marked known at the top level, and one in en_lzc. The known-issues
+document lists them.
 
 Proofs
 ------
 
 ``make formal`` runs every proof under ``formal/``. Each proof property is an immediate assertion
 in a formal wrapper and is also written as a concurrent assertion in the unit's bound checker, so it
-runs in every simulation too. CI does not run ``make formal`` yet, because the en_tier proof takes
-about 30 minutes.
+runs in every simulation too. CI does not run ``make formal``, because the en_tier proof takes
+about 30 minutes. In the en_rs proofs the inverter's singular flag is a free input, which
+over-approximates the design, so the inverter itself is checked only in simulation, and the room of
+the check-result buffer is proved only to the bounded depth.
 
 =========== ============================================================ ========== ===========
 Proof       Property                                                     Engine     Depth
@@ -61,9 +80,12 @@ en_dma      each AXI ID returns its bursts to their owners in order,     smtbmc 
             and no tag is lost                                           (k-ind.)   (induction
                                                                                     depth 4)
 en_rs       a parity bank is never written while it still owes parity    abc pdr    unbounded
-            reads                                                        and smtbmc (bmc 24)
+            reads, for the encoder and the decoder role, and no role     and smtbmc (bmc 29)
+            takes the other's bank while the other has a job in
+            progress
 en_host     a queue with DRAIN set has no job in flight 28 cycles later  smtbmc     64
-            (8 queues, 2 job slots, responses after one cycle)
+            (8 queues, 2 job slots, PUT and read-path requests answered
+            after one cycle)
 en_common   FIFO, arbiter, packer and realigner invariants               smtbmc     24
 =========== ============================================================ ========== ===========
 
@@ -81,10 +103,14 @@ kill. A survivor needs a new test or a proof of equivalence, and at most two may
 with a reason in ``dv/mutants/waivers.txt``. ``dv/mutants/units.txt`` names the units whose rows
 run in CI, which today is every built unit.
 
-In the last run of all 30 rows, 26 were killed, two were proved equivalent by eqy
-(``scripts/mutants.py prove``, recorded in ``dv/mutants/equivalent.txt``) and two are waived.
-Row M22 left the table when a fix rewrote its line, and M31 was drawn to replace it. M13 first
-survived and was killed by a new test of back-to-back register reads.
+The table holds 38 rows: 26 of the first draw of 30, the shares of en_lzd (M32 to M35) and en_get
+(M38 to M41) drawn when their tests first passed, and replacements for rows whose lines are gone
+(M31 for M22, M36 for M30, M37 for M12 and M42 for M06). In the last run of every row
+(``make mutants``), 34 were killed, two were proved equivalent by eqy (``scripts/mutants.py
+prove``, recorded in ``dv/mutants/equivalent.txt``; M27 was proved again on the current en_lzc
+encoder, 1,600 partitions) and two are waived. M13 first survived and was killed by a new test of
+back-to-back register reads. M41 survived until get_out_tails added objects cut inside a block
+header, and M37 until en_rs_decode_flush swept a coefficient write across a cache insert.
 
 Coverage
 --------
@@ -104,45 +130,44 @@ Synthesis
 ``syn/constraints.sdc``, which sets the 2,083 ps clock with 50 ps of uncertainty and leaves 60% of
 the cycle to the block at every port. The memory macros enter as library cells. The units below
 are kept as modules of their own so that the cell report splits by unit, and logic is not
-optimized across their ports. ``make synth SYNTH_KEEP=`` builds the same design flat. en_lzd is not
-yet instantiated in en_top and is synthesized alone with ``make synth TOP=en_lzd
-TOP_F=rtl/en_lzd.f``. The clock figures are the synthesis estimate of the layout (wires, clock tree
-and port buffers). No layout has been made, so timing after routing is not known.
+optimized across their ports. ``make synth SYNTH_KEEP=`` builds the same design flat. The clock
+figures are the synthesis estimate of the layout (wires, clock tree and port buffers). No layout
+has been made, so timing after routing is not known.
 
-========== ========= ======= ========= ====== ==========================================
-Unit       Instances Cells   Registers Macros Target name
-========== ========= ======= ========= ====== ==========================================
-en_host    1         122,903 29,672    0      make synth
-en_dma     1         119,832 32,176    32     make synth
-en_tier    1         42,609  9,489     19     make synth
-en_split   1         23,352  6,341     0      make synth
-en_lzc     4         506,700 101,184   224    make synth
-en_merge   1         8,224   1,590     0      make synth
-en_stripe  1         32,924  7,221     8      make synth
-en_rs      1         69,893  13,110    16     make synth
-en_top     1         91      2         0      make synth
-en_lzd     1         101,783 13,519    8      make synth TOP=en_lzd TOP_F=rtl/en_lzd.f
-========== ========= ======= ========= ====== ==========================================
+========== ========= ========= ========= ====== ============
+Unit       Instances Cells     Registers Macros Target name
+========== ========= ========= ========= ====== ============
+en_host    1         129,418   31,508    0      make synth
+en_dma     1         169,304   46,834    48     make synth
+en_tier    1         42,331    9,528     19     make synth
+en_split   1         23,180    6,341     0      make synth
+en_lzc     4         541,556   107,008   224    make synth
+en_merge   1         8,156     1,590     0      make synth
+en_stripe  1         32,920    7,259     8      make synth
+en_rs      1         135,244   21,806    16     make synth
+en_get     1         123,918   27,968    24     make synth
+en_lzd     2         204,686   27,038    16     make synth
+en_top     1         98        2         0      make synth
+========== ========= ========= ========= ====== ============
 
-The en_lzc row counts all four engines, and the en_top row holds the reset synchronizer and the
-glue between units.
+The en_lzc and en_lzd rows count all their engines, and the en_top row holds the reset
+synchronizer and the glue between units.
 
 ================================ ============================================= =====================
 Figure                           Measured                                      Target name
 ================================ ============================================= =====================
-en_top with the units kept       926,528 cells, 200,785 registers, 299         make synth
-                                 macros, clock missed by 49 ps
-en_top flat                      924,940 cells, 201,171 registers, 299         make synth SYNTH_KEEP=
-                                 macros, clock met with 91 ps to spare
-en_lzd alone                     clock met with 68 ps to spare                 make synth TOP=en_lzd
-                                                                               TOP_F=rtl/en_lzd.f
+en_top flat                      1,403,243 cells, 287,198 registers, 355       make synth SYNTH_KEEP=
+                                 macros, clock met with 69 ps to spare
+en_top with the units kept       1,410,811 cells, 286,882 registers, 355       make synth
+                                 macros, clock missed by 84 ps
 ================================ ============================================= =====================
 
-The latest path of the flat build runs in en_tier from ``clk_inc`` to ``clk_carry``. With the units
-kept, the clock is missed on the en_lzc encoder path from ``enc_parts`` to ``enc_bytes``. That path
-selects the literal length of the current part, adds it to the payload size, compares the sum with
-the block length and adds the part's byte counts, so two 17-bit sums and a compare lie in series.
-en_lzc synthesized alone meets the clock with 48 ps to spare, and with 70 ps on this path.
+The latest path of the flat build runs in en_lzd's parser from ``pr_pos[8]`` to ``pr_pos[5]``.
+With the units kept, the clock is missed on the same parser cone (``pr_pos[8]`` to the literal run
+FIFO), on the en_lzc encoder path from ``enc_parts`` to ``enc_bytes`` (49 ps in an earlier run of
+the same en_lzc), whose cone holds two 17-bit sums and a compare in series, and by 21 ps on the
+reset release from the synchronizer into the fourth en_lzc. Both units meet the clock when
+synthesized alone (en_lzd by 68 ps, en_lzc by 62 ps). These paths are listed in the known issues.
 
 RAM read data
 ~~~~~~~~~~~~~
@@ -167,6 +192,9 @@ en_lzc_hist ``u_ram``          0    window reads keep a copy of their own, and l
 en_lzc_out ``u_ram``           0    word FIFO, which has room reserved for every read
 en_lzc_table ``u_bank``        1    s3, where a stall can hold the looked-up entry
 en_lzd_hist ``u_ram``          0    registered in the cycle after the read
+en_get_out_buf                 0    stored in the row register the cycle after the read
+en_rs parity banks             1    the odd word of a pair can arrive cycles after the even
+                                    word's read, and every en_rs test fails without the copy
 ============================== ==== ============================================================
 
 What is not run

@@ -63,8 +63,8 @@ Pools
 Interrupts and drain
 ~~~~~~~~~~~~~~~~~~~~
 
-- REQ-CALL-030: a queue with DRAIN set completes all of its jobs in flight within a bound of cycles
-  once the memory answers, and then reports DRAINED.
+- REQ-CALL-030: a queue with DRAIN set completes all of its jobs in flight within the bound of
+  REQ-HOST-019 once the memory answers, and then reports DRAINED.
 - REQ-CALL-031: a queue disabled while its jobs have 64 reads in flight fetches nothing more, and
   those jobs complete normally.
 

@@ -280,6 +280,8 @@ en_rs_encode, _encode_long   encoder role, 40 and 80 stripes
 en_rs_decode                 both roles, 90% input and 85% output rate
 en_rs_decode_slow            both roles, 60% input and 40% output rate
 en_rs_decode_reset           reset in mid-stripe of both roles, then the whole stream
+en_rs_decode_flush           a coefficient write swept from 4 cycles before to 23 after
+                             a missing rebuild's command, then the pattern rebuilt again
 ============================ =========================================================
 
 The bound checker dv/checkers/en_rs_chk.sv holds the handshake assertions of all six streams, the

@@ -130,8 +130,8 @@ top_profile_busy                  profile_busy       CFG and COEF writes refused
                                                      the profile runs, taken after it completes
 top_msi                           msi                MSI by a count of 3 on one queue and by time on
                                                      another
-top_disable_inflight              disable_inflight   a queue disabled with its jobs reading at a
-                                                     latency of 400 cycles
+top_disable_inflight              disable_inflight   a queue disabled with 64 reads of its 1 MiB
+                                                     PUTs in flight at a latency of 400 cycles
 top_deep                          deep               three 1 MiB objects at a latency of 2,000
                                                      cycles with no ready deassertion, 60 bursts
                                                      outstanding at least once
@@ -153,13 +153,16 @@ after the oldest CQ entry it covers landed in memory. Each queue must send exact
 number of MSI writes, which is the number of completions divided by the count, rounded up, because
 every time window of the case is long enough to cover all of the remaining completions.
 
-top_disable_inflight rings three PUTs of 16 KiB at a latency of 400 cycles, waits until the
-three are in flight and the memory holds six read bursts, and clears CTRL.ENABLE. DRAINED must then
-read clear with three jobs in flight, and the doorbell for three more entries follows. Once DRAINED
-is set, SQ_HEAD and CQ_TAIL must read 3 and no job may be in flight. The queue is enabled again and
-the remaining entries complete. The objects are kept small because the en_host checker asserts
-that a disabled queue has no job left 20,000 cycles later, and three 32 KiB PUTs at this latency
-already take longer.
+top_disable_inflight rings PUTs of 1 MiB at a latency of 400 cycles, waits until the memory holds
+64 read bursts in flight, and clears CTRL.ENABLE. DRAINED must then read clear with the jobs in
+flight, and the doorbell for more entries follows. Once DRAINED is set, SQ_HEAD and CQ_TAIL must
+read the number of jobs fetched before the disable and no job may be in flight. The queue is
+enabled again and the remaining entries complete. The en_host checker asserts that the drain ends
+within the bound of REQ-HOST-019, computed from the jobs in flight, their lengths and the latency.
+
+top_latency_400 and top_latency_1000 run the case of top_perf at latencies of 400 and 1,000 cycles
+and report its throughput against 28 input bytes per cycle. The customer's figure applies to the
+testbench latency of 120 cycles, so these runs only show how throughput falls with latency.
 
 top_perf prints the input bytes (the sum of the len fields of the CQ entries) divided by the cycles
 from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle.
