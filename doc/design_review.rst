@@ -228,7 +228,7 @@ otherwise.
        on larger objects.
      - medium
      - The bound is a function of the jobs in flight, their lengths and the memory latency
-       (REQ-HOST-019), checked in that form by the host checker.
+       (REQ-HOST-020), checked in that form by the host checker.
      - top_disable_inflight with 1 MiB objects at a 400-cycle latency.
      - runs: top_disable_inflight
    * - CR-5

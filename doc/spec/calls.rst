@@ -64,7 +64,7 @@ Interrupts and drain
 ~~~~~~~~~~~~~~~~~~~~
 
 - REQ-CALL-030: a queue with DRAIN set completes all of its jobs in flight within the bound of
-  REQ-HOST-019 once the memory answers, and then reports DRAINED.
+  REQ-HOST-020 once the memory answers, and then reports DRAINED.
 - REQ-CALL-031: a queue disabled while its jobs have 64 reads in flight fetches nothing more, and
   those jobs complete normally.
 

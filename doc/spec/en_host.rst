@@ -340,7 +340,7 @@ len fields in bytes and L the memory latency in cycles, the largest of reads and
 any jitter. Jobs pass en_split, en_merge and en_stripe in admission order, so every job that can
 delay the queue's jobs is among the J. This is the bound of REQ-CALL-030.
 
-- REQ-HOST-019: a queue with DRAIN set or ENABLE clear has no job in flight
+- REQ-HOST-020: a queue with DRAIN set or ENABLE clear has no job in flight
   D = 8,192 + 8 * J * L + W / 4 cycles later, with J, W and L taken when the drain starts.
 
 The eight latencies per job cover the SQ fetch, free-ring refill, list fetch and first source read

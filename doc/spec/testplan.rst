@@ -158,7 +158,7 @@ top_disable_inflight rings PUTs of 1 MiB at a latency of 400 cycles, waits until
 flight, and the doorbell for more entries follows. Once DRAINED is set, SQ_HEAD and CQ_TAIL must
 read the number of jobs fetched before the disable and no job may be in flight. The queue is
 enabled again and the remaining entries complete. The en_host checker asserts that the drain ends
-within the bound of REQ-HOST-019, computed from the jobs in flight, their lengths and the latency.
+within the bound of REQ-HOST-020, computed from the jobs in flight, their lengths and the latency.
 
 top_latency_400 and top_latency_1000 run the case of top_perf at latencies of 400 and 1,000 cycles
 and report its throughput against 28 input bytes per cycle. The customer's figure applies to the

@@ -1,4 +1,4 @@
-// covers: REQ-CALL-030 REQ-CALL-031 REQ-IF-035 REQ-HOST-019
+// covers: REQ-CALL-030 REQ-CALL-031 REQ-IF-035 REQ-HOST-020
 package tb_test;
   localparam longint BUDGET = 2000000;
   localparam int READY_PCT = 10;
