@@ -9,7 +9,9 @@ Features not built
 ------------------
 
 Every call of the interface document is built. The layout (``make pnr``), the equivalence check of
-the netlists and the gate-level run of one top-level test have not been run. ``make synth`` has
+the netlists and the gate-level run of one top-level test have not been run. Line and branch
+coverage has not been measured on the current design (``make coverage``), so the 90% target is
+not shown for the read path. ``make synth`` has
 been run (see the verification document).
 
 Failing tests
@@ -109,4 +111,4 @@ Weaknesses
   the MIGRATE tests lose shards only through CRC failures.
 - The proofs are bounded except the en_rs bank proof and the en_dma order proof, and they run at
   small sizes in reduced configurations (see the verification document). ``make formal`` and
-  ``make coverage`` are not run by CI because they take about 40 and 30 minutes.
+  ``make coverage`` are not run by CI because each takes 40 minutes or more.

@@ -119,9 +119,12 @@ Coverage
 of the RTL and the checkers' assertions, runs the top-level tests on it and merges the data. Two
 checkers are left out of that build, as the script says (Verilator refuses one, and checks the
 other's deferred assertion as an immediate one). The testbench, checkers and macro models are not
-measured. Over the 35 tests that pass under Verilator, lines are 97.5% covered and branches 97.9%,
-with every unit above 90% except the lines of the common library (84.1%). The script takes about 16
-minutes, so CI does not run it yet.
+measured. The last complete run, before the read path was added, covered 97.5% of lines and 97.9%
+of branches over the 35 PUT tests that then passed under Verilator. top_no_buffer and top_perf,
+the two tests that stopped at reset under Verilator, now pass in ``make coverage``. A run over
+every top-level test of the current design was started and stopped unfinished, because its build
+and tests take more than an hour on a loaded machine, so the coverage of the read path is not
+known.
 
 Synthesis
 ---------
