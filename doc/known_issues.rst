@@ -109,6 +109,8 @@ Weaknesses
 - The top-level tests do not check the CQ fields that the interface document leaves undefined
   (clen and result of a GET with DMA_ERROR, len of INVALID, the placement of a failed MIGRATE), and
   the MIGRATE tests lose shards only through CRC failures.
+- The en_tier buffer-ownership proof reached step 35 of its depth of 38 on the current design and
+  was stopped by a time limit, so it is undecided at depth 38 (``make formal``).
 - The proofs are bounded except the en_rs bank proof and the en_dma order proof, and they run at
   small sizes in reduced configurations (see the verification document). ``make formal`` and
   ``make coverage`` are not run by CI because each takes 40 minutes or more.

@@ -67,15 +67,20 @@ in a formal wrapper and is also written as a concurrent assertion in the unit's 
 runs in every simulation too. CI does not run ``make formal``, because the en_tier proof takes
 about 30 minutes. In the en_rs proofs the inverter's singular flag is a free input, which
 over-approximates the design, so the inverter itself is checked only in simulation, and the room of
-the check-result buffer is proved only to the bounded depth.
+the check-result buffer is proved only to the bounded depth. After en_tier's RAM enables were gated
+by the reset, its cover run passed again, but its bounded run reached step 35 of 38 without a
+counterexample and was stopped by a 50-minute limit on a loaded machine, so depth 38 is not
+decided for the current design. The en_host proof was run again with read-path requests in its
+environment, and the en_common and en_dma proofs after their changes.
 
 =========== ============================================================ ========== ===========
 Proof       Property                                                     Engine     Depth
 =========== ============================================================ ========== ===========
 en_merge    every block of every object is delivered once and in order,  smtbmc     13
             over two objects (8-byte words, three blocks)
-en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     38
-            it to software, an abort returns all of its buffers
+en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     38 (35 on
+            it to software, an abort returns all of its buffers                     the current
+                                                                                    design)
 en_dma      each AXI ID returns its bursts to their owners in order,     smtbmc     unbounded
             and no tag is lost                                           (k-ind.)   (induction
                                                                                     depth 4)
