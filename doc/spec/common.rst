@@ -104,14 +104,16 @@ wr_addr in    $clog2(DEPTH)
 wr_data in    WIDTH
 ======= ===== =================== =====================================================
 
-A read and a write of the same address in one cycle return the old word. A user that needs the new
-word forwards it. The macro models give the same result, and it is assumed of the macros because
-their read and write clocks are the same clock.
+A read and a write of the same address in one cycle return an undefined word, because the
+platform's register-file library does not state what such a read returns. The macro models return
+unknown data for it, so a user that does it fails its tests. A user that needs the word being
+written forwards it, and a read in a later cycle returns it.
 
 - REQ-COM-005: a read of en_ram_1r1w presents on rd_data, in the next cycle, the word last written
   to that address before the read cycle, and rd_data keeps that word until the next read.
-- REQ-COM-006: a read and a write of the same en_ram_1r1w address in one cycle return the old word,
-  and a read in the next cycle returns the new word.
+- REQ-COM-006: a read and a write of the same en_ram_1r1w address in one cycle leave the write
+  intact, and a read in a later cycle returns the new word. The word read in that cycle is
+  undefined.
 - REQ-COM-007: en_ram_1r1w is a flop array when WIDTH x DEPTH is at most 4,096 bits, otherwise a grid
   of fakeregfile_64x64 macros when DEPTH is at most 64 and of fakeregfile_128x64 macros when DEPTH
   is larger, with ceil(WIDTH/64) columns.
@@ -122,7 +124,8 @@ Macro models
 ~~~~~~~~~~~~
 
 ``dv/macros`` holds one simulation model per macro with the module name and pins of its LEF view.
-A model stores writes at the clock edge and drives the read word in the cycle after a read. In every
+A model stores writes at the clock edge and drives the read word in the cycle after a read. A
+register-file model returns unknown data for a read of the word written in the same cycle. In every
 other cycle its output is unknown, so a wrapper that relied on the macro output holding would fail
 its tests. Memory contents start random. The models are for simulation only, and synthesis takes the
 macros as black boxes.

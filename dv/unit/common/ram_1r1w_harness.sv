@@ -40,7 +40,8 @@ module ram_1r1w_harness #(
     return word;
   endfunction
 
-  // check the previous read, then apply the next cycle; a read sees the data before the write
+  // check the previous read, then apply the next cycle; a read of the word written in the same
+  // cycle is undefined, and a later read must see the write
   task automatic step(input logic next_rd, input int next_raddr, input logic next_wr,
                       input int next_waddr);
     @(negedge clk);
@@ -56,7 +57,7 @@ module ram_1r1w_harness #(
     wr_data = random_word();
     if (next_rd) begin
       expect_data  = model[next_raddr];
-      expect_known = written[next_raddr];
+      expect_known = written[next_raddr] && !(next_wr && next_waddr == next_raddr);
     end
     if (next_wr) begin
       model[next_waddr]   = wr_data;
@@ -78,11 +79,12 @@ module ram_1r1w_harness #(
     for (int a = 0; a < DEPTH; a++) step(a > 0, a - 1, 1'b1, a);
     for (int a = 0; a < DEPTH; a++) step(1'b1, a, 1'b0, 0);
 
-    // same address in one cycle returns the old word
+    // same address in one cycle, then the new word on the next read
     for (int i = 0; i < 50; i++) begin
       int a;
       a = $urandom_range(DEPTH - 1);
       step(1'b1, a, 1'b1, a);
+      step(1'b1, a, 1'b0, 0);
     end
 
     // read data holds while only writes happen
