@@ -11,8 +11,7 @@ Features not built
 Every call of the interface document is built. The layout (``make pnr``), the equivalence check of
 the netlists and the gate-level run of one top-level test have not been run. Line and branch
 coverage has not been measured on the current design (``make coverage``), so the 90% target is
-not shown for the read path. ``make synth`` has
-been run (see the verification document).
+not shown for the read path. ``make synth`` has been run (see the verification document).
 
 Failing tests
 -------------
@@ -41,10 +40,11 @@ Missed targets
 - Degraded GET throughput (REQ-GET-006): 23.72 output bytes per cycle against 24 (top_perf_get).
   After the first completion the run gives 24.30. The first GET costs about 17,000 cycles more,
   for its verify pass and its first phase A, which the rule that the verify pass ends before any
-  destination write makes serial. In steady state both decompressors are busy 97.5% of the time
-  at 12.2 output bytes per busy cycle, below their unit rate of 15.2, because an engine whose
-  block finished while the other engine's block was the oldest must wait for its own block to
-  drain before it starts the next one (REQ-LZD-004).
+  destination write makes serial. In steady state both decompressors hold a block 97.5% of the
+  time and give 12.2 output bytes per such cycle, below their unit rate of 15.2. The parts of that
+  difference have not been measured apart. The likely one is that an engine whose block finished
+  while the other engine's block was the oldest waits for its own block to drain before it starts
+  the next one (REQ-LZD-004).
 
 Weaknesses
 ----------
