@@ -91,6 +91,9 @@ Weaknesses
   because the tier is compared before the admission checks.
 - en_get holds two jobs, so a third record fetch waits for the completion of the older job, and
   phase B leaves a gap of about 150 to 200 cycles on ``gstr`` between objects.
+- en_get_out reads its destination list with a walker of its own (en_get_out_list) beside the SGL
+  walker of en_dma, which has a single command port used by en_split. One walker with two command
+  ports and an arbiter in en_dma would serve both.
 - en_get_out relies on ``gstr`` carrying exactly clen bytes. Its destination-list client has 8
   credits, which keeps the full write rate at a 120-cycle latency only for list entries of 128
   bytes or more.
