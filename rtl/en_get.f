@@ -12,6 +12,10 @@ rtl/common/en_gf_mul.v
 rtl/common/en_arb_rr.v
 rtl/common/en_pack.v
 rtl/common/en_realign.v
+rtl/en_get/en_get_ctl_slot.v
+rtl/en_get/en_get_ctl_rec.v
+rtl/en_get/en_get_ctl_fin.v
+rtl/en_get/en_get_ctl_cpl.v
 rtl/en_get/en_get_ctl_ver.v
 rtl/en_get/en_get_ctl_pha.v
 rtl/en_get/en_get_ctl_phb.v

@@ -56,6 +56,10 @@ rtl/en_lzd/en_lzd_plan.v
 rtl/en_lzd/en_lzd_sel.v
 rtl/en_lzd/en_lzd_hist.v
 rtl/en_lzd/en_lzd.v
+rtl/en_get/en_get_ctl_slot.v
+rtl/en_get/en_get_ctl_rec.v
+rtl/en_get/en_get_ctl_fin.v
+rtl/en_get/en_get_ctl_cpl.v
 rtl/en_get/en_get_ctl_ver.v
 rtl/en_get/en_get_ctl_pha.v
 rtl/en_get/en_get_ctl_phb.v

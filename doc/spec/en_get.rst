@@ -8,19 +8,22 @@ decompressors and writes the destination. ``en_get`` only instantiates the two a
 ports through. Requirements are numbered ``REQ-GET-nnn``: the calls document holds 001 to 031,
 this document 040 to 099 for the control part and 100 upwards for the output part.
 
-============== ===================================================================================
-Module         Contents
-============== ===================================================================================
-en_get         wrapper, the two parts and the gjob, gstr and gend streams between them
-en_get_ctl     request intake, two job slots, record fetch and check, verify result, erasure and
-               survivor sets, completion, profile and decoder busy flags
-en_get_ctl_ver verify pass: shard and unit walk on read client 8, shard CRCs at 64 bytes per cycle
-en_get_ctl_pha decode phase A: stripe walk, survivor reads on read client 9, ``dec_cmd`` and
-               ``dec_dat``
-en_get_ctl_phb decode phase B: data unit walk, reads on read client 10, rebuilt rows, ``gjob`` and
-               ``gstr``, rebuilt-shard CRCs, scrub results and report writes
-en_get_out     output part (see its own section)
-============== ===================================================================================
+=============== ==================================================================================
+Module          Contents
+=============== ==================================================================================
+en_get          wrapper, the two parts and the gjob, gstr and gend streams between them
+en_get_ctl      control part: its sub-units, the two decode queues and the decoder busy count
+en_get_ctl_slot slot table: flags, request and record fields, handles and CRCs, ``gprof_busy``
+en_get_ctl_rec  request intake, record fetch on read client 7 and record check
+en_get_ctl_ver  verify pass: shard and unit walk on read client 8, shard CRCs at 64 bytes per cycle
+en_get_ctl_fin  verify result stage: erasure and survivor sets, ``madm`` and ``mres``
+en_get_ctl_pha  decode phase A: stripe walk, survivor reads on read client 9, ``dec_cmd`` and
+                ``dec_dat``
+en_get_ctl_phb  decode phase B: data unit walk, reads on read client 10, rebuilt rows, ``gjob`` and
+                ``gstr``, rebuilt-shard CRCs, scrub results and report writes
+en_get_ctl_cpl  completion register, ``mgo`` and the migrate busy flag
+en_get_out      output part (see its own section)
+=============== ==================================================================================
 
 Ports
 -----
@@ -242,6 +245,45 @@ Client User              Credit                  Reason
 9      phase A           128 at most             a word per cycle for 16-beat bursts in flight
 10     phase B           128 at most             as phase A
 ====== ================= ======================= ============================================
+
+Sub-units
+~~~~~~~~~
+
+The slot table ``en_get_ctl_slot`` holds every slot register and is written only through the
+event groups below, each from one sub-unit. Within a cycle the events are applied in the order of
+the table, so a later row wins on the same flag. The table shows every flag as a two-bit vector
+and every field as one bus with slot 1 above slot 0 (``tab_k[15:8]`` is k of slot 1), and each
+sub-unit reads the fields of its own slot, which ``en_get_ctl`` selects with the slot index that
+the sub-unit shows. Handles and CRCs are read through six lookup indices, each
+{slot, shard}.
+
+=========== ================ ========================================================================
+Group       Source           Effect on the slot table
+=========== ================ ========================================================================
+cpl_load    en_get_ctl_cpl   frees the completing slot
+open        en_get_ctl_rec   fills the free slot (lowest first) from ``gadm`` and clears its flags
+rec_beat    en_get_ctl_rec   writes the record beat ``rec_beat_index`` into the slot, err sets DMA
+rec_busy    en_get_ctl_rec   marks the record's profile busy and drops the unknown-profile flag
+rec_check   en_get_ctl_rec   DMA_ERROR or INVALID and ready, or record accepted
+fin_eval    en_get_ctl_fin   E and the verify fail mask, DMA_ERROR or UNRECOVERABLE and ready
+mask        en_get_ctl_pha   the CRC mask of a check job
+fin_push    en_get_ctl_fin   the job entered the decode queues, whether it uses en_rs
+fin_surv    en_get_ctl_fin   the survivor set
+fin_mres    en_get_ctl_fin   ``mres`` fields, and refused MIGRATEs become ready
+mgo_load    en_get_ctl_cpl   clears the pending ``mgo``
+mdone       port             re-stripe done and its ok flag
+done        en_get_ctl_phb   phase B finished, with corrupt, err and the scrub count
+gend        port             output part finished, with its status
+=========== ================ ========================================================================
+
+The record stage shows its slot and raises ``push_valid`` after a good record check, with
+``push_bypass`` for a SCRUB with parity. ``en_get_ctl`` returns ``push_ready`` when the verify
+result stage is idle, the verify pass can start and no verify result arrives in the same cycle.
+The push then starts either the verify pass or, for the bypass, the verify result stage directly.
+The verify result stage shows ``idle``, takes the verify pass result as a one-cycle pulse and
+pushes the job into the phase B queue, and into the phase A queue when it uses en_rs. The
+completion unit picks the lowest ready slot, loads ``gcpl`` and frees the slot in the same cycle,
+and loads ``mgo`` for the lowest slot whose phase B of a MIGRATE has finished.
 
 Requirements
 ~~~~~~~~~~~~

@@ -6,6 +6,10 @@ rtl/common/en_pipe.v
 rtl/common/en_crc32c_fold.v
 rtl/common/en_crc32c_adv.v
 rtl/common/en_crc32c_32p.v
+rtl/en_get/en_get_ctl_slot.v
+rtl/en_get/en_get_ctl_rec.v
+rtl/en_get/en_get_ctl_fin.v
+rtl/en_get/en_get_ctl_cpl.v
 rtl/en_get/en_get_ctl_ver.v
 rtl/en_get/en_get_ctl_pha.v
 rtl/en_get/en_get_ctl_phb.v
