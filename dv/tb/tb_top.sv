@@ -410,6 +410,25 @@ module tb_top;
     first_doorbell = -1;
   endfunction
 
+  // first-object milestones of the read path, for the perf report
+  longint first_rec = -1;
+  longint first_ver_done = -1;
+  longint first_dec_cmd = -1;
+  longint first_gstr = -1;
+  longint first_dst = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && first_doorbell >= 0) begin
+      if (first_rec < 0 && u_dut.u_get.u_ctl.rec_check) first_rec = cycle;
+      if (first_ver_done < 0 && u_dut.u_get.u_ctl.ver_done_valid) first_ver_done = cycle;
+      if (first_dec_cmd < 0 && u_dut.u_get.dec_cmd_valid && u_dut.u_get.dec_cmd_ready)
+        first_dec_cmd = cycle;
+      if (first_gstr < 0 && u_dut.u_get.gstr_valid && u_dut.u_get.gstr_ready) first_gstr = cycle;
+      if (first_dst < 0 && u_dut.u_get.dst_dat_valid && u_dut.u_get.dst_dat_ready)
+        first_dst = cycle;
+    end
+  end
+
   function automatic logic [255:0] cq_entry(int q, int slot);
     logic [ 63:0] addr;
     logic [511:0] line;
@@ -1174,6 +1193,12 @@ module tb_top;
       for (int q = 0; q < QUEUES; q++)
       for (int i = 0; i < cq_time[q].size(); i++)
       $display("perf: queue %0d completion %0d at cycle %0d", q, i, cq_time[q][i] - first_doorbell);
+
+      $display("perf: first object: record checked at %0d, verify done at %0d, dec_cmd at %0d",
+               first_rec - first_doorbell, first_ver_done - first_doorbell,
+               first_dec_cmd - first_doorbell);
+      $display("perf: first object: compressed stream at %0d, first output at cycle %0d",
+               first_gstr - first_doorbell, first_dst - first_doorbell);
 
       // rate after the first completion, without the pipeline fill
       if (cq_count > 1 && cq_expect.size() > 1) begin
