@@ -12,7 +12,7 @@ this document 040 to 099 for the control part and 100 upwards for the output par
 Module          Contents
 =============== ==================================================================================
 en_get          wrapper, the two parts and the gjob, gstr and gend streams between them
-en_get_ctl      control part: its sub-units, the two decode queues and the decoder busy count
+en_get_ctl      control part: its sub-units, the decode queues, the decoder busy count, row drop
 en_get_ctl_slot slot table: flags, request and record fields, handles and CRCs, ``gprof_busy``
 en_get_ctl_rec  request intake, record fetch on read client 7 and record check
 en_get_ctl_ver  verify pass: shard and unit walk on read client 8, shard CRCs at 64 bytes per cycle
@@ -117,8 +117,9 @@ A shard's CRC32C is computed over its beats at one beat per cycle, from two 32-b
 queue, which the data side pops at each eop. A shard without bytes is not read and has the CRC
 0. A shard whose CRC differs from the record fails.
 
-When every unit has returned, the erasure set E is the named shards below k + m together with the
-failed shards. The job completes DMA_ERROR when any verify beat carried err or ``job_err`` of the
+When every unit has returned, the verify pass holds its result until the verify result stage is
+idle and takes it. The erasure set E is the named shards below k + m together with the failed
+shards. The job completes DMA_ERROR when any verify beat carried err or ``job_err`` of the
 job is set, and a GET completes UNRECOVERABLE when E holds more than m shards. Otherwise the
 survivor set is built in 20 cycles, the k lowest-index shards outside E, and the job enters the
 phase B queue, and also the phase A queue when it uses en_rs. A GET uses en_rs when E holds a data
@@ -145,11 +146,50 @@ zero beyond it. ``last`` marks the final word of the final column. Beats wait in
 The phase A walker runs ahead of phase B by as many stripes as en_rs accepts, so the next stripe
 fills the free bank while the current one drains, within a job and across jobs.
 
+The erasure and survivor sets are read from the slot when a job enters phase A (or starts
+again) and are held for the whole job.
+
 In a check job every column word that holds unit bytes also enters the CRC32C register of its
 shard, through one en_crc32c_32p and 20 registers. When the job's last column has left, the
 emitter pauses for 22 cycles, compares every register with the record and reports the failing
 shards to the slot. Shards that are empty or unused keep the initial value, which matches the
 record's 0.
+
+Early phase A
+~~~~~~~~~~~~~
+
+A GET whose named erasures include a data shard can start phase A before its verify pass ends.
+When the verify pass starts such a job while phase A, phase B and both decode queues are empty and
+no rows wait to be dropped, the verify result stage first runs an early pass of the job with no
+failed shards: it builds E0 (the named shards below k + m) and the survivor set from E0, and
+writes both to the slot. If E0 holds a data shard and no more than m shards, phase A takes the job
+at once, counts it into the decoder busy count and sends stripe 0 on E0. It then holds before
+stripe 1 until the verify result is known. The early pass takes 23 cycles, and a verify result
+that arrives meanwhile waits for it.
+
+The verify result then decides the early stripe:
+
+============================ ================================================================
+Verify result                Early stripe
+============================ ================================================================
+no failed shard              kept. Phase A goes on with stripe 1 and phase B takes the rows
+                             of stripe 0 as usual.
+failed shards, E <= m        stale. Phase A starts again at stripe 0 on E, and the rows of the
+                             early stripe are dropped.
+DMA_ERROR or UNRECOVERABLE   stale. Phase A ends the job after stripe 0, the rows are dropped
+                             and the job leaves the decoder busy count after the last of them.
+============================ ================================================================
+
+The job is pushed into the phase A queue with a redo flag that is set when the verify pass
+found a failed shard, and phase A reads the flag when it takes its held job. An early stripe is
+always sent to its end, because en_rs has no way to cancel a stripe. The rows of a stale stripe,
+one row for every data shard of E0, are dropped in front of phase B while phase B is idle, and
+phase B starts no job until they are gone. Because the decode side was empty when the early
+stripe started, these rows are the next ones that en_rs returns. A slot whose early stripe is
+still in phase A does not complete, so its fields stay in place until the stripe has been read.
+
+Phase B takes a job only after its verify result, so nothing of an early job reaches ``gjob``,
+``gstr`` or the destination before its verify pass has ended.
 
 Decode phase B
 ~~~~~~~~~~~~~~
@@ -266,6 +306,7 @@ rec_beat    en_get_ctl_rec   writes the record beat ``rec_beat_index`` into the 
 rec_busy    en_get_ctl_rec   marks the record's profile busy and drops the unknown-profile flag
 rec_check   en_get_ctl_rec   DMA_ERROR or INVALID and ready, or record accepted
 fin_eval    en_get_ctl_fin   E and the verify fail mask, DMA_ERROR or UNRECOVERABLE and ready
+                             (an early pass writes E0 and sets no flag)
 mask        en_get_ctl_pha   the CRC mask of a check job
 fin_push    en_get_ctl_fin   the job entered the decode queues, whether it uses en_rs
 fin_surv    en_get_ctl_fin   the survivor set
@@ -280,8 +321,9 @@ The record stage shows its slot and raises ``push_valid`` after a good record ch
 ``push_bypass`` for a SCRUB with parity. ``en_get_ctl`` returns ``push_ready`` when the verify
 result stage is idle, the verify pass can start and no verify result arrives in the same cycle.
 The push then starts either the verify pass or, for the bypass, the verify result stage directly.
-The verify result stage shows ``idle``, takes the verify pass result as a one-cycle pulse and
-pushes the job into the phase B queue, and into the phase A queue when it uses en_rs. The
+The verify result stage shows ``idle``, takes the verify pass result when idle and pushes the job
+into the phase B queue, and into the phase A queue with the redo flag when it uses en_rs. Its
+``early_go`` pulse hands a job to phase A before the verify result (see Early phase A). The
 completion unit picks the lowest ready slot, loads ``gcpl`` and frees the slot in the same cycle,
 and loads ``mgo`` for the lowest slot whose phase B of a MIGRATE has finished.
 
@@ -333,6 +375,14 @@ Requirements
   or DATA_CORRUPT.
 - REQ-GET-055: ``mig_busy`` and ``dec_busy`` are high from the intake of a MIGRATE until its
   completion is taken.
+- REQ-GET-056: a GET whose named erasures include a data shard, started by the verify pass while
+  the decode side is empty, sends stripe 0 on its named erasures before its verify pass ends, and
+  phase B takes no job whose verify pass has not ended.
+- REQ-GET-057: when the verify pass of such a GET finds a failed shard, phase A sends stripe 0
+  again on the final erasure set and the rows of the early stripe are dropped. When the job
+  completes DMA_ERROR or UNRECOVERABLE instead, the early stripe's rows are dropped, the job
+  completes only after its early stripe has been sent, and ``dec_busy`` stays high until the last
+  dropped row.
 
 Verification
 ~~~~~~~~~~~~
@@ -350,16 +400,27 @@ meet a corrupt rebuilt row or a failed shard write. An en_tier and en_stripe mod
 ``madm``, ``mobj`` and ``mgo`` and answers with ``mres`` and ``mdone``. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
 credit, bank and ordering assertions.
 
-============== ====================================================================
-Test           Scenario
-============== ====================================================================
-get_ctl_mix    40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
-get_ctl_small  60 mixed requests with 4 KiB units and short objects
-get_ctl_scrub  24 SCRUBs
-get_ctl_slow   mixed requests, 40% ready, latency 150 cycles
-get_ctl_perf   six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
-               unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
-============== ====================================================================
+================== ====================================================================
+Test               Scenario
+================== ====================================================================
+get_ctl_mix        40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
+get_ctl_small      60 mixed requests with 4 KiB units and short objects
+get_ctl_scrub      24 SCRUBs
+get_ctl_slow       mixed requests, 40% ready, latency 150 cycles
+get_ctl_perf       six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
+                   unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
+get_ctl_early      24 GETs one at a time, each with a named data shard: kept early stripes,
+                   failed shards found by the verify pass (restart), unrecoverable jobs
+                   and verify read errors (early stripe dropped), 80% ready
+get_ctl_early_slow as get_ctl_early with 50% ready and 150 cycles of latency
+================== ====================================================================
+
+In get_ctl_early and get_ctl_early_slow the testbench takes the first ``dec_cmd`` after an early
+start as the job's stripe 0 on its named erasures. For a job whose final erasure set differs or
+that does not decode, the generator gives that stripe's command and columns, and the en_rs model
+answers it with rows of a fixed pattern, which fail the ``gstr`` check unless they are dropped.
+The test fails with fewer than 8 early starts, with no restart whose early stripe was sent before
+the verify result, or with no dropped stripe of a job that did not decode.
 
 get_ctl_perf fails when ``gstr`` carries fewer than 0.85 words per cycle from its first to its
 last word, or when the first ``dec_cmd`` of a job does not arrive while the previous job's object

@@ -63,6 +63,16 @@ module en_get_ctl_chk (
     input logic         gcpl_rel,
     input logic         ver_done,
     input logic         fin_idle,
+    input logic         ver_busy,
+    input logic         ver_slot,
+    input logic         phb_busy,
+    input logic         phb_slot,
+    input logic         pha_early,
+    input logic         pha_slot,
+    input logic         pha_q_valid,
+    input logic         pha_q_slot,
+    input logic         pha_start_ready,
+    input logic [  2:0] par_drop,
     input logic [  3:0] rd_cmd_valid,
     input logic [  3:0] rd_cmd_ready,
     input logic [255:0] rd_cmd_addr,
@@ -261,9 +271,29 @@ module en_get_ctl_chk (
     else $error("en_get_ctl: slot %0d left its profile before completing", s);
   end
 
-  a_ver_result_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) ver_done |-> fin_idle)
-  else $error("en_get_ctl: verify result while the result stage is busy");
+  a_ver_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ver_done && !fin_idle |=> ver_done)
+  else $error("en_get_ctl: verify result dropped while the result stage is busy");
+
+  // early phase a
+  a_no_output_before_verify :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phb_busy && ver_busy |-> phb_slot != ver_slot)
+  else $error("en_get_ctl: phase B holds the job whose verify pass runs");
+
+  a_early_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_load && pha_early |-> cpl_slot != pha_slot)
+  else $error("en_get_ctl: slot %0d completed while its early stripe is in flight", cpl_slot);
+
+  a_early_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pha_early && pha_start_ready && pha_q_valid |-> pha_q_slot == pha_slot)
+  else $error("en_get_ctl: early stripe of slot %0d decided by slot %0d", pha_slot, pha_q_slot);
+
+  a_drop_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) par_drop <= 3'd4)
+  else $error("en_get_ctl: %0d rows to drop", par_drop);
 
   // migrate
   a_madm_held :
@@ -368,6 +398,16 @@ bind en_get_ctl en_get_ctl_chk u_chk (
     .gcpl_rel       (gcpl_rel),
     .ver_done       (ver_done_valid),
     .fin_idle       (fin_idle),
+    .ver_busy       (!ver_start_ready),
+    .ver_slot       (ver_slot),
+    .phb_busy       (!phb_start_ready),
+    .phb_slot       (phb_slot),
+    .pha_early      (pha_early),
+    .pha_slot       (pha_slot),
+    .pha_q_valid    (pha_q_valid),
+    .pha_q_slot     (pha_q_slot),
+    .pha_start_ready(pha_start_ready),
+    .par_drop       (par_drop),
     .rd_cmd_valid   ({phb_cmd_valid, pha_cmd_valid, ver_cmd_valid, rec_cmd_valid}),
     .rd_cmd_ready   ({phb_cmd_ready, pha_cmd_ready, ver_cmd_ready, rec_cmd_ready}),
     .rd_cmd_addr    ({phb_cmd_addr, pha_cmd_addr, ver_cmd_addr, rec_cmd_addr}),

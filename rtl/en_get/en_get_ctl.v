@@ -60,8 +60,8 @@ module en_get_ctl (
     // verilator lint_off UNUSEDSIGNAL
     // rows arrive in erase order and are counted here
     input  wire [  1:0] dec_par_row,
-    input  wire         dec_par_last,
     // verilator lint_on UNUSEDSIGNAL
+    input  wire         dec_par_last,
     input  wire         dec_chk_valid,
     output wire         dec_chk_ready,
     input  wire [  3:0] dec_chk_bad,
@@ -457,9 +457,26 @@ module en_get_ctl (
   // record stage
   wire ver_start_ready;
   wire ver_done_valid;
+  wire ver_done_ready;
   wire [19:0] ver_done_fail;
   wire ver_done_err;
   wire rec_push_ready = fin_idle && ver_start_ready && !(rec_push_bypass && ver_done_valid);
+  wire ver_start = rec_push_valid && !rec_push_bypass && fin_idle;
+
+  // a get whose named erasures hold a data shard starts phase a on them while its verify pass
+  // runs, when the decode side is empty, so that the early stripe is the next one en_rs returns
+  wire pha_early;
+  wire pha_start_ready;
+  wire pha_q_valid;
+  wire phb_start_ready;
+  wire phb_q_valid;
+  reg  [2:0] par_drop;
+  wire [19:0] rec_data_mask = ~(20'hFFFFF << slot_k[rec_slot*8+:5]);
+  wire        early_valid = ver_start && ver_start_ready && !slot_scrub[rec_slot] &&
+                            !slot_mig[rec_slot] &&
+                            (slot_named[rec_slot*20+:20] & rec_data_mask) != 20'd0 &&
+                            pha_start_ready && !pha_early && !pha_q_valid &&
+                            phb_start_ready && !phb_q_valid && par_drop == 3'd0;
 
   en_get_ctl_rec u_rec (
       .clk           (clk),
@@ -513,16 +530,21 @@ module en_get_ctl (
   // verify result
   wire pha_q_ready;
   wire phb_q_ready;
+  wire fin_push_redo;
+  wire fin_early_go;
 
   en_get_ctl_fin u_fin (
       .clk           (clk),
       .rst_n         (rst_n),
       .ver_valid     (ver_done_valid),
+      .ver_ready     (ver_done_ready),
       .ver_slot      (ver_slot),
       .ver_fail      (ver_done_fail),
       .ver_err       (ver_done_err),
       .bypass_valid  (rec_push_valid && rec_push_bypass && ver_start_ready),
       .bypass_slot   (rec_slot),
+      .early_valid   (early_valid),
+      .early_slot    (rec_slot),
       .idle          (fin_idle),
       .slot          (fin_slot),
       .info_job      (slot_job[fin_slot*4+:4]),
@@ -551,7 +573,9 @@ module en_get_ctl (
       .phb_ready     (phb_q_ready),
       .push_valid    (fin_push),
       .push_rs       (fin_push_rs),
+      .push_redo     (fin_push_redo),
       .push_mask_wait(fin_push_mask_wait),
+      .early_go      (fin_early_go),
       .madm_valid    (madm_valid),
       .madm_ready    (madm_ready),
       .madm_job      (madm_job),
@@ -567,27 +591,24 @@ module en_get_ctl (
   );
 
   // decode queues
-  wire pha_q_valid;
   wire pha_q_slot;
-  wire phb_q_valid;
+  wire pha_q_redo;
   wire phb_q_slot;
-  wire pha_start_ready;
-  wire phb_start_ready;
   wire [1:0] pha_q_count_unused;
   wire [1:0] phb_q_count_unused;
 
   en_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(2)
   ) u_pha_q (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fin_push && fin_push_rs),
       .in_ready (pha_q_ready),
-      .in_data  (fin_slot),
+      .in_data  ({fin_push_redo, fin_slot}),
       .out_valid(pha_q_valid),
       .out_ready(pha_start_ready),
-      .out_data (pha_q_slot),
+      .out_data ({pha_q_redo, pha_q_slot}),
       .count    (pha_q_count_unused)
   );
 
@@ -601,16 +622,44 @@ module en_get_ctl (
       .in_ready (phb_q_ready),
       .in_data  (fin_slot),
       .out_valid(phb_q_valid),
-      .out_ready(phb_start_ready),
+      .out_ready(phb_start_ready && par_drop == 3'd0),
       .out_data (phb_q_slot),
       .count    (phb_q_count_unused)
   );
+
+  // rows of an early stripe whose erasure set changed, or whose job does not decode, are
+  // dropped ahead of phase b while phase b is idle
+  wire [2:0] pha_early_rows;
+  reg        drop_abort;
+  wire       early_same = pha_early && pha_slot == fin_slot;
+  wire       early_abort = fin_eval && (fin_eval_dma || fin_eval_unrec) && early_same;
+  wire       early_redo = fin_push && fin_push_redo && early_same;
+  wire       drop_active = par_drop != 3'd0 && phb_start_ready;
+  wire       drop_row = drop_active && dec_par_valid && dec_par_last;
+  wire       drop_end = drop_row && par_drop == 3'd1 && drop_abort;
+  wire       phb_par_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_drop   <= 3'd0;
+      drop_abort <= 1'b0;
+    end else begin
+      if (early_abort || early_redo) begin
+        par_drop   <= pha_early_rows;
+        drop_abort <= early_abort;
+      end else if (drop_row) begin
+        par_drop <= par_drop - 3'd1;
+      end
+    end
+  end
+
+  assign dec_par_ready = drop_active || phb_par_ready;
 
   // decoder role in progress
   wire       pha_rs_start;
   reg  [1:0] rs_jobs;
   reg        dec_busy_r;
-  wire       rs_end = phb_done_valid && slot_rs[phb_slot];
+  wire       rs_end = phb_done_valid && slot_rs[phb_slot] || drop_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -646,6 +695,7 @@ module en_get_ctl (
       .tab_mgo      (slot_mgo),
       .tab_mdone    (slot_mdone),
       .tab_mdone_ok (slot_mdone_ok),
+      .tab_hold     ({pha_early && pha_slot, pha_early && !pha_slot}),
       .slot         (cpl_slot),
       .load         (cpl_load),
       .info_job     (slot_job[cpl_slot*4+:4]),
@@ -696,7 +746,7 @@ module en_get_ctl (
   en_get_ctl_ver u_ver (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start_valid   (rec_push_valid && !rec_push_bypass && fin_idle),
+      .start_valid   (ver_start),
       .start_ready   (ver_start_ready),
       .start_slot    (rec_slot),
       .slot          (ver_slot),
@@ -725,6 +775,7 @@ module en_get_ctl (
       .ver_dat_err   (ver_dat_err),
       .ver_credit    (ver_credit),
       .done_valid    (ver_done_valid),
+      .done_ready    (ver_done_ready),
       .done_fail     (ver_done_fail),
       .done_err      (ver_done_err)
   );
@@ -737,7 +788,13 @@ module en_get_ctl (
       .start_valid    (pha_q_valid),
       .start_ready    (pha_start_ready),
       .start_slot     (pha_q_slot),
+      .start_redo     (pha_q_redo),
       .slot           (pha_slot),
+      .early_valid    (fin_early_go && pha_start_ready && !pha_early && !pha_q_valid),
+      .early_slot     (fin_slot),
+      .early_abort    (early_abort),
+      .early          (pha_early),
+      .early_rows     (pha_early_rows),
       .info_job       (slot_job[pha_slot*4+:4]),
       .info_k         (slot_k[pha_slot*8+:5]),
       .info_m         (slot_m[pha_slot*8+:3]),
@@ -788,7 +845,7 @@ module en_get_ctl (
   en_get_ctl_phb u_phb (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start_valid   (phb_q_valid),
+      .start_valid   (phb_q_valid && par_drop == 3'd0),
       .start_ready   (phb_start_ready),
       .start_slot    (phb_q_slot),
       .slot          (phb_slot),
@@ -819,8 +876,8 @@ module en_get_ctl (
       .phb_dat_valid (phb_dat_valid),
       .phb_dat_data  (phb_dat_data),
       .phb_credit    (phb_credit),
-      .dec_par_valid (dec_par_valid),
-      .dec_par_ready (dec_par_ready),
+      .dec_par_valid (dec_par_valid && !drop_active),
+      .dec_par_ready (phb_par_ready),
       .dec_par_data  (dec_par_data),
       .dec_chk_valid (dec_chk_valid),
       .dec_chk_ready (dec_chk_ready),

@@ -21,6 +21,7 @@ module en_get_ctl_cpl (
     input wire [1:0] tab_mgo,
     input wire [1:0] tab_mdone,
     input wire [1:0] tab_mdone_ok,
+    input wire [1:0] tab_hold,
 
     // fields of the completing slot
     output wire        slot,
@@ -80,7 +81,8 @@ module en_get_ctl_cpl (
 
   reg cpl_mig;
 
-  wire [SLOTS-1:0] slot_done = tab_used & (tab_ready | tab_decoded & tab_bdone &
+  // a slot whose early phase a stripe is still in flight keeps its fields until the stripe is out
+  wire [SLOTS-1:0] slot_done = tab_used & ~tab_hold & (tab_ready | tab_decoded & tab_bdone &
       (tab_scrub & ~tab_mask_wait | tab_mig & tab_mdone | ~tab_scrub & ~tab_mig & tab_gend));
   wire cs_dma = tab_dma[slot] || job_err[info_job];
   wire cs_fields = tab_rec_ok[slot];

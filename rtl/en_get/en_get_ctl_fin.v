@@ -2,13 +2,16 @@ module en_get_ctl_fin (
     input wire clk,
     input wire rst_n,
 
-    // verify result, or a scrub with parity straight from the record stage
+    // verify result, a scrub with parity straight from the record stage, or an early pass
     input  wire        ver_valid,
+    output wire        ver_ready,
     input  wire        ver_slot,
     input  wire [19:0] ver_fail,
     input  wire        ver_err,
     input  wire        bypass_valid,
     input  wire        bypass_slot,
+    input  wire        early_valid,
+    input  wire        early_slot,
     output wire        idle,
 
     // job of the slot
@@ -43,7 +46,11 @@ module en_get_ctl_fin (
     input  wire phb_ready,
     output wire push_valid,
     output wire push_rs,
+    output wire push_redo,
     output wire push_mask_wait,
+
+    // early phase a start on the named erasures
+    output wire early_go,
 
     // migrate admission to en_tier
     output wire        madm_valid,
@@ -76,6 +83,7 @@ module en_get_ctl_fin (
   integer i;
 
   reg [2:0] fin_state;
+  reg fin_early;
   reg [19:0] fin_fail;
   reg fin_err;
   reg [4:0] fin_index;
@@ -91,7 +99,8 @@ module en_get_ctl_fin (
   wire [31:0] erase_all = {12'd0, fin_erase};
   wire fin_dma = fin_err || job_err[info_job];
   wire fin_unrec = !info_scrub && fin_count > {2'd0, info_m};
-  wire fin_push = fin_state == F_PUSH && phb_ready && (!fin_rs || pha_ready);
+  wire fin_push = fin_state == F_PUSH && !fin_early && phb_ready && (!fin_rs || pha_ready);
+  wire early_skip = fin_count > {2'd0, info_m} || (fin_erase & fin_data) == 20'd0;
 
   always @(*) begin
     for (i = 0; i < EN_SHARDS; i = i + 1) begin
@@ -106,6 +115,7 @@ module en_get_ctl_fin (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fin_state <= F_IDLE;
+      fin_early <= 1'b0;
       slot      <= 1'b0;
     end else begin
       case (fin_state)
@@ -116,11 +126,22 @@ module en_get_ctl_fin (
           end else if (bypass_valid) begin
             slot      <= bypass_slot;
             fin_state <= F_MASK;
+          end else if (early_valid) begin
+            slot      <= early_slot;
+            fin_early <= 1'b1;
+            fin_state <= F_MASK;
           end
         end
         F_MASK:  fin_state <= F_EVAL;
         F_EVAL: begin
-          if (fin_dma || fin_unrec) begin
+          if (fin_early) begin
+            if (early_skip) begin
+              fin_early <= 1'b0;
+              fin_state <= F_IDLE;
+            end else begin
+              fin_state <= F_SURV;
+            end
+          end else if (fin_dma || fin_unrec) begin
             fin_state <= F_IDLE;
           end else begin
             fin_state <= info_scrub ? F_PUSH : info_mig ? F_MADM : F_SURV;
@@ -136,7 +157,12 @@ module en_get_ctl_fin (
           if (fin_index == 5'd19) fin_state <= F_PUSH;
         end
         F_PUSH: begin
-          if (fin_push) fin_state <= F_IDLE;
+          if (fin_early) begin
+            fin_early <= 1'b0;
+            fin_state <= F_IDLE;
+          end else if (fin_push) begin
+            fin_state <= F_IDLE;
+          end
         end
         default: fin_state <= F_IDLE;
       endcase
@@ -169,9 +195,10 @@ module en_get_ctl_fin (
   end
 
   assign idle           = fin_state == F_IDLE;
-  assign eval_valid     = fin_state == F_EVAL;
-  assign eval_dma       = fin_dma;
-  assign eval_unrec     = fin_unrec;
+  assign ver_ready      = fin_state == F_IDLE;
+  assign eval_valid     = fin_state == F_EVAL && !(fin_early && early_skip);
+  assign eval_dma       = fin_dma && !fin_early;
+  assign eval_unrec     = fin_unrec && !fin_early;
   assign eval_erase     = fin_erase;
   assign eval_fail      = fin_fail;
   assign eval_surv      = info_scrub ? fin_mask : 20'd0;
@@ -180,6 +207,7 @@ module en_get_ctl_fin (
   assign mres_take      = fin_state == F_MRES && mres_valid;
   assign push_valid     = fin_push;
   assign push_rs        = fin_rs;
+  assign push_redo      = fin_fail != 20'd0;
   assign push_mask_wait = info_scrub && fin_rs;
 
   assign madm_valid     = fin_state == F_MADM;
@@ -191,5 +219,6 @@ module en_get_ctl_fin (
   assign madm_tier      = info_tier;
   assign madm_rec       = info_aux;
   assign mres_ready     = fin_state == F_MRES;
+  assign early_go       = fin_state == F_PUSH && fin_early;
 
 endmodule

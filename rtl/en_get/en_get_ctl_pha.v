@@ -6,7 +6,15 @@ module en_get_ctl_pha (
     input  wire        start_valid,
     output wire        start_ready,
     input  wire        start_slot,
+    input  wire        start_redo,
     output reg         slot,
+
+    // first stripe on the named erasures while the verify pass runs
+    input  wire        early_valid,
+    input  wire        early_slot,
+    input  wire        early_abort,
+    output reg         early,
+    output wire [ 2:0] early_rows,
     input  wire [ 3:0] info_job,
     input  wire [ 4:0] info_k,
     input  wire [ 2:0] info_m,
@@ -81,6 +89,7 @@ module en_get_ctl_pha (
   localparam [2:0] W_PUSH = 3'd4;
   localparam [2:0] W_NEXT = 3'd5;
   localparam [2:0] W_STRIPE = 3'd6;
+  localparam [2:0] W_HOLD = 3'd7;
 
   reg [2:0] walk_state;
   reg [4:0] walk_col;
@@ -91,6 +100,9 @@ module en_get_ctl_pha (
   reg [63:0] walk_addr;
   reg [9:0] walk_nread;
   reg [9:0] walk_words;
+  reg [15:0] walk_erase;
+  reg [19:0] walk_surv;
+  reg hold_abort;
 
   wire [14:0] unit_bytes = {
     info_unit == EN_UNIT_16K, info_unit == EN_UNIT_8K, info_unit == EN_UNIT_4K, 12'd0
@@ -99,7 +111,9 @@ module en_get_ctl_pha (
   wire [2:0] unit_pages = unit_bytes[14:12];
   wire [4:0] col_max = info_k + {2'd0, info_m} - 5'd1;
   wire walk_data = walk_col < info_k;
-  wire [31:0] surv_all = {12'd0, info_surv};
+  wire [31:0] surv_all = {12'd0, walk_surv};
+  wire [15:0] walk_erase_data = walk_erase & ~(16'hFFFF << info_k);
+  reg [2:0] erase_count;
   wire walk_pick = info_check ? 1'b1 : surv_all[walk_col];
   wire walk_first = walk_taken == 5'd0;
   wire walk_final = info_check ? walk_col == col_max : walk_taken == info_k - 5'd1;
@@ -118,7 +132,18 @@ module en_get_ctl_pha (
   wire need_read = walk_nread != 10'd0;
   wire push_go = walk_state == W_PUSH && col_in_ready && (!need_read || pha_cmd_ready);
 
-  assign start_ready    = walk_state == W_IDLE;
+  assign start_ready    = walk_state == W_IDLE || walk_state == W_HOLD && !hold_abort;
+  assign early_rows     = erase_count;
+
+  // rows of the early stripe, at most m
+  integer e;
+
+  always @(*) begin
+    erase_count = 3'd0;
+    for (e = 0; e < 16; e = e + 1) begin
+      erase_count = erase_count + {2'd0, walk_erase_data[e]};
+    end
+  end
   assign pha_cmd_valid  = walk_state == W_PUSH && need_read && col_in_ready;
   assign pha_cmd_addr   = {walk_addr[63:12] + {32'd0, walk_pages}, walk_addr[11:0]};
   assign pha_cmd_len    = {9'd0, walk_nread, 5'd0};
@@ -133,13 +158,21 @@ module en_get_ctl_pha (
       slot       <= 1'b0;
       rs_start   <= 1'b0;
       hdl_shard  <= 5'd0;
+      early      <= 1'b0;
+      hold_abort <= 1'b0;
     end else begin
       rs_start <= 1'b0;
+      if (early && early_abort) hold_abort <= 1'b1;
       case (walk_state)
         W_IDLE: begin
           if (start_valid) begin
             slot       <= start_slot;
             rs_start   <= 1'b1;
+            walk_state <= W_BANK;
+          end else if (early_valid) begin
+            slot       <= early_slot;
+            rs_start   <= 1'b1;
+            early      <= 1'b1;
             walk_state <= W_BANK;
           end
         end
@@ -152,7 +185,19 @@ module en_get_ctl_pha (
         end
         W_LEN: walk_state <= walk_pick ? W_PUSH : W_NEXT;
         W_PUSH: begin
-          if (push_go) walk_state <= walk_final ? W_STRIPE : W_SEL;
+          if (push_go) walk_state <= !walk_final ? W_SEL : early ? W_HOLD : W_STRIPE;
+        end
+        // the early stripe waits for the verify result. the job then goes on with its next
+        // stripe, starts again on the final erasure set, or ends when it does not decode
+        W_HOLD: begin
+          if (hold_abort) begin
+            early      <= 1'b0;
+            hold_abort <= 1'b0;
+            walk_state <= W_IDLE;
+          end else if (start_valid) begin
+            early      <= 1'b0;
+            walk_state <= start_redo ? W_BANK : W_STRIPE;
+          end
         end
         W_NEXT: walk_state <= W_SEL;
         W_STRIPE: walk_state <= rem_empty ? W_IDLE : W_SEL;
@@ -163,6 +208,8 @@ module en_get_ctl_pha (
 
   always @(posedge clk) begin
     if (walk_state == W_BANK) begin
+      walk_erase      <= info_erase;
+      walk_surv       <= info_surv;
       walk_stripe_rem <= {1'b0, info_clen};
       walk_rem        <= {1'b0, info_clen};
       walk_pages      <= 20'd0;
@@ -216,8 +263,8 @@ module en_get_ctl_pha (
         walk_words,
         info_check,
         info_profile,
-        info_erase & ~(16'hFFFF << info_k),
-        info_surv,
+        walk_erase_data,
+        walk_surv,
         walk_job_end,
         slot
       }),

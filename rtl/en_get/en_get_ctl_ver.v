@@ -39,8 +39,9 @@ module en_get_ctl_ver (
     input  wire         ver_dat_err,
     output reg          ver_credit,
 
-    // result
+    // result, held until taken
     output reg        done_valid,
+    input  wire       done_ready,
     output reg [19:0] done_fail,
     output reg        done_err
 );
@@ -153,7 +154,7 @@ module en_get_ctl_ver (
         W_ADV:   walk_state <= W_LEN;
         W_INIT:  walk_state <= W_SHARD;
         W_DRAIN: begin
-          if (done_valid) walk_state <= W_IDLE;
+          if (done_valid && done_ready) walk_state <= W_IDLE;
         end
         default: walk_state <= W_IDLE;
       endcase
@@ -289,9 +290,11 @@ module en_get_ctl_ver (
       done_fail  <= 20'd0;
       done_err   <= 1'b0;
     end else begin
-      done_valid <= drain_done && !done_valid;
-      if (drain_done && !done_valid) begin
-        done_fail <= walk_fail;
+      if (done_valid) begin
+        if (done_ready) done_valid <= 1'b0;
+      end else if (drain_done) begin
+        done_valid <= 1'b1;
+        done_fail  <= walk_fail;
         done_err  <= beat_err;
       end
     end

@@ -60,6 +60,38 @@ def coefficients(k, m, rng):
     return [[rng.randrange(1, 256) for _ in range(k)] for _ in range(m)]
 
 
+def add_alt(alts, alt_cols, number, op, mig, named, failing, status, k, m, unit, clen, profile,
+            stored, victim, mode):
+    """Stripe 0 on the named erasures alone, which phase A sends when it starts before the verify
+    pass ends, for a job whose final erasure set differs or that does not decode."""
+    if op != OP_GET or mig or status in (ST_INVALID,) or mode == "perf":
+        return
+    mask = (1 << (k + m)) - 1
+    early = named & mask
+    if not early & ((1 << k) - 1) or bin(early).count("1") > m:
+        return
+    if not failing and status == ST_OK:
+        return
+    surv = 0
+    taken = 0
+    for i in range(k + m):
+        if not early >> i & 1 and taken < k:
+            surv |= 1 << i
+            taken += 1
+    words_n = unit_span(clen, k, unit, 0, 0) // 32
+    order = [i for i in range(k + m) if surv >> i & 1]
+    first = len(alt_cols)
+    for i in order:
+        span = unit_span(clen, k, unit, 0, i if i < k else 0)
+        unit_data = bytes(stored[i][:span]) if i != victim else bytes(span)
+        column = words(unit_data.ljust(words_n * 32, b"\0"))
+        for w, word in enumerate(column):
+            alt_cols.append((i == order[-1] and w == words_n - 1, i, w, words_n, word))
+    rows = bin(early & ((1 << k) - 1)).count("1")
+    alts.append((number, profile, early & ((1 << k) - 1), surv, rows, words_n, first,
+                 len(alt_cols) - first, int(status != ST_OK)))
+
+
 def main():
     build, seed = sys.argv[1], int(sys.argv[2])
     mode = sys.argv[3] if len(sys.argv) > 3 else "mix"
@@ -68,8 +100,9 @@ def main():
     coef = [coefficients(k, m, rng) for k, m in PROFILES]
     jobs, cpls, gjobs, strs, cmds, cols, pars, chks, rpts = [], [], [], [], [], [], [], [], []
     madm, mobjs, mgos = [], [], []
+    alts, alt_cols = [], []
     buffer_index = 0
-    count = {"mix": 40, "small": 60, "scrub": 24, "perf": 6}[mode]
+    count = {"mix": 40, "small": 60, "scrub": 24, "perf": 6, "early": 24}[mode]
 
     for number in range(count):
         job = number % 16
@@ -78,9 +111,13 @@ def main():
                            "gend_corrupt", "gend_dma", "migrate", "migrate", "migrate"])
         if mode == "scrub":
             kind = "scrub"
+        if mode == "early":
+            kind = rng.choice(["keep", "redo", "redo", "unrec", "dmaver"])
         profile = rng.choice([0, 1, 2, 3, 4, 5, 6, 7])
         if mode == "perf":
             kind, profile = "perf", 1
+        if mode == "early":
+            profile = rng.choice([0, 1, 2, 5, 6, 7])
         k, m = PROFILES[profile]
         unit_code = rng.randrange(3) if mode != "small" else 0
         if mode == "perf":
@@ -89,6 +126,8 @@ def main():
         if mode == "perf":
             # a 1 MiB object at 2:1 with its 16 block headers
             clen = 524288 + 16 * 8
+        elif mode == "early":
+            clen = rng.randrange(k * unit // 2, 3 * k * unit)
         elif mode == "small":
             clen = rng.randrange(1, 3 * k * unit)
         else:
@@ -175,6 +214,25 @@ def main():
                 rs_corrupt = 1
         if kind == "perf":
             named = (1 << 2) | (1 << 5)
+        if mode == "early":
+            lost = rng.randrange(1, m + 1)
+            filled = [j for j in range(k) if data[j]]
+            named = 1 << rng.choice(filled)
+            others = [i for i in range(k + m) if not named >> i & 1]
+            picks = rng.sample(others, lost - 1 if kind in ("keep", "dmaver") else m)
+            for i in picks[:lost - 1]:
+                named |= 1 << i
+            if kind == "redo":
+                spare = [i for i in others if not named >> i & 1 and shards[i]]
+                failing |= 1 << rng.choice(spare)
+            if kind == "unrec":
+                for i in picks[lost - 1:]:
+                    if shards[i]:
+                        failing |= 1 << i
+                if bin(named | failing).count("1") > m:
+                    status = ST_UNREC
+            if kind == "dmaver":
+                kind = "dmaver_early"
         if kind == "scrub":
             if rng.random() < 0.5 and m > 0 and len(par[0]) > 0:
                 failing |= 1 << (k + rng.randrange(m))
@@ -199,8 +257,11 @@ def main():
             err_rec = 1
             status = ST_DMA
         image.write(rec & ~63, bytes(record)) if kind != "dmarec" else None
-        if kind == "dmaver":
+        victim = -1
+        if kind in ("dmaver", "dmaver_early"):
             victim = rng.randrange(k + m)
+            if kind == "dmaver_early":
+                victim = rng.choice([i for i in range(k + m) if not named >> i & 1 and shards[i]])
             if shards[victim]:
                 handles_err = ERR_BASE + number * 0x1000
                 struct.pack_into("<Q", record, 64 + 8 * victim, handles_err)
@@ -214,7 +275,9 @@ def main():
         if status in (ST_INVALID, ST_DMA) and kind in ("invalid", "dmarec"):
             cpls.append((job, status, 0, 0, 0, 0, 0, 0, 0, 0))
             continue
-        if kind == "dmaver" and status == ST_DMA:
+        add_alt(alts, alt_cols, number, op, mig, named, failing, status, k, m, unit, clen,
+                profile, stored, victim, mode)
+        if kind in ("dmaver", "dmaver_early") and status == ST_DMA:
             cpls.append((job, ST_DMA, tier, profile, unit_code, pool, clen, length, None, 0))
             madm[-1] = None
             continue
@@ -362,6 +425,12 @@ def main():
     with open(os.path.join(build, "rpt.hex"), "w") as out:
         for address, entry in rpts:
             out.write("%x %s\n" % (address, bytes(reversed(entry)).hex()))
+    with open(os.path.join(build, "alt.hex"), "w") as out:
+        for line in alts:
+            out.write(" ".join("%x" % value for value in line) + "\n")
+    with open(os.path.join(build, "altcol.hex"), "w") as out:
+        for last, col, w, words_n, word in alt_cols:
+            out.write("%x %x %x %x %s\n" % (int(last), col, w, words_n, hexword(word)))
     with open(os.path.join(build, "prof.hex"), "w") as out:
         for k, m in PROFILES:
             out.write("%x %x\n" % (k, m))

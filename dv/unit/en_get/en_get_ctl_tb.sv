@@ -1,4 +1,4 @@
-// covers: REQ-GET-003 REQ-GET-004 REQ-GET-030 REQ-GET-031 REQ-GET-040 REQ-GET-041 REQ-GET-042 REQ-GET-043 REQ-GET-044 REQ-GET-045 REQ-GET-046 REQ-GET-047 REQ-GET-048 REQ-GET-049 REQ-GET-050 REQ-GET-051 REQ-GET-052 REQ-GET-053 REQ-GET-054 REQ-GET-055
+// covers: REQ-GET-003 REQ-GET-004 REQ-GET-030 REQ-GET-031 REQ-GET-040 REQ-GET-041 REQ-GET-042 REQ-GET-043 REQ-GET-044 REQ-GET-045 REQ-GET-046 REQ-GET-047 REQ-GET-048 REQ-GET-049 REQ-GET-050 REQ-GET-051 REQ-GET-052 REQ-GET-053 REQ-GET-054 REQ-GET-055 REQ-GET-056 REQ-GET-057
 module en_get_ctl_tb;
 
   localparam int WATCHDOG = 4000000;
@@ -14,6 +14,8 @@ module en_get_ctl_tb;
   int rate = 80;
   int latency = 40;
   int perf = 0;
+  int serial = 0;
+  int early_min = 0;
   int str_first = -1;
   int str_final = 0;
   int overlaps = 0;
@@ -51,6 +53,9 @@ module en_get_ctl_tb;
     int rank, last;
     logic [255:0] data;
   } par_t;
+  typedef struct {
+    int number, profile, erase, surv, rows, words, first, count, ends;
+  } alt_t;
 
   job_t jobs[$];
   cpl_t cpls[$];
@@ -69,6 +74,8 @@ module en_get_ctl_tb;
   longint madm_exp[$][7];
   str_t mobjs[$];
   int mgo_exp[$][2];
+  alt_t alt_of[int];
+  col_t alt_cols[$];
 
   task automatic load();
     int fd, n;
@@ -84,6 +91,7 @@ module en_get_ctl_tb;
     longint e[7];
     int v0, v1;
     logic [127:0] r;
+    alt_t alt;
     fd = $fopen({build, "/mem.hex"}, "r");
     while ($fscanf(fd, "%h %h\n", a, line) == 2) mem[a] = line;
     $fclose(fd);
@@ -172,6 +180,28 @@ module en_get_ctl_tb;
       rpt_addr.push_back(a);
       rpt_data.push_back(r);
     end
+    $fclose(fd);
+    fd = $fopen({build, "/alt.hex"}, "r");
+    while ($fscanf(
+        fd,
+        "%h %h %h %h %h %h %h %h %h\n",
+        alt.number,
+        alt.profile,
+        alt.erase,
+        alt.surv,
+        alt.rows,
+        alt.words,
+        alt.first,
+        alt.count,
+        alt.ends
+    ) == 9)
+      alt_of[alt.number] = alt;
+    $fclose(fd);
+    fd = $fopen({build, "/altcol.hex"}, "r");
+    while ($fscanf(
+        fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
+    ) == 5)
+      alt_cols.push_back(col);
     $fclose(fd);
     fd = $fopen({build, "/prof.hex"}, "r");
     n  = 0;
@@ -550,11 +580,13 @@ module en_get_ctl_tb;
       j = jobs[next_job];
       @(posedge clk);
       if (busy_job[j.job] || !chance(rate)) continue;
+      if (serial != 0 && cpl_count != next_job) continue;
       busy_job[j.job] = 1;
       // reads that the job may make: 0 none, 1 record, 2 record and verify, 3 all
       job_reads[j.job] = j.op == 3 && j.aux[5:0] != 0 || j.rec[5:0] != 0 ? 0 :
           cpls[next_job].status == 1 ? 1 :
-          cpls[next_job].status == 6 || j.op == 3 && j.mstatus != 0 ? 2 : 3;
+          cpls[next_job].status == 6 && !alt_of.exists(j.number) ||
+          j.op == 3 && j.mstatus != 0 ? 2 : 3;
       cpl_wait[j.job].push_back(cpls[next_job]);
       gend_of_job[j.job] = j.gend_status;
       line_of_job[j.job] = j;
@@ -655,6 +687,23 @@ module en_get_ctl_tb;
   int par_left[$];
   logic stripe_open = 1'b0;
 
+  // the first dec_cmd after phase a starts a job early is that job's stripe 0 on the named
+  // erasures, and it is stale when the job's final erasure set differs or the job ends early
+  int early_number = -1;
+  logic early_seen = 1'b0;
+  int early_starts = 0, stale_stripes = 0, restarts_before_verify = 0, stale_aborts = 0;
+  logic alt_open = 1'b0;
+  alt_t cur_alt;
+  int alt_word = 0;
+
+  always @(posedge clk) begin
+    early_seen <= rst_n && u_dut.pha_early;
+    if (rst_n && u_dut.pha_early && !early_seen) begin
+      early_number = line_of_job[u_dut.pha_cmd_job].number;
+      early_starts++;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       enc_borrow    <= 1'b0;
@@ -671,8 +720,27 @@ module en_get_ctl_tb;
       dec_cmd_ready <= pending < 2 && !stripe_open && chance(rate);
       dec_dat_ready <= chance(rate);
 
-      if (dec_cmd_valid && dec_cmd_ready) begin
+      if (dec_cmd_valid && dec_cmd_ready && early_number >= 0 && alt_of.exists(early_number))
+      begin
+        cur_alt = alt_of[early_number];
+        if (dec_cmd_check !== 1'b0 || dec_cmd_profile !== cur_alt.profile[2:0] ||
+            dec_cmd_erase !== cur_alt.erase[15:0] || dec_cmd_surv !== cur_alt.surv[19:0]) begin
+          $error("early dec_cmd of object %0d: profile %0d erase %h surv %h, expected %0d %h %h",
+                 cur_alt.number, dec_cmd_profile, dec_cmd_erase, dec_cmd_surv, cur_alt.profile,
+                 cur_alt.erase, cur_alt.surv);
+          errors++;
+        end
+        stale_stripes++;
+        if (!cur_alt.ends && !u_dut.ver_start_ready) restarts_before_verify++;
+        if (cur_alt.ends) stale_aborts++;
+        early_number = -1;
+        alt_open = 1'b1;
+        alt_word = 0;
+        pending++;
+        stripe_open = 1'b1;
+      end else if (dec_cmd_valid && dec_cmd_ready) begin
         cmd_t e;
+        early_number = -1;
         if (cmd_index >= cmds.size()) begin
           $error("unexpected dec_cmd");
           errors++;
@@ -695,7 +763,28 @@ module en_get_ctl_tb;
         stripe_open = 1'b1;
       end
 
-      if (dec_dat_valid && dec_dat_ready) begin
+      if (dec_dat_valid && dec_dat_ready && alt_open) begin
+        col_t e;
+        e = alt_word < cur_alt.count ? alt_cols[cur_alt.first+alt_word] : '{default: 0};
+        if (alt_word >= cur_alt.count || dec_dat_data !== e.data || dec_dat_col !== e.col[4:0] ||
+            dec_dat_word !== e.word[8:0] || dec_dat_last !== e.last[0] ||
+            dec_dat_words !== e.words[9:0]) begin
+          $error("early dec_dat %0d of object %0d: col %0d word %0d last %0d, expected %0d %0d %0d",
+                 alt_word, cur_alt.number, dec_dat_col, dec_dat_word, dec_dat_last, e.col, e.word,
+                 e.last);
+          errors++;
+        end
+        alt_word++;
+        if (dec_dat_last) begin
+          // rows of a stale stripe must be dropped, so they carry a pattern that never checks
+          alt_open = 1'b0;
+          stripe_open = 1'b0;
+          for (int r = 0; r < cur_alt.rows; r++)
+          for (int w = 0; w < cur_alt.words; w++)
+          par_q.push_back('{r, w == cur_alt.words - 1, {8{32'hDEAD_BEEF}}});
+          par_left.push_back(cur_alt.rows * cur_alt.words);
+        end
+      end else if (dec_dat_valid && dec_dat_ready) begin
         col_t e;
         if (!stripe_open) begin
           $error("dec_dat word before its dec_cmd");
@@ -902,6 +991,8 @@ module en_get_ctl_tb;
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("perf=%d", perf));
+    void'($value$plusargs("serial=%d", serial));
+    void'($value$plusargs("early=%d", early_min));
     load();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -926,6 +1017,13 @@ module en_get_ctl_tb;
     end
     $display("%0d jobs, %0d cycles, %0d gstr words, %0d column words", cpls.size(), cycles,
              strs.size(), cols.size());
+    $display("%0d early starts, %0d stale stripes, %0d restarts before the verify result, %0d ended",
+             early_starts, stale_stripes, restarts_before_verify, stale_aborts);
+    if (early_min != 0 && (early_starts < early_min || restarts_before_verify == 0 ||
+                           stale_aborts == 0)) begin
+      $error("too few early starts, restarts or aborted early stripes");
+      errors++;
+    end
     if (perf != 0) begin
       real rate_words;
       rate_words = real'(strs.size()) / real'(str_final - str_first + 1);
