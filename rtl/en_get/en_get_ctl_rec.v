@@ -118,8 +118,8 @@ module en_get_ctl_rec (
   assign check_invalid = rc_invalid;
 
   // a scrub with parity takes its shard crcs in phase a, so it needs no verify pass. it enters
-  // the verify result stage only while the verify pass is idle, because that stage takes the
-  // verify result as a pulse
+  // the verify result stage only while the verify pass is idle, so that it never overtakes a
+  // job whose verify pass runs
   assign push_valid    = rec_state == R_PUSH;
   assign push_bypass   = info_scrub && info_m != 8'd0;
 
