@@ -103,7 +103,8 @@ Client Kind  AXI ID    User
 0      read  0         en_host SQ fetch
 1      read  1         en_tier free-ring refill
 2-5    read  3-6       en_split source stream of compressor 0-3
-sgl    read  2         SGL walker inside en_dma
+sgl0   read  2         SGL walker port 0, source lists of en_split
+sgl1   read  11        SGL walker port 1, destination lists of en_get
 0      write 0         en_host CQ entries and MSI
 1      write 1         en_stripe data shards and placement record
 2      write 2         en_stripe parity shards
@@ -123,8 +124,11 @@ of more than 32 bytes starts 64-byte aligned. A command of up to 32 bytes may st
 keeps it inside one 64-byte line. en_dma reports every command's completion in command order
 (``wr_done``, pulse: err) once all of its bursts have their B response.
 
-The SGL walker takes (``sgl_cmd``: addr, cnt[15:0], job) and returns the list's segments
-(``sgl_seg``: addr[63:0], len[31:0], last, err) in list order.
+The SGL walker inside en_dma has two ports, port 0 for the source lists of en_split and port 1 for
+the destination lists of en_get. Each port takes (``sgl_cmd``: addr, cnt[15:0], job) and returns
+the list's segments (``sgl_seg``: addr[63:0], len[31:0], last, err) in list order, up to one per
+cycle. Each port is a read client of its own, so a stalled consumer on one port never holds the
+other.
 
 Compressor path
 ~~~~~~~~~~~~~~~
@@ -223,9 +227,10 @@ mdone           stripe -> get   job, ok; once per MIGRATE answered OK, in place 
                                 every shard write and the record write had OKAY
 =============== =============== ===============================================================
 
-en_get uses five read clients and two write clients of en_dma (see ``en_defs.vh``): the record
-fetch (ID 7), the verify pass (ID 8), decode phase A (ID 9), decode phase B (ID 10), the destination
-list (ID 11), the destination writes (write ID 3) and the scrub report (write ID 4).
+en_get uses four read clients, port 1 of the SGL walker and two write clients of en_dma (see
+``en_defs.vh``): the record fetch (ID 7), the verify pass (ID 8), decode phase A (ID 9), decode
+phase B (ID 10), the destination list (ID 11), the destination writes (write ID 3) and the scrub
+report (write ID 4).
 
 The rebuild uses only the data shards. With erasure set E, the survivors are the k lowest-index
 shards not in E, so a stripe with e erased data shards is rebuilt from k - e data units and the

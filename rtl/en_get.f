@@ -19,7 +19,6 @@ rtl/en_get/en_get_ctl.v
 rtl/en_get/en_get_out_buf.v
 rtl/en_get/en_get_out_parse.v
 rtl/en_get/en_get_out_order.v
-rtl/en_get/en_get_out_list.v
 rtl/en_get/en_get_out_wr.v
 rtl/en_get/en_get_out.v
 rtl/en_get/en_get.v

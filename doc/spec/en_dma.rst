@@ -2,7 +2,8 @@ en_dma, AXI4 manager
 ====================
 
 en_dma is the only AXI4 manager of the block. It serves six read clients, three write clients and
-its own scatter-gather list walker over one 512-bit port, with up to 64 read bursts and 64 write
+its own scatter-gather list walker, which has one port for source lists and one for destination
+lists, over one 512-bit port, with up to 64 read bursts and 64 write
 bursts in flight over 16 AXI IDs. Each client stream has one fixed ID, and the responses of one ID
 are matched to its bursts in issue order, so beats of different IDs may return interleaved and in
 any order. The bytes of a read client's commands are packed into one stream of full 64-byte beats.
@@ -27,7 +28,7 @@ en_dma_wr         write command split, data staging, round-robin arbiter, AW que
                   B handling
 en_dma_split      burst splitter shared by the read and write paths
 en_dma_tagq       64 burst tags with one linked list per AXI ID
-en_dma_sgl        scatter-gather list walker, the last read client
+en_dma_sgl        scatter-gather list walker with two ports, the last two read clients
 en_dma_job        per-job command counts and error flags
 ================= ==================================================================================
 
@@ -51,14 +52,14 @@ RD_IDS       6,5,4,  AXI ID of each read client, client 0 in the low bits
              3,1,0
 RD_CREDITS   32 each initial credit of each read client, client 0 in the low bits
 WR_IDS       2,1,0   AXI ID of each write client
-SGL_ID       2       AXI ID of the walker
+SGL_IDS      11,2    AXI ID of each walker port, port 0 in the low bits
 WR_STAGE     32      staging depth per write client in 64-byte beats
 RD_CAP       16      read bursts a client may hold in the read buffer, from issue until its last beat
                      is drained
 ============ ======= ===============================================================================
 
 A burst can complete one packed beat more than it reads, so a client whose credit is below 17 gets
-bursts of at most credit - 1 beats, and every credit must be at least 2. The walker has 8 credits
+bursts of at most credit - 1 beats, and every credit must be at least 2. Each walker port has 64 credits
 and a cap of 4 bursts of its own. en_top can add clients by widening the vectors, for example the
 en_get clients with IDs 7 to 15. The descriptor selects of the read and write arbiters use the
 common one-hot multiplexer ``en_onehot_mux``.
@@ -113,20 +114,23 @@ wr_done_err   out WR_CLIENTS      the command failed
 Walker and jobs
 ~~~~~~~~~~~~~~~
 
+The walker's vectors hold port 0 (source lists of en_split) in the low bits and port 1
+(destination lists of en_get) above it.
+
 ================= === ===== ========================================================================
 Port              Dir Width Description
 ================= === ===== ========================================================================
-sgl_cmd_valid     in  1     list request valid
-sgl_cmd_ready     out 1     list request accepted
-sgl_cmd_addr      in  64    first entry, 16-byte aligned
-sgl_cmd_cnt       in  16    entries, 1 or more
-sgl_cmd_job       in  4     owning job
-sgl_seg_valid     out 1     segment valid
-sgl_seg_ready     in  1     segment accepted
-sgl_seg_addr      out 64    entry bytes 0 to 7
-sgl_seg_len       out 32    entry bytes 8 to 11
-sgl_seg_last      out 1     last segment of the list
-sgl_seg_err       out 1     the list could not be read
+sgl_cmd_valid     in  2     list request valid
+sgl_cmd_ready     out 2     list request accepted
+sgl_cmd_addr      in  2*64  first entry, 16-byte aligned
+sgl_cmd_cnt       in  2*16  entries, 1 or more
+sgl_cmd_job       in  2*4   owning job
+sgl_seg_valid     out 2     segment valid
+sgl_seg_ready     in  2     segment accepted
+sgl_seg_addr      out 2*64  entry bytes 0 to 7
+sgl_seg_len       out 2*32  entry bytes 8 to 11
+sgl_seg_last      out 2     last segment of the list
+sgl_seg_err       out 2     the list could not be read
 job_start_valid   in  1     a job slot is taken, a pulse
 job_start_job     in  4     the job
 split_short_valid in  1     a source list ended before the object, a pulse
@@ -212,11 +216,22 @@ the client has one ID.
 List walker
 -----------
 
-The walker turns ``sgl_cmd`` into reads of 16 entries (256 bytes) at a time on its own read
-client, the last of them with eop. It stores only bytes 0 to 11 of each entry, four entries per
-beat in an 8-beat FIFO, and returns one segment per cycle in list order. A beat flagged err ends
-the list with one segment carrying ``sgl_seg_err`` and ``sgl_seg_last``, and the rest of the list is
-dropped. The read error itself marks the job.
+The walker serves source lists on port 0 and destination lists on port 1. Each port is a read
+client of its own, with its own AXI ID, 64 credits and a cap of 4 bursts, so the read arbiter of
+en_dma shares the AR channel and the read buffer between the two ports round robin with the other
+clients. A port whose consumer stops holds only its own credits and never delays the other port's
+lists.
+
+A list command is passed to the port's read client as one read of 16 bytes per entry with eop, and
+en_dma cuts it into bursts like any other read. Its entry count waits in a queue of four lists. The
+port keeps bytes 0 to 11 of each entry, four entries per beat, in a store of 64 beats
+(en_ram_1r1w), and returns one segment per cycle in list order through a two-entry output
+register. The next beat is read from the store in the cycle the current one leaves, so even beats
+of one entry keep the rate.
+At a memory latency of 120 cycles one segment per cycle takes 0.25 beats per cycle and about 35
+beats in flight, so the 64 credits keep both ports at one segment per cycle for entries of any
+size. A beat flagged err ends the list with one segment carrying ``sgl_seg_err`` and
+``sgl_seg_last``, and the rest of the list is dropped. The read error itself marks the job.
 
 Jobs and errors
 ---------------
@@ -224,7 +239,7 @@ Jobs and errors
 ``job_start`` clears the job's error flag and its command count. Every accepted tagged command
 counts once, and the count drops when the last beat of a read command leaves en_dma or a write
 command completes. ``job_busy`` is set while the count is not zero, from the cycle after a command
-is accepted, and while the walker still has reads of the job to queue.
+is accepted.
 
 SLVERR or DECERR on a tagged burst, or a ``split_short`` pulse, sets the job's error flag until the
 next ``job_start``. Untagged commands never mark a job. From then on en_dma issues no burst of the
@@ -239,17 +254,28 @@ flagged err.
 Memories
 --------
 
-=============== ================================ ==============================================
+Storage that is read one entry at a time sits behind the RAM wrappers, which keep an array of up to
+4,096 bits in flops and map a larger one to the PDK's macros. Flops are used directly only where
+logic reads every entry in every cycle, or where an entry is read in the cycle its index is known.
+
+=============== ================================ ===================================================
 Memory          Size                             Implementation
-=============== ================================ ==============================================
+=============== ================================ ===================================================
 write staging   3 x 32 x 512 bits                en_ram_1r1w, one per write client
 read buffer     64 x 16 x 512 bits               4 x en_ram_sp (8 x fakeram7_256x256)
-beat errors     64 x 16 bits                     flops
-drain queues    7 x 16 x 35 bits                 en_fifo (flops), 4 entries for the walker
-read residue    7 x 512 bits                     flops
-burst tags      2 x 64 entries                   flops
-walker beats    8 x 386 bits                     en_fifo (flops)
-=============== ================================ ==============================================
+beat errors     64 x 16 x 1 bit                  en_ram_1r1w (flops inside the wrapper)
+read residue    clients x 512 bits               en_ram_1r1w, flops for the 8 clients of the unit,
+                                                 fakeregfile_64x64 for the 12 of en_top
+walker beats    2 x 64 x 386 bits                en_ram_1r1w (14 x fakeregfile_64x64)
+drain queues    6 x 16 x 35 bits, 2 x 4 x 35     en_fifo (flops), the head of every queue is read
+                                                 by the drain arbiter in every cycle
+burst tags      2 x 64 entries                   flops, the head tag of an ID is read in the cycle
+                                                 its response arrives
+=============== ================================ ===================================================
+
+The residue of a client is read one stage before the merge and written at the merge. When the next
+beat of the same client follows directly, the read misses that write, so the written residue is
+kept in a register and used in its place.
 
 Requirements
 ------------
@@ -259,8 +285,8 @@ Requirements
 - REQ-DMA-002: at most 64 read bursts and 64 write bursts are outstanding at any time.
 - REQ-DMA-003: ``m_axi_rready`` and ``m_axi_bready`` are high in every cycle after the first
   cycle out of reset.
-- REQ-DMA-004: every burst of read client c uses ID ``RD_IDS[c]``, every burst of the walker uses
-  ``SGL_ID`` and every burst of write client c uses ``WR_IDS[c]``.
+- REQ-DMA-004: every burst of read client c uses ID ``RD_IDS[c]``, every burst of walker port p
+  uses ``SGL_IDS[p]`` and every burst of write client c uses ``WR_IDS[c]``.
 - REQ-DMA-005: responses of one ID are matched to its bursts in issue order, and beats of different
   IDs may arrive interleaved and in any order.
 - REQ-DMA-006: a read client never holds more beats than its initial credit plus the credits it
@@ -293,6 +319,11 @@ Requirements
   address and length and ``sgl_seg_last`` on the last entry.
 - REQ-DMA-031: when a list cannot be read, the walker returns one segment with ``sgl_seg_err`` and
   ``sgl_seg_last`` set, after any good segments before it, and the job fails.
+- REQ-DMA-032: the two walker ports are independent. While the consumer of port 0 accepts no
+  segment, the lists of port 1 complete.
+- REQ-DMA-033: with a fixed memory latency of 120 cycles, no stalls and segments always accepted,
+  each walker port returns at least 0.95 segments per cycle over a run of long lists, with both
+  ports busy at once, whatever the entries' lengths.
 - REQ-DMA-040: ``job_start`` clears the job's error flag and its command count.
 - REQ-DMA-041: ``job_busy`` is set in the cycle after a tagged command is accepted, stays set while
   any write command of the job has not completed, and is clear once the job has no command left.
@@ -310,8 +341,8 @@ Requirements
 Verification
 ------------
 
-The testbench in ``dv/unit/en_dma`` drives all clients and the walker against a behavioural AXI4
-memory with a configurable latency, random ready deassertion, out-of-order responses across IDs
+The testbench in ``dv/unit/en_dma`` drives all clients and both walker ports against a
+behavioural AXI4 memory with a configurable latency, random ready deassertion, out-of-order responses across IDs
 with interleaved beats, and SLVERR and DECERR by address range. It checks every byte against the
 memory model, every burst for length, alignment, 4 KiB crossing and the outstanding limits, and the
 final error flag of every job. The checker ``en_dma_chk`` binds the handshake, burst shape, credit,
@@ -320,22 +351,29 @@ reference queue per ID, and ``en_dma_rd_buf_chk`` checks that a slot is taken on
 freed only while taken, that busy slots match the bursts in the drain queues, and that no bank is
 read and written in one cycle.
 
-========== ============================================================================
-Test       Scenario
-========== ============================================================================
-random     all clients, latency 10 to 60 cycles, 20% stalls, errors on three jobs
-errors     as random with many more error commands and a short list
-clean      no errors, every beat and completion must be clean
-small      commands of 1 to 80 bytes, many packets and small writes
-perf       latency 120, no stalls, REQ-DMA-013 and REQ-DMA-014
-slow       latency 100 to 220 cycles, 40% stalls, slow credit return
-fast       latency 1 to 4 cycles, no stalls
-deep       latency 300 to 500 cycles with small commands, so 64 reads and 64 writes are in flight
-slots      latency 400, 16 KiB reads on every client, 30% credit return, fails below 64 reads
-           outstanding (REQ-DMA-015)
-hold       as slots, with client 3 returning no credit for 150,000 cycles, by which time every
-           other client and the walker must have all their data (REQ-DMA-016)
-========== ============================================================================
+============ ============================================================================
+Test         Scenario
+============ ============================================================================
+random       all clients, latency 10 to 60 cycles, 20% stalls, errors on three jobs
+errors       as random with many more error commands and a short list
+clean        no errors, every beat and completion must be clean
+small        commands of 1 to 80 bytes, many packets and small writes
+perf         latency 120, no stalls, REQ-DMA-013 and REQ-DMA-014
+slow         latency 100 to 220 cycles, 40% stalls, slow credit return
+fast         latency 1 to 4 cycles, no stalls
+deep         latency 300 to 500 cycles with small commands, so 64 reads and 64 writes are in flight
+slots        latency 400, 16 KiB reads on every client, 30% credit return, fails below 64 reads
+             outstanding (REQ-DMA-015)
+hold         as slots, with client 3 returning no credit for 150,000 cycles, by which time every
+             other client and the walker must have all their data (REQ-DMA-016)
+sgl_contend  both walker ports alone, eight lists of 300 entries each, latency 120, segments
+             always accepted, at least 0.95 segments per cycle on each port (REQ-DMA-033)
+sgl_hold     as sgl_contend, with port 0 accepting nothing for 20,000 cycles, by which time
+             port 1 must have all its lists (REQ-DMA-032)
+sgl_small16  port 1 alone, eight lists of 512 entries of 16 bytes, at least 0.95 segments per
+             cycle (REQ-DMA-033)
+sgl_small1   as sgl_small16 with entries of 1 byte
+============ ============================================================================
 
 The proof in ``formal/en_dma`` runs en_dma_tagq with 4 tags, 2 IDs and 1-bit data. One ID and
 one position in its push order are chosen freely in the reset cycle, and only the burst pushed

@@ -49,7 +49,7 @@ rec_*               both  read client 7 (ID 7), record fetch
 ver_*               both  read client 8 (ID 8), verify pass
 pha_*               both  read client 9 (ID 9), decode phase A
 phb_*               both  read client 10 (ID 10), decode phase B
-list_*              both  read client 11 (ID 11), destination list, output part
+list_*              both  port 1 of the en_dma list walker (ID 11), destination list, output part
 dst_*               both  write client 3 (ID 3), destination writes, output part
 rpt_*               both  write client 4 (ID 4), scrub report entries
 lblk, ldin, ldout   both  the two en_lzd instances, output part
@@ -340,7 +340,6 @@ en_get_out        job queues for the three sides, order queue, raw queue, status
 en_get_out_parse  word cursor, header collection and checks, engine choice, payload realigner
 en_get_out_buf    payload buffer of one decompressor, 32 KiB in en_ram_sp
 en_get_out_order  order restore, byte count, block CRC at 32 bytes per cycle, job status
-en_get_out_list   list read command, list beat queue, one entry per cycle
 en_get_out_wr     command cutter, packer, data cursor and realigner, write tracking, ``gend``
 ================= ==============================================================================
 
@@ -384,10 +383,11 @@ the packer and pushes the job's status into the status queue.
 Destination list and writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The list is read as one command of 16 x sglcnt bytes at sgl, tagged with the job, with eop. Bytes
-0 to 11 of the four entries of each beat are kept in an 8-beat queue, and one credit is returned
-for each beat when its last entry leaves. Every entry is read, including those after len is
-covered and those of a failed read, which arrive as zero entries and write nothing.
+The list is walked by port 1 of the en_dma list walker (``list_cmd``: sgl, sglcnt, job), which
+returns its entries as segments (``list_seg``: addr, len, last, err) in list order at up to one per
+cycle. Every segment is taken, including those after len is covered. A failed list read ends the
+list with one segment carrying err and last and no bytes, so the job ends short, and the read
+error marks the job in ``job_err``.
 
 The cutter takes entries in list order, limits each to the bytes the job still needs, and cuts it
 into write commands:
@@ -434,21 +434,19 @@ Queues
 ========== ===== ========= ======================================================================
 Queue      Depth Width     Contents
 ========== ===== ========= ======================================================================
-job (x3)   2     84/36/64  ``gjob`` fields for the list reader, the writer and the parser
+job (x3)   2     84/36/64  ``gjob`` fields for the list command, the writer and the parser
 route      4     2         destination of each payload in the parser's realigner
 order      8     53        source, ulen, CRC, end and fault flag of each block and job end
 raw        8     263       raw payload words waiting for their turn
 status     4     1         corrupt flag of each finished job
-list beats 8     387       four entries of a list beat, its entry count and eop
 command    4     83        write command or end marker with the short-list flag
 size       4     13        length of each issued command, zero for a job's end
 tracking   32    6         issued commands and end markers
 done       32    1         ``wr_done`` errors waiting for their command to reach the head
 ========== ===== ========= ======================================================================
 
-All queues are flop ``en_fifo`` instances. The list beat queue of eight beats matches the eight
-credits of read client 11, which sustain the full write rate when destination entries hold 128
-bytes or more at 120 cycles of memory latency.
+All queues are flop ``en_fifo`` instances. The list entries wait in the walker, which holds 64
+beats of entries for port 1 and keeps the cutter supplied at any entry size (REQ-DMA-033).
 
 Payload buffers
 ~~~~~~~~~~~~~~~
@@ -470,9 +468,8 @@ them it measured 16.2, because only one engine decodes at a time.
 Requirements
 ~~~~~~~~~~~~
 
-- REQ-GET-100: every ``gjob`` produces one list read command of 16 x sglcnt bytes at sgl on read
-  client 11, tagged with the job and with eop. Every beat is taken and one credit is returned for
-  it.
+- REQ-GET-100: every ``gjob`` produces one list command of sglcnt entries at sgl with the job on
+  port 1 of the en_dma list walker, and every segment of the list is taken.
 - REQ-GET-101: every block header of the object is parsed. The ulen of a block is 65536, except
   that of the last block, which is len modulo 65536, or 65536 when that is zero.
 - REQ-GET-102: a compressed block is sent to one decompressor as one ``lblk`` with its stored
@@ -495,7 +492,8 @@ Requirements
 - REQ-GET-108: ``gend`` is sent in job order, and only after every write command of the job has
   its ``wr_done``.
 - REQ-GET-109: under every fault above, every stream of the job is consumed to its end: ``gstr``
-  up to last, every dispatched block up to its last ``ldout`` word, and the list up to eop, and
+  up to last, every dispatched block up to its last ``ldout`` word, and the list up to its last
+  segment, and
   every write command receives all of its data.
 - REQ-GET-110: with two decompressors of 16 output bytes per cycle, the output part writes at
   least 24 bytes per cycle on 2:1 data.
@@ -507,8 +505,8 @@ The testbench ``dv/unit/en_get/out/tb_en_get_out.sv`` drives en_get_out with obj
 generator ``get_out_gen.py`` compresses with the lz4 library and frames with the reference model.
 Two stand-in decompressors in the testbench take the blocks in dispatch order, compare every
 payload word, and return the output and error code that the reference model's block decoder gives,
-at a random rate and never before the payload has ended. Their input buffer is a knob. The list
-and write clients follow the en_dma protocol with a latency and random ready. The testbench
+at a random rate and never before the payload has ended. Their input buffer is a knob. The walker
+port and the write client follow the en_dma protocol with a latency and random ready. The testbench
 checks the block descriptors, the engine that drains, every write command's shape, the status
 and order of every ``gend`` and that all of the job's writes were done before it, and at the end
 every destination byte of the jobs that wrote good data and that no byte outside the lists was

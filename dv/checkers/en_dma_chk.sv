@@ -28,17 +28,17 @@ module en_dma_chk #(
     input logic [WR_CLIENTS*256-1:0] wr_dat_data,
     input logic [    WR_CLIENTS-1:0] wr_dat_last,
     input logic [    WR_CLIENTS-1:0] wr_done_valid,
-    input logic                      sgl_cmd_valid,
-    input logic                      sgl_cmd_ready,
-    input logic [              63:0] sgl_cmd_addr,
-    input logic [              15:0] sgl_cmd_cnt,
-    input logic [               3:0] sgl_cmd_job,
-    input logic                      sgl_seg_valid,
-    input logic                      sgl_seg_ready,
-    input logic [              63:0] sgl_seg_addr,
-    input logic [              31:0] sgl_seg_len,
-    input logic                      sgl_seg_last,
-    input logic                      sgl_seg_err,
+    input logic [               1:0] sgl_cmd_valid,
+    input logic [               1:0] sgl_cmd_ready,
+    input logic [             127:0] sgl_cmd_addr,
+    input logic [              31:0] sgl_cmd_cnt,
+    input logic [               7:0] sgl_cmd_job,
+    input logic [               1:0] sgl_seg_valid,
+    input logic [               1:0] sgl_seg_ready,
+    input logic [             127:0] sgl_seg_addr,
+    input logic [              63:0] sgl_seg_len,
+    input logic [               1:0] sgl_seg_last,
+    input logic [               1:0] sgl_seg_err,
     input logic [              15:0] job_busy,
     input logic [               3:0] m_axi_awid,
     input logic [              63:0] m_axi_awaddr,
@@ -217,21 +217,26 @@ module en_dma_chk #(
     )]);
   end
 
-  // walker
-  a_sgl_cmd_hold :
-  assert property (sgl_cmd_valid && !sgl_cmd_ready |=> sgl_cmd_valid && $stable(
-      {sgl_cmd_addr, sgl_cmd_cnt, sgl_cmd_job}
-  ));
-  a_sgl_cmd_shape :
-  assert property (sgl_cmd_valid |-> sgl_cmd_cnt != 0 && sgl_cmd_addr[3:0] == 4'd0);
-  a_sgl_seg_hold :
-  assert property (sgl_seg_valid && !sgl_seg_ready |=> sgl_seg_valid && $stable(
-      {sgl_seg_addr, sgl_seg_len, sgl_seg_last, sgl_seg_err}
-  ));
-  a_sgl_err_last :
-  assert property (sgl_seg_valid && sgl_seg_err |-> sgl_seg_last);
-  a_busy_sgl :
-  assert property (sgl_cmd_valid && sgl_cmd_ready |=> job_busy[$past(sgl_cmd_job)]);
+  // walker ports
+  for (genvar p = 0; p < 2; p++) begin : g_sgl
+    a_sgl_cmd_hold :
+    assert property (sgl_cmd_valid[p] && !sgl_cmd_ready[p] |=> sgl_cmd_valid[p] && $stable(
+        {sgl_cmd_addr[p*64+:64], sgl_cmd_cnt[p*16+:16], sgl_cmd_job[p*4+:4]}
+    ));
+    a_sgl_cmd_shape :
+    assert property (sgl_cmd_valid[p] |-> sgl_cmd_cnt[p*16+:16] != 0 &&
+        sgl_cmd_addr[p*64+:4] == 4'd0);
+    a_sgl_seg_hold :
+    assert property (sgl_seg_valid[p] && !sgl_seg_ready[p] |=> sgl_seg_valid[p] && $stable(
+        {sgl_seg_addr[p*64+:64], sgl_seg_len[p*32+:32], sgl_seg_last[p], sgl_seg_err[p]}
+    ));
+    a_sgl_err_last :
+    assert property (sgl_seg_valid[p] && sgl_seg_err[p] |-> sgl_seg_last[p]);
+    a_busy_sgl :
+    assert property (sgl_cmd_valid[p] && sgl_cmd_ready[p] |=> job_busy[$past(
+        sgl_cmd_job[p*4+:4]
+    )]);
+  end
 
 endmodule
 

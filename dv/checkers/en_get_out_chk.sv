@@ -18,9 +18,8 @@ module en_get_out_chk (
     input logic list_cmd_valid,
     input logic list_cmd_ready,
     input logic [63:0] list_cmd_addr,
-    input logic [23:0] list_cmd_len,
-    input logic list_dat_valid,
-    input logic list_beat_room,
+    input logic [15:0] list_cmd_cnt,
+    input logic [3:0] list_cmd_job,
     input logic dst_cmd_valid,
     input logic dst_cmd_ready,
     input logic [63:0] dst_cmd_addr,
@@ -49,7 +48,7 @@ module en_get_out_chk (
   a_list_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       list_cmd_valid && !list_cmd_ready |=>
-      list_cmd_valid && $stable(list_cmd_addr) && $stable(list_cmd_len))
+      list_cmd_valid && $stable(list_cmd_addr) && $stable(list_cmd_cnt) && $stable(list_cmd_job))
   else $error("en_get_out: list command dropped or changed before it was taken");
 
   a_dst_cmd_hold :
@@ -130,10 +129,6 @@ module en_get_out_chk (
   else $error("en_get_out: job end with status %0d", gend_status);
 
   // pulses always find room
-  a_list_room :
-  assert property (@(posedge clk) disable iff (!rst_n) list_dat_valid |-> list_beat_room)
-  else $error("en_get_out: list beat beyond the credits");
-
   a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n) dst_done_valid |-> done_room)
   else $error("en_get_out: write done with the done queue full");
@@ -160,9 +155,8 @@ bind en_get_out en_get_out_chk u_chk (
     .list_cmd_valid(list_cmd_valid),
     .list_cmd_ready(list_cmd_ready),
     .list_cmd_addr (list_cmd_addr),
-    .list_cmd_len  (list_cmd_len),
-    .list_dat_valid(list_dat_valid),
-    .list_beat_room(u_list.beat_in_ready),
+    .list_cmd_cnt  (list_cmd_cnt),
+    .list_cmd_job  (list_cmd_job),
     .dst_cmd_valid (dst_cmd_valid),
     .dst_cmd_ready (dst_cmd_ready),
     .dst_cmd_addr  (dst_cmd_addr),

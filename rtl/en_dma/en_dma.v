@@ -5,7 +5,7 @@ module en_dma #(
     parameter         [       RD_CLIENTS*4-1:0] RD_IDS     = {4'd6, 4'd5, 4'd4, 4'd3, 4'd1, 4'd0},
     parameter         [RD_CLIENTS*CREDIT_W-1:0] RD_CREDITS = {RD_CLIENTS{8'd32}},
     parameter         [       WR_CLIENTS*4-1:0] WR_IDS     = {4'd2, 4'd1, 4'd0},
-    parameter         [                    3:0] SGL_ID     = 4'd2,
+    parameter         [                    7:0] SGL_IDS    = {4'd11, 4'd2},
     parameter integer                           WR_STAGE   = 32,
     parameter integer                           RD_CAP     = 16
 ) (
@@ -41,18 +41,18 @@ module en_dma #(
     // verilator lint_on UNUSEDSIGNAL
     output wire [    WR_CLIENTS-1:0] wr_done_valid,
     output wire [    WR_CLIENTS-1:0] wr_done_err,
-    // sgl walker
-    input  wire                      sgl_cmd_valid,
-    output wire                      sgl_cmd_ready,
-    input  wire [              63:0] sgl_cmd_addr,
-    input  wire [              15:0] sgl_cmd_cnt,
-    input  wire [               3:0] sgl_cmd_job,
-    output wire                      sgl_seg_valid,
-    input  wire                      sgl_seg_ready,
-    output wire [              63:0] sgl_seg_addr,
-    output wire [              31:0] sgl_seg_len,
-    output wire                      sgl_seg_last,
-    output wire                      sgl_seg_err,
+    // sgl walker, source lists on port 0 and destination lists on port 1
+    input  wire [               1:0] sgl_cmd_valid,
+    output wire [               1:0] sgl_cmd_ready,
+    input  wire [             127:0] sgl_cmd_addr,
+    input  wire [              31:0] sgl_cmd_cnt,
+    input  wire [               7:0] sgl_cmd_job,
+    output wire [               1:0] sgl_seg_valid,
+    input  wire [               1:0] sgl_seg_ready,
+    output wire [             127:0] sgl_seg_addr,
+    output wire [              63:0] sgl_seg_len,
+    output wire [               1:0] sgl_seg_last,
+    output wire [               1:0] sgl_seg_err,
     // jobs
     input  wire                      job_start_valid,
     input  wire [               3:0] job_start_job,
@@ -106,15 +106,17 @@ module en_dma #(
   `include "en_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer RC = RD_CLIENTS + 1;
+  localparam integer SGL_PORTS = 2;
+  localparam integer RC = RD_CLIENTS + SGL_PORTS;
   localparam integer RC_W = $clog2(RC);
   localparam integer SLOT_W = $clog2(EN_RD_OUTST);
   localparam integer TQ_W = 10 + SLOT_W + RC_W;
   localparam integer QUEUE_W = 29 + SLOT_W;
-  localparam integer SGL_BEATS = 8;
+  // enough list beats in flight for one entry a cycle on each port at the memory latency
+  localparam integer SGL_BEATS = 64;
   localparam integer SGL_CAP = 4;
-  localparam [RC*8-1:0] CAPS = {SGL_CAP[7:0], {RD_CLIENTS{RD_CAP[7:0]}}};
-  localparam [RC*CREDIT_W-1:0] CREDITS = {SGL_BEATS[CREDIT_W-1:0], RD_CREDITS};
+  localparam [RC*8-1:0] CAPS = {{SGL_PORTS{SGL_CAP[7:0]}}, {RD_CLIENTS{RD_CAP[7:0]}}};
+  localparam [RC*CREDIT_W-1:0] CREDITS = {{SGL_PORTS{SGL_BEATS[CREDIT_W-1:0]}}, RD_CREDITS};
   localparam [2:0] AXI_SIZE_64 = 3'd6;
   localparam [1:0] AXI_BURST_INCR = 2'b01;
   localparam [3:0] AXI_CACHE = 4'b0011;
@@ -130,23 +132,18 @@ module en_dma #(
   assign m_axi_arcache = AXI_CACHE;
   assign m_axi_arprot  = 3'b000;
 
-  // sgl walker is the last read client
-  wire        sgl_rd_valid;
-  wire        sgl_rd_ready;
-  wire [63:0] sgl_rd_addr;
-  wire [23:0] sgl_rd_len;
-  wire [ 3:0] sgl_rd_job;
-  wire        sgl_rd_eop;
-  wire        sgl_credit;
-  wire [15:0] sgl_busy;
-  wire [15:0] count_busy;
-
-  // a list counts from its acceptance, before its first read is queued
-  assign job_busy = count_busy | sgl_busy;
+  // the walker's ports are the last read clients
+  wire [SGL_PORTS-1:0] sgl_rd_valid;
+  wire [SGL_PORTS-1:0] sgl_rd_ready;
+  wire [SGL_PORTS*64-1:0] sgl_rd_addr;
+  wire [SGL_PORTS*24-1:0] sgl_rd_len;
+  wire [SGL_PORTS*4-1:0] sgl_rd_job;
+  wire [SGL_PORTS-1:0] sgl_rd_eop;
+  wire [SGL_PORTS-1:0] sgl_credit;
 
   wire [RC-1:0] all_cmd_valid = {sgl_rd_valid, rd_cmd_valid};
   wire [RC-1:0] all_cmd_ready;
-  wire [RC-1:0] all_cmd_tagged = {1'b1, rd_cmd_tagged};
+  wire [RC-1:0] all_cmd_tagged = {{SGL_PORTS{1'b1}}, rd_cmd_tagged};
   wire [RC*4-1:0] all_cmd_job = {sgl_rd_job, rd_cmd_job};
   wire [RC-1:0] all_dat_valid;
   wire [RC*512-1:0] all_dat_data;
@@ -155,53 +152,53 @@ module en_dma #(
   wire [RC-1:0] all_dat_err;
 
   assign rd_cmd_ready = all_cmd_ready[RD_CLIENTS-1:0];
-  assign sgl_rd_ready = all_cmd_ready[RD_CLIENTS];
+  assign sgl_rd_ready = all_cmd_ready[RC-1:RD_CLIENTS];
   assign rd_dat_valid = all_dat_valid[RD_CLIENTS-1:0];
   assign rd_dat_data  = all_dat_data[RD_CLIENTS*512-1:0];
   assign rd_dat_bytes = all_dat_bytes[RD_CLIENTS*7-1:0];
   assign rd_dat_eop   = all_dat_eop[RD_CLIENTS-1:0];
   assign rd_dat_err   = all_dat_err[RD_CLIENTS-1:0];
 
-  wire                  tq_push_valid;
-  wire [           3:0] tq_push_id;
-  wire [      TQ_W-1:0] tq_push_data;
-  wire                  tq_push_ready;
-  wire [          15:0] tq_id_empty;
-  wire [           3:0] tq_look_id;
-  wire [      TQ_W-1:0] tq_look_data;
-  wire                  tq_pop;
-  wire                  inj_valid;
-  wire                  inj_last_unused;
-  wire                  tq_look_valid_unused;
-  wire [           6:0] tq_count_unused;
-  wire                  skid_overrun_unused;
-  wire [           6:0] sgl_bytes_unused = all_dat_bytes[RD_CLIENTS*7+:7];
-  wire [           3:0] inj_id;
-  wire                  inj_take;
-  wire                  rd_err_valid;
-  wire [           3:0] rd_err_job;
-  wire                  rd_done_valid;
-  wire [           3:0] rd_done_job;
-  wire                  slot_ready;
-  wire [    SLOT_W-1:0] slot_id;
-  wire                  slot_take;
-  wire [        RC-1:0] queue_room;
-  wire [        RC-1:0] queue_push;
-  wire [RC*QUEUE_W-1:0] queue_data;
-  wire                  buf_valid;
-  wire [      RC_W-1:0] buf_client;
-  wire [           5:0] buf_lo;
-  wire [           6:0] buf_bytes;
-  wire                  buf_eop;
-  wire                  buf_err;
-  wire [         511:0] buf_data;
-  wire                  buf_done;
-  wire [           3:0] buf_job;
+  wire                   tq_push_valid;
+  wire [            3:0] tq_push_id;
+  wire [       TQ_W-1:0] tq_push_data;
+  wire                   tq_push_ready;
+  wire [           15:0] tq_id_empty;
+  wire [            3:0] tq_look_id;
+  wire [       TQ_W-1:0] tq_look_data;
+  wire                   tq_pop;
+  wire                   inj_valid;
+  wire                   inj_last_unused;
+  wire                   tq_look_valid_unused;
+  wire [            6:0] tq_count_unused;
+  wire                   skid_overrun_unused;
+  wire [SGL_PORTS*7-1:0] sgl_bytes_unused = all_dat_bytes[RC*7-1:RD_CLIENTS*7];
+  wire [            3:0] inj_id;
+  wire                   inj_take;
+  wire                   rd_err_valid;
+  wire [            3:0] rd_err_job;
+  wire                   rd_done_valid;
+  wire [            3:0] rd_done_job;
+  wire                   slot_ready;
+  wire [     SLOT_W-1:0] slot_id;
+  wire                   slot_take;
+  wire [         RC-1:0] queue_room;
+  wire [         RC-1:0] queue_push;
+  wire [ RC*QUEUE_W-1:0] queue_data;
+  wire                   buf_valid;
+  wire [       RC_W-1:0] buf_client;
+  wire [            5:0] buf_lo;
+  wire [            6:0] buf_bytes;
+  wire                   buf_eop;
+  wire                   buf_err;
+  wire [          511:0] buf_data;
+  wire                   buf_done;
+  wire [            3:0] buf_job;
 
   en_dma_rd_issue #(
       .CLIENTS (RC),
       .CREDIT_W(CREDIT_W),
-      .IDS     ({SGL_ID, RD_IDS}),
+      .IDS     ({SGL_IDS, RD_IDS}),
       .CREDITS (CREDITS),
       .SLOT_W  (SLOT_W),
       .QUEUE_W (QUEUE_W),
@@ -326,6 +323,7 @@ module en_dma #(
   );
 
   en_dma_sgl #(
+      .PORTS(SGL_PORTS),
       .BEATS(SGL_BEATS)
   ) u_sgl (
       .clk          (clk),
@@ -347,12 +345,11 @@ module en_dma #(
       .rd_len       (sgl_rd_len),
       .rd_job       (sgl_rd_job),
       .rd_eop       (sgl_rd_eop),
-      .dat_valid    (all_dat_valid[RD_CLIENTS]),
-      .dat_data     (all_dat_data[RD_CLIENTS*512+:512]),
-      .dat_eop      (all_dat_eop[RD_CLIENTS]),
-      .dat_err      (all_dat_err[RD_CLIENTS]),
-      .credit       (sgl_credit),
-      .busy         (sgl_busy)
+      .dat_valid    (all_dat_valid[RC-1:RD_CLIENTS]),
+      .dat_data     (all_dat_data[RC*512-1:RD_CLIENTS*512]),
+      .dat_eop      (all_dat_eop[RC-1:RD_CLIENTS]),
+      .dat_err      (all_dat_err[RC-1:RD_CLIENTS]),
+      .credit       (sgl_credit)
   );
 
   wire       wr_err_valid;
@@ -423,7 +420,7 @@ module en_dma #(
       .dec_job({wr_ldone_job, wr_bdone_job, rd_done_job}),
       .err_valid({split_short_valid, wr_err_valid, rd_err_valid}),
       .err_job({split_short_job, wr_err_job, rd_err_job}),
-      .job_busy(count_busy),
+      .job_busy(job_busy),
       .job_err(job_err)
   );
 

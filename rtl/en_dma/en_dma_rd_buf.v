@@ -36,7 +36,7 @@ module en_dma_rd_buf #(
     output reg  [                5:0] out_lo,
     output reg  [                6:0] out_bytes,
     output reg                        out_eop,
-    output reg                        out_err,
+    output wire                       out_err,
     output reg  [              511:0] out_data,
     output reg                        out_done,
     output reg  [                3:0] out_job
@@ -148,14 +148,6 @@ module en_dma_rd_buf #(
     w_data   <= s1_bad ? 512'd0 : s1_data;
     w_client <= tag_client;
     err_job  <= tag_job;
-  end
-
-  // error flag of every buffered beat
-  reg [SLOTS*16-1:0] beat_err;
-  always @(posedge clk) begin
-    if (w_valid) begin
-      beat_err[w_beat] <= w_err;
-    end
   end
 
   // drain queues, one per client, in issue order
@@ -389,13 +381,27 @@ module en_dma_rd_buf #(
     d1_job    <= pick_job;
   end
 
+  // error flag of every buffered beat, read in the cycle after the drain like the beat itself
+  en_ram_1r1w #(
+      .WIDTH(1),
+      .DEPTH(SLOTS * 16),
+      .HOLD (0)
+  ) u_err (
+      .clk    (clk),
+      .rd_en  (d1_valid),
+      .rd_addr(d1_beat),
+      .rd_data(out_err),
+      .wr_en  (w_valid),
+      .wr_addr(w_beat),
+      .wr_data(w_err)
+  );
+
   // beat out to the packer
   always @(posedge clk) begin
     out_client <= d1_client;
     out_lo     <= d1_lo;
     out_bytes  <= d1_hi - {1'b0, d1_lo};
     out_eop    <= d1_eop;
-    out_err    <= beat_err[d1_beat];
     out_data   <= bank_rdata[d1_bank*512+:512];
     out_job    <= d1_job;
   end

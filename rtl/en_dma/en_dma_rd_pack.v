@@ -117,21 +117,50 @@ module en_dma_rd_pack #(
   end
 
   // s5: merge with the residue and emit up to two beats
-  reg     [CLIENTS*512-1:0] residue;
-  reg     [    CLIENTS-1:0] residue_err;
-  reg     [          511:0] s4_residue;
-  reg                       s4_residue_err;
-  integer                   owner;
+  // the residue of the s3 client is read while s4 may still write it, so that write is passed on
+  reg     [CLIENTS-1:0] residue_err;
+  reg                   s4_residue_err;
+  wire    [      511:0] residue_rd_data;
+  reg                   residue_bypass;
+  reg     [      511:0] residue_last;
+  wire    [      511:0] residue_wr_data;
+  wire    [      511:0] s4_residue = residue_bypass ? residue_last : residue_rd_data;
+  integer               owner;
   always @* begin
-    s4_residue     = 512'd0;
     s4_residue_err = 1'b0;
     for (owner = 0; owner < CLIENTS; owner = owner + 1) begin
       if (s4_client == owner[CL_W-1:0]) begin
-        s4_residue     = residue[owner*512+:512];
         s4_residue_err = residue_err[owner];
       end
     end
   end
+
+  en_ram_1r1w #(
+      .WIDTH(512),
+      .DEPTH(CLIENTS),
+      .HOLD (0)
+  ) u_residue (
+      .clk    (clk),
+      .rd_en  (s3_valid),
+      .rd_addr(s3_client),
+      .rd_data(residue_rd_data),
+      .wr_en  (s4_valid),
+      .wr_addr(s4_client),
+      .wr_data(residue_wr_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residue_bypass <= 1'b0;
+    end else begin
+      residue_bypass <= s3_valid && s4_valid && (s3_client == s4_client);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_valid) residue_last <= residue_wr_data;
+  end
+
   reg     [511:0] merged;
   integer         column;
   always @* begin
@@ -163,11 +192,7 @@ module en_dma_rd_pack #(
     end
   end
 
-  always @(posedge clk) begin
-    if (s4_valid) begin
-      residue[s4_client*512+:512] <= s4_wrap ? s4_data : merged;
-    end
-  end
+  assign residue_wr_data = s4_wrap ? s4_data : merged;
 
   // the command counts as finished once its last beat leaves
   always @(posedge clk or negedge rst_n) begin

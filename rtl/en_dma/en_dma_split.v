@@ -8,7 +8,7 @@ module en_dma_split #(
     input  wire              cmd_valid,
     output wire              cmd_ready,
     input  wire [      63:0] cmd_addr,
-    input  wire [ LEN_W-1:0] cmd_len,
+    input  wire [   LEN_W:0] cmd_span,
     input  wire [META_W-1:0] cmd_meta,
     output reg               burst_valid,
     input  wire              burst_ready,
@@ -47,9 +47,6 @@ module en_dma_split #(
 
   assign cmd_ready = !split_busy || split_done;
 
-  wire [SPAN_W-1:0] load_span = {{(SPAN_W - 6) {1'b0}}, cmd_addr[5:0]} + {1'b0, cmd_len} -
-      {{(SPAN_W - 1) {1'b0}}, 1'b1};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       split_busy  <= 1'b0;
@@ -76,7 +73,7 @@ module en_dma_split #(
   always @(posedge clk) begin
     if (cmd_valid && cmd_ready) begin
       split_beat <= cmd_addr[63:6];
-      split_span <= load_span;
+      split_span <= cmd_span;
       split_lo   <= cmd_addr[5:0];
       split_meta <= cmd_meta;
     end else if (split_step) begin

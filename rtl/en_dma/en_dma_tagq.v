@@ -36,26 +36,37 @@ module en_dma_tagq #(
   assign id_empty   = ~list_full;
 
   // free tag for the next cycle, searched without this cycle's pop to keep the lookup off the
-  // priority encoder, so a retired tag is offered again one cycle later
+  // priority encoder, so a retired tag is offered again one cycle later. Both outcomes of the
+  // push are searched ahead, so the push only selects one of them.
   reg     [ TAGS-1:0] busy_next;
-  reg     [ TAGS-1:0] busy_search;
-  reg     [TAG_W-1:0] free_next;
-  reg                 free_any;
+  reg     [ TAGS-1:0] busy_taken;
+  reg     [TAG_W-1:0] free_stay;
+  reg     [TAG_W-1:0] free_taken;
+  reg                 any_stay;
+  reg                 any_taken;
   integer             t;
   always @* begin
-    busy_search = tag_busy;
-    if (do_push) busy_search[tag_free] = 1'b1;
-    busy_next = busy_search;
+    busy_taken = tag_busy;
+    busy_taken[tag_free] = 1'b1;
+    busy_next = do_push ? busy_taken : tag_busy;
     if (do_pop) busy_next[look_tag] = 1'b0;
-    free_next = {TAG_W{1'b0}};
-    free_any  = 1'b0;
+    free_stay  = {TAG_W{1'b0}};
+    free_taken = {TAG_W{1'b0}};
+    any_stay   = 1'b0;
+    any_taken  = 1'b0;
     for (t = TAGS - 1; t >= 0; t = t - 1) begin
-      if (!busy_search[t]) begin
-        free_next = t[TAG_W-1:0];
-        free_any  = 1'b1;
+      if (!tag_busy[t]) begin
+        free_stay = t[TAG_W-1:0];
+        any_stay  = 1'b1;
+      end
+      if (!busy_taken[t]) begin
+        free_taken = t[TAG_W-1:0];
+        any_taken  = 1'b1;
       end
     end
   end
+  wire [TAG_W-1:0] free_next = do_push ? free_taken : free_stay;
+  wire             free_any = do_push ? any_taken : any_stay;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -34,20 +34,21 @@ module en_get_out (
     input  wire [ 11:0] ldout_bytes,
     input  wire [  1:0] ldout_last,
     input  wire [  5:0] ldout_err,
-    // destination list, a read client of en_dma (ID 11)
+    // destination list, port 1 of the en_dma walker
     output wire         list_cmd_valid,
     input  wire         list_cmd_ready,
     output wire [ 63:0] list_cmd_addr,
-    output wire [ 23:0] list_cmd_len,
+    output wire [ 15:0] list_cmd_cnt,
     output wire [  3:0] list_cmd_job,
-    output wire         list_cmd_tagged,
-    output wire         list_cmd_eop,
-    input  wire         list_dat_valid,
-    input  wire [511:0] list_dat_data,
-    input  wire [  6:0] list_dat_bytes,
-    input  wire         list_dat_eop,
-    input  wire         list_dat_err,
-    output wire         list_credit,
+    input  wire         list_seg_valid,
+    output wire         list_seg_ready,
+    input  wire [ 63:0] list_seg_addr,
+    input  wire [ 31:0] list_seg_len,
+    input  wire         list_seg_last,
+    // verilator lint_off UNUSEDSIGNAL
+    // a failed list read ends the list early and marks the job, which the writer reports
+    input  wire         list_seg_err,
+    // verilator lint_on UNUSEDSIGNAL
     // destination writes, a write client of en_dma (write ID 3)
     output wire         dst_cmd_valid,
     input  wire         dst_cmd_ready,
@@ -68,7 +69,6 @@ module en_get_out (
   `include "en_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer LIST_BEATS = 8;
   localparam integer ORDER_W = 2 + 17 + 32 + 1 + 1;
   localparam integer RAW_W = 256 + 6 + 1;
 
@@ -325,42 +325,12 @@ module en_get_out (
       .count    (sts_count)
   );
 
-  // destination list
-  wire        seg_valid;
-  wire        seg_ready;
-  wire [63:0] seg_addr;
-  wire [31:0] seg_len;
-  wire        seg_last;
-
-  en_get_out_list #(
-      .BEATS(LIST_BEATS)
-  ) u_list (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ljob_valid     (ljob_valid),
-      .ljob_ready     (ljob_ready),
-      .ljob_job       (ljob_job),
-      .ljob_sgl       (ljob_sgl),
-      .ljob_sglcnt    (ljob_sglcnt),
-      .list_cmd_valid (list_cmd_valid),
-      .list_cmd_ready (list_cmd_ready),
-      .list_cmd_addr  (list_cmd_addr),
-      .list_cmd_len   (list_cmd_len),
-      .list_cmd_job   (list_cmd_job),
-      .list_cmd_tagged(list_cmd_tagged),
-      .list_cmd_eop   (list_cmd_eop),
-      .list_dat_valid (list_dat_valid),
-      .list_dat_data  (list_dat_data),
-      .list_dat_bytes (list_dat_bytes),
-      .list_dat_eop   (list_dat_eop),
-      .list_dat_err   (list_dat_err),
-      .list_credit    (list_credit),
-      .seg_valid      (seg_valid),
-      .seg_ready      (seg_ready),
-      .seg_addr       (seg_addr),
-      .seg_len        (seg_len),
-      .seg_last       (seg_last)
-  );
+  // destination list, walked by en_dma
+  assign list_cmd_valid = ljob_valid;
+  assign ljob_ready     = list_cmd_ready;
+  assign list_cmd_addr  = ljob_sgl;
+  assign list_cmd_cnt   = ljob_sglcnt;
+  assign list_cmd_job   = ljob_job;
 
   // destination writes and job ends
   en_get_out_wr u_wr (
@@ -370,11 +340,11 @@ module en_get_out (
       .wjob_ready    (wjob_ready),
       .wjob_job      (wjob_job),
       .wjob_len      (wjob_len),
-      .seg_valid     (seg_valid),
-      .seg_ready     (seg_ready),
-      .seg_addr      (seg_addr),
-      .seg_len       (seg_len),
-      .seg_last      (seg_last),
+      .seg_valid     (list_seg_valid),
+      .seg_ready     (list_seg_ready),
+      .seg_addr      (list_seg_addr),
+      .seg_len       (list_seg_len),
+      .seg_last      (list_seg_last),
       .obj_valid     (obj_valid),
       .obj_ready     (obj_ready),
       .obj_data      (obj_data),

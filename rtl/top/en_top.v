@@ -70,9 +70,7 @@ module en_top (
   localparam integer GVER_CREDITS = 160;
   localparam integer GPHA_CREDITS = 128;
   localparam integer GPHB_CREDITS = 128;
-  localparam integer GSGL_CREDITS = 8;
   localparam [EN_RD_CLIENTS_ALL*CREDIT_W-1:0] RD_CREDITS = {
-    GSGL_CREDITS[CREDIT_W-1:0],
     GPHB_CREDITS[CREDIT_W-1:0],
     GPHA_CREDITS[CREDIT_W-1:0],
     GVER_CREDITS[CREDIT_W-1:0],
@@ -85,7 +83,6 @@ module en_top (
     HOST_CREDITS[CREDIT_W-1:0]
   };
   localparam [EN_RD_CLIENTS_ALL*EN_AXI_IDW-1:0] RD_IDS = {
-    EN_ID_GSGL,
     EN_ID_GPHB,
     EN_ID_GPHA,
     EN_ID_GVER,
@@ -215,18 +212,18 @@ module en_top (
   wire [    EN_WR_CLIENTS_ALL-1:0] wr_done_valid;
   wire [    EN_WR_CLIENTS_ALL-1:0] wr_done_err;
 
-  // sgl walker
-  wire                             sgl_cmd_valid;
-  wire                             sgl_cmd_ready;
-  wire [                     63:0] sgl_cmd_addr;
-  wire [                     15:0] sgl_cmd_cnt;
-  wire [                      3:0] sgl_cmd_job;
-  wire                             sgl_seg_valid;
-  wire                             sgl_seg_ready;
-  wire [                     63:0] sgl_seg_addr;
-  wire [                     31:0] sgl_seg_len;
-  wire                             sgl_seg_last;
-  wire                             sgl_seg_err;
+  // sgl walker, source and destination lists
+  wire [         EN_SGL_PORTS-1:0] sgl_cmd_valid;
+  wire [         EN_SGL_PORTS-1:0] sgl_cmd_ready;
+  wire [      EN_SGL_PORTS*64-1:0] sgl_cmd_addr;
+  wire [      EN_SGL_PORTS*16-1:0] sgl_cmd_cnt;
+  wire [       EN_SGL_PORTS*4-1:0] sgl_cmd_job;
+  wire [         EN_SGL_PORTS-1:0] sgl_seg_valid;
+  wire [         EN_SGL_PORTS-1:0] sgl_seg_ready;
+  wire [      EN_SGL_PORTS*64-1:0] sgl_seg_addr;
+  wire [      EN_SGL_PORTS*32-1:0] sgl_seg_len;
+  wire [         EN_SGL_PORTS-1:0] sgl_seg_last;
+  wire [         EN_SGL_PORTS-1:0] sgl_seg_err;
 
   // compressor path
   wire [           EN_ENGINES-1:0] blk_valid;
@@ -620,17 +617,17 @@ module en_top (
       .splan_len        (splan_len),
       .splan_sgl        (splan_sgl),
       .splan_sglcnt     (splan_sglcnt),
-      .sgl_cmd_valid    (sgl_cmd_valid),
-      .sgl_cmd_ready    (sgl_cmd_ready),
-      .sgl_cmd_addr     (sgl_cmd_addr),
-      .sgl_cmd_cnt      (sgl_cmd_cnt),
-      .sgl_cmd_job      (sgl_cmd_job),
-      .sgl_seg_valid    (sgl_seg_valid),
-      .sgl_seg_ready    (sgl_seg_ready),
-      .sgl_seg_addr     (sgl_seg_addr),
-      .sgl_seg_len      (sgl_seg_len),
-      .sgl_seg_last     (sgl_seg_last),
-      .sgl_seg_err      (sgl_seg_err),
+      .sgl_cmd_valid    (sgl_cmd_valid[EN_SP_SRC]),
+      .sgl_cmd_ready    (sgl_cmd_ready[EN_SP_SRC]),
+      .sgl_cmd_addr     (sgl_cmd_addr[EN_SP_SRC*64+:64]),
+      .sgl_cmd_cnt      (sgl_cmd_cnt[EN_SP_SRC*16+:16]),
+      .sgl_cmd_job      (sgl_cmd_job[EN_SP_SRC*4+:4]),
+      .sgl_seg_valid    (sgl_seg_valid[EN_SP_SRC]),
+      .sgl_seg_ready    (sgl_seg_ready[EN_SP_SRC]),
+      .sgl_seg_addr     (sgl_seg_addr[EN_SP_SRC*64+:64]),
+      .sgl_seg_len      (sgl_seg_len[EN_SP_SRC*32+:32]),
+      .sgl_seg_last     (sgl_seg_last[EN_SP_SRC]),
+      .sgl_seg_err      (sgl_seg_err[EN_SP_SRC]),
       .blk_valid        (blk_valid),
       .blk_ready        (blk_ready),
       .blk_job          (blk_job),
@@ -1062,19 +1059,17 @@ module en_top (
       .ldout_bytes    (ldout_bytes),
       .ldout_last     (ldout_last),
       .ldout_err      (ldout_err),
-      .list_cmd_valid (rd_cmd_valid[EN_RC_GSGL]),
-      .list_cmd_ready (rd_cmd_ready[EN_RC_GSGL]),
-      .list_cmd_addr  (rd_cmd_addr[EN_RC_GSGL*64+:64]),
-      .list_cmd_len   (rd_cmd_len[EN_RC_GSGL*24+:24]),
-      .list_cmd_job   (rd_cmd_job[EN_RC_GSGL*4+:4]),
-      .list_cmd_tagged(rd_cmd_tagged[EN_RC_GSGL]),
-      .list_cmd_eop   (rd_cmd_eop[EN_RC_GSGL]),
-      .list_dat_valid (rd_dat_valid[EN_RC_GSGL]),
-      .list_dat_data  (rd_dat_data[EN_RC_GSGL*512+:512]),
-      .list_dat_bytes (rd_dat_bytes[EN_RC_GSGL*7+:7]),
-      .list_dat_eop   (rd_dat_eop[EN_RC_GSGL]),
-      .list_dat_err   (rd_dat_err[EN_RC_GSGL]),
-      .list_credit    (rd_credit[EN_RC_GSGL]),
+      .list_cmd_valid (sgl_cmd_valid[EN_SP_DST]),
+      .list_cmd_ready (sgl_cmd_ready[EN_SP_DST]),
+      .list_cmd_addr  (sgl_cmd_addr[EN_SP_DST*64+:64]),
+      .list_cmd_cnt   (sgl_cmd_cnt[EN_SP_DST*16+:16]),
+      .list_cmd_job   (sgl_cmd_job[EN_SP_DST*4+:4]),
+      .list_seg_valid (sgl_seg_valid[EN_SP_DST]),
+      .list_seg_ready (sgl_seg_ready[EN_SP_DST]),
+      .list_seg_addr  (sgl_seg_addr[EN_SP_DST*64+:64]),
+      .list_seg_len   (sgl_seg_len[EN_SP_DST*32+:32]),
+      .list_seg_last  (sgl_seg_last[EN_SP_DST]),
+      .list_seg_err   (sgl_seg_err[EN_SP_DST]),
       .dst_cmd_valid  (wr_cmd_valid[EN_WC_GDST]),
       .dst_cmd_ready  (wr_cmd_ready[EN_WC_GDST]),
       .dst_cmd_addr   (wr_cmd_addr[EN_WC_GDST*64+:64]),
@@ -1097,7 +1092,7 @@ module en_top (
       .RD_IDS    (RD_IDS),
       .RD_CREDITS(RD_CREDITS),
       .WR_IDS    (WR_IDS),
-      .SGL_ID    (EN_ID_SGL)
+      .SGL_IDS   ({EN_ID_GSGL, EN_ID_SGL})
   ) u_dma (
       .clk              (clk),
       .rst_n            (rst_sync_n),

@@ -1,4 +1,4 @@
-// covers: REQ-DMA-001 REQ-DMA-002 REQ-DMA-003 REQ-DMA-004 REQ-DMA-005 REQ-DMA-006 REQ-DMA-007 REQ-DMA-008 REQ-DMA-010 REQ-DMA-011 REQ-DMA-012 REQ-DMA-013 REQ-DMA-014 REQ-DMA-015 REQ-DMA-016 REQ-DMA-020 REQ-DMA-021 REQ-DMA-022 REQ-DMA-023 REQ-DMA-030 REQ-DMA-031 REQ-DMA-040 REQ-DMA-041 REQ-DMA-042 REQ-DMA-043 REQ-DMA-044 REQ-DMA-045 REQ-DMA-050
+// covers: REQ-DMA-001 REQ-DMA-002 REQ-DMA-003 REQ-DMA-004 REQ-DMA-005 REQ-DMA-006 REQ-DMA-007 REQ-DMA-008 REQ-DMA-010 REQ-DMA-011 REQ-DMA-012 REQ-DMA-013 REQ-DMA-014 REQ-DMA-015 REQ-DMA-016 REQ-DMA-020 REQ-DMA-021 REQ-DMA-022 REQ-DMA-023 REQ-DMA-030 REQ-DMA-031 REQ-DMA-032 REQ-DMA-033 REQ-DMA-040 REQ-DMA-041 REQ-DMA-042 REQ-DMA-043 REQ-DMA-044 REQ-DMA-045 REQ-DMA-050
 module tb_en_dma;
 
   localparam int RdClients = 6;
@@ -15,6 +15,9 @@ module tb_en_dma;
   localparam int ModeSmall = 2;
   localparam int ModePerf = 3;
   localparam int ModeWide = 4;
+  localparam int ModeLists = 5;
+  localparam int Ports = 2;
+  localparam logic [Ports*4-1:0] SglIds = {4'd11, 4'd2};
 
   logic                     clk;
   logic                     rst_n;
@@ -44,17 +47,17 @@ module tb_en_dma;
   logic [    WrClients-1:0] wr_dat_last;
   logic [    WrClients-1:0] wr_done_valid;
   logic [    WrClients-1:0] wr_done_err;
-  logic                     sgl_cmd_valid;
-  logic                     sgl_cmd_ready;
-  logic [             63:0] sgl_cmd_addr;
-  logic [             15:0] sgl_cmd_cnt;
-  logic [              3:0] sgl_cmd_job;
-  logic                     sgl_seg_valid;
-  logic                     sgl_seg_ready;
-  logic [             63:0] sgl_seg_addr;
-  logic [             31:0] sgl_seg_len;
-  logic                     sgl_seg_last;
-  logic                     sgl_seg_err;
+  logic [        Ports-1:0] sgl_cmd_valid;
+  logic [        Ports-1:0] sgl_cmd_ready;
+  logic [     Ports*64-1:0] sgl_cmd_addr;
+  logic [     Ports*16-1:0] sgl_cmd_cnt;
+  logic [      Ports*4-1:0] sgl_cmd_job;
+  logic [        Ports-1:0] sgl_seg_valid;
+  logic [        Ports-1:0] sgl_seg_ready;
+  logic [     Ports*64-1:0] sgl_seg_addr;
+  logic [     Ports*32-1:0] sgl_seg_len;
+  logic [        Ports-1:0] sgl_seg_last;
+  logic [        Ports-1:0] sgl_seg_err;
   logic                     job_start_valid;
   logic [              3:0] job_start_job;
   logic                     split_short_valid;
@@ -259,6 +262,12 @@ module tb_en_dma;
   int rd_cmds;
   int wr_cmds;
   int sgl_cmds;
+  int sgl_ports;
+  int seg_pct;
+  int entry_len;
+  int list_len;
+  int seg_rate_min;
+  int seg_hold;
   int err_pct;
   int credit_pct;
   int valid_pct;
@@ -272,7 +281,7 @@ module tb_en_dma;
 
   rcmd_t rcmds[RdClients][$];
   wcmd_t wcmds[WrClients][$];
-  scmd_t scmds[$];
+  scmd_t scmds[Ports][$];
   bit fails[16];
   bit bad_jobs[16];
 
@@ -394,14 +403,32 @@ module tb_en_dma;
     end
   endfunction
 
+  // lists of each port in a range of their own; fixed-size entries are written into memory
   function automatic void make_lists();
-    for (int n = 0; n < sgl_cmds; n++) begin
-      scmd_t s;
-      s.bad  = (mode == ModeRandom) && pick(err_pct);
-      s.cnt  = pick(20) ? $urandom_range(200, 17) : $urandom_range(16, 1);
-      s.addr = (s.bad ? DecBase + 64'h0200_0000 : 64'h3_0000_0000) + 16 * $urandom_range(1 << 16);
-      s.job  = s.bad ? bad_job() : $urandom_range(15);
-      scmds.push_back(s);
+    longint unsigned next_list[Ports];
+    for (int p = 0; p < Ports; p++) next_list[p] = 64'h3_0000_0000 + p * 64'h0800_0000;
+    for (int p = 0; p < Ports; p++) begin
+      if (!sgl_ports[p]) continue;
+      for (int n = 0; n < sgl_cmds; n++) begin
+        scmd_t s;
+        s.bad = (mode == ModeRandom) && pick(err_pct);
+        s.cnt = pick(20) ? $urandom_range(200, 17) : $urandom_range(16, 1);
+        s.addr = (s.bad ? DecBase + 64'h0200_0000 + p * 64'h0100_0000 :
+            64'h3_0000_0000 + p * 64'h0800_0000) + 16 * $urandom_range(1 << 16);
+        s.job = s.bad ? bad_job() : $urandom_range(15);
+        if (mode == ModeLists) begin
+          s.cnt = list_len;
+          s.addr = next_list[p] + 16 * $urandom_range(3);
+          next_list[p] = s.addr + 16 * s.cnt + 64;
+          for (int e = 0; e < s.cnt; e++) begin
+            longint unsigned a = s.addr + 16 * e;
+            longint unsigned dst = 64'h5_0000_0000 + 64'h100_0000 * p + entry_len * (n * s.cnt + e);
+            for (int i = 0; i < 8; i++) mem.mem[a+i] = dst[i*8+:8];
+            for (int i = 0; i < 4; i++) mem.mem[a+8+i] = 8'(entry_len >> (8 * i));
+          end
+        end
+        scmds[p].push_back(s);
+      end
     end
   endfunction
 
@@ -414,7 +441,7 @@ module tb_en_dma;
     for (int c = 0; c < WrClients; c++)
     for (int n = 0; n < wcmds[c].size(); n++)
     if (wcmds[c][n].bad && wcmds[c][n].tag_on) fails[wcmds[c][n].job] = 1;
-    foreach (scmds[n]) if (scmds[n].bad) fails[scmds[n].job] = 1;
+    for (int p = 0; p < Ports; p++) foreach (scmds[p][n]) if (scmds[p][n].bad) fails[scmds[p][n].job] = 1;
     short_job = -1;
     if (mode == ModeRandom) begin
       for (int j = 0; j < 16; j++) begin
@@ -502,16 +529,16 @@ module tb_en_dma;
     end
   endtask
 
-  task automatic drive_lists();
-    foreach (scmds[n]) begin
+  task automatic drive_lists(int p);
+    foreach (scmds[p][n]) begin
       while (!pick(valid_pct)) @(posedge clk);
-      sgl_cmd_valid <= 1;
-      sgl_cmd_addr  <= scmds[n].addr;
-      sgl_cmd_cnt   <= scmds[n].cnt;
-      sgl_cmd_job   <= scmds[n].job;
+      sgl_cmd_valid[p] <= 1;
+      sgl_cmd_addr[p*64+:64] <= scmds[p][n].addr;
+      sgl_cmd_cnt[p*16+:16] <= scmds[p][n].cnt;
+      sgl_cmd_job[p*4+:4] <= scmds[p][n].job;
       @(posedge clk);
-      while (!sgl_cmd_ready) @(posedge clk);
-      sgl_cmd_valid <= 0;
+      while (!sgl_cmd_ready[p]) @(posedge clk);
+      sgl_cmd_valid[p] <= 0;
     end
   endtask
 
@@ -602,7 +629,7 @@ module tb_en_dma;
       if (dut.u_rd_pack.second_valid) spills++;
       err_beats += $countones(rd_dat_valid & rd_dat_err);
       err_dones += $countones(wr_done_valid & wr_done_err);
-      if (sgl_seg_valid && sgl_seg_ready && sgl_seg_err) err_segs++;
+      err_segs += $countones(sgl_seg_valid & sgl_seg_ready & sgl_seg_err);
     end
   end
 
@@ -614,8 +641,11 @@ module tb_en_dma;
         c = int'((araddr - 64'h1_0000_0000) >> 28);
         if (arid != RdIds[c*4+:4]) fail($sformatf("read of client %0d on id %0d", c, arid));
       end
-      if (araddr >= 64'h3_0000_0000 && araddr < 64'h3_1000_0000 && arid != 4'd2)
-        fail($sformatf("list read on id %0d", arid));
+      for (int p = 0; p < Ports; p++) begin
+        if (araddr >= 64'h3_0000_0000 + p * 64'h0800_0000 &&
+            araddr < 64'h3_0800_0000 + p * 64'h0800_0000 && arid != SglIds[p*4+:4])
+          fail($sformatf("list read of port %0d on id %0d", p, arid));
+      end
     end
   end
 
@@ -670,55 +700,79 @@ module tb_en_dma;
   end
 
   // list segments
-  int sgl_index = 0;
-  int sgl_entry = 0;
+  int sgl_index[Ports];
+  int sgl_entry[Ports];
+  longint seg_first[Ports];
+  longint seg_last_cycle[Ports];
+  longint seg_count[Ports];
   always @(posedge clk) begin
     if (rst_n) begin
-      sgl_seg_ready <= pick(70);
-      if (sgl_seg_valid && sgl_seg_ready) begin
-        if (sgl_index >= scmds.size()) begin
-          fail("segment beyond the lists");
-        end else begin
-          scmd_t s;
-          longint unsigned a;
-          logic [63:0] want_addr;
-          logic [31:0] want_len;
-          s = scmds[sgl_index];
-          a = s.addr + 16 * sgl_entry;
-          for (int i = 0; i < 8; i++) want_addr[i*8+:8] = mem.pattern(a + i);
-          for (int i = 0; i < 4; i++) want_len[i*8+:8] = mem.pattern(a + 8 + i);
-          if (sgl_seg_err) begin
-            if (!may_fail(s.job, 1'b1, s.bad))
-              fail($sformatf("list %0d: err on a clean list", sgl_index));
-            if (!sgl_seg_last) fail("err segment without last");
+      for (int p = 0; p < Ports; p++) begin
+        sgl_seg_ready[p] <= pick(seg_pct) && !(p == 0 && cycle < seg_hold);
+        if (sgl_seg_valid[p] && sgl_seg_ready[p]) begin
+          if (seg_first[p] < 0) seg_first[p] = cycle;
+          seg_last_cycle[p] = cycle;
+          seg_count[p]++;
+          if (sgl_index[p] >= scmds[p].size()) begin
+            fail($sformatf("port %0d: segment beyond the lists", p));
           end else begin
-            if (s.bad) begin
-              if (sgl_entry == s.cnt - 1)
-                fail($sformatf("list %0d: bad list without err", sgl_index));
+            scmd_t s;
+            longint unsigned a;
+            logic [63:0] want_addr;
+            logic [31:0] want_len;
+            logic [63:0] got_addr;
+            logic [31:0] got_len;
+            s = scmds[p][sgl_index[p]];
+            a = s.addr + 16 * sgl_entry[p];
+            got_addr = sgl_seg_addr[p*64+:64];
+            got_len = sgl_seg_len[p*32+:32];
+            for (int i = 0; i < 8; i++) want_addr[i*8+:8] = mem.peek(a + i);
+            for (int i = 0; i < 4; i++) want_len[i*8+:8] = mem.peek(a + 8 + i);
+            if (sgl_seg_err[p]) begin
+              if (!may_fail(s.job, 1'b1, s.bad))
+                fail($sformatf("port %0d list %0d: err on a clean list", p, sgl_index[p]));
+              if (!sgl_seg_last[p]) fail("err segment without last");
+            end else begin
+              if (s.bad) begin
+                if (sgl_entry[p] == s.cnt - 1)
+                  fail($sformatf("port %0d list %0d: bad list without err", p, sgl_index[p]));
+              end
+              if (got_addr != want_addr || got_len != want_len)
+                fail($sformatf(
+                     "port %0d list %0d entry %0d: got %h/%h expected %h/%h",
+                     p,
+                     sgl_index[p],
+                     sgl_entry[p],
+                     got_addr,
+                     got_len,
+                     want_addr,
+                     want_len
+                     ));
+              if (sgl_seg_last[p] != (sgl_entry[p] == s.cnt - 1))
+                fail($sformatf(
+                     "port %0d list %0d entry %0d: last %0d",
+                     p,
+                     sgl_index[p],
+                     sgl_entry[p],
+                     sgl_seg_last[p]
+                     ));
             end
-            if (sgl_seg_addr != want_addr || sgl_seg_len != want_len)
-              fail($sformatf(
-                   "list %0d entry %0d: got %h/%h expected %h/%h",
-                   sgl_index,
-                   sgl_entry,
-                   sgl_seg_addr,
-                   sgl_seg_len,
-                   want_addr,
-                   want_len
-                   ));
-            if (sgl_seg_last != (sgl_entry == s.cnt - 1))
-              fail($sformatf("list %0d entry %0d: last %0d", sgl_index, sgl_entry, sgl_seg_last));
-          end
-          if (sgl_seg_last) begin
-            sgl_index++;
-            sgl_entry = 0;
-          end else begin
-            sgl_entry++;
+            if (sgl_seg_last[p]) begin
+              sgl_index[p]++;
+              sgl_entry[p] = 0;
+            end else begin
+              sgl_entry[p]++;
+            end
           end
         end
       end
     end
   end
+
+  function automatic bit lists_done();
+    for (int p = 0; p < Ports; p++) if (sgl_index[p] < scmds[p].size()) return 0;
+    return 1;
+  endfunction
 
   // job accounting
   bit busy_due[16];
@@ -751,7 +805,8 @@ module tb_en_dma;
           wr_pending[wr_cmd_job[c*4+:4]]++;
         end
       end
-      if (sgl_cmd_valid && sgl_cmd_ready) busy_due[sgl_cmd_job] = 1;
+      for (int p = 0; p < Ports; p++)
+      if (sgl_cmd_valid[p] && sgl_cmd_ready[p]) busy_due[sgl_cmd_job[p*4+:4]] = 1;
 
       // a client that returns no credit must not hold up the others
       if (hold_client >= 0 && cycle == hold_cycles) begin
@@ -764,8 +819,14 @@ module tb_en_dma;
                  hold_client
                  ));
         end
-        if (sgl_index < scmds.size()) fail("lists still pending while a client holds its credit");
+        if (!lists_done()) fail("lists still pending while a client holds its credit");
         $display("%0d: client %0d releases its credit", cycle, hold_client);
+      end
+      // a port whose consumer stops must not hold up the other port
+      if (seg_hold > 0 && cycle == seg_hold) begin
+        for (int p = 1; p < Ports; p++)
+        if (sgl_index[p] < scmds[p].size())
+          fail($sformatf("port %0d still has lists while port 0 is held", p));
       end
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
     end
@@ -774,7 +835,7 @@ module tb_en_dma;
   function automatic bit all_done();
     for (int c = 0; c < RdClients; c++) if (expect_rd[c].size() != 0) return 0;
     for (int c = 0; c < WrClients; c++) if (wr_done_seen[c] < wcmds[c].size()) return 0;
-    if (sgl_index < scmds.size()) return 0;
+    if (!lists_done()) return 0;
     if (short_job >= 0 && !short_sent) return 0;
     return 1;
   endfunction
@@ -787,6 +848,12 @@ module tb_en_dma;
     if (!$value$plusargs("rd=%d", rd_cmds)) rd_cmds = 60;
     if (!$value$plusargs("wr=%d", wr_cmds)) wr_cmds = 60;
     if (!$value$plusargs("sgl=%d", sgl_cmds)) sgl_cmds = 40;
+    if (!$value$plusargs("ports=%d", sgl_ports)) sgl_ports = 3;
+    if (!$value$plusargs("seg=%d", seg_pct)) seg_pct = 70;
+    if (!$value$plusargs("entry=%d", entry_len)) entry_len = 16;
+    if (!$value$plusargs("list=%d", list_len)) list_len = 256;
+    if (!$value$plusargs("seg_rate=%d", seg_rate_min)) seg_rate_min = 0;
+    if (!$value$plusargs("seg_hold=%d", seg_hold)) seg_hold = 0;
     if (!$value$plusargs("err=%d", err_pct)) err_pct = 4;
     if (!$value$plusargs("credit=%d", credit_pct)) credit_pct = 70;
     if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 70;
@@ -826,6 +893,13 @@ module tb_en_dma;
     sgl_cmd_cnt = 0;
     sgl_cmd_job = 0;
     sgl_seg_ready = 0;
+    for (int p = 0; p < Ports; p++) begin
+      sgl_index[p] = 0;
+      sgl_entry[p] = 0;
+      seg_first[p] = -1;
+      seg_last_cycle[p] = 0;
+      seg_count[p] = 0;
+    end
     for (int j = 0; j < 16; j++) begin
       wr_pending[j] = 0;
       busy_due[j]   = 0;
@@ -848,6 +922,10 @@ module tb_en_dma;
     end
     make_writes();
     if (mode == ModePerf) wcmds[0].delete();
+    if (mode == ModeLists) begin
+      for (int c = 0; c < RdClients; c++) rcmds[c].delete();
+      for (int c = 0; c < WrClients; c++) wcmds[c].delete();
+    end
     make_lists();
     make_jobs();
     expect_reads();
@@ -877,14 +955,16 @@ module tb_en_dma;
           wcmds[c][n].job,
           wcmds[c][n].tag_on
       );
-      foreach (scmds[n])
+      for (int p = 0; p < Ports; p++)
+      foreach (scmds[p][n])
       $display(
-          "list %0d: addr %h cnt %0d bad %0d job %0d",
+          "port %0d list %0d: addr %h cnt %0d bad %0d job %0d",
+          p,
           n,
-          scmds[n].addr,
-          scmds[n].cnt,
-          scmds[n].bad,
-          scmds[n].job
+          scmds[p][n].addr,
+          scmds[p][n].cnt,
+          scmds[p][n].bad,
+          scmds[p][n].job
       );
       $display("short job %0d", short_job);
     end
@@ -917,7 +997,12 @@ module tb_en_dma;
           drive_write_data(k);
         join_none
       end
-      drive_lists();
+      for (int p = 0; p < Ports; p++) begin
+        automatic int k = p;
+        fork
+          drive_lists(k);
+        join_none
+      end
       if (short_job >= 0) begin
         repeat ($urandom_range(400, 20)) @(posedge clk);
         split_short_valid <= 1;
@@ -939,6 +1024,17 @@ module tb_en_dma;
                r_rate, mem.r_last - mem.r_first + 1, w_rate, mem.w_last - mem.w_first + 1);
       if (r_rate < 0.9) fail($sformatf("read rate %0.3f below 0.9", r_rate));
       if (w_rate < 0.85) fail($sformatf("write rate %0.3f below 0.85", w_rate));
+    end
+
+    // segments per cycle of each port, from its first segment to its last
+    for (int p = 0; p < Ports; p++) begin
+      if (seg_count[p] != 0) begin
+        real rate;
+        rate = real'(seg_count[p]) / real'(seg_last_cycle[p] - seg_first[p] + 1);
+        $display("port %0d: %0d segments, %0.3f per cycle", p, seg_count[p], rate);
+        if (rate * 100.0 < real'(seg_rate_min))
+          fail($sformatf("port %0d segment rate %0.3f below %0d%%", p, rate, seg_rate_min));
+      end
     end
 
     repeat (50) @(posedge clk);
@@ -985,7 +1081,7 @@ module tb_en_dma;
     if (mem.errors != 0) fail($sformatf("%0d memory protocol errors", mem.errors));
     if (mem.reads_max < peak_min)
       fail($sformatf("read bursts outstanding peaked at %0d, below %0d", mem.reads_max, peak_min));
-    if (mode == ModeClean || mode == ModePerf || mode == ModeWide) begin
+    if (mode == ModeClean || mode == ModePerf || mode == ModeWide || mode == ModeLists) begin
       if (err_beats + err_dones + err_segs != 0 || job_err != 0) fail("error seen in a clean run");
     end
     $display("reads max %0d, writes max %0d outstanding, %0d r beats, %0d w beats, %0d cycles",

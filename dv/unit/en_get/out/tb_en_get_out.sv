@@ -3,7 +3,6 @@ module tb_en_get_out;
 
   `include "en_defs.vh"
 
-  localparam int ListCredits = 8;
   localparam int MaxJobs = 64;
 
   logic clk;
@@ -43,16 +42,14 @@ module tb_en_get_out;
   logic list_cmd_valid;
   logic list_cmd_ready;
   logic [63:0] list_cmd_addr;
-  logic [23:0] list_cmd_len;
+  logic [15:0] list_cmd_cnt;
   logic [3:0] list_cmd_job;
-  logic list_cmd_tagged;
-  logic list_cmd_eop;
-  logic list_dat_valid;
-  logic [511:0] list_dat_data;
-  logic [6:0] list_dat_bytes;
-  logic list_dat_eop;
-  logic list_dat_err;
-  logic list_credit;
+  logic list_seg_valid;
+  logic list_seg_ready;
+  logic [63:0] list_seg_addr;
+  logic [31:0] list_seg_len;
+  logic list_seg_last;
+  logic list_seg_err;
   logic dst_cmd_valid;
   logic dst_cmd_ready;
   logic [63:0] dst_cmd_addr;
@@ -260,13 +257,12 @@ module tb_en_get_out;
     end
   end
 
-  // list client, packed 64-byte beats within the credit
-  int list_credits;
-  logic [511:0] list_beats[$];
-  int list_beat_bytes[$];
-  bit list_beat_eop[$];
-  bit list_beat_err[$];
-  longint list_due[$];
+  // walker port: a list's segments after the read latency, a failed read as one error segment
+  logic [63:0] seg_addr_q[$];
+  logic [31:0] seg_len_q[$];
+  bit seg_last_q[$];
+  bit seg_err_q[$];
+  longint seg_due[$];
   int list_jobs;
   bit [15:0] list_fail;
 
@@ -287,47 +283,51 @@ module tb_en_get_out;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_cmd_ready <= 1'b0;
-      list_dat_valid <= 1'b0;
-      list_credits = ListCredits;
+      list_seg_valid <= 1'b0;
       list_jobs = 0;
     end else begin
-      list_dat_valid <= 1'b0;
-      if (list_credit) list_credits++;
       if (list_cmd_valid && list_cmd_ready) begin
         automatic int j = list_jobs++;
         automatic int n = jobs[j].sglcnt;
-        if (list_cmd_addr != jobs[j].sgl || list_cmd_len != 24'(16 * n) ||
-            list_cmd_job != jobs[j].job[3:0] || !list_cmd_tagged || !list_cmd_eop) begin
-          $error("list command %0d: addr %h len %0d job %0d", j, list_cmd_addr, list_cmd_len,
+        if (list_cmd_addr != jobs[j].sgl || list_cmd_cnt != 16'(n) ||
+            list_cmd_job != jobs[j].job[3:0]) begin
+          $error("list command %0d: addr %h cnt %0d job %0d", j, list_cmd_addr, list_cmd_cnt,
                  list_cmd_job);
           errors++;
         end
-        if (jobs[j].list_err) list_fail[jobs[j].job] = 1'b1;
-        for (int e = 0; e < n; e += 4) begin
-          automatic logic [511:0] beat = '0;
-          for (int k = 0; k < 4 && e + k < n; k++) begin
-            if (!jobs[j].list_err) begin
-              beat[k*128+:64] = list_addr[jobs[j].first_entry+e+k];
-              beat[k*128+64+:32] = list_size[jobs[j].first_entry+e+k];
-              beat[k*128+96+:32] = 32'hDEAD_0000 | (e + k);
-            end
+        if (jobs[j].list_err) begin
+          list_fail[jobs[j].job] = 1'b1;
+          seg_addr_q.push_back('0);
+          seg_len_q.push_back('0);
+          seg_last_q.push_back(1'b1);
+          seg_err_q.push_back(1'b1);
+          seg_due.push_back(cycle + latency);
+        end else begin
+          for (int e = 0; e < n; e++) begin
+            seg_addr_q.push_back(list_addr[jobs[j].first_entry+e]);
+            seg_len_q.push_back(list_size[jobs[j].first_entry+e]);
+            seg_last_q.push_back(e == n - 1);
+            seg_err_q.push_back(1'b0);
+            seg_due.push_back(cycle + latency);
           end
-          list_beats.push_back(beat);
-          list_beat_bytes.push_back(n - e >= 4 ? 64 : 16 * (n - e));
-          list_beat_eop.push_back(e + 4 >= n);
-          list_beat_err.push_back(jobs[j].list_err);
-          list_due.push_back(cycle + latency);
         end
       end
-      if (list_beats.size() != 0 && list_due[0] <= cycle && list_credits > 0 &&
-          $urandom_range(0, 99) < rate_out) begin
-        list_dat_valid <= 1'b1;
-        list_dat_data  <= list_beats.pop_front();
-        list_dat_bytes <= 7'(list_beat_bytes.pop_front());
-        list_dat_eop   <= list_beat_eop.pop_front();
-        list_dat_err   <= list_beat_err.pop_front();
-        void'(list_due.pop_front());
-        list_credits--;
+      if (list_seg_valid && list_seg_ready) begin
+        void'(seg_addr_q.pop_front());
+        void'(seg_len_q.pop_front());
+        void'(seg_last_q.pop_front());
+        void'(seg_err_q.pop_front());
+        void'(seg_due.pop_front());
+      end
+      if (!list_seg_valid || list_seg_ready) begin
+        list_seg_valid <= 1'b0;
+        if (seg_due.size() != 0 && seg_due[0] <= cycle && $urandom_range(0, 99) < rate_out) begin
+          list_seg_valid <= 1'b1;
+          list_seg_addr  <= seg_addr_q[0];
+          list_seg_len   <= seg_len_q[0];
+          list_seg_last  <= seg_last_q[0];
+          list_seg_err   <= seg_err_q[0];
+        end
       end
       list_cmd_ready <= $urandom_range(0, 99) < rate_out;
     end
@@ -591,7 +591,7 @@ module tb_en_get_out;
     load({build, "/vectors.txt"});
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
-    if (gend_valid || lblk_valid != 0 || ldin_valid != 0 || list_cmd_valid || list_credit ||
+    if (gend_valid || lblk_valid != 0 || ldin_valid != 0 || list_cmd_valid || list_seg_ready ||
         dst_cmd_valid || dst_dat_valid) begin
       $error("valid output high in reset");
       errors++;
