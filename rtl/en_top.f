@@ -30,6 +30,7 @@ rtl/en_dma/en_dma_job.v
 rtl/en_dma/en_dma.v
 rtl/en_tier/en_tier_adm.v
 rtl/en_tier/en_tier_refill.v
+rtl/en_tier/en_tier_pool_regs.v
 rtl/en_tier/en_tier_pool.v
 rtl/en_tier/en_tier.v
 rtl/en_split/en_split.v

@@ -9,16 +9,21 @@ also admits the MIGRATE requests of en_get, which re-place an object that is alr
 pools' free rings are read ahead through DMA read client 1 into an on-chip store, so that an
 admission finds its buffers on chip.
 
-The unit is built from four modules:
+The unit is built from five modules:
 
-============== =====================================================================
-Module         Contents
-============== =====================================================================
-en_tier        register decode for ``treg``, the clock, response merge
-en_tier_adm    policy table, admission sequence, plans, ``tcpl`` and ``mres``
-en_tier_pool   pool registers and counts, pool store, return store, job and set tables
-en_tier_refill refill scan, read commands, beat buffer and the writes of ring entries
-============== =====================================================================
+================= ==================================================================
+Module            Contents
+================= ==================================================================
+en_tier           register decode for ``treg``, the clock, response merge
+en_tier_adm       policy table, admission sequence, plans, ``tcpl`` and ``mres``
+en_tier_pool      admission view, pool store, return store, job and set tables, mover
+en_tier_pool_regs pool page registers, store ring pointers, fill, return and held counts
+en_tier_refill    refill scan, read commands, beat buffer and the writes of ring entries
+================= ==================================================================
+
+en_tier_pool_regs holds the state of every pool. en_tier_pool passes it each event that moves a
+count (reservation, store write and read, direct take, move, drop, allocation start and release)
+with its pool, and reads the pool state back as vectors with pool 0 in the low bits.
 
 Register and memory layouts, status codes and the REQ-IF requirements are in the interface
 document. This manual adds what is particular to en_tier. Requirements are numbered

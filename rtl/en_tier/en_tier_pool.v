@@ -12,14 +12,11 @@ module en_tier_pool #(
     input  wire        preg_valid,
     input  wire        preg_write,
     input  wire [ 3:0] preg_pool,
-    // verilator lint_off UNUSEDSIGNAL
-    // registers are word aligned
     input  wire [ 5:0] preg_offset,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire [31:0] preg_wdata,
-    output reg         preg_done,
-    output reg  [31:0] preg_rdata,
-    output reg         preg_err,
+    output wire        preg_done,
+    output wire [31:0] preg_rdata,
+    output wire        preg_err,
 
     input  wire [ 3:0] pq_pool,
     input  wire [ 4:0] pq_need,
@@ -79,30 +76,15 @@ module en_tier_pool #(
   localparam integer HDL_W = 64;
   localparam integer WHDL_DEPTH = 4;
   localparam [3:0] WHDL_LIMIT = WHDL_DEPTH[3:0];
-  localparam [CNT_W-1:0] STORE_FULL = STORE_DEPTH[CNT_W-1:0];
   localparam [RET_AW-1:0] SLOTS_V = SLOTS[RET_AW-1:0];
   localparam [4:0] SLOT_LAST = SLOTS[4:0] - 5'd1;
   localparam [5:0] SLOT_WRAP = SLOTS[5:0];
 
-  // pool page offsets
-  localparam [5:0] OFF_RING_LO = 6'h00;
-  localparam [5:0] OFF_RING_HI = 6'h04;
-  localparam [5:0] OFF_SIZE = 6'h08;
-  localparam [5:0] OFF_PROD = 6'h0C;
-  localparam [5:0] OFF_CONS = 6'h10;
-  localparam [5:0] OFF_BUFSIZE = 6'h14;
-  localparam [5:0] OFF_STATUS = 6'h18;
-  localparam [5:0] OFF_CTRL = 6'h1C;
-  localparam [4:0] SIZE_MIN = 5'd3;
-  localparam [4:0] SIZE_MAX = 5'd16;
-
-  genvar gi;
   integer idx;
 
   // per-pool views
   wire [POOLS*32-1:0] pool_ring_lo_all;
   wire [POOLS*32-1:0] pool_ring_hi_all;
-  wire [POOLS*5-1:0] pool_size_all;
   wire [POOLS*RING_W-1:0] pool_prod_all;
   wire [POOLS*RING_W-1:0] pool_cons_all;
   wire [POOLS*RING_W-1:0] pool_mask_all;
@@ -114,28 +96,7 @@ module en_tier_pool #(
   wire [POOLS*CNT_W-1:0] pool_stored_all;
   wire [POOLS*CNT_W-1:0] pool_fill_all;
   wire [POOLS*OWN_W-1:0] pool_ret_all;
-  wire [POOLS*OWN_W-1:0] pool_held_all;
   wire [POOLS-1:0] pool_room_all;
-
-  // register access
-  reg pr_pending;
-  reg pr_write;
-  reg [3:0] pr_pool;
-  reg [5:0] pr_offset;
-  reg [31:0] pr_wdata;
-  wire [PIDX_W-1:0] pr_index = pr_pool[PIDX_W-1:0];
-  wire pr_mapped = ({28'd0, pr_pool} < POOLS);
-  wire pr_enable = pool_enable_all[pr_index];
-  wire [4:0] pr_size = pool_size_all[pr_index*5+:5];
-  wire [RING_W-1:0] pr_mask = pool_mask_all[pr_index*RING_W+:RING_W];
-  wire pr_size_ok = (pr_wdata[4:0] >= SIZE_MIN) && (pr_wdata[4:0] <= SIZE_MAX);
-  wire                     pr_prod_ok = (pr_wdata[31:RING_W] == 16'd0) &&
-                                        ((pr_wdata[RING_W-1:0] & ~pr_mask) == {RING_W{1'b0}});
-  wire pr_locked;
-  wire pr_clear_waits;
-  wire pr_go = pr_pending && !pr_locked;
-  reg pr_fault;
-  reg [31:0] pr_value;
 
   // refill
   wire rf_reserve;
@@ -241,192 +202,59 @@ module en_tier_pool #(
                   !al_active && !alloc_start;
   wire mv_done = mv_issue && (set_wait[mv_set] == 5'd1);
 
-  // pools
-  generate
-    for (gi = 0; gi < POOLS; gi = gi + 1) begin : g_pool
-      reg [31:0] ring_lo;
-      reg [31:0] ring_hi;
-      reg [4:0] size;
-      reg [RING_W-1:0] prod;
-      reg [RING_W-1:0] cons;
-      reg [31:0] bufsize;
-      reg enable;
-      reg failed;
-      reg [STORE_AW-1:0] head;
-      reg [STORE_AW-1:0] tail;
-      reg [CNT_W-1:0] stored;
-      reg [CNT_W-1:0] fill;
-      reg [OWN_W-1:0] ret;
-      reg [OWN_W-1:0] held;
-      wire [RING_W-1:0] mask = ({RING_W{1'b1}} >> (5'd16 - size));
-      wire hit_reg = pr_go && pr_write && !pr_fault && (pr_index == gi);
-      wire hit_clear = hit_reg && (pr_offset == OFF_CTRL) && pr_wdata[1];
-      wire hit_reserve = rf_reserve && (rf_pool == gi);
-      wire hit_write = sw_valid && (sw_pool == gi);
-      wire hit_alloc = ar_store && (al_pool == gi);
-      wire hit_direct = ar_return && (al_pool == gi);
-      wire hit_move = mv_issue && (mv_pool == gi);
-      wire hit_drop = bw_drop && (tag_pool == gi);
-      wire hit_start = alloc_start && (pq_index == gi);
-      wire hit_release = jr_live && (jr_pool == gi);
-      wire hit_return = hit_release && jr_abort;
-      wire [     CNT_W-1:0] fill_add = fill + (hit_reserve ? {{(CNT_W-4){1'b0}}, rf_entries} : {CNT_W{1'b0}})
-                                       + {{(CNT_W-1){1'b0}}, hit_move};
-      wire [     CNT_W-1:0] fill_sub = (hit_drop ? {{(CNT_W-4){1'b0}}, tag_entries} : {CNT_W{1'b0}})
-                                       + (hit_clear ? stored : {CNT_W{1'b0}})
-                                       + {{(CNT_W-1){1'b0}}, hit_alloc};
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ring_lo <= 32'd0;
-          ring_hi <= 32'd0;
-          size    <= 5'd0;
-          prod    <= {RING_W{1'b0}};
-          cons    <= {RING_W{1'b0}};
-          bufsize <= 32'd0;
-          enable  <= 1'b0;
-          failed  <= 1'b0;
-          head    <= {STORE_AW{1'b0}};
-          tail    <= {STORE_AW{1'b0}};
-          stored  <= {CNT_W{1'b0}};
-          fill    <= {CNT_W{1'b0}};
-          ret     <= {OWN_W{1'b0}};
-          held    <= {OWN_W{1'b0}};
-        end else begin
-          // software fields
-          if (hit_reg) begin
-            case (pr_offset)
-              OFF_RING_LO: ring_lo <= pr_wdata;
-              OFF_RING_HI: ring_hi <= pr_wdata;
-              OFF_BUFSIZE: bufsize <= pr_wdata;
-              OFF_CTRL:    enable <= pr_wdata[0];
-              default:     ;
-            endcase
-          end
-          if (hit_reg && (pr_offset == OFF_SIZE)) begin
-            size <= pr_wdata[4:0];
-            prod <= {RING_W{1'b0}};
-            cons <= {RING_W{1'b0}};
-          end else begin
-            if (hit_reg && (pr_offset == OFF_PROD)) begin
-              prod <= pr_wdata[RING_W-1:0];
-            end
-            if (hit_reserve) begin
-              cons <= (cons + {{(RING_W - 4) {1'b0}}, rf_entries}) & mask;
-            end
-          end
-
-          // store ring
-          if (hit_clear) begin
-            head   <= tail;
-            stored <= {{(CNT_W - 1) {1'b0}}, hit_write};
-          end else begin
-            head <= head + {{(STORE_AW - 1) {1'b0}}, hit_alloc};
-            stored <= stored + {{(CNT_W-1){1'b0}}, hit_write} - {{(CNT_W-1){1'b0}}, hit_alloc};
-          end
-          tail <= tail + {{(STORE_AW - 1) {1'b0}}, hit_write};
-          fill <= fill_add - fill_sub;
-          failed <= hit_drop || (failed && !hit_clear);
-
-          // ownership counts
-          ret <= ret + (hit_return ? {{(OWN_W-5){1'b0}}, jr_count} : {OWN_W{1'b0}})
-                 - {{(OWN_W-1){1'b0}}, hit_move || hit_direct};
-          held <= held + (hit_start ? {{(OWN_W-5){1'b0}}, pq_need} : {OWN_W{1'b0}})
-                  - (hit_release ? {{(OWN_W-5){1'b0}}, jr_count} : {OWN_W{1'b0}});
-        end
-      end
-
-      assign pool_ring_lo_all[gi*32+:32]          = ring_lo;
-      assign pool_ring_hi_all[gi*32+:32]          = ring_hi;
-      assign pool_size_all[gi*5+:5]               = size;
-      assign pool_prod_all[gi*RING_W+:RING_W]     = prod;
-      assign pool_cons_all[gi*RING_W+:RING_W]     = cons;
-      assign pool_mask_all[gi*RING_W+:RING_W]     = mask;
-      assign pool_bufsize_all[gi*32+:32]          = bufsize;
-      assign pool_enable_all[gi]                  = enable;
-      assign pool_failed_all[gi]                  = failed;
-      assign pool_head_all[gi*STORE_AW+:STORE_AW] = head;
-      assign pool_tail_all[gi*STORE_AW+:STORE_AW] = tail;
-      assign pool_stored_all[gi*CNT_W+:CNT_W]     = stored;
-      assign pool_fill_all[gi*CNT_W+:CNT_W]       = fill;
-      assign pool_ret_all[gi*OWN_W+:OWN_W]        = ret;
-      assign pool_held_all[gi*OWN_W+:OWN_W]       = held;
-      assign pool_room_all[gi]                    = (fill != STORE_FULL);
-    end
-  endgenerate
-
-  // register access
-  // a control write to the pool under admission waits, and so does every write while the refill
-  // holds a pool between its check and its reservation. A clear would break the count that a
-  // waiting admission relies on and the wait has no bound, so that clear is refused instead.
-  wire pr_adm_pool = pq_lock && (pr_offset == OFF_CTRL) && (pr_index == pq_index);
-  assign pr_clear_waits = pr_adm_pool && pq_wait && pr_wdata[1];
-  assign pr_locked = pr_write && (!rf_idle || (pr_adm_pool && !pq_wait));
-
-  always @(*) begin
-    pr_fault = !pr_mapped;
-    if (pr_write) begin
-      case (pr_offset)
-        OFF_RING_LO, OFF_RING_HI: pr_fault = pr_fault || pr_enable;
-        OFF_SIZE:                 pr_fault = pr_fault || pr_enable || !pr_size_ok;
-        OFF_PROD:                 pr_fault = pr_fault || !pr_prod_ok;
-        OFF_CTRL:                 pr_fault = pr_fault || pr_clear_waits;
-        OFF_BUFSIZE:              ;
-        default:                  pr_fault = 1'b1;
-      endcase
-    end else begin
-      case (pr_offset)
-        OFF_RING_LO, OFF_RING_HI, OFF_SIZE, OFF_PROD, OFF_CONS, OFF_BUFSIZE, OFF_STATUS, OFF_CTRL: ;
-        default: pr_fault = 1'b1;
-      endcase
-    end
-  end
-
-  wire [OWN_W-1:0] pr_held = pool_held_all[pr_index*OWN_W+:OWN_W];
-  wire [      6:0] pr_held_sat = (pr_held > 10'd127) ? 7'd127 : pr_held[6:0];
-  wire [      6:0] pr_stored = pool_stored_all[pr_index*CNT_W+:7];
-
-  always @(*) begin
-    case (pr_offset)
-      OFF_RING_LO: pr_value = pool_ring_lo_all[pr_index*32+:32];
-      OFF_RING_HI: pr_value = pool_ring_hi_all[pr_index*32+:32];
-      OFF_SIZE:    pr_value = {27'd0, pr_size};
-      OFF_PROD:    pr_value = {16'd0, pool_prod_all[pr_index*RING_W+:RING_W]};
-      OFF_CONS:    pr_value = {16'd0, pool_cons_all[pr_index*RING_W+:RING_W]};
-      OFF_BUFSIZE: pr_value = pool_bufsize_all[pr_index*32+:32];
-      OFF_STATUS:  pr_value = {9'd0, pr_held_sat, 1'b0, pr_stored, 7'd0, pool_failed_all[pr_index]};
-      OFF_CTRL:    pr_value = {31'd0, pr_enable};
-      default:     pr_value = 32'd0;
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pr_pending <= 1'b0;
-      pr_write   <= 1'b0;
-      pr_pool    <= 4'd0;
-      pr_offset  <= 6'd0;
-      pr_wdata   <= 32'd0;
-      preg_done  <= 1'b0;
-      preg_rdata <= 32'd0;
-      preg_err   <= 1'b0;
-    end else begin
-      preg_done <= pr_go;
-      if (pr_go) begin
-        preg_rdata <= (pr_write || pr_fault) ? 32'd0 : pr_value;
-        preg_err   <= pr_fault;
-      end
-      if (preg_valid) begin
-        pr_pending <= 1'b1;
-        pr_write   <= preg_write;
-        pr_pool    <= preg_pool;
-        pr_offset  <= {preg_offset[5:2], 2'b00};
-        pr_wdata   <= preg_wdata;
-      end else if (pr_go) begin
-        pr_pending <= 1'b0;
-      end
-    end
-  end
+  // pool registers, store ring pointers and counts
+  en_tier_pool_regs #(
+      .POOLS      (POOLS),
+      .STORE_DEPTH(STORE_DEPTH)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .preg_valid      (preg_valid),
+      .preg_write      (preg_write),
+      .preg_pool       (preg_pool),
+      .preg_offset     (preg_offset),
+      .preg_wdata      (preg_wdata),
+      .preg_done       (preg_done),
+      .preg_rdata      (preg_rdata),
+      .preg_err        (preg_err),
+      .pq_lock         (pq_lock),
+      .pq_wait         (pq_wait),
+      .pq_index        (pq_index),
+      .rf_idle         (rf_idle),
+      .rf_reserve      (rf_reserve),
+      .rf_pool         (rf_pool),
+      .rf_entries      (rf_entries),
+      .sw_valid        (sw_valid),
+      .sw_pool         (sw_pool),
+      .ar_store        (ar_store),
+      .ar_return       (ar_return),
+      .al_pool         (al_pool),
+      .mv_issue        (mv_issue),
+      .mv_pool         (mv_pool),
+      .bw_drop         (bw_drop),
+      .tag_pool        (tag_pool),
+      .tag_entries     (tag_entries),
+      .alloc_start     (alloc_start),
+      .pq_need         (pq_need),
+      .jr_live         (jr_live),
+      .jr_pool         (jr_pool),
+      .jr_abort        (jr_abort),
+      .jr_count        (jr_count),
+      .pool_ring_lo_all(pool_ring_lo_all),
+      .pool_ring_hi_all(pool_ring_hi_all),
+      .pool_prod_all   (pool_prod_all),
+      .pool_cons_all   (pool_cons_all),
+      .pool_mask_all   (pool_mask_all),
+      .pool_bufsize_all(pool_bufsize_all),
+      .pool_enable_all (pool_enable_all),
+      .pool_failed_all (pool_failed_all),
+      .pool_head_all   (pool_head_all),
+      .pool_tail_all   (pool_tail_all),
+      .pool_stored_all (pool_stored_all),
+      .pool_fill_all   (pool_fill_all),
+      .pool_ret_all    (pool_ret_all),
+      .pool_room_all   (pool_room_all)
+  );
 
   // admission view, two cycles after pq_pool
   reg [ CNT_W-1:0] pq_fill_s1;

@@ -1104,8 +1104,8 @@ module tb_en_tier;
     if (pool_status_field(st, 8) != 64 || pool_status_field(st, 16) != 0)
       fail($sformatf("final store %0d held %0d", pool_status_field(st, 8), pool_status_field(st, 16)
            ));
-    if (u_dut.u_pool.g_pool[0].ret != 36)
-      fail($sformatf("%0d returns waiting, expected 36", u_dut.u_pool.g_pool[0].ret));
+    if (u_dut.u_pool.u_regs.g_pool[0].ret != 36)
+      fail($sformatf("%0d returns waiting, expected 36", u_dut.u_pool.u_regs.g_pool[0].ret));
     // the waiting returns are taken next
     for (int j = 0; j < 5; j++) put(j, 12, 100000, now);
     for (int j = 0; j < 5; j++) release_job(j, 0);
@@ -1148,7 +1148,7 @@ module tb_en_tier;
 
   always @(posedge clk)
     if (rst_n && u_dut.u_adm.adm_state == 3'd2 && !u_dut.u_pool.pq_live && u_dut.u_pool.pq_ok &&
-        u_dut.u_pool.g_pool[2].stored >= 8'(u_dut.u_pool.pq_need))
+        u_dut.u_pool.u_regs.g_pool[2].stored >= 8'(u_dut.u_pool.pq_need))
       late_races++;
 
   // a pool that fails in the cycles in which its buffers arrive, and a clear while waiting
@@ -1225,13 +1225,13 @@ module tb_en_tier;
     release_sync();
     drain_idle(300);
     reg_read(pool_addr(0, 6'h18), st);
-    if (pool_status_field(st, 8) != 64 || u_dut.u_pool.g_pool[0].ret != 64 || u_dut.u_pool.free_any)
+    if (pool_status_field(st, 8) != 64 || u_dut.u_pool.u_regs.g_pool[0].ret != 64 || u_dut.u_pool.free_any)
       fail($sformatf(
            "store %0d returns %0d free set %0d, expected 64, 64 and none",
            pool_status_field(
                st, 8
            ),
-           u_dut.u_pool.g_pool[0].ret,
+           u_dut.u_pool.u_regs.g_pool[0].ret,
            u_dut.u_pool.free_any
            ));
 
@@ -1275,7 +1275,7 @@ module tb_en_tier;
     reg_read(pool_addr(0, 6'h10), cons);
     begin
       int free_count = 0;
-      int in_block = pool_status_field(st, 8) + int'(u_dut.u_pool.g_pool[0].ret);
+      int in_block = pool_status_field(st, 8) + int'(u_dut.u_pool.u_regs.g_pool[0].ret);
       foreach (owner[h]) if (handle_pool[h] == 0 && owner[h] == -1) free_count++;
       if (pool_status_field(st, 16) != 0)
         fail($sformatf("held %0d after the last abort", pool_status_field(st, 16)));
@@ -1285,7 +1285,7 @@ module tb_en_tier;
              pool_status_field(
                  st, 8
              ),
-             u_dut.u_pool.g_pool[0].ret,
+             u_dut.u_pool.u_regs.g_pool[0].ret,
              ring_count(
                  0, int'(cons)
              ),
