@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/en_fifo.v
+rtl/common/en_pipe.v
 rtl/common/en_arb_rr.v
 rtl/common/en_onehot_mux.v
 rtl/common/en_ram_1r1w.v

@@ -68,7 +68,7 @@ module en_dma_rd_issue #(
   genvar c;
   generate
     for (c = 0; c < CLIENTS; c = c + 1) begin : g_client
-      wire [63+25+4+1+1:0] fifo_out;
+      wire [63+24+4+1+1:0] fifo_out;
       wire                 fifo_valid;
       wire                 fifo_ready;
       wire                 split_valid;
@@ -79,25 +79,25 @@ module en_dma_rd_issue #(
       wire [          6:0] split_hi;
       wire                 split_last;
       wire [   META_W-1:0] split_meta;
-      wire [          1:0] cmd_count_unused;
 
-      // bytes from the first beat's start to the last byte, less one, found before the queue
-      wire [24:0] cmd_span = {19'd0, cmd_addr[c*64+:6]} + {1'b0, cmd_len[c*24+:24]} - 25'd1;
-
-      en_fifo #(
-          .WIDTH(64 + 25 + 4 + 1 + 1),
-          .DEPTH(2)
+      // two commands in registers, so the span add starts from a flop and not a queue read
+      en_pipe #(
+          .WIDTH(64 + 24 + 4 + 1 + 1)
       ) u_cmd (
           .clk(clk),
           .rst_n(rst_n),
           .in_valid(cmd_valid[c]),
           .in_ready(cmd_ready[c]),
-          .in_data({cmd_eop[c], cmd_tagged[c], cmd_job[c*4+:4], cmd_span, cmd_addr[c*64+:64]}),
+          .in_data({
+            cmd_eop[c], cmd_tagged[c], cmd_job[c*4+:4], cmd_len[c*24+:24], cmd_addr[c*64+:64]
+          }),
           .out_valid(fifo_valid),
           .out_ready(fifo_ready),
-          .out_data(fifo_out),
-          .count(cmd_count_unused)
+          .out_data(fifo_out)
       );
+
+      // bytes from the first beat's start to the last byte, less one
+      wire [24:0] fifo_span = {19'd0, fifo_out[5:0]} + {1'b0, fifo_out[87:64]} - 25'd1;
 
       // a burst can complete one beat more than it reads, so it stays below the credit
       localparam integer CREDIT = {{(32 - CREDIT_W) {1'b0}}, CREDITS[c*CREDIT_W+:CREDIT_W]};
@@ -113,8 +113,8 @@ module en_dma_rd_issue #(
           .cmd_valid  (fifo_valid),
           .cmd_ready  (fifo_ready),
           .cmd_addr   (fifo_out[63:0]),
-          .cmd_span   (fifo_out[88:64]),
-          .cmd_meta   (fifo_out[94:89]),
+          .cmd_span   (fifo_span),
+          .cmd_meta   (fifo_out[93:88]),
           .burst_valid(split_valid),
           .burst_ready(split_ready),
           .burst_beat (split_beat),

@@ -80,7 +80,7 @@ module en_dma_wr #(
     for (c = 0; c < CLIENTS; c = c + 1) begin : g_client
       wire        split_in_ready;
       wire        data_in_ready;
-      wire [82:0] split_out;
+      wire [81:0] split_out;
       wire        split_fifo_valid;
       wire        split_fifo_ready;
       wire [18:0] data_out;
@@ -95,23 +95,23 @@ module en_dma_wr #(
 
       assign cmd_ready[c] = split_in_ready && data_in_ready;
 
-      // bytes from the first beat's start to the last byte, less one, found before the queue
-      wire [13:0] cmd_span = {8'd0, cmd_addr[c*64+:6]} + {1'b0, cmd_len[c*13+:13]} - 14'd1;
-
       en_fifo #(
-          .WIDTH(83),
+          .WIDTH(82),
           .DEPTH(2)
       ) u_cmd (
           .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (cmd_valid[c] && data_in_ready),
           .in_ready (split_in_ready),
-          .in_data  ({cmd_tagged[c], cmd_job[c*4+:4], cmd_span, cmd_addr[c*64+:64]}),
+          .in_data  ({cmd_tagged[c], cmd_job[c*4+:4], cmd_len[c*13+:13], cmd_addr[c*64+:64]}),
           .out_valid(split_fifo_valid),
           .out_ready(split_fifo_ready),
           .out_data (split_out),
           .count    (cmd_count_unused)
       );
+
+      // bytes from the first beat's start to the last byte, less one
+      wire [13:0] split_span = {8'd0, split_out[5:0]} + {1'b0, split_out[76:64]} - 14'd1;
 
       en_dma_split #(
           .LEN_W (13),
@@ -122,8 +122,8 @@ module en_dma_wr #(
           .cmd_valid  (split_fifo_valid),
           .cmd_ready  (split_fifo_ready),
           .cmd_addr   (split_out[63:0]),
-          .cmd_span   (split_out[77:64]),
-          .cmd_meta   (split_out[82:78]),
+          .cmd_span   (split_span),
+          .cmd_meta   (split_out[81:77]),
           .burst_valid(desc_valid),
           .burst_ready(issue_hot[c]),
           .burst_beat (desc_beat[c*58+:58]),

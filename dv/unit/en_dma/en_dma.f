@@ -2,6 +2,7 @@
 -f dv/macros.f
 -f rtl/en_dma.f
 dv/checkers/en_fifo_chk.sv
+dv/checkers/en_pipe_chk.sv
 dv/checkers/en_onehot_mux_chk.sv
 dv/checkers/en_ram_1r1w_chk.sv
 dv/checkers/en_ram_sp_chk.sv
