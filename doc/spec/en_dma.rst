@@ -18,7 +18,7 @@ Structure
 Module            Contents
 ================= ==================================================================================
 en_dma            top level, constant AXI fields, walker and job wiring
-en_dma_rd_issue   per-client command FIFO and burst splitter, packed-beat count, round-robin arbiter,
+en_dma_rd_issue   per-client command slice and burst splitter, packed-beat count, round-robin arbiter,
                   AR queue and the zero-beat source for failed jobs
 en_dma_rd_buf     R capture, tag lookup, read buffer of 64 burst slots, drain queues, credits and
                   the drain arbiter
@@ -146,9 +146,10 @@ zero.
 Reads
 -----
 
-Each read client has a two-entry command FIFO in front of its burst splitter. The splitter keeps
-the current beat address and the distance from the start of that beat to the command's last byte,
-so a burst is cut with one short compare. A burst covers at most 16 beats and ends at the next
+Each read client has a two-entry command register slice (en_pipe) in front of its burst splitter,
+and the distance from the start of the first beat to the command's last byte is added from the
+slice's output register. The splitter keeps the current beat address and that distance, so a
+burst is cut with one short compare. A burst covers at most 16 beats and ends at the next
 4 KiB boundary or at the end of the command, and it never holds bytes of two commands. The next
 stage works out how many packed beats the burst will complete. Each client keeps a packing
 position, the byte lane at which its next byte will land. For a burst of n bytes the count is
