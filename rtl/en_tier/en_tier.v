@@ -120,7 +120,6 @@ module en_tier #(
   reg [63:0] clk_now;
   reg [15:0] clk_frac;
   reg [31:0] clk_inc;
-  reg [32:0] clk_inc_twice;
   reg [31:0] clk_stage_lo;
   reg [31:0] clk_hi_read;
   wire [32:0] clk_low_sum = {1'b0, clk_now[15:0], clk_frac} + {1'b0, clk_inc};
@@ -148,7 +147,8 @@ module en_tier #(
   reg clk_carry;
   // verilator lint_off UNUSEDSIGNAL
   // only the carries of these sums are used
-  wire [33:0] clk_low_twice = {2'b00, clk_now[15:0], clk_frac} + {1'b0, clk_inc_twice};
+  wire [33:0] clk_low_twice = {2'b00, clk_now[15:0], clk_frac} + {2'b00, clk_inc} +
+      {2'b00, clk_inc};
   wire [33:0] clk_low_renew = {2'b00, clk_now[15:0], clk_frac} + {2'b00, clk_inc} +
       {2'b00, tr_wdata};
   wire [32:0] clk_load_sum = {1'b0, clk_stage_lo[15:0], 16'd0} + {1'b0, clk_inc};
@@ -217,7 +217,6 @@ module en_tier #(
       clk_frac     <= 16'd0;
       clk_carry    <= 1'b0;
       clk_inc      <= 32'd0;
-      clk_inc_twice <= 33'd0;
       clk_stage_lo <= 32'd0;
       clk_hi_read  <= 32'd0;
       clk_done     <= 1'b0;
@@ -239,8 +238,7 @@ module en_tier #(
         clk_stage_lo <= tr_wdata;
       end
       if (clk_hit && tr_write && clk_inc_sel) begin
-        clk_inc       <= tr_wdata;
-        clk_inc_twice <= {tr_wdata, 1'b0};
+        clk_inc <= tr_wdata;
       end
       if (clk_hit && !tr_write && clk_lo_sel) begin
         clk_hi_read <= clk_now[63:32];
