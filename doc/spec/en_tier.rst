@@ -96,7 +96,7 @@ cycles:
 ======= ==================================================================================
 Cycles  Step
 ======= ==================================================================================
-0 - 8   read the eight policy rows, form age = now - ctime in two 32-bit halves
+0 - 8   read the eight policy rows, form age = now - ctime in four 16-bit parts
 9 - 10  compare the age with the four thresholds in 32-bit halves, choose the tier
 11      select the tier entry, and the profile REPL instead for a small object
 12 - 14 count the blocks, form the worst-case size, sample k, m and the pool state

@@ -118,9 +118,11 @@ module en_tier_adm (
 
   // evaluation steps
   localparam [4:0] S_ROWS = 5'd8;
-  localparam [4:0] S_AGE_LO = 5'd0;
-  localparam [4:0] S_AGE_HI = 5'd1;
-  localparam [4:0] S_AGE = 5'd2;
+  localparam [4:0] S_AGE_0 = 5'd0;
+  localparam [4:0] S_AGE_1 = 5'd1;
+  localparam [4:0] S_AGE_2 = 5'd2;
+  localparam [4:0] S_AGE_3 = 5'd3;
+  localparam [4:0] S_AGE = 5'd4;
   localparam [4:0] S_CMP = 5'd9;
   localparam [4:0] S_TIER = 5'd10;
   localparam [4:0] S_ENTRY = 5'd11;
@@ -522,24 +524,26 @@ module en_tier_adm (
       endcase
     end
 
+    // age in 16-bit parts, with the borrow passed from step to step
     if (adm_state == A_EVAL) begin
       case (ev_step)
-        S_AGE_LO: begin
-          {ev_borrow, ev_age_lo} <= {1'b0, ad_now[31:0]} - {1'b0, ad_ctime[31:0]};
-          ev_age_hi <= ad_now[63:32] - ad_ctime[63:32];
-        end
-        S_AGE_HI: ev_age_hi <= ev_age_hi - {31'd0, ev_borrow};
-        default:  ;
+        S_AGE_0: {ev_borrow, ev_age_lo[15:0]} <= {1'b0, ad_now[15:0]} - {1'b0, ad_ctime[15:0]};
+        S_AGE_1:
+        {ev_borrow, ev_age_lo[31:16]} <= {1'b0, ad_now[31:16]} - {1'b0, ad_ctime[31:16]} -
+            {16'd0, ev_borrow};
+        S_AGE_2:
+        {ev_borrow, ev_age_hi[15:0]} <= {1'b0, ad_now[47:32]} - {1'b0, ad_ctime[47:32]} -
+            {16'd0, ev_borrow};
+        S_AGE_3:
+        {ev_borrow, ev_age_hi[31:16]} <= {1'b0, ad_now[63:48]} - {1'b0, ad_ctime[63:48]} -
+            {16'd0, ev_borrow};
+        default: ;
       endcase
     end
 
-    // a ctime later than the clock counts as age zero
+    // a ctime later than the clock leaves a borrow and counts as age zero
     if ((adm_state == A_EVAL) && (ev_step == S_AGE)) begin
-      if ((ad_ctime[63:32] > ad_now[63:32]) || ((ad_ctime[63:32] == ad_now[63:32]) && ev_borrow)) begin
-        ev_age <= 64'd0;
-      end else begin
-        ev_age <= {ev_age_hi, ev_age_lo};
-      end
+      ev_age <= ev_borrow ? 64'd0 : {ev_age_hi, ev_age_lo};
     end
 
     if ((adm_state == A_EVAL) && (ev_step == S_CMP)) begin
