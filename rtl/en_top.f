@@ -30,6 +30,7 @@ rtl/en_dma/en_dma_job.v
 rtl/en_dma/en_dma.v
 rtl/en_tier/en_tier_adm.v
 rtl/en_tier/en_tier_refill.v
+rtl/en_tier/en_tier_pool_regs.v
 rtl/en_tier/en_tier_pool.v
 rtl/en_tier/en_tier.v
 rtl/en_split/en_split.v
@@ -67,7 +68,6 @@ rtl/en_get/en_get_ctl.v
 rtl/en_get/en_get_out_buf.v
 rtl/en_get/en_get_out_parse.v
 rtl/en_get/en_get_out_order.v
-rtl/en_get/en_get_out_list.v
 rtl/en_get/en_get_out_wr.v
 rtl/en_get/en_get_out.v
 rtl/en_get/en_get.v

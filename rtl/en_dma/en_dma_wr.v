@@ -110,6 +110,9 @@ module en_dma_wr #(
           .count    (cmd_count_unused)
       );
 
+      // bytes from the first beat's start to the last byte, less one
+      wire [13:0] split_span = {8'd0, split_out[5:0]} + {1'b0, split_out[76:64]} - 14'd1;
+
       en_dma_split #(
           .LEN_W (13),
           .META_W(5)
@@ -119,7 +122,7 @@ module en_dma_wr #(
           .cmd_valid  (split_fifo_valid),
           .cmd_ready  (split_fifo_ready),
           .cmd_addr   (split_out[63:0]),
-          .cmd_len    (split_out[76:64]),
+          .cmd_span   (split_span),
           .cmd_meta   (split_out[81:77]),
           .burst_valid(desc_valid),
           .burst_ready(issue_hot[c]),
