@@ -260,6 +260,11 @@ submatrix of the generator is invertible.
 - REQ-IF-060: a write to a profile page while any job using the profile is in flight is refused with
   SLVERR and changes nothing.
 
+The profile of a GET, MIGRATE or SCRUB is known only once its record has been read. Until then,
+from the fetch of its SQ entry on, the job counts as using every profile. The opcode itself is
+known only when the entry has arrived, so every entry counts so while it is being fetched, and a
+profile write can be refused then.
+
 Commands
 --------
 

@@ -82,6 +82,10 @@ gadm_*          out          ``gadm`` stream to en_get: valid, ready (in), job,
 gcpl_*          in           ``gcpl`` stream from en_get: valid, ready (out),
                              job, status, tier, profile, unit, pool, clen, len,
                              result, rel
+hprof_busy      out   8      every profile is in use, from the commit of an SQ
+                             fetch until its entry is dropped or has left the
+                             ``gadm`` queue, ORed into the profile busy vector
+                             of en_rs
 job_busy        in    16     en_dma has a command or burst of the job in flight
 job_err         in    16     the job had a DMA error
 jrel_valid      out   1      release pulse to en_tier
@@ -233,6 +237,17 @@ credit returns when an entry leaves either queue.
   queue and len, and produces no admission and no memory access other than its own fetch. A
   well-formed GET, MIGRATE or SCRUB is admitted on ``gadm`` with the fields of its entry and never
   on ``adm``.
+
+Until en_get has read the record of a GET, MIGRATE or SCRUB, the profile of the job is not
+known. ``hprof_busy`` therefore marks every profile in use from the commit of any fetch, whose
+opcode is not yet known, until the entry is dropped, fails its checks or has been taken from the
+``gadm`` queue, when en_get marks the job as using every profile until its record names one.
+``hprof_busy`` is registered and rises in the cycle after the commit.
+
+- REQ-HOST-021: from the cycle after an SQ fetch is committed, ``hprof_busy`` is all ones until
+  the entry has been taken on ``gadm``, or has failed its fetch or checks, or has entered the
+  ``adm`` queue, so a coefficient write between the fetch of a GET and its intake by en_get is
+  refused (REQ-IF-060).
 
 Jobs and completions
 --------------------

@@ -74,6 +74,7 @@ module en_host #(
     output wire [19:0] gadm_erase,
     output wire [63:0] gadm_aux,
     output wire [31:0] gadm_auxlen,
+    output wire [7:0] hprof_busy,
     input wire tcpl_valid,
     output wire tcpl_ready,
     input wire [3:0] tcpl_job,
@@ -282,7 +283,8 @@ module en_host #(
       .gadm_sglcnt(gadm_sglcnt),
       .gadm_erase(gadm_erase),
       .gadm_aux(gadm_aux),
-      .gadm_auxlen(gadm_auxlen)
+      .gadm_auxlen(gadm_auxlen),
+      .hprof_busy(hprof_busy)
   );
 
   en_host_cpl #(

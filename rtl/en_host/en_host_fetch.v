@@ -81,7 +81,10 @@ module en_host_fetch #(
     output wire [15:0] gadm_sglcnt,
     output wire [19:0] gadm_erase,
     output wire [63:0] gadm_aux,
-    output wire [31:0] gadm_auxlen
+    output wire [31:0] gadm_auxlen,
+
+    // profiles held for fetched entries
+    output wire [7:0] hprof_busy
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -201,6 +204,7 @@ module en_host_fetch #(
   wire    [  GADM_W-1:0] gadm_out_data;
   reg     [CREDIT_W-1:0] credit_owed;
   wire    [CREDIT_W-1:0] credit_freed;
+  reg                    unbound;
 
   // eligibility per queue
   genvar q;
@@ -550,5 +554,14 @@ module en_host_fetch #(
       rd_credit <= credit_owed != {CREDIT_W{1'b0}};
     end
   end
+
+  // A fetched entry may be a GET whose profile is known only once en_get has read its record, so
+  // every profile counts as busy from the commit until the entry has left the read-path queue.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unbound <= 1'b0;
+    else unbound <= commit || order_out_valid || beat_valid_s1 || gadm_valid;
+  end
+
+  assign hprof_busy = {8{unbound}};
 
 endmodule

@@ -182,6 +182,7 @@ module en_top (
   wire [                      7:0] prof_busy;
   wire [                      7:0] tier_prof_busy;
   wire [                      7:0] gprof_busy;
+  wire [                      7:0] hprof_busy;
   wire [                     39:0] prof_cfg_k;
   wire [                     23:0] prof_cfg_m;
   wire [                      7:0] prof_cfg_valid;
@@ -389,7 +390,7 @@ module en_top (
   wire [                      1:0] ldin_last;
   wire [                      1:0] ldout_ready;
 
-  assign prof_busy = tier_prof_busy | gprof_busy;
+  assign prof_busy = tier_prof_busy | gprof_busy | hprof_busy;
 
   // a migrate keeps the encoder role in progress from start to end
   assign enc_busy  = stripe_enc_busy | mig_busy;
@@ -489,6 +490,7 @@ module en_top (
       .gadm_erase     (gadm_erase),
       .gadm_aux       (gadm_aux),
       .gadm_auxlen    (gadm_auxlen),
+      .hprof_busy     (hprof_busy),
       .gcpl_valid     (gcpl_valid),
       .gcpl_ready     (gcpl_ready),
       .gcpl_job       (gcpl_job),

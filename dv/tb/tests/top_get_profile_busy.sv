@@ -1,4 +1,4 @@
-// covers: REQ-IF-060
+// covers: REQ-IF-060 REQ-HOST-021
 package tb_test;
   localparam longint BUDGET = 1000000;
   localparam int READY_PCT = 10;
