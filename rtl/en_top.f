@@ -16,6 +16,7 @@ rtl/common/en_arb_wrr.v
 rtl/common/en_pack.v
 rtl/common/en_realign.v
 rtl/en_host/en_host_regs.v
+rtl/en_host/en_host_ctx.v
 rtl/en_host/en_host_fetch.v
 rtl/en_host/en_host_cpl.v
 rtl/en_host/en_host.v

@@ -8,18 +8,20 @@ memory traffic goes through DMA read client 0 (SQ entries) and write client 0 (C
 writes). Requirements are numbered ``REQ-HOST-nnn``. The register map, the SQ and CQ entry layouts
 and the ``REQ-IF`` rules are in the interface document.
 
-The unit is split into three modules under ``rtl/en_host``:
+The unit is split into four modules under ``rtl/en_host``:
 
 ============== ===================================================================
 Module         Contents
 ============== ===================================================================
 en_host_regs   AXI4-Lite capture, access sequencer, global and queue registers,
                forwarding, register read path
+en_host_ctx    queue context memory, its clearing after reset and the arbiter of
+               its read port
 en_host_fetch  queue eligibility, weighted round robin, SQ fetch commands, entry
                decode and checks, admission queue, read credits
 en_host_cpl    job table, job ends and buffer release, CQ entry writer, MSI
                coalescing, ring errors, per-queue counters
-en_host        wiring of the three
+en_host        wiring of the four
 ============== ===================================================================
 
 Parameters
@@ -131,12 +133,16 @@ Register access
 
 AW and W are captured in holding registers in either order and AR in a third. An access sequencer
 takes one access at a time, a complete write before a pending read, so a write and a read that
-arrive together are applied write first. A local access takes four cycles from capture to response.
-The first cycle after capture decodes the address. The second selects the addressed queue's
-registers and status into a staging register, which is the first stage of the read multiplexer. The
-third selects the register within the page, checks the write and applies it, and the response is
-registered at its end. A new write is not captured until the previous B response has been taken,
-and the same holds for reads, so a read held by a low ``rready`` keeps the next read in AR.
+arrive together are applied write first. A local access takes four cycles from capture to response
+when the context memory is free. The first cycle after capture decodes the address. The second
+selects the addressed queue's registers and status into a staging register and reads the queue's
+context word. A queue access stays in this cycle until the context read port is granted to it.
+The third selects the register within the page, checks the write and applies it, and the response
+is registered at its end. A write to a field held in the context memory writes back the word read
+in the second cycle with that field replaced. Only the register path writes the memory, and it
+handles one access at a time, so nothing can change the word in between. A new write is not
+captured until the previous B response has been taken, and the same holds for reads, so a read
+held by a low ``rready`` keeps the next read in AR.
 
 The ready outputs are gated with the synchronized reset, so they are low during reset and high in
 the first cycle after it.
@@ -165,6 +171,31 @@ queue can be reprogrammed after a ring error.
   the written value when both name the same register. An access presented in the first cycle after
   reset is accepted in that cycle. Reads presented back to back, with ``rready`` low for any number
   of cycles, are each answered exactly once, in order and with their own data.
+
+Context memory
+~~~~~~~~~~~~~~
+
+The queue fields that are read for one queue at a time are held in a 1R1W memory of one 235-bit
+word per queue, placed through ``en_ram_1r1w`` (four ``fakeregfile_64x64`` macros at 64 queues).
+
+========= ======= =============================================== ==========================
+Bits      Field   Register                                        Read by
+========= ======= =============================================== ==========================
+57:0      sq_base SQ_LO/HI, in 64-byte units                      fetch commit
+116:58    cq_base CQ_LO/HI, in 32-byte units                      CQ writer
+178:117   msi     MSI_LO/HI, in 4-byte units                      MSI writer
+210:179   data    MSI_DATA                                        MSI writer
+234:211   time    COAL bits 31:8                                  CQ writer
+========= ======= =============================================== ==========================
+
+The memory has no reset, so a sweep writes zero to every word in the first QUEUES cycles after
+reset. Queue register accesses wait in decode until the sweep has ended, so every field reads its
+reset value. The read port is granted to one reader a cycle in the order fetch commit, completion
+writer, register path. A read of the word written in the same cycle is undefined in the macro, so
+a register write holds off the fetch and writer reads of its own queue for that cycle. A fetch
+commit that loses the read is dropped and arbitrated again, and the writer waits in its load
+state. The fetch and the writer read at most once in seven and once in four cycles, so a register
+read is granted within eight cycles.
 
 Status
 ~~~~~~
@@ -195,11 +226,13 @@ The arbiter runs in two stages. The first finds, in each group of eight queues, 
 requester and the lowest requester above the current queue. The second keeps the current queue
 while it requests and has taken fewer than WEIGHT entries in a row (0 counts as 1), and otherwise
 grants the first requester after it in index order, wrapping at the end. A grant is made only when a
-job slot is free and the command FIFO is empty. The granted queue's base, indices and flags are then
-registered, and the commit stage checks the queue again, takes the lowest free slot, advances
-SQ_HEAD and pushes a read command for one entry. Because the arbiter sees its own commit only after
-the room flag has been recomputed, a grant is followed by six idle arbitration cycles, so one entry
-is fetched every seven cycles at most.
+job slot is free and the command FIFO is empty. The granted queue's indices and flags are then
+registered and its SQ base is read from the context memory, and the commit stage checks the queue
+again, takes the lowest free slot and advances SQ_HEAD. The SQ base and head are registered at the
+commit, and the entry's address is added and pushed as a read command in the next cycle, so the
+addition starts from flops. Because the arbiter sees its own commit only after the room flag has
+been recomputed, a grant is followed by six idle arbitration cycles, so one entry is fetched every
+seven cycles at most.
 
 The returned beat is registered, checked and either pushed into the admission queue or dropped, and
 a credit is returned for every beat that does not enter the queue and for every admission that
@@ -272,11 +305,15 @@ ISSUED    ``wr_done`` of the entry arrives, which frees the slot
 
 Each slot holds a 16-bit vector of the older slots of its queue that have not issued their CQ
 entry. A READY slot with an empty vector is the oldest of its queue and may be written. A
-round-robin arbiter picks one such slot. The writer loads the slot's fields, then the queue's CQ
-base, CQ_TAIL and phase, forms the address and the entry, and presents the command and the data
-word together. When both are taken, CQ_TAIL advances, the phase flips on a wrap to 0 and the slot's
-bit is cleared in the other vectors, so the next entry of the queue can follow before the first
-has its B response. A CQ entry costs five cycles of the writer.
+round-robin arbiter picks one such slot. The writer loads the slot's fields and reads the context
+word of the slot's queue in the same cycle, waiting there until the read is granted. It then takes
+the CQ base, CQ_TAIL and phase, forms the address and the entry, and presents the command and the
+data word together. In the cycle after both are taken, the slot becomes ISSUED, CQ_TAIL advances,
+the phase flips on a wrap to 0 and the slot's bit is cleared in the other vectors, so the next
+entry of the queue can follow before the first has its B response. The write ready thus reaches
+only the writer's own state, and the arbiter and the fetch error search skip the slot in that
+cycle. A CQ entry costs five cycles of the writer when its context read is granted at once, and an
+MSI costs four.
 
 The tier, profile, unit, pool, k, m and clen fields are those of ``scpl``, and zero for jobs that
 end through ``tcpl`` or are INVALID. Byte 16 holds k and byte 17 holds m. A job that ends through
@@ -301,7 +338,9 @@ Coalescing and MSI
 ~~~~~~~~~~~~~~~~~~
 
 Each queue counts the CQ entries whose B response arrived without error since its last MSI, and
-records a deadline COAL.time cycles after the first of them. An MSI is requested when the count
+records a deadline COAL.time cycles after the first of them. COAL.time is read from the context
+memory with the CQ base of each entry and kept with its job until the B response, so a change of
+COAL.time applies to entries addressed after the write. An MSI is requested when the count
 reaches COAL.count or the deadline passes. The deadline is compared in every cycle while the count
 is not zero, including a cycle in which a further entry is counted. A scan visits one group of eight
 queues per cycle and offers the first requesting queue to the writer, which sends MSI_DATA to
@@ -370,16 +409,49 @@ Timing
 Every path is registered at both ends and the wide selections are split across stages. The
 register read path selects the queue in one stage and the register in the next. The arbiter
 works on registered requests in two stages. Queue fields are selected by a registered index before
-any addition, and the 58-bit and 59-bit ring address additions each have a stage of their own. The
-CQ room compare is split into a subtraction stage and a compare stage. MSI deadlines are compared
-for equality only, against a 24-bit cycle counter.
+any addition. The context memory output is registered before the 58-bit and 59-bit ring address
+additions, which each have a stage of their own. The CQ room compare is split into a subtraction
+stage and a compare stage. MSI deadlines are compared for equality only, against a 24-bit cycle
+counter. The write client's ready and the decode of a fetch error reach only the writer's own
+state in the same cycle, because the per-queue counters, the CQ tails and the job table take an
+issue one cycle later and the writer compares its own queue with the failing one instead of
+looking up the job table.
+
+At 64 queues, synthesis at the slow corner meets 2,083 ps with 34 ps to spare by its layout
+estimate. The paths with less than 150 ps are the two ring address additions, which synthesis
+builds as ripple adders because the clock leaves them the time. By the same estimate a build of
+the unit for speed would have about 650 ps to spare.
 
 Storage
 -------
 
-The queue registers, ring indices, counters and the job table are flops, about 31,000 in all, of
-which 18,000 hold the queue registers. No array is a RAM, because the fields of one queue are read
-by the register path, the fetch commit and the writer in the same cycle.
+Only the queue context is a memory. Every other array is either read for all of its entries in
+every cycle or written by several sources for different entries in one cycle, and each is below the
+4,096 bits at which the wrapper places a macro.
+
+=========================== ====== ====== =====================================================
+Storage                     Bits   Kind   Reason
+=========================== ====== ====== =====================================================
+SQ and CQ bases, MSI        15,040 memory read for one queue at a time by the fetch commit,
+address and data,                         the writer and the register path
+COAL.time
+SIZE, ENABLE, DRAIN,        2,944  flops  read for every queue in every cycle by the
+WEIGHT, SQ_TAIL, CQ_HEAD,                 eligibility, the arbiter, the CQ room and the MSI
+COAL.count                                request
+SQ_HEAD, CQ_TAIL, phase     1,600  flops  compared with the tails and heads of every queue in
+                                          every cycle, updated by the fetch and the writer
+job and in-flight counts,   3,584  flops  updated by allocation, issue, done and drop of
+room, coalescing count,                   different queues in one cycle, and the deadlines
+deadline                                  compared with the cycle counter in every cycle
+ring error, lost index      1,088  flops  written by the error logic while the register path
+                                          writes the context, lost index 768 bits wide in
+                                          effect
+job table                   3,632  flops  16 entries written by the decode, tcpl, scpl, gcpl,
+                                          release and writer in one cycle, and the queue and
+                                          dependency fields compared for every slot
+admission, order, command   2,572  flops  FIFOs below the wrapper's threshold
+and write tracking FIFOs
+=========================== ====== ====== =====================================================
 
 Verification
 ------------
@@ -422,12 +494,15 @@ msi_deadline two entries with COAL.count 8, the second one counted from three
              COAL.time of 1, 3, 40 and 100
 ============ =====================================================================
 
-The bound checkers ``en_host_chk``, ``en_host_fetch_chk`` and ``en_host_cpl_chk`` hold the
-handshake, overflow and job state assertions and the drain bound. A ``gcpl`` must name a running
-job, and a ``jrel`` of a read-path job needs rel. The fetch checker requires that a
-commit takes a slot that is still free and reads a head that is still current, which fails when two
-grants overlap. The completion checker compares each queue's job count and unissued count with the
-slots of the job table that belong to the queue.
+The bound checkers ``en_host_chk``, ``en_host_fetch_chk``, ``en_host_cpl_chk`` and
+``en_host_ctx_chk`` hold the handshake, overflow and job state assertions and the drain bound. A
+``gcpl`` must name a running job, and a ``jrel`` of a read-path job needs rel. The fetch checker
+requires that a commit takes a slot that is still free and reads a head that is still current,
+which fails when two grants overlap. The completion checker compares each queue's job count and
+unissued count with the slots of the job table that belong to the queue, and requires that the
+writer's queue and mark are those of its job. The context checker requires one reader a cycle, no
+access before the clearing sweep has ended, no read of the word being written and a register read
+granted within eight cycles.
 
 The proof in ``formal/en_host`` places en_host with QUEUES = 8 and SLOTS = 2 in an environment that
 accepts every command at once, returns arbitrary SQ entries and errors one cycle later, completes

@@ -25,13 +25,19 @@ module en_host_cpl_chk #(
     input logic wr_cmd_fire,
     input logic track_in_ready,
     input logic [QUEUES*5-1:0] sts_q_inflight,
-    input logic [4:0] q_unissued[QUEUES]
+    input logic [4:0] q_unissued[QUEUES],
+    input logic [2:0] wr_state,
+    input logic [3:0] wr_job,
+    input logic [5:0] wr_queue,
+    input logic wr_mark,
+    input logic [15:0] job_mark
 );
 
   localparam logic [2:0] JobFree = 3'd0;
   localparam logic [2:0] JobFetch = 3'd1;
   localparam logic [2:0] JobRun = 3'd2;
   localparam logic [2:0] JobIssued = 3'd5;
+  localparam logic [2:0] WrAddr = 3'd3;
 
   for (genvar j = 0; j < 16; j++) begin : g_job
     a_state_code :
@@ -83,6 +89,12 @@ module en_host_cpl_chk #(
   a_track_room :
   assert property (@(posedge clk) disable iff (!rst_n) wr_cmd_fire |-> track_in_ready)
   else $error("en_host_cpl: write issued with the tracking queue full");
+
+  // the writer's queue is that of its job, so its mark equals the job's
+  a_writer_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_state == WrAddr |-> wr_queue == job_queue[wr_job] && wr_mark == job_mark[wr_job])
+  else $error("en_host_cpl: writer holds queue %0d for job %0d", wr_queue, wr_job);
 
   // queue counters match the job table
   logic [4:0] live_count[QUEUES];
@@ -143,5 +155,10 @@ bind en_host_cpl en_host_cpl_chk #(
     .wr_cmd_fire    (wr_cmd_fire),
     .track_in_ready (track_in_ready),
     .sts_q_inflight (sts_q_inflight),
-    .q_unissued     (q_unissued)
+    .q_unissued     (q_unissued),
+    .wr_state       (wr_state),
+    .wr_job         (wr_job),
+    .wr_queue       (wr_queue),
+    .wr_mark        (wr_mark),
+    .job_mark       (job_mark)
 );

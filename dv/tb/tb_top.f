@@ -11,6 +11,7 @@ dv/checkers/en_fifo_chk.sv
 dv/checkers/en_get_ctl_chk.sv
 dv/checkers/en_get_out_chk.sv
 dv/checkers/en_host_chk.sv
+dv/checkers/en_host_ctx_chk.sv
 dv/checkers/en_host_cpl_chk.sv
 dv/checkers/en_host_fetch_chk.sv
 dv/checkers/en_onehot_mux_chk.sv

@@ -125,13 +125,9 @@ module en_host #(
   wire [QUEUES-1:0] cfg_q_drain;
   wire [QUEUES*8-1:0] cfg_q_weight;
   wire [QUEUES*4-1:0] cfg_q_size;
-  wire [QUEUES*58-1:0] cfg_q_sq_base;
   wire [QUEUES*12-1:0] cfg_q_sq_tail;
-  wire [QUEUES*59-1:0] cfg_q_cq_base;
   wire [QUEUES*12-1:0] cfg_q_cq_head;
-  wire [QUEUES*62-1:0] cfg_q_msi_addr;
-  wire [QUEUES*32-1:0] cfg_q_msi_data;
-  wire [QUEUES*32-1:0] cfg_q_coal;
+  wire [QUEUES*8-1:0] cfg_q_coal_count;
   wire [QUEUES-1:0] cfg_q_reset;
   wire [QUEUES-1:0] cfg_q_rerr_clear;
   wire cfg_msi_error_clear;
@@ -155,6 +151,27 @@ module en_host #(
   wire dec_invalid;
   wire [15:0] dec_cmd_id;
   wire [31:0] dec_len;
+  wire reg_ctx_rd_req;
+  wire [5:0] reg_ctx_rd_queue;
+  wire reg_ctx_rd_grant;
+  wire reg_ctx_wr_valid;
+  wire [5:0] reg_ctx_wr_queue;
+  wire [57:0] reg_ctx_wr_sq_base;
+  wire [58:0] reg_ctx_wr_cq_base;
+  wire [61:0] reg_ctx_wr_msi_addr;
+  wire [31:0] reg_ctx_wr_msi_data;
+  wire [23:0] reg_ctx_wr_coal_time;
+  wire fetch_ctx_rd_req;
+  wire [5:0] fetch_ctx_rd_queue;
+  wire fetch_ctx_rd_grant;
+  wire cpl_ctx_rd_req;
+  wire [5:0] cpl_ctx_rd_queue;
+  wire cpl_ctx_rd_grant;
+  wire [57:0] ctx_sq_base;
+  wire [58:0] ctx_cq_base;
+  wire [61:0] ctx_msi_addr;
+  wire [31:0] ctx_msi_data;
+  wire [23:0] ctx_coal_time;
 
   en_host_regs #(
       .QUEUES(QUEUES)
@@ -199,13 +216,9 @@ module en_host #(
       .cfg_q_drain(cfg_q_drain),
       .cfg_q_weight(cfg_q_weight),
       .cfg_q_size(cfg_q_size),
-      .cfg_q_sq_base(cfg_q_sq_base),
       .cfg_q_sq_tail(cfg_q_sq_tail),
-      .cfg_q_cq_base(cfg_q_cq_base),
       .cfg_q_cq_head(cfg_q_cq_head),
-      .cfg_q_msi_addr(cfg_q_msi_addr),
-      .cfg_q_msi_data(cfg_q_msi_data),
-      .cfg_q_coal(cfg_q_coal),
+      .cfg_q_coal_count(cfg_q_coal_count),
       .cfg_q_reset(cfg_q_reset),
       .cfg_q_rerr_clear(cfg_q_rerr_clear),
       .cfg_msi_error_clear(cfg_msi_error_clear),
@@ -216,7 +229,50 @@ module en_host #(
       .sts_q_inflight(sts_q_inflight),
       .sts_q_pending(sts_q_pending),
       .sts_jobs(sts_jobs),
-      .sts_msi_error(sts_msi_error)
+      .sts_msi_error(sts_msi_error),
+      .ctx_rd_req(reg_ctx_rd_req),
+      .ctx_rd_queue(reg_ctx_rd_queue),
+      .ctx_rd_grant(reg_ctx_rd_grant),
+      .ctx_wr_valid(reg_ctx_wr_valid),
+      .ctx_wr_queue(reg_ctx_wr_queue),
+      .ctx_wr_sq_base(reg_ctx_wr_sq_base),
+      .ctx_wr_cq_base(reg_ctx_wr_cq_base),
+      .ctx_wr_msi_addr(reg_ctx_wr_msi_addr),
+      .ctx_wr_msi_data(reg_ctx_wr_msi_data),
+      .ctx_wr_coal_time(reg_ctx_wr_coal_time),
+      .ctx_sq_base(ctx_sq_base),
+      .ctx_cq_base(ctx_cq_base),
+      .ctx_msi_addr(ctx_msi_addr),
+      .ctx_msi_data(ctx_msi_data),
+      .ctx_coal_time(ctx_coal_time)
+  );
+
+  en_host_ctx #(
+      .QUEUES(QUEUES)
+  ) u_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_rd_req(reg_ctx_rd_req),
+      .reg_rd_queue(reg_ctx_rd_queue),
+      .reg_rd_grant(reg_ctx_rd_grant),
+      .reg_wr_valid(reg_ctx_wr_valid),
+      .reg_wr_queue(reg_ctx_wr_queue),
+      .reg_wr_sq_base(reg_ctx_wr_sq_base),
+      .reg_wr_cq_base(reg_ctx_wr_cq_base),
+      .reg_wr_msi_addr(reg_ctx_wr_msi_addr),
+      .reg_wr_msi_data(reg_ctx_wr_msi_data),
+      .reg_wr_coal_time(reg_ctx_wr_coal_time),
+      .fetch_rd_req(fetch_ctx_rd_req),
+      .fetch_rd_queue(fetch_ctx_rd_queue),
+      .fetch_rd_grant(fetch_ctx_rd_grant),
+      .cpl_rd_req(cpl_ctx_rd_req),
+      .cpl_rd_queue(cpl_ctx_rd_queue),
+      .cpl_rd_grant(cpl_ctx_rd_grant),
+      .ctx_sq_base(ctx_sq_base),
+      .ctx_cq_base(ctx_cq_base),
+      .ctx_msi_addr(ctx_msi_addr),
+      .ctx_msi_data(ctx_msi_data),
+      .ctx_coal_time(ctx_coal_time)
   );
 
   en_host_fetch #(
@@ -230,9 +286,12 @@ module en_host #(
       .cfg_q_drain(cfg_q_drain),
       .cfg_q_weight(cfg_q_weight),
       .cfg_q_size(cfg_q_size),
-      .cfg_q_sq_base(cfg_q_sq_base),
       .cfg_q_sq_tail(cfg_q_sq_tail),
       .cfg_q_reset(cfg_q_reset),
+      .ctx_rd_req(fetch_ctx_rd_req),
+      .ctx_rd_queue(fetch_ctx_rd_queue),
+      .ctx_rd_grant(fetch_ctx_rd_grant),
+      .ctx_sq_base(ctx_sq_base),
       .cpl_q_rerr(cpl_q_rerr),
       .cpl_q_room(cpl_q_room),
       .cpl_slot_free(cpl_slot_free),
@@ -294,14 +353,18 @@ module en_host #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_q_size(cfg_q_size),
-      .cfg_q_cq_base(cfg_q_cq_base),
       .cfg_q_cq_head(cfg_q_cq_head),
-      .cfg_q_msi_addr(cfg_q_msi_addr),
-      .cfg_q_msi_data(cfg_q_msi_data),
-      .cfg_q_coal(cfg_q_coal),
+      .cfg_q_coal_count(cfg_q_coal_count),
       .cfg_q_reset(cfg_q_reset),
       .cfg_q_rerr_clear(cfg_q_rerr_clear),
       .cfg_msi_error_clear(cfg_msi_error_clear),
+      .ctx_rd_req(cpl_ctx_rd_req),
+      .ctx_rd_queue(cpl_ctx_rd_queue),
+      .ctx_rd_grant(cpl_ctx_rd_grant),
+      .ctx_cq_base(ctx_cq_base),
+      .ctx_msi_addr(ctx_msi_addr),
+      .ctx_msi_data(ctx_msi_data),
+      .ctx_coal_time(ctx_coal_time),
       .alloc_valid(alloc_valid),
       .alloc_job(alloc_job),
       .alloc_queue(alloc_queue),

@@ -7,14 +7,20 @@ module en_host_cpl #(
 
     // configuration
     input wire [ QUEUES*4-1:0] cfg_q_size,
-    input wire [QUEUES*59-1:0] cfg_q_cq_base,
     input wire [QUEUES*12-1:0] cfg_q_cq_head,
-    input wire [QUEUES*62-1:0] cfg_q_msi_addr,
-    input wire [QUEUES*32-1:0] cfg_q_msi_data,
-    input wire [QUEUES*32-1:0] cfg_q_coal,
+    input wire [ QUEUES*8-1:0] cfg_q_coal_count,
     input wire [   QUEUES-1:0] cfg_q_reset,
     input wire [   QUEUES-1:0] cfg_q_rerr_clear,
     input wire                 cfg_msi_error_clear,
+
+    // queue context
+    output wire        ctx_rd_req,
+    output wire [ 5:0] ctx_rd_queue,
+    input  wire        ctx_rd_grant,
+    input  wire [58:0] ctx_cq_base,
+    input  wire [61:0] ctx_msi_addr,
+    input  wire [31:0] ctx_msi_data,
+    input  wire [23:0] ctx_coal_time,
 
     // allocation and decode
     input wire        alloc_valid,
@@ -109,6 +115,7 @@ module en_host_cpl #(
   localparam [2:0] WR_SEND = 3'd4;
   localparam [2:0] WR_MSI_LOAD = 3'd5;
   localparam [2:0] WR_MSI_SEND = 3'd6;
+  localparam [2:0] WR_MSI_FORM = 3'd7;
 
   localparam TRACK_CQ = 1'b0;
   localparam TRACK_MSI = 1'b1;
@@ -128,6 +135,7 @@ module en_host_cpl #(
   reg     [       3:0] job_pool        [  0:JOBS-1];
   reg     [      63:0] job_result      [  0:JOBS-1];
   reg     [      31:0] job_clen        [  0:JOBS-1];
+  reg     [      23:0] job_coal_time   [  0:JOBS-1];
   reg     [  JOBS-1:0] job_lost;
   reg     [  JOBS-1:0] job_read;
   reg     [  JOBS-1:0] job_rel;
@@ -204,8 +212,10 @@ module en_host_cpl #(
   wire    [  JOBS-1:0] cq_grant;
   wire                 take_msi;
   wire                 take_cq;
+  wire                 wr_mark;
   wire                 wr_drop;
   wire                 wr_issue;
+  reg                  issue_s1;
   wire                 wr_cmd_fire;
   wire                 wr_dat_fire;
   wire                 wr_complete;
@@ -236,10 +246,11 @@ module en_host_cpl #(
       assign job_unissued[j] = job_state[j] != JOB_FREE && job_state[j] != JOB_ISSUED;
       assign job_head[j] = job_dep[j] == {JOBS{1'b0}};
       assign alloc_same[j] = job_unissued[j] && job_queue[j] == alloc_queue;
-      assign cq_req[j] = job_state[j] == JOB_READY && job_head[j];
-      assign dep_clear[j] = (wr_issue || wr_drop) && wr_job == j;
+      assign cq_req[j] = job_state[j] == JOB_READY && job_head[j] && !(issue_s1 && wr_job == j);
+      assign dep_clear[j] = (issue_s1 || wr_drop) && wr_job == j;
       assign cpl_slot_free[j] = job_state[j] == JOB_FREE && j < SLOTS;
-      assign job_open[j] = job_unissued[j] && !(wr_state == WR_SEND && wr_job == j);
+      assign job_open[j] = job_unissued[j] && !(wr_state == WR_SEND && wr_job == j) &&
+          !(issue_s1 && wr_job == j);
       assign job_mark[j] = (dec_valid && dec_err && job_queue[j] == ferr_queue) ||
           (cqerr_s1 && job_queue[j] == done_queue_s1);
     end
@@ -344,7 +355,7 @@ module en_host_cpl #(
             if (scpl_valid && scpl_job == j) job_state[j] <= JOB_IDLEWAIT;
             if (gcpl_valid && gcpl_job == j) job_state[j] <= JOB_IDLEWAIT;
             if (release_pick[j]) job_state[j] <= JOB_READY;
-            if (wr_issue && wr_job == j) job_state[j] <= JOB_ISSUED;
+            if (issue_s1 && wr_job == j) job_state[j] <= JOB_ISSUED;
             if (wr_drop && wr_job == j) job_state[j] <= JOB_FREE;
             if (done_valid_s1 && done_kind_s1 == TRACK_CQ && done_job_s1 == j)
               job_state[j] <= JOB_FREE;
@@ -461,18 +472,19 @@ module en_host_cpl #(
     end
   end
 
+  // COAL.time comes with the entry, read from the context when its CQ slot was addressed
   always @(posedge clk) begin
     cpl_queue_s2 <= done_queue_s1;
-    cpl_time_s2  <= cfg_q_coal[done_queue_s1*32+8+:24];
+    cpl_time_s2  <= job_coal_time[done_job_s1];
   end
 
   // per queue state
   generate
     for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
       wire [11:0] mask = ~(12'hFFF << cfg_q_size[q*4+:4]);
-      wire [7:0] coal_limit = cfg_q_coal[q*32+:8];
+      wire [7:0] coal_limit = cfg_q_coal_count[q*8+:8];
       wire alloc_hit = alloc_valid && alloc_queue == q;
-      wire out_hit = (wr_issue || wr_drop) && wr_queue == q;
+      wire out_hit = (issue_s1 || wr_drop) && wr_queue == q;
       wire done_hit = done_valid_s1 && done_kind_s1 == TRACK_CQ && done_queue_s1 == q;
       wire drop_hit = wr_drop && wr_queue == q;
       wire cqerr_hit = cqerr_s1 && done_queue_s1 == q;
@@ -494,7 +506,7 @@ module en_host_cpl #(
           if (cfg_q_reset[q]) begin
             q_cq_tail[q] <= 12'd0;
             q_phase[q]   <= 1'b1;
-          end else if (wr_issue && wr_queue == q) begin
+          end else if (issue_s1 && wr_queue == q) begin
             q_cq_tail[q] <= wr_tail_next;
             if (wr_tail_next == 12'd0) q_phase[q] <= !q_phase[q];
           end
@@ -589,7 +601,7 @@ module en_host_cpl #(
       if (take_msi) begin
         msi_valid <= 1'b0;
       end else if (!msi_valid && wr_state != WR_MSI_LOAD && wr_state != WR_MSI_SEND &&
-                   !msi_clear_s1 && !msi_clear_s2) begin
+                   wr_state != WR_MSI_FORM && !msi_clear_s1 && !msi_clear_s2) begin
         msi_valid <= msi_found;
         msi_queue <= {msi_group, msi_bit};
       end
@@ -614,7 +626,10 @@ module en_host_cpl #(
 
   assign take_msi = wr_state == WR_IDLE && msi_valid && track_in_ready;
   assign take_cq = wr_state == WR_IDLE && !take_msi && cq_req != {JOBS{1'b0}} && track_in_ready;
-  assign wr_drop = wr_state == WR_ADDR && (job_lost[wr_job] || job_mark[wr_job]);
+  // wr_queue is the queue of wr_job here, so the marks compare it and skip the job table
+  assign wr_mark = (dec_valid && dec_err && wr_queue == ferr_queue) ||
+      (cqerr_s1 && wr_queue == done_queue_s1);
+  assign wr_drop = wr_state == WR_ADDR && (job_lost[wr_job] || wr_mark);
   assign wr_cmd_fire = wr_cmd_valid && wr_cmd_ready;
   assign wr_dat_fire = wr_dat_valid && wr_dat_ready;
   assign wr_complete = (wr_state == WR_SEND || wr_state == WR_MSI_SEND) &&
@@ -622,11 +637,23 @@ module en_host_cpl #(
   assign wr_issue = wr_complete && wr_state == WR_SEND;
   assign wr_tail_next = (wr_tail + 12'd1) & wr_mask;
 
+  // the context is read with the slot's fields, so that the cq base leaves a flop for the add
+  assign ctx_rd_req = wr_state == WR_LOAD_JOB || wr_state == WR_MSI_LOAD;
+  assign ctx_rd_queue = wr_state == WR_MSI_LOAD ? wr_queue : job_queue[wr_job];
+
   assign wr_cmd_valid = (wr_state == WR_SEND || wr_state == WR_MSI_SEND) && !wr_cmd_sent;
   assign wr_dat_valid = (wr_state == WR_SEND || wr_state == WR_MSI_SEND) && !wr_dat_sent;
   assign wr_dat_last = 1'b1;
   assign wr_cmd_job = 4'd0;
   assign wr_cmd_tagged = 1'b0;
+
+  // The job and queue state take an issue one cycle later, so that the write ready does not fan
+  // out to every queue. wr_job and wr_queue still name the entry then, and its job is kept from
+  // the arbiter and from the fetch error search for that cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_s1 <= 1'b0;
+    else issue_s1 <= wr_issue;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,10 +666,11 @@ module en_host_cpl #(
           if (take_msi) wr_state <= WR_MSI_LOAD;
           else if (take_cq) wr_state <= WR_LOAD_JOB;
         end
-        WR_LOAD_JOB: wr_state <= WR_LOAD_QUEUE;
+        WR_LOAD_JOB: if (ctx_rd_grant) wr_state <= WR_LOAD_QUEUE;
         WR_LOAD_QUEUE: wr_state <= WR_ADDR;
         WR_ADDR: wr_state <= wr_drop ? WR_IDLE : WR_SEND;
-        WR_MSI_LOAD: wr_state <= WR_MSI_SEND;
+        WR_MSI_LOAD: if (ctx_rd_grant) wr_state <= WR_MSI_FORM;
+        WR_MSI_FORM: wr_state <= WR_MSI_SEND;
         default: begin
           if (wr_complete) begin
             wr_state    <= WR_IDLE;
@@ -678,9 +706,10 @@ module en_host_cpl #(
     end
 
     if (wr_state == WR_LOAD_QUEUE) begin
-      wr_base  <= cfg_q_cq_base[wr_queue*59+:59];
-      wr_tail  <= q_cq_tail[wr_queue];
-      wr_mask  <= ~(12'hFFF << cfg_q_size[wr_queue*4+:4]);
+      job_coal_time[wr_job] <= ctx_coal_time;
+      wr_base <= ctx_cq_base;
+      wr_tail <= q_cq_tail[wr_queue];
+      wr_mask <= ~(12'hFFF << cfg_q_size[wr_queue*4+:4]);
       wr_phase <= q_phase[wr_queue];
     end
 
@@ -690,10 +719,10 @@ module en_host_cpl #(
       wr_dat_data <= wr_entry | ({255'd0, wr_phase} << EN_CQE_PHASE);
     end
 
-    if (wr_state == WR_MSI_LOAD) begin
-      wr_cmd_addr <= {cfg_q_msi_addr[wr_queue*62+:62], 2'd0};
+    if (wr_state == WR_MSI_FORM) begin
+      wr_cmd_addr <= {ctx_msi_addr, 2'd0};
       wr_cmd_len  <= 13'd4;
-      wr_dat_data <= {224'd0, cfg_q_msi_data[wr_queue*32+:32]};
+      wr_dat_data <= {224'd0, ctx_msi_data};
     end
   end
 

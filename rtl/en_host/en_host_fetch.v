@@ -11,9 +11,14 @@ module en_host_fetch #(
     input wire [   QUEUES-1:0] cfg_q_drain,
     input wire [ QUEUES*8-1:0] cfg_q_weight,
     input wire [ QUEUES*4-1:0] cfg_q_size,
-    input wire [QUEUES*58-1:0] cfg_q_sq_base,
     input wire [QUEUES*12-1:0] cfg_q_sq_tail,
     input wire [   QUEUES-1:0] cfg_q_reset,
+
+    // queue context
+    output wire        ctx_rd_req,
+    output wire [ 5:0] ctx_rd_queue,
+    input  wire        ctx_rd_grant,
+    input  wire [57:0] ctx_sq_base,
 
     // completion side state
     input wire [QUEUES-1:0] cpl_q_rerr,
@@ -142,7 +147,9 @@ module en_host_fetch #(
   // commit
   reg                    valid_s4;
   reg     [         5:0] queue_s4;
-  reg     [        57:0] base_s4;
+  reg                    push_s5;
+  reg     [        57:0] base_s5;
+  reg     [        11:0] head_s5;
   reg     [        11:0] head_s4;
   reg     [        11:0] tail_s4;
   reg     [        11:0] mask_s4;
@@ -341,15 +348,18 @@ module en_host_fetch #(
     end
   end
 
+  // the sq base is read from the context memory, and a grant that loses the read is retried
+  assign ctx_rd_req   = grant_valid_s3;
+  assign ctx_rd_queue = grant_queue_s3;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s4 <= 1'b0;
-    else valid_s4 <= grant_valid_s3;
+    else valid_s4 <= grant_valid_s3 && ctx_rd_grant;
   end
 
   always @(posedge clk) begin
     queue_s4 <= grant_queue_s3;
     hold_s4 <= grant_hold_s3;
-    base_s4 <= cfg_q_sq_base[grant_queue_s3*58+:58];
     head_s4 <= sq_head[grant_queue_s3];
     tail_s4 <= cfg_q_sq_tail[grant_queue_s3*12+:12];
     mask_s4 <= ~(12'hFFF << cfg_q_size[grant_queue_s3*4+:4]);
@@ -388,15 +398,27 @@ module en_host_fetch #(
   assign job_start_valid = alloc_valid;
   assign job_start_job   = alloc_job;
 
+  // The command is pushed one cycle after the commit, so that the add starts from a flop and not
+  // from the memory. Grants wait for an empty command queue, so it still has room then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) push_s5 <= 1'b0;
+    else push_s5 <= commit;
+  end
+
+  always @(posedge clk) begin
+    base_s5 <= ctx_sq_base;
+    head_s5 <= head_s4;
+  end
+
   en_fifo #(
       .WIDTH(58),
       .DEPTH(2)
   ) u_cmd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (commit),
+      .in_valid (push_s5),
       .in_ready (cmd_in_ready),
-      .in_data  (base_s4 + {46'd0, head_s4}),
+      .in_data  (base_s5 + {46'd0, head_s5}),
       .out_valid(rd_cmd_valid),
       .out_ready(rd_cmd_ready),
       .out_data (cmd_out_data),

@@ -52,13 +52,9 @@ module en_host_regs #(
     output wire [   QUEUES-1:0] cfg_q_drain,
     output wire [ QUEUES*8-1:0] cfg_q_weight,
     output wire [ QUEUES*4-1:0] cfg_q_size,
-    output wire [QUEUES*58-1:0] cfg_q_sq_base,
     output wire [QUEUES*12-1:0] cfg_q_sq_tail,
-    output wire [QUEUES*59-1:0] cfg_q_cq_base,
     output wire [QUEUES*12-1:0] cfg_q_cq_head,
-    output wire [QUEUES*62-1:0] cfg_q_msi_addr,
-    output wire [QUEUES*32-1:0] cfg_q_msi_data,
-    output wire [QUEUES*32-1:0] cfg_q_coal,
+    output wire [ QUEUES*8-1:0] cfg_q_coal_count,
     output reg  [   QUEUES-1:0] cfg_q_reset,
     output reg  [   QUEUES-1:0] cfg_q_rerr_clear,
     output reg                  cfg_msi_error_clear,
@@ -71,7 +67,24 @@ module en_host_regs #(
     input wire [ QUEUES*5-1:0] sts_q_inflight,
     input wire [   QUEUES-1:0] sts_q_pending,
     input wire [          4:0] sts_jobs,
-    input wire                 sts_msi_error
+    input wire                 sts_msi_error,
+
+    // queue context
+    output wire        ctx_rd_req,
+    output wire [ 5:0] ctx_rd_queue,
+    input  wire        ctx_rd_grant,
+    output wire        ctx_wr_valid,
+    output wire [ 5:0] ctx_wr_queue,
+    output reg  [57:0] ctx_wr_sq_base,
+    output reg  [58:0] ctx_wr_cq_base,
+    output reg  [61:0] ctx_wr_msi_addr,
+    output reg  [31:0] ctx_wr_msi_data,
+    output reg  [23:0] ctx_wr_coal_time,
+    input  wire [57:0] ctx_sq_base,
+    input  wire [58:0] ctx_cq_base,
+    input  wire [61:0] ctx_msi_addr,
+    input  wire [31:0] ctx_msi_data,
+    input  wire [23:0] ctx_coal_time
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -93,18 +106,14 @@ module en_host_regs #(
   localparam [3:0] SIZE_MIN = 4'd2;
   localparam [3:0] SIZE_MAX = 4'd12;
 
-  // queue registers
-  reg  [57:0] q_sq_base           [0:QUEUES-1];
-  reg  [58:0] q_cq_base           [0:QUEUES-1];
+  // queue registers read every cycle, the others are in the context memory
   reg  [ 3:0] q_size              [0:QUEUES-1];
   reg         q_enable            [0:QUEUES-1];
   reg         q_drain             [0:QUEUES-1];
   reg  [ 7:0] q_weight            [0:QUEUES-1];
   reg  [11:0] q_sq_tail           [0:QUEUES-1];
   reg  [11:0] q_cq_head           [0:QUEUES-1];
-  reg  [61:0] q_msi_addr          [0:QUEUES-1];
-  reg  [31:0] q_msi_data          [0:QUEUES-1];
-  reg  [31:0] q_coal              [0:QUEUES-1];
+  reg  [ 7:0] q_coal_count        [0:QUEUES-1];
 
   // axi-lite capture
   reg         aw_full;
@@ -136,8 +145,6 @@ module en_host_regs #(
   reg         acc_global_ro_s2;
 
   // selected queue fields
-  reg  [57:0] sel_sq_base_s2;
-  reg  [58:0] sel_cq_base_s2;
   reg  [ 3:0] sel_size_s2;
   reg         sel_enable_s2;
   reg         sel_drain_s2;
@@ -146,9 +153,7 @@ module en_host_regs #(
   reg  [11:0] sel_sq_head_s2;
   reg  [11:0] sel_cq_head_s2;
   reg  [11:0] sel_cq_tail_s2;
-  reg  [61:0] sel_msi_addr_s2;
-  reg  [31:0] sel_msi_data_s2;
-  reg  [31:0] sel_coal_s2;
+  reg  [ 7:0] sel_coal_count_s2;
   reg         sel_rerr_s2;
   reg  [15:0] sel_lost_s2;
   reg  [ 4:0] sel_inflight_s2;
@@ -160,6 +165,8 @@ module en_host_regs #(
   wire [ 5:0] acc_offset_s1;
   reg  [ 2:0] acc_region_s1;
   wire        forward_s1;
+  wire        local_go_s1;
+  wire        ctx_field_s2;
 
   // queue read and write checks
   reg  [31:0] q_rdata;
@@ -219,12 +226,12 @@ module en_host_regs #(
       acc_state <= ACC_IDLE;
     end else begin
       case (acc_state)
-        ACC_IDLE:   if (take_write || take_read) acc_state <= ACC_DECODE;
+        ACC_IDLE: if (take_write || take_read) acc_state <= ACC_DECODE;
         ACC_DECODE:
         if (forward_s1) acc_state <= ACC_FORWARD;
-        else acc_state <= ACC_APPLY;
-        ACC_APPLY:  acc_state <= ACC_IDLE;
-        default:    if (treg_done || creg_done) acc_state <= ACC_IDLE;
+        else if (local_go_s1) acc_state <= ACC_APPLY;
+        ACC_APPLY: acc_state <= ACC_IDLE;
+        default: if (treg_done || creg_done) acc_state <= ACC_IDLE;
       endcase
     end
   end
@@ -265,6 +272,11 @@ module en_host_regs #(
   assign forward_s1 = (acc_region_s1 == REGION_TIER || acc_region_s1 == REGION_RS) &&
       !(acc_write_s1 && !acc_strb_ok_s1);
 
+  // a local access waits in decode for the context read of its queue
+  assign ctx_rd_req = acc_state == ACC_DECODE && acc_region_s1 == REGION_QUEUE;
+  assign ctx_rd_queue = acc_queue_s1;
+  assign local_go_s1 = acc_region_s1 != REGION_QUEUE || ctx_rd_grant;
+
   always @(posedge clk) begin
     if (acc_state == ACC_DECODE) begin
       acc_region_s2 <= forward_s1 || acc_strb_ok_s1 || !acc_write_s1 ? acc_region_s1 : REGION_NONE;
@@ -298,23 +310,19 @@ module en_host_regs #(
       endcase
 
       // queue select, first read stage
-      sel_sq_base_s2  <= q_sq_base[acc_queue_s1];
-      sel_cq_base_s2  <= q_cq_base[acc_queue_s1];
-      sel_size_s2     <= q_size[acc_queue_s1];
-      sel_enable_s2   <= q_enable[acc_queue_s1];
-      sel_drain_s2    <= q_drain[acc_queue_s1];
-      sel_weight_s2   <= q_weight[acc_queue_s1];
-      sel_sq_tail_s2  <= q_sq_tail[acc_queue_s1];
-      sel_cq_head_s2  <= q_cq_head[acc_queue_s1];
-      sel_msi_addr_s2 <= q_msi_addr[acc_queue_s1];
-      sel_msi_data_s2 <= q_msi_data[acc_queue_s1];
-      sel_coal_s2     <= q_coal[acc_queue_s1];
-      sel_sq_head_s2  <= sts_q_sq_head[acc_queue_s1*12+:12];
-      sel_cq_tail_s2  <= sts_q_cq_tail[acc_queue_s1*12+:12];
-      sel_rerr_s2     <= sts_q_rerr[acc_queue_s1];
-      sel_lost_s2     <= sts_q_lost[acc_queue_s1*16+:16];
-      sel_inflight_s2 <= sts_q_inflight[acc_queue_s1*5+:5];
-      sel_pending_s2  <= sts_q_pending[acc_queue_s1];
+      sel_size_s2       <= q_size[acc_queue_s1];
+      sel_enable_s2     <= q_enable[acc_queue_s1];
+      sel_drain_s2      <= q_drain[acc_queue_s1];
+      sel_weight_s2     <= q_weight[acc_queue_s1];
+      sel_sq_tail_s2    <= q_sq_tail[acc_queue_s1];
+      sel_cq_head_s2    <= q_cq_head[acc_queue_s1];
+      sel_coal_count_s2 <= q_coal_count[acc_queue_s1];
+      sel_sq_head_s2    <= sts_q_sq_head[acc_queue_s1*12+:12];
+      sel_cq_tail_s2    <= sts_q_cq_tail[acc_queue_s1*12+:12];
+      sel_rerr_s2       <= sts_q_rerr[acc_queue_s1];
+      sel_lost_s2       <= sts_q_lost[acc_queue_s1*16+:16];
+      sel_inflight_s2   <= sts_q_inflight[acc_queue_s1*5+:5];
+      sel_pending_s2    <= sts_q_pending[acc_queue_s1];
     end
   end
 
@@ -332,19 +340,19 @@ module en_host_regs #(
     q_refused  = 1'b0;
     case (acc_offset_s2)
       EN_RQ_SQ_LO: begin
-        q_rdata   = {sel_sq_base_s2[25:0], 6'd0};
+        q_rdata   = {ctx_sq_base[25:0], 6'd0};
         q_refused = sel_enable_s2 || any_inflight;
       end
       EN_RQ_SQ_HI: begin
-        q_rdata   = sel_sq_base_s2[57:26];
+        q_rdata   = ctx_sq_base[57:26];
         q_refused = sel_enable_s2 || any_inflight;
       end
       EN_RQ_CQ_LO: begin
-        q_rdata   = {sel_cq_base_s2[26:0], 5'd0};
+        q_rdata   = {ctx_cq_base[26:0], 5'd0};
         q_refused = sel_enable_s2 || any_inflight;
       end
       EN_RQ_CQ_HI: begin
-        q_rdata   = sel_cq_base_s2[58:27];
+        q_rdata   = ctx_cq_base[58:27];
         q_refused = sel_enable_s2 || any_inflight;
       end
       EN_RQ_SIZE: begin
@@ -369,10 +377,10 @@ module en_host_regs #(
         q_rdata    = {20'd0, sel_cq_tail_s2};
         q_writable = 1'b0;
       end
-      EN_RQ_MSI_LO: q_rdata = {sel_msi_addr_s2[29:0], 2'd0};
-      EN_RQ_MSI_HI: q_rdata = sel_msi_addr_s2[61:30];
-      EN_RQ_MSI_DATA: q_rdata = sel_msi_data_s2;
-      EN_RQ_COAL: q_rdata = sel_coal_s2;
+      EN_RQ_MSI_LO: q_rdata = {ctx_msi_addr[29:0], 2'd0};
+      EN_RQ_MSI_HI: q_rdata = ctx_msi_addr[61:30];
+      EN_RQ_MSI_DATA: q_rdata = ctx_msi_data;
+      EN_RQ_COAL: q_rdata = {ctx_coal_time, sel_coal_count_s2};
       EN_RQ_STATUS:
       q_rdata = {
         sel_lost_s2,
@@ -427,17 +435,13 @@ module en_host_regs #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          q_sq_base[q]        <= 58'd0;
-          q_cq_base[q]        <= 59'd0;
           q_size[q]           <= 4'd0;
           q_enable[q]         <= 1'b0;
           q_drain[q]          <= 1'b0;
           q_weight[q]         <= 8'd0;
           q_sq_tail[q]        <= 12'd0;
           q_cq_head[q]        <= 12'd0;
-          q_msi_addr[q]       <= 62'd0;
-          q_msi_data[q]       <= 32'd0;
-          q_coal[q]           <= 32'd0;
+          q_coal_count[q]     <= 8'd0;
           cfg_q_reset[q]      <= 1'b0;
           cfg_q_rerr_clear[q] <= 1'b0;
         end else begin
@@ -445,10 +449,6 @@ module en_host_regs #(
           cfg_q_rerr_clear[q] <= 1'b0;
           if (hit) begin
             case (acc_offset_s2)
-              EN_RQ_SQ_LO:    q_sq_base[q][25:0] <= acc_wdata_s2[31:6];
-              EN_RQ_SQ_HI:    q_sq_base[q][57:26] <= acc_wdata_s2;
-              EN_RQ_CQ_LO:    q_cq_base[q][26:0] <= acc_wdata_s2[31:5];
-              EN_RQ_CQ_HI:    q_cq_base[q][58:27] <= acc_wdata_s2;
               EN_RQ_SIZE: begin
                 // a new ring starts from index zero
                 q_size[q]      <= acc_wdata_s2[3:0];
@@ -461,14 +461,11 @@ module en_host_regs #(
                 q_drain[q]  <= acc_wdata_s2[1];
                 q_weight[q] <= acc_wdata_s2[15:8];
               end
-              EN_RQ_SQ_TAIL:  q_sq_tail[q] <= acc_wdata_s2[11:0];
-              EN_RQ_CQ_HEAD:  q_cq_head[q] <= acc_wdata_s2[11:0];
-              EN_RQ_MSI_LO:   q_msi_addr[q][29:0] <= acc_wdata_s2[31:2];
-              EN_RQ_MSI_HI:   q_msi_addr[q][61:30] <= acc_wdata_s2;
-              EN_RQ_MSI_DATA: q_msi_data[q] <= acc_wdata_s2;
-              EN_RQ_COAL:     q_coal[q] <= acc_wdata_s2;
-              EN_RQ_STATUS:   cfg_q_rerr_clear[q] <= acc_wdata_s2[0];
-              default:        ;
+              EN_RQ_SQ_TAIL: q_sq_tail[q] <= acc_wdata_s2[11:0];
+              EN_RQ_CQ_HEAD: q_cq_head[q] <= acc_wdata_s2[11:0];
+              EN_RQ_COAL:    q_coal_count[q] <= acc_wdata_s2[7:0];
+              EN_RQ_STATUS:  cfg_q_rerr_clear[q] <= acc_wdata_s2[0];
+              default:       ;
             endcase
           end
         end
@@ -478,15 +475,39 @@ module en_host_regs #(
       assign cfg_q_drain[q]           = q_drain[q];
       assign cfg_q_weight[q*8+:8]     = q_weight[q];
       assign cfg_q_size[q*4+:4]       = q_size[q];
-      assign cfg_q_sq_base[q*58+:58]  = q_sq_base[q];
       assign cfg_q_sq_tail[q*12+:12]  = q_sq_tail[q];
-      assign cfg_q_cq_base[q*59+:59]  = q_cq_base[q];
       assign cfg_q_cq_head[q*12+:12]  = q_cq_head[q];
-      assign cfg_q_msi_addr[q*62+:62] = q_msi_addr[q];
-      assign cfg_q_msi_data[q*32+:32] = q_msi_data[q];
-      assign cfg_q_coal[q*32+:32]     = q_coal[q];
+      assign cfg_q_coal_count[q*8+:8] = q_coal_count[q];
     end
   endgenerate
+
+  // context writes, the word read in decode with the written field replaced
+  assign ctx_field_s2 = acc_offset_s2 == EN_RQ_SQ_LO || acc_offset_s2 == EN_RQ_SQ_HI ||
+      acc_offset_s2 == EN_RQ_CQ_LO || acc_offset_s2 == EN_RQ_CQ_HI ||
+      acc_offset_s2 == EN_RQ_MSI_LO || acc_offset_s2 == EN_RQ_MSI_HI ||
+      acc_offset_s2 == EN_RQ_MSI_DATA || acc_offset_s2 == EN_RQ_COAL;
+  assign ctx_wr_valid = acc_state == ACC_APPLY && acc_write_s2 && !respond_err &&
+      acc_region_s2 == REGION_QUEUE && ctx_field_s2;
+  assign ctx_wr_queue = acc_queue_s2;
+
+  always @(*) begin
+    ctx_wr_sq_base   = ctx_sq_base;
+    ctx_wr_cq_base   = ctx_cq_base;
+    ctx_wr_msi_addr  = ctx_msi_addr;
+    ctx_wr_msi_data  = ctx_msi_data;
+    ctx_wr_coal_time = ctx_coal_time;
+    case (acc_offset_s2)
+      EN_RQ_SQ_LO:    ctx_wr_sq_base[25:0] = acc_wdata_s2[31:6];
+      EN_RQ_SQ_HI:    ctx_wr_sq_base[57:26] = acc_wdata_s2;
+      EN_RQ_CQ_LO:    ctx_wr_cq_base[26:0] = acc_wdata_s2[31:5];
+      EN_RQ_CQ_HI:    ctx_wr_cq_base[58:27] = acc_wdata_s2;
+      EN_RQ_MSI_LO:   ctx_wr_msi_addr[29:0] = acc_wdata_s2[31:2];
+      EN_RQ_MSI_HI:   ctx_wr_msi_addr[61:30] = acc_wdata_s2;
+      EN_RQ_MSI_DATA: ctx_wr_msi_data = acc_wdata_s2;
+      EN_RQ_COAL:     ctx_wr_coal_time = acc_wdata_s2[31:8];
+      default:        ;
+    endcase
+  end
 
   // forwarded accesses
   always @(posedge clk or negedge rst_n) begin

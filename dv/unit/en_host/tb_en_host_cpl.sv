@@ -22,6 +22,13 @@ module tb_en_host_cpl;
   logic [Queues-1:0] cfg_q_reset;
   logic [Queues-1:0] cfg_q_rerr_clear;
   logic cfg_msi_error_clear;
+  logic [Queues*8-1:0] cfg_q_coal_count;
+  logic ctx_rd_req;
+  logic [5:0] ctx_rd_queue;
+  logic [58:0] ctx_cq_base;
+  logic [61:0] ctx_msi_addr;
+  logic [31:0] ctx_msi_data;
+  logic [23:0] ctx_coal_time;
   logic alloc_valid;
   logic [3:0] alloc_job;
   logic [5:0] alloc_queue;
@@ -58,6 +65,20 @@ module tb_en_host_cpl;
   logic [4:0] sts_jobs;
   logic sts_msi_error;
 
+  // queue context read, every request granted and answered in the next cycle
+  always_ff @(posedge clk) begin
+    if (ctx_rd_req) begin
+      ctx_cq_base   <= cfg_q_cq_base[ctx_rd_queue*59+:59];
+      ctx_msi_addr  <= cfg_q_msi_addr[ctx_rd_queue*62+:62];
+      ctx_msi_data  <= cfg_q_msi_data[ctx_rd_queue*32+:32];
+      ctx_coal_time <= cfg_q_coal[ctx_rd_queue*32+8+:24];
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < Queues; q++) cfg_q_coal_count[q*8+:8] = cfg_q_coal[q*32+:8];
+  end
+
   en_host_cpl #(
       .QUEUES(Queues),
       .SLOTS (16)
@@ -65,14 +86,18 @@ module tb_en_host_cpl;
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg_q_size         (cfg_q_size),
-      .cfg_q_cq_base      (cfg_q_cq_base),
       .cfg_q_cq_head      (cfg_q_cq_head),
-      .cfg_q_msi_addr     (cfg_q_msi_addr),
-      .cfg_q_msi_data     (cfg_q_msi_data),
-      .cfg_q_coal         (cfg_q_coal),
+      .cfg_q_coal_count   (cfg_q_coal_count),
       .cfg_q_reset        (cfg_q_reset),
       .cfg_q_rerr_clear   (cfg_q_rerr_clear),
       .cfg_msi_error_clear(cfg_msi_error_clear),
+      .ctx_rd_req         (ctx_rd_req),
+      .ctx_rd_queue       (ctx_rd_queue),
+      .ctx_rd_grant       (ctx_rd_req),
+      .ctx_cq_base        (ctx_cq_base),
+      .ctx_msi_addr       (ctx_msi_addr),
+      .ctx_msi_data       (ctx_msi_data),
+      .ctx_coal_time      (ctx_coal_time),
       .alloc_valid        (alloc_valid),
       .alloc_job          (alloc_job),
       .alloc_queue        (alloc_queue),
