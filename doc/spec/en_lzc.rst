@@ -150,7 +150,7 @@ src_data        in    512   beat data, byte 0 in bits 7:0
 src_bytes       in    7     valid bytes in the beat, 1 to 64
 src_eop         in    1     last beat of the block
 src_err         in    1     the beat holds no source data and is compressed like any other
-src_credit      out   1     one beat freed from the input FIFO (pulse)
+src_credit      out   1     one beat freed from the input FIFO (pulse, a cycle after the beat left)
 binfo_valid     out   1     a finished block
 binfo_ready     in    1
 binfo_job       out   4     job of the block
@@ -195,21 +195,23 @@ feed             Holds the current beat and takes the next one from the input FI
                  window w with its 24 target bytes (windows w - 1, w and w + 1), which for
                  lane 7 needs the next beat at the FIFO head, writes window w into the
                  history write buffer and updates the CRC.
-s1               Computes the 8 keys and hashes, and which positions are hashable and may
-                 be accepted.
-s2               Picks the bank winners, issues the 16 table reads, and reads and sets the
-                 valid bit of every bank's winner.
+s1               Computes the 8 keys and hashes, which positions are hashable and may be
+                 accepted, and the bank winners.
+s2               Issues the 16 table reads, and reads and sets the valid bit of every
+                 bank's winner.
 s3               Writes the winners into the table, takes the table data, compares the keys
                  and computes the offsets.
 s4               Decides C(w) and the history read address 8w - 8 - C(w).
 s5               Issues the history read of the two rows that hold the 24 source bytes and
-                 captures the write buffer rows among them.
+                 captures the write buffer rows among them. A complete row that the last
+                 read also fetched is taken from that read's copy in s6 instead.
 s6               Takes the two rows from the macros or the buffer copy and selects the 24
                  source bytes.
 s7               Takes source bytes at or after position 8w - 8 from the target bytes and
                  forms the 24 compare bits E(w, x).
 s8               Parses the window with the state of the previous one and finds up to two
-                 finished sequences.
+                 finished sequences. It also reports the literal run it is in, as its start
+                 L and the end up to which its literals are final.
 s9               Computes their literal counts and match lengths and pushes them, together
                  with the final literal count on the last window and the inline literals,
                  into the sequence FIFO.
@@ -236,6 +238,17 @@ history read for them.
 The pipeline stalls in two cases: no write buffer row is free, or the sequence FIFO (16 entries) has
 fewer than two free entries. When a stalled window has its history data in the macro outputs, a copy
 is kept in s6, so the encoder may use the macros during the stall.
+
+Consecutive windows read overlapping bytes, because a window reads 8 bytes further on than the one
+before at the same chain offset. s5 therefore takes a row that the last window read also fetched
+from that read's copy in s6, and reads only the rows it has not got. During a match at one offset
+every row is read from a macro once instead of up to four times, which leaves the macros to the
+encoder's copy reads. The filling row of the write buffer is never taken from the copy, because
+bytes written into it since may be needed.
+
+The literal run that s8 reports is final up to the start S of the running match, or, outside a match,
+up to position 8w after window w, because a match that starts in a later window starts at or after
+8w. The report is taken from the parse state registers and reaches the encoder two cycles later.
 
 History and write buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -281,7 +294,7 @@ Sequence encoder
 The encoder takes the entries of the sequence FIFO through a register slice that keeps the FIFO
 read multiplexer out of the encoder cycle. It cuts each sequence into pieces of up to 10 bytes of
 token and literal length, up to 32 literal bytes, and up to 11 bytes of offset and match length.
-Length bytes are produced at up to eight bytes of 255 per piece. A sequence of up to 32 literals
+A sequence of up to 32 literals
 without length bytes takes one piece. The encoder produces one piece per cycle. When an entry holds
 two sequences, the whole second sequence (at most 6 bytes) is appended to the last piece of the
 first, so both leave in one cycle and a piece is at most 59 bytes long. The window pipeline produces
@@ -289,27 +302,65 @@ at most one entry per cycle, so the encoder keeps up with it unless a sequence n
 
 Inline literals come with the entry. Other literals are read from the history as two adjacent rows,
 so any 32 contiguous bytes take one read. The read of a piece is queued when the piece is built, and
-the piece waits in a piece FIFO (8 entries) until its rows arrive in a literal FIFO. Up to four reads
+the piece waits in a piece FIFO (8 entries) until its rows arrive in a literal FIFO. A register
+slice behind the piece FIFO keeps its read multiplexer away from the byte shifters that join a
+piece. Up to four reads
 are outstanding from their request until their piece takes the rows, and both FIFOs are sized for
 that. A read that waits for a free macro therefore holds up only the pieces behind it that need
 the rows, while pieces in between keep the packer busy. A packer joins the pieces into 32-byte
-words, which are written to the output buffer. Literals are copied only after their sequence has
-ended, because the token in front of them holds the match length. A sequence with more than 32
-literals or with more than eight length bytes therefore takes further cycles when it ends.
+words, which are written to the output buffer in the order the pieces were made. A sequence with
+more than 32 literals that were not streamed takes further cycles when it ends. Length bytes leave
+at up to eight bytes of 255 per piece, and at 40 while at least 40 bytes of 255 remain, with 32 of
+them in the literal field.
 
-The encoder counts the bytes of the pieces it has produced. Once that count reaches N, or the final
-sequence would bring it to N or more, the block is known to be raw, and the rest of its sequences
-are dropped without reading literals. s10 to s12 compute the same size from the lengths alone and
-tell the encoder as soon as it reaches N, which ends the copying of literals that a raw block never
-sends. Both rules decide raw exactly when the LZ4 block is N bytes or longer. The packer writes no
-word that starts at or beyond byte N.
+The token in front of a literal run holds the match length, which is known only when the match ends.
+A long run near the end of a block would then be copied after its last window. The encoder therefore
+streams the literals of the run that the parse is in while it waits for the run's sequence. It
+streams only when the sequence FIFO is empty, the run starts where the encoder's next sequence
+starts (the run start L equals the encoder's position) and literal pieces have room. A run starts
+streaming once it holds at least 256 final literals and U + 4,096 >= 2R, where U is the count of
+its final literals and R = N minus the end of them, so that copying it after its match would reach
+past the block's last window. A streamed run goes on streaming up to its final end. Stream pieces
+hold only literals, 32 per piece, read from the history like other literals.
+
+Streamed literals therefore stand in the output buffer before the token and length bytes of their
+sequence. When the sequence arrives, the encoder writes its token and length bytes, then the literals
+that were not streamed, the offset and the match length bytes, and sends a swap record
+{b, c, d} to the output stage, all positions in bytes from the start of the block's payload as
+written:
+
+=========== =================================================================================
+Position    Meaning
+=========== =================================================================================
+b           first streamed literal
+c           token of the sequence, which follows the last streamed literal
+d           first byte after the literal length bytes
+=========== =================================================================================
+
+The output stage reads [c, d) before [b, c), which restores the LZ4 order. Up to 16 records are
+held, for the block being compressed and the blocks waiting in the output buffer. A run starts
+streaming only while fewer than 14 records are held, so the record of a stream in flight always
+finds room. A block with more streamed runs than that copies the further runs after their sequence,
+which is slower and gives the same bytes.
+
+The encoder counts the bytes of the pieces it has produced, streamed literals included. Once that
+count reaches N the block is known to be raw, and the rest of its sequences are dropped without
+reading literals. The count is compared a cycle late, so at most one piece more is made. s10 to s12
+compute the size from the lengths alone and tell the encoder as soon as it reaches N, which ends
+the copying of literals that a raw block never sends. Both rules decide raw exactly when the LZ4
+block is N bytes or longer. The packer writes no word that starts at or beyond byte N, and no
+streamed run starts once the block is known to be raw.
 
 Output buffer and raw blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The output buffer is 64 KiB in 8 single-port macros of 256 x 256, used as a ring of 2,048 rows.
 Every block starts on a new row. A read for bdat takes priority over a packer write to the same
-macro. The next block may be compressed while en_merge still reads an earlier compressed block, and
+macro. The bytes of a block are read in payload order: up to b of the next swap record, then
+[c, d), then [b, c), and on from d. Each read takes the bytes of one row up to the end of its
+range, and a packer joins them into 32-byte bdat words, so a range that starts inside a row costs
+one more cycle. A row goes back to the ring once every byte of it has been read. A raw block takes
+the same path with whole rows from the history. The next block may be compressed while en_merge still reads an earlier compressed block, and
 the packer waits while the ring has no free row. A raw block gives its rows back to the ring at once
 and is sent from the history, one row per bdat word in increasing order.
 
@@ -338,10 +389,6 @@ The bound holds for every block of the corpus, the 8-letter block, the key-list 
 records repeating every 288 bytes and the second block of ``lzc_dr10``, which has a sequence in
 almost every window with literal runs of more than 8 bytes at far offsets.
 
-The bound does not hold yet for a block whose last sequence has a literal run of L bytes, because
-its literals are copied only after its match ends. Such a block takes up to L / 32 further cycles
-(``lzc_tail``, see the table).
-
 The unit tests ``lzc_rate`` and ``lzc_tail`` measure every 64 KiB block of the corpus and the blocks
 below with a ready output. The largest count of each kind is given. The bound is 8,256 cycles plus
 the stall cycles.
@@ -350,16 +397,16 @@ the stall cycles.
 Block                               Cycles     Note
 =================================== ========== ===================================================
 logs, JSON, sorted column           8,217
-random column                       8,221      raw
-random bytes                        8,214      raw, no sequence
-2:1 generator                       8,217      1 write buffer stall cycle
-zeros                               8,248      257 match length bytes after the last window
+random column                       8,217      raw
+random bytes                        8,219      raw, no sequence, streamed until it is known raw
+2:1 generator                       8,217
+zeros                               8,225      257 match length bytes after the last window
 8 letters, uniformly random         8,216      about one sequence per window
 key list                            8,218      2 write buffer stall cycles
-records repeating every 288 bytes   8,255      288 literals and 256 length bytes at the end
+records repeating every 288 bytes   8,232      288 literals and 256 length bytes at the end
 ``lzc_dr10`` second block           8,216      follows a raw block that is sent meanwhile
-60,000 random bytes, then zeros     10,122     above the bound
-65,000 random bytes, then zeros     10,278     above the bound
+60,000 random bytes, then zeros     8,228      60,000 literals streamed
+65,000 random bytes, then zeros     8,225      65,000 literals streamed
 =================================== ========== ===================================================
 
 Requirements

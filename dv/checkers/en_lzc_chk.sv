@@ -35,6 +35,11 @@ module en_lzc_chk (
     input logic          info_fifo_ready,
     input logic          word_fifo_valid,
     input logic          word_fifo_ready,
+    input logic          out_piece_valid,
+    input logic          out_piece_ready,
+    input logic          rec_push,
+    input logic [   4:0] rec_used,
+    input logic          rec_stream,
     input logic          buf_stall,
     input logic          feed_emit,
     input logic          fill_full,
@@ -141,6 +146,20 @@ module en_lzc_chk (
   a_word_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) word_fifo_valid |-> word_fifo_ready)
   else $error("en_lzc: payload word pushed into a full fifo");
+
+  a_out_piece_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_piece_valid |-> out_piece_ready)
+  else $error("en_lzc: payload piece pushed into a full fifo");
+
+  // swap records
+  a_rec_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_used < 5'd16)
+  else $error("en_lzc: swap record pushed into a full store");
+
+  // one record may still be on its way when a stream starts
+  a_rec_stream_room :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rec_stream) |-> rec_used <= 5'd15)
+  else $error("en_lzc: literal stream started without room for its record");
 
   // write buffer
   a_stall_no_window :
@@ -418,6 +437,11 @@ bind en_lzc en_lzc_chk u_chk (
     .info_fifo_ready(u_out.u_info_fifo.in_ready),
     .word_fifo_valid(u_out.u_word_fifo.in_valid),
     .word_fifo_ready(u_out.u_word_fifo.in_ready),
+    .out_piece_valid(u_out.u_piece_fifo.in_valid),
+    .out_piece_ready(u_out.u_piece_fifo.in_ready),
+    .rec_push(u_out.lzc_rec_valid),
+    .rec_used(u_out.rec_used),
+    .rec_stream(u_enc.enc_stream != 16'd0),
     .buf_stall(lzc_buf_stall),
     .feed_emit(feed_emit),
     .fill_full(u_hist.hist_fill_full),

@@ -65,7 +65,18 @@ module en_lzc #(
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign src_credit = in_out_valid && in_out_ready;
+  // the credit leaves from a register, a cycle after its beat
+  reg lzc_credit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lzc_credit <= 1'b0;
+    end else begin
+      lzc_credit <= in_out_valid && in_out_ready;
+    end
+  end
+
+  assign src_credit = lzc_credit;
 
   // block control
   reg [1:0] lzc_state;
@@ -101,7 +112,8 @@ module en_lzc #(
   reg [12:0] feed_index;
   reg [63:0] feed_prev;
   wire [2:0] feed_lane = feed_index[2:0];
-  wire [12:0] feed_last_index = lzc_len[15:3] - {12'd0, lzc_len[2:0] == 3'd0};
+  reg  [12:0] feed_last_index;
+  reg  [ 3:0] feed_tail_bytes;
   wire [16:0] feed_rem = lzc_len - {1'b0, feed_index, 3'b000};
   wire feed_last = (feed_index == feed_last_index);
   wire [63:0] feed_cur = feed_beat[{feed_lane, 6'd0}+:64];
@@ -117,17 +129,32 @@ module en_lzc #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lzc_state       <= ST_IDLE;
-      lzc_job         <= {EN_JOB_W{1'b0}};
-      lzc_tag         <= {EN_TAG_W{1'b0}};
-      lzc_len         <= {EN_BLOCK_W{1'b0}};
+      lzc_state <= ST_IDLE;
+      lzc_job   <= {EN_JOB_W{1'b0}};
+      lzc_tag   <= {EN_TAG_W{1'b0}};
+      lzc_len   <= {EN_BLOCK_W{1'b0}};
+    end else if (lzc_start) begin
+      lzc_state <= ST_FEED;
+      lzc_job   <= blk_job;
+      lzc_tag   <= blk_tag;
+      lzc_len   <= blk_len;
+    end else begin
+      if (feed_emit && feed_last) begin
+        lzc_state <= ST_WAIT;
+      end
+      if ((lzc_state == ST_WAIT) && lzc_enc_done) begin
+        lzc_state <= ST_IDLE;
+      end
+    end
+  end
+
+  // the feed and the crc start over while the engine is idle, which keeps the block start off
+  // their inputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       feed_beat_valid <= 1'b0;
       feed_index      <= 13'd0;
-    end else if (lzc_start) begin
-      lzc_state       <= ST_FEED;
-      lzc_job         <= blk_job;
-      lzc_tag         <= blk_tag;
-      lzc_len         <= blk_len;
+    end else if (lzc_state == ST_IDLE) begin
       feed_beat_valid <= 1'b0;
       feed_index      <= 13'd0;
     end else begin
@@ -138,13 +165,15 @@ module en_lzc #(
       end
       if (feed_emit) begin
         feed_index <= feed_index + 13'd1;
-        if (feed_last) begin
-          lzc_state <= ST_WAIT;
-        end
       end
-      if ((lzc_state == ST_WAIT) && lzc_enc_done) begin
-        lzc_state <= ST_IDLE;
-      end
+    end
+  end
+
+  // last window and its byte count, from the block length
+  always @(posedge clk) begin
+    if (lzc_start) begin
+      feed_last_index <= blk_len[15:3] - {12'd0, blk_len[2:0] == 3'd0};
+      feed_tail_bytes <= (blk_len[2:0] == 3'd0) ? 4'd8 : {1'b0, blk_len[2:0]};
     end
   end
 
@@ -152,7 +181,7 @@ module en_lzc #(
     if (feed_load) begin
       feed_beat <= in_out_data;
     end
-    if (lzc_start) begin
+    if (lzc_state == ST_IDLE) begin
       feed_prev <= 64'd0;
     end else if (feed_emit) begin
       feed_prev <= feed_cur;
@@ -175,14 +204,14 @@ module en_lzc #(
   en_crc32c_8 u_crc (
       .crc_in (lzc_crc),
       .data   (feed_cur),
-      .bytes  (feed_last ? feed_rem[3:0] : 4'd8),
+      .bytes  (feed_last ? feed_tail_bytes : 4'd8),
       .crc_out(lzc_crc_next)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lzc_crc <= 32'hFFFF_FFFF;
-    end else if (lzc_start) begin
+    end else if (lzc_state == ST_IDLE) begin
       lzc_crc <= 32'hFFFF_FFFF;
     end else if (feed_emit) begin
       lzc_crc <= lzc_crc_next;
@@ -288,6 +317,8 @@ module en_lzc #(
   wire             lzc_seq_valid_s9;
   wire [SEQ_W-1:0] lzc_seq_data_s9;
   wire             lzc_raw_known;
+  wire [     15:0] lzc_run_start;
+  wire [     15:0] lzc_run_end;
 
   en_lzc_parse u_parse (
       .clk             (clk),
@@ -305,7 +336,9 @@ module en_lzc #(
       .lzc_rd_data_s6  (lzc_rd_data_s6),
       .lzc_seq_valid_s9(lzc_seq_valid_s9),
       .lzc_seq_data_s9 (lzc_seq_data_s9),
-      .lzc_raw_known   (lzc_raw_known)
+      .lzc_raw_known   (lzc_raw_known),
+      .lzc_run_start   (lzc_run_start),
+      .lzc_run_end     (lzc_run_end)
   );
 
   // sequences, with a stall while the fifo has room for one entry only
@@ -361,6 +394,9 @@ module en_lzc #(
   wire         lzc_row_valid;
   wire [255:0] lzc_row_data;
   wire         lzc_row_ready;
+  wire         lzc_rec_valid;
+  wire [ 50:0] lzc_rec_data;
+  wire         lzc_rec_room;
 
   en_lzc_enc u_enc (
       .clk           (clk),
@@ -368,6 +404,8 @@ module en_lzc #(
       .lzc_start     (lzc_start),
       .lzc_len       (lzc_len),
       .lzc_raw_known (lzc_raw_known),
+      .lzc_run_start (lzc_run_start),
+      .lzc_run_end   (lzc_run_end),
       .lzc_seq_valid (seq_enc_valid),
       .lzc_seq_data  (seq_enc_data),
       .lzc_seq_ready (seq_enc_ready),
@@ -380,7 +418,10 @@ module en_lzc #(
       .lzc_row_data  (lzc_row_data),
       .lzc_row_ready (lzc_row_ready),
       .lzc_enc_done  (lzc_enc_done),
-      .lzc_enc_total (lzc_enc_total)
+      .lzc_enc_total (lzc_enc_total),
+      .lzc_rec_valid (lzc_rec_valid),
+      .lzc_rec_data  (lzc_rec_data),
+      .lzc_rec_room  (lzc_rec_room)
   );
 
   // output buffer and block output
@@ -407,6 +448,9 @@ module en_lzc #(
       .lzc_raw_row    (lzc_raw_row),
       .lzc_raw_grant  (lzc_raw_grant),
       .lzc_raw_data   (lzc_raw_data),
+      .lzc_rec_valid  (lzc_rec_valid),
+      .lzc_rec_data   (lzc_rec_data),
+      .lzc_rec_room   (lzc_rec_room),
       .binfo_valid    (binfo_valid),
       .binfo_ready    (binfo_ready),
       .binfo_job      (binfo_job),

@@ -148,9 +148,33 @@ module en_lzc_hist (
   reg [SLOTS-1:0] hist_pend_write;
   reg [SLOTS-1:0] hist_pend_held;
 
-  // rows found in the buffer need no macro
-  wire hist_rd_need0 = hist_rd_issue && !hist_rd_fwd0[ROW_BITS];
-  wire hist_rd_need1 = hist_rd_issue && lzc_rd_two_s5 && !hist_rd_fwd1[ROW_BITS];
+  // rows of the data that s6 holds in the next cycle, which a window reads again from there
+  // a window reads 8 bytes further on than the one before, so a match at one offset reads each
+  // row once, and the macros stay free for the encoder's copy reads
+  // the filling row is not read again, because later windows may need bytes written since
+  reg              hist_rd_fresh_s6;
+  reg  [ROW_W-1:0] hist_rd_row0_s6;
+  reg  [ROW_W-1:0] hist_rd_row1_s6;
+  reg              hist_rd_ok0_s6;
+  reg              hist_rd_ok1_s6;
+  reg  [ROW_W-1:0] hist_hold_row0;
+  reg  [ROW_W-1:0] hist_hold_row1;
+  reg              hist_hold_ok0;
+  reg              hist_hold_ok1;
+  wire [ROW_W-1:0] hist_next_row0 = hist_rd_fresh_s6 ? hist_rd_row0_s6 : hist_hold_row0;
+  wire [ROW_W-1:0] hist_next_row1 = hist_rd_fresh_s6 ? hist_rd_row1_s6 : hist_hold_row1;
+  wire hist_next_ok0 = hist_rd_fresh_s6 ? hist_rd_ok0_s6 : hist_hold_ok0;
+  wire hist_next_ok1 = hist_rd_fresh_s6 ? hist_rd_ok1_s6 : hist_hold_ok1;
+  wire hist_again0_lo = hist_next_ok0 && (hist_rd_row0 == hist_next_row0);
+  wire hist_again0_hi = hist_next_ok1 && (hist_rd_row0 == hist_next_row1);
+  wire hist_again1_lo = hist_next_ok0 && (hist_rd_row1 == hist_next_row0);
+  wire hist_again1_hi = hist_next_ok1 && (hist_rd_row1 == hist_next_row1);
+
+  // rows found in the buffer or read again need no macro
+  wire hist_rd_need0 = hist_rd_issue && !hist_rd_fwd0[ROW_BITS] && !hist_again0_lo &&
+      !hist_again0_hi;
+  wire hist_rd_need1 = hist_rd_issue && lzc_rd_two_s5 && !hist_rd_fwd1[ROW_BITS] &&
+      !hist_again1_lo && !hist_again1_hi;
   wire hist_copy_hit0 = hist_copy_fwd0[ROW_BITS];
   wire hist_copy_hit1 = hist_copy_fwd1[ROW_BITS];
   wire hist_copy_need0 = !hist_copy_hit0;
@@ -269,6 +293,8 @@ module en_lzc_hist (
   reg [2:0] hist_rd_macro1_s6;
   reg [ROW_BITS:0] hist_rd_fwd0_s6;
   reg [ROW_BITS:0] hist_rd_fwd1_s6;
+  reg [1:0] hist_rd_again0_s6;
+  reg [1:0] hist_rd_again1_s6;
   reg [2:0] hist_copy_macro0_s1;
   reg [2:0] hist_copy_macro1_s1;
   reg [ROW_BITS:0] hist_copy_fwd0_s1;
@@ -282,6 +308,12 @@ module en_lzc_hist (
       hist_rd_macro1_s6 <= hist_rd_row1[2:0];
       hist_rd_fwd0_s6   <= hist_rd_fwd0;
       hist_rd_fwd1_s6   <= hist_rd_fwd1;
+      hist_rd_again0_s6 <= {hist_again0_hi, hist_again0_lo};
+      hist_rd_again1_s6 <= {hist_again1_hi, hist_again1_lo};
+      hist_rd_row0_s6   <= hist_rd_row0;
+      hist_rd_row1_s6   <= hist_rd_row1;
+      hist_rd_ok0_s6    <= ({1'b0, hist_rd_row0} != hist_fill_row);
+      hist_rd_ok1_s6    <= lzc_rd_two_s5 && ({1'b0, hist_rd_row1} != hist_fill_row);
     end
     if (lzc_raw_grant) begin
       hist_raw_macro_s1 <= lzc_raw_row[2:0];
@@ -344,21 +376,54 @@ module en_lzc_hist (
   endgenerate
 
   // a stalled window keeps a copy of its read data, so the macros stay free for the encoder
-  reg          hist_rd_fresh_s6;
   reg  [511:0] hist_rd_hold_s6;
   wire [511:0] hist_rd_live_s6;
+  reg  [255:0] hist_rd_half0_s6;
+  reg  [255:0] hist_rd_half1_s6;
 
-  assign hist_rd_live_s6[255:0] =
-      hist_rd_fwd0_s6[ROW_BITS] ? hist_rd_fwd0_s6[ROW_BITS-1:0] : hist_ram_rdata[hist_rd_macro0_s6];
-  assign hist_rd_live_s6[511:256] =
-      hist_rd_fwd1_s6[ROW_BITS] ? hist_rd_fwd1_s6[ROW_BITS-1:0] : hist_ram_rdata[hist_rd_macro1_s6];
+  always @(*) begin
+    if (hist_rd_again0_s6[0]) begin
+      hist_rd_half0_s6 = hist_rd_hold_s6[255:0];
+    end else if (hist_rd_again0_s6[1]) begin
+      hist_rd_half0_s6 = hist_rd_hold_s6[511:256];
+    end else if (hist_rd_fwd0_s6[ROW_BITS]) begin
+      hist_rd_half0_s6 = hist_rd_fwd0_s6[ROW_BITS-1:0];
+    end else begin
+      hist_rd_half0_s6 = hist_ram_rdata[hist_rd_macro0_s6];
+    end
+    if (hist_rd_again1_s6[0]) begin
+      hist_rd_half1_s6 = hist_rd_hold_s6[255:0];
+    end else if (hist_rd_again1_s6[1]) begin
+      hist_rd_half1_s6 = hist_rd_hold_s6[511:256];
+    end else if (hist_rd_fwd1_s6[ROW_BITS]) begin
+      hist_rd_half1_s6 = hist_rd_fwd1_s6[ROW_BITS-1:0];
+    end else begin
+      hist_rd_half1_s6 = hist_ram_rdata[hist_rd_macro1_s6];
+    end
+  end
+
+  assign hist_rd_live_s6 = {hist_rd_half1_s6, hist_rd_half0_s6};
   assign lzc_rd_data_s6 = hist_rd_fresh_s6 ? hist_rd_live_s6 : hist_rd_hold_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_rd_fresh_s6 <= 1'b0;
+      hist_hold_ok0    <= 1'b0;
+      hist_hold_ok1    <= 1'b0;
+      hist_hold_row0   <= {ROW_W{1'b0}};
+      hist_hold_row1   <= {ROW_W{1'b0}};
+    end else if (lzc_start) begin
+      hist_rd_fresh_s6 <= 1'b0;
+      hist_hold_ok0    <= 1'b0;
+      hist_hold_ok1    <= 1'b0;
     end else begin
       hist_rd_fresh_s6 <= hist_rd_issue;
+      if (hist_rd_fresh_s6) begin
+        hist_hold_ok0  <= hist_rd_ok0_s6;
+        hist_hold_ok1  <= hist_rd_ok1_s6;
+        hist_hold_row0 <= hist_rd_row0_s6;
+        hist_hold_row1 <= hist_rd_row1_s6;
+      end
     end
   end
 

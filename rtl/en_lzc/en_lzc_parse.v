@@ -14,7 +14,9 @@ module en_lzc_parse (
     input  wire [511:0] lzc_rd_data_s6,
     output reg          lzc_seq_valid_s9,
     output reg  [208:0] lzc_seq_data_s9,
-    output reg          lzc_raw_known
+    output reg          lzc_raw_known,
+    output reg  [ 15:0] lzc_run_start,
+    output reg  [ 15:0] lzc_run_end
 );
 
   localparam integer SPAN = 24;
@@ -125,7 +127,9 @@ module en_lzc_parse (
 
   reg            parse_valid_s8;
   reg [    12:0] parse_index_s8;
-  reg [    16:0] parse_rem_s8;
+  reg [POSITIONS-1:0] parse_live_s8;
+  reg [POSITIONS-1:0] parse_cont_room_s8;
+  reg [POSITIONS-1:0] parse_start_room_s8;
   reg            parse_last_s8;
   reg [    15:0] parse_chain_s8;
   reg [SPAN-1:0] parse_cmp_s8;
@@ -144,7 +148,11 @@ module en_lzc_parse (
   always @(posedge clk) begin
     if (!lzc_stall) begin
       parse_index_s8 <= parse_index_s7;
-      parse_rem_s8   <= parse_rem_s7;
+      for (t = 0; t < POSITIONS; t = t + 1) begin
+        parse_live_s8[t]       <= (parse_rem_s7 > t[16:0]);
+        parse_cont_room_s8[t]  <= (parse_rem_s7 > (t[16:0] + 17'd5));
+        parse_start_room_s8[t] <= (parse_rem_s7 > (t[16:0] + 17'd12));
+      end
       parse_last_s8  <= parse_last_s7;
       parse_chain_s8 <= parse_chain_s7;
       parse_cmp_s8   <= parse_cmp_s7;
@@ -163,7 +171,8 @@ module en_lzc_parse (
   reg [4:0] parse_lit_from;
   reg parse_lit_near;
   // literals of the running match, kept when they lie in the window pair where it started
-  reg parse_hold_inl;
+  reg parse_hold_near;
+  reg [4:0] parse_hold_back;
   reg [3:0] parse_hold_from;
   reg [NEAR_BYTES*8-1:0] parse_hold_bytes;
 
@@ -189,10 +198,12 @@ module en_lzc_parse (
   reg [POS_W-1:0] parse_end_off_s8[0:1];
   reg [POS_W-1:0] parse_pos_s8;
   reg parse_near_s8;
-  reg parse_inl_s8;
+  reg parse_near_cur_s8;
+  reg [4:0] parse_back_cur_s8;
   reg [3:0] parse_from_s8;
   reg parse_cur_s8;
-  reg parse_end_inl_s8;
+  reg parse_end_near_s8;
+  reg [4:0] parse_end_back_s8;
   reg [3:0] parse_end_from_s8[0:1];
   reg parse_end_cur_s8;
 
@@ -210,10 +221,12 @@ module en_lzc_parse (
     parse_back_s8 = 5'd0;
     parse_pos_s8    = {POS_W{1'b0}};
     parse_near_s8 = parse_lit_near;
-    parse_inl_s8 = parse_hold_inl;
+    parse_near_cur_s8 = parse_hold_near;
+    parse_back_cur_s8 = parse_hold_back;
     parse_from_s8 = parse_hold_from;
     parse_cur_s8 = 1'b0;
-    parse_end_inl_s8 = 1'b0;
+    parse_end_near_s8 = 1'b0;
+    parse_end_back_s8 = 5'd0;
     parse_end_cur_s8 = 1'b0;
     for (t = 0; t < 2; t = t + 1) begin
       parse_end_from_s8[t] = 4'd0;
@@ -224,10 +237,10 @@ module en_lzc_parse (
     end
     for (k = 0; k < POSITIONS; k = k + 1) begin
       parse_pos_s8 = {parse_index_s8, k[2:0]};
-      if (parse_rem_s8 > k[16:0]) begin
+      if (parse_live_s8[k]) begin
         // continue or end the running match
         if (parse_match_s8) begin
-          parse_cont_s8 = (parse_rem_s8 > (k[16:0] + 17'd5)) &&
+          parse_cont_s8 = parse_cont_room_s8[k] &&
               ((parse_cur_ok_s8 && parse_cmp_s8[8+k]) || (parse_prev_ok_s8 && parse_prev_ahead[k]));
           if (!parse_cont_s8) begin
             parse_end_lit_s8[parse_ends_s8[0]] = parse_lit_s8;
@@ -236,7 +249,8 @@ module en_lzc_parse (
             parse_end_off_s8[parse_ends_s8[0]] = parse_offset_s8;
             parse_end_from_s8[parse_ends_s8[0]] = parse_from_s8;
             if (!parse_ends_s8[0]) begin
-              parse_end_inl_s8 = parse_inl_s8;
+              parse_end_near_s8 = parse_near_cur_s8;
+              parse_end_back_s8 = parse_back_cur_s8;
               parse_end_cur_s8 = parse_cur_s8;
             end
             parse_ends_s8     = parse_ends_s8 + 2'd1;
@@ -247,7 +261,7 @@ module en_lzc_parse (
           end
         end
         // start a match, then extend it backwards over the literals
-        if (!parse_match_s8 && (parse_rem_s8 > (k[16:0] + 17'd12)) &&
+        if (!parse_match_s8 && parse_start_room_s8[k] &&
             (parse_cmp_s8[8+k+:4] == 4'hF)) begin
           parse_match_s8    = 1'b1;
           parse_offset_s8  = parse_chain_s8;
@@ -263,7 +277,8 @@ module en_lzc_parse (
             end
           end
           parse_start_s8 = parse_base_s8 + {11'd0, parse_back_s8};
-          parse_inl_s8   = parse_near_s8 && ((parse_back_s8 - parse_lit_from_s8) <= INLINE_MAX);
+          parse_near_cur_s8 = parse_near_s8;
+          parse_back_cur_s8 = parse_back_s8;
           parse_from_s8  = parse_lit_from_s8[3:0];
           parse_cur_s8   = 1'b1;
         end
@@ -272,6 +287,36 @@ module en_lzc_parse (
   end
 
   wire parse_take_s8 = parse_valid_s8 && !lzc_stall;
+
+  // literals from L up to the running match, or up to the last window taken, are final, because
+  // a later match starts at or after the window that follows; taken from the state registers to
+  // keep the parse cone short
+  reg  [12:0] parse_taken_index;
+  wire [POS_W-1:0] parse_taken_window = {parse_taken_index, 3'b000};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_taken_index <= 13'd0;
+      lzc_run_start     <= {POS_W{1'b0}};
+      lzc_run_end       <= {POS_W{1'b0}};
+    end else if (lzc_start) begin
+      parse_taken_index <= 13'd0;
+      lzc_run_start     <= {POS_W{1'b0}};
+      lzc_run_end       <= {POS_W{1'b0}};
+    end else begin
+      if (parse_take_s8) begin
+        parse_taken_index <= parse_index_s8;
+      end
+      lzc_run_start <= parse_lit;
+      if (parse_in_match) begin
+        lzc_run_end <= parse_start;
+      end else if (parse_lit > parse_taken_window) begin
+        lzc_run_end <= parse_lit;
+      end else begin
+        lzc_run_end <= parse_taken_window;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,7 +328,8 @@ module en_lzc_parse (
       parse_prev_ahead <= 8'd0;
       parse_lit_from   <= 5'd8;
       parse_lit_near   <= 1'b1;
-      parse_hold_inl   <= 1'b0;
+      parse_hold_near  <= 1'b0;
+      parse_hold_back  <= 5'd0;
       parse_hold_from  <= 4'd0;
     end else if (lzc_start) begin
       parse_in_match   <= 1'b0;
@@ -294,7 +340,8 @@ module en_lzc_parse (
       parse_prev_ahead <= 8'd0;
       parse_lit_from   <= 5'd8;
       parse_lit_near   <= 1'b1;
-      parse_hold_inl   <= 1'b0;
+      parse_hold_near  <= 1'b0;
+      parse_hold_back  <= 5'd0;
       parse_hold_from  <= 4'd0;
     end else if (parse_take_s8) begin
       parse_in_match   <= parse_match_s8;
@@ -305,7 +352,8 @@ module en_lzc_parse (
       parse_prev_ahead <= parse_cmp_s8[23:16];
       parse_lit_from   <= (parse_lit_from_s8 > 5'd8) ? parse_lit_from_s8 - 5'd8 : 5'd0;
       parse_lit_near   <= (parse_lit_from_s8 >= 5'd8);
-      parse_hold_inl   <= parse_inl_s8;
+      parse_hold_near  <= parse_near_cur_s8;
+      parse_hold_back  <= parse_back_cur_s8;
       parse_hold_from  <= parse_from_s8;
     end
   end
@@ -327,7 +375,8 @@ module en_lzc_parse (
   reg [POS_W-1:0] parse_end_x_s9      [0:1];
   reg [POS_W-1:0] parse_end_off_s9    [0:1];
   reg [POS_W-1:0] parse_final_lit_s9;
-  reg             parse_inl0_s9;
+  reg             parse_near0_s9;
+  reg     [  4:0] parse_back0_s9;
   reg [      3:0] parse_from0_s9;
   reg [      3:0] parse_from1_s9;
   reg             parse_cur0_s9;
@@ -349,7 +398,8 @@ module en_lzc_parse (
       parse_ends_s9       <= parse_ends_s8;
       parse_last_s9       <= parse_last_s8;
       parse_final_lit_s9  <= parse_lit_s8;
-      parse_inl0_s9       <= parse_end_inl_s8;
+      parse_near0_s9      <= parse_end_near_s8;
+      parse_back0_s9      <= parse_end_back_s8;
       parse_from0_s9      <= parse_end_from_s8[0];
       parse_from1_s9      <= parse_end_from_s8[1];
       parse_cur0_s9       <= parse_end_cur_s8;
@@ -363,6 +413,10 @@ module en_lzc_parse (
       end
     end
   end
+
+  // the literals of the first sequence come with the entry when they are near and at most 8
+  wire parse_inl0_s9 = parse_near0_s9 &&
+      ((parse_back0_s9 - {1'b0, parse_from0_s9}) <= INLINE_MAX);
 
   reg [SEQ_W-1:0] parse_seq_s9[0:1];
   reg [LEN_W-1:0] parse_final_len_s9;

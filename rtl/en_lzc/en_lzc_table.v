@@ -36,6 +36,8 @@ module en_lzc_table (
   reg     [   HASH_W-1:0] table_hash_s1     [0:POSITIONS-1];
   reg     [POSITIONS-1:0] table_hashable_s1;
   reg     [POSITIONS-1:0] table_cand_ok_s1;
+  reg     [POSITIONS-1:0] table_win_s1;
+  reg     [POSITIONS-1:0] table_pick_s1     [0:BANKS-1];
 
   always @(*) begin
     for (k = 0; k < POSITIONS; k = k + 1) begin
@@ -46,6 +48,21 @@ module en_lzc_table (
       table_hashable_s1[k] = lzc_rem_s1 >= (k[16:0] + 17'd4);
       table_cand_ok_s1[k] = lzc_rem_s1 >= (k[16:0] + 17'd13);
     end
+
+    // bank winners, lowest position first
+    for (k = 0; k < POSITIONS; k = k + 1) begin
+      table_win_s1[k] = table_hashable_s1[k];
+      for (j = 0; j < k; j = j + 1) begin
+        if (table_hashable_s1[j] && (table_hash_s1[j][3:0] == table_hash_s1[k][3:0])) begin
+          table_win_s1[k] = 1'b0;
+        end
+      end
+    end
+    for (b = 0; b < BANKS; b = b + 1) begin
+      for (k = 0; k < POSITIONS; k = k + 1) begin
+        table_pick_s1[b][k] = table_win_s1[k] && (table_hash_s1[k][3:0] == b[3:0]);
+      end
+    end
   end
 
   reg                 table_valid_s2;
@@ -55,8 +72,9 @@ module en_lzc_table (
   reg                 table_last_s2;
   reg [   HASH_W-1:0] table_hash_s2     [0:POSITIONS-1];
   reg [    KEY_W-1:0] table_key_s2      [0:POSITIONS-1];
-  reg [POSITIONS-1:0] table_hashable_s2;
   reg [POSITIONS-1:0] table_cand_ok_s2;
+  reg [POSITIONS-1:0] table_win_s2;
+  reg [POSITIONS-1:0] table_pick_s2     [0:BANKS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,39 +92,32 @@ module en_lzc_table (
       table_rem_s2      <= lzc_rem_s1;
       table_bytes_s2    <= lzc_bytes_s1;
       table_last_s2     <= lzc_last_s1;
-      table_hashable_s2 <= table_hashable_s1;
       table_cand_ok_s2  <= table_cand_ok_s1;
+      table_win_s2      <= table_win_s1;
       for (k = 0; k < POSITIONS; k = k + 1) begin
         table_hash_s2[k] <= table_hash_s1[k];
         table_key_s2[k]  <= table_key_s1[k];
       end
+      for (b = 0; b < BANKS; b = b + 1) begin
+        table_pick_s2[b] <= table_pick_s1[b];
+      end
     end
   end
 
-  // bank winners, lowest position first
-  reg [POSITIONS-1:0] table_win_s2;
+  // bank requests
   reg [    BANKS-1:0] table_bank_used_s2;
   reg [   SLOT_W-1:0] table_slot_s2      [0:BANKS-1];
   reg [  ENTRY_W-1:0] table_entry_s2     [0:BANKS-1];
 
   always @(*) begin
-    for (k = 0; k < POSITIONS; k = k + 1) begin
-      table_win_s2[k] = table_hashable_s2[k];
-      for (j = 0; j < k; j = j + 1) begin
-        if (table_hashable_s2[j] && (table_hash_s2[j][3:0] == table_hash_s2[k][3:0])) begin
-          table_win_s2[k] = 1'b0;
-        end
-      end
-    end
     for (b = 0; b < BANKS; b = b + 1) begin
-      table_bank_used_s2[b] = 1'b0;
+      table_bank_used_s2[b] = |table_pick_s2[b];
       table_slot_s2[b]      = {SLOT_W{1'b0}};
       table_entry_s2[b]     = {ENTRY_W{1'b0}};
       for (k = 0; k < POSITIONS; k = k + 1) begin
-        if (table_win_s2[k] && (table_hash_s2[k][3:0] == b[3:0])) begin
-          table_bank_used_s2[b] = 1'b1;
-          table_slot_s2[b]      = table_hash_s2[k][HASH_W-1:4];
-          table_entry_s2[b]     = {table_key_s2[k], table_index_s2, k[2:0]};
+        if (table_pick_s2[b][k]) begin
+          table_slot_s2[b]  = table_slot_s2[b] | table_hash_s2[k][HASH_W-1:4];
+          table_entry_s2[b] = table_entry_s2[b] | {table_key_s2[k], table_index_s2, k[2:0]};
         end
       end
     end
