@@ -60,7 +60,6 @@ module en_merge #(
   localparam integer SPAN_W = DW + CHUNK_W;
   localparam integer SHIFT_W = BYTES_W - 1;
   localparam integer CHUNK_CNT_W = BYTES_W + 1;
-  localparam integer JOIN_W = BYTES_W + 2;
   localparam [BYTES_W-1:0] WORD_FULL = WORD_BYTES[BYTES_W-1:0];
   localparam [CHUNK_CNT_W-1:0] HDR_BYTES = EN_HDR_BYTES[CHUNK_CNT_W-1:0];
 
@@ -225,6 +224,7 @@ module en_merge #(
   // packer: a residue of up to 39 bytes, each chunk lands right behind it
   reg  [CHUNK_W-1:0] merge_res;
   reg  [BYTES_W-1:0] merge_res_bytes;
+  reg  [BYTES_W-1:0] merge_res_need;
   reg                merge_res_end;
   reg  [  JOB_W-1:0] merge_res_job;
   reg  [ CLEN_W-1:0] merge_res_clen;
@@ -238,10 +238,13 @@ module en_merge #(
   wire [ SPAN_W-1:0] res_keep_mask = ~({SPAN_W{1'b1}} << {res_shift, 3'b000});
   wire [ SPAN_W-1:0] res_span = {{(SPAN_W - CHUNK_W) {1'b0}}, merge_res};
   wire [ SPAN_W-1:0] joined = (res_span & res_keep_mask) | (chunk_shifted & ~res_keep_mask);
-  wire [ JOIN_W-1:0] joined_bytes = {3'b000, res_shift} + {1'b0, merge_chunk_bytes_s1};
-  wire               joined_full = (joined_bytes >= {2'b00, WORD_FULL});
-  wire               joined_over = (joined_bytes > {2'b00, WORD_FULL});
-  wire [BYTES_W-1:0] joined_rest = joined_bytes[BYTES_W-1:0] - WORD_FULL;
+  // only read below a full word
+  wire [BYTES_W-1:0] joined_bytes = {1'b0, res_shift} + merge_chunk_bytes_s1[BYTES_W-1:0];
+  // the word is decided from the bytes still missing in it, a register of its own, which keeps the
+  // wide fan-out of the shift amount off the push into the object fifo
+  wire               joined_full = (merge_chunk_bytes_s1 >= {1'b0, merge_res_need});
+  wire               joined_over = (merge_chunk_bytes_s1 > {1'b0, merge_res_need});
+  wire [BYTES_W-1:0] joined_rest = merge_chunk_bytes_s1[BYTES_W-1:0] - merge_res_need;
 
   assign pack_accept = oq_in_ready && !res_drain;
 
@@ -259,19 +262,33 @@ module en_merge #(
   wire [JOB_W-1:0] oq_job = res_drain ? merge_res_job : merge_chunk_job_s1;
   wire [CLEN_W-1:0] oq_clen = res_drain ? merge_res_clen : merge_chunk_clen_s1;
 
+  reg [BYTES_W-1:0] merge_res_next;
+
+  always @(*) begin
+    merge_res_next = merge_res_bytes;
+    if (emit_drain) begin
+      merge_res_next = res_over ? merge_res_bytes - WORD_FULL : {BYTES_W{1'b0}};
+    end else if (pack_chunk) begin
+      if (emit_chunk) begin
+        merge_res_next = joined_over ? joined_rest : {BYTES_W{1'b0}};
+      end else begin
+        merge_res_next = joined_bytes[BYTES_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merge_res_bytes <= {BYTES_W{1'b0}};
+      merge_res_need  <= WORD_FULL;
       merge_res_end   <= 1'b0;
-    end else if (emit_drain) begin
-      merge_res_bytes <= res_over ? merge_res_bytes - WORD_FULL : {BYTES_W{1'b0}};
-      merge_res_end   <= merge_res_end && (merge_res_bytes > WORD_FULL);
-    end else if (pack_chunk) begin
-      if (emit_chunk) begin
-        merge_res_bytes <= joined_over ? joined_rest : {BYTES_W{1'b0}};
-        merge_res_end   <= merge_chunk_end_s1 && joined_over;
-      end else begin
-        merge_res_bytes <= joined_bytes[BYTES_W-1:0];
+    end else begin
+      merge_res_bytes <= merge_res_next;
+      merge_res_need  <= WORD_FULL - {1'b0, merge_res_next[SHIFT_W-1:0]};
+      if (emit_drain) begin
+        merge_res_end <= merge_res_end && (merge_res_bytes > WORD_FULL);
+      end else if (pack_chunk && emit_chunk) begin
+        merge_res_end <= merge_chunk_end_s1 && joined_over;
       end
     end
   end
