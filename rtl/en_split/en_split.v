@@ -189,6 +189,7 @@ module en_split #(
   // current segment
   reg split_cur_valid;
   reg [ADDR_W-1:0] split_cur_addr;
+  reg [ADDR_W-BLK_W-1:0] split_cur_high_inc;
   reg [SEG_LEN_W-1:0] split_cur_rem;
   reg split_cur_last;
   reg split_cur_err;
@@ -263,6 +264,10 @@ module en_split #(
   assign seg_out_ready  = seg_load;
 
   wire [ADDR_W-1:0] cmd_addr = split_fill ? {ADDR_W{1'b0}} : split_cur_addr;
+
+  // the address steps by a block length, so its high part takes a kept increment or stays
+  wire [BLK_W:0] cur_low_sum = {1'b0, split_cur_addr[BLK_W-1:0]} + {1'b0, split_blk_rem};
+  wire cur_carry = cur_low_sum[BLK_W];
   wire [ BLK_W-1:0] cmd_len = split_fill ? split_blk_rem : piece_len;
   wire              cmd_eop = split_fill || blk_ends;
 
@@ -350,12 +355,18 @@ module en_split #(
 
     if (seg_load) begin
       split_cur_addr <= seg_head_addr;
+      split_cur_high_inc <= seg_head_addr[ADDR_W-1:BLK_W] + 1'b1;
       split_cur_rem  <= seg_head_len;
       split_cur_last <= seg_head_last;
       split_cur_err  <= seg_head_err;
       split_cur_zero <= (seg_head_len == 0);
     end else if (cut_go && !seg_ends) begin
-      split_cur_addr <= split_cur_addr + {{(ADDR_W - BLK_W) {1'b0}}, split_blk_rem};
+      split_cur_addr <= {
+        cur_carry ? split_cur_high_inc : split_cur_addr[ADDR_W-1:BLK_W], cur_low_sum[BLK_W-1:0]
+      };
+      if (cur_carry) begin
+        split_cur_high_inc <= split_cur_high_inc + 1'b1;
+      end
       split_cur_rem  <= split_cur_rem - {{(SEG_LEN_W - BLK_W) {1'b0}}, split_blk_rem};
     end
   end
@@ -388,6 +399,7 @@ module en_split #(
           .out_data (cmd_out_data),
           .count    (cmd_count)
       );
+
 
       assign rd_cmd_addr[eng*ADDR_W+:ADDR_W] = cmd_out_data[ADDR_W-1:0];
       assign rd_cmd_len[eng*EN_RD_LEN_W+:EN_RD_LEN_W] = {
