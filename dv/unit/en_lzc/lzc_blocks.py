@@ -163,6 +163,11 @@ def case_blocks(name, rnd):
         return blocks
     if name == "tail":
         return [random_bytes(rnd, 60000) + bytes(size - 60000), random_bytes(rnd, 65000) + bytes(536)]
+    if name == "tailmix":
+        # two streamed runs in one block, a streamed final run, a raw block that streams, then text
+        return [random_bytes(rnd, 58000) + bytes(2000) + random_bytes(rnd, 3000) + bytes(2536),
+                bytes(1000) + random_bytes(rnd, size - 1000), random_bytes(rnd, size),
+                text_log(rnd, size)]
     if name == "mixed":
         makers = [text_log, json_records, columnar, random_bytes, half]
         blocks = []
