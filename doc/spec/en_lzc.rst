@@ -360,7 +360,9 @@ macro. The bytes of a block are read in payload order: up to b of the next swap 
 [c, d), then [b, c), and on from d. Each read takes the bytes of one row up to the end of its
 range, and a packer joins them into 32-byte bdat words, so a range that starts inside a row costs
 one more cycle. A row goes back to the ring once every byte of it has been read. A raw block takes
-the same path with whole rows from the history. The next block may be compressed while en_merge still reads an earlier compressed block, and
+the same path with whole rows from the history.
+
+The next block may be compressed while en_merge still reads an earlier compressed block, and
 the packer waits while the ring has no free row. A raw block gives its rows back to the ring at once
 and is sent from the history, one row per bdat word in increasing order.
 
