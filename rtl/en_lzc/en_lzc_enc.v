@@ -176,7 +176,8 @@ module en_lzc_enc (
   reg run_want;
   wire [POS_W-1:0] run_len = lzc_run_end - lzc_run_start;
   wire [LEN_W-1:0] run_rest = lzc_len - {1'b0, lzc_run_end};
-  wire [POS_W-1:0] stream_pos = enc_pos + enc_stream;
+  // position of the next literal to stream, kept beside the run's start and count
+  reg  [POS_W-1:0] stream_pos;
   wire [POS_W-1:0] stream_ahead = run_end - stream_pos;
   wire enc_streaming = !lzc_seq_valid && (enc_phase == PH_HEAD) && (enc_parts == 2'd0) &&
       !enc_skip && !lzc_raw_known && !enc_full && (run_start == enc_pos) &&
@@ -199,7 +200,7 @@ module en_lzc_enc (
     end
   end
 
-  assign enc_inline = !enc_streaming && !enc_final_part && (enc_parts == 2'd0) &&
+  assign enc_inline = lzc_seq_valid && !enc_final_part && (enc_parts == 2'd0) &&
       lzc_seq_data[ENTRY_INLINE];
 
   // piece builder
@@ -211,7 +212,6 @@ module en_lzc_enc (
   reg [TAIL_BYTES*8-1:0] enc_tail;
   reg [3:0] enc_tail_count;
   reg enc_lit_go;
-  reg [LEN_W-1:0] enc_lit_left_in;
   reg [POS_W-1:0] enc_lit_pos_in;
   reg [5:0] enc_lit_count;
   reg enc_seq_done;
@@ -234,7 +234,6 @@ module en_lzc_enc (
     enc_fill = 1'b0;
     enc_phase_next = enc_phase;
     enc_extra_next = enc_extra;
-    enc_lit_left_in = enc_lit_left;
     enc_lit_pos_in = enc_lit_pos;
     enc_head_step = (enc_phase == PH_HEAD) ? enc_extra_step(enc_lit_len, LEN_LONG) :
         enc_extra_step(enc_extra, {LEN_W{1'b0}});
@@ -244,8 +243,7 @@ module en_lzc_enc (
       PH_HEAD: begin
         enc_head[7:0]   = enc_token;
         enc_head_count  = 4'd1;
-        enc_lit_left_in = enc_lit_rest;
-        enc_lit_pos_in  = enc_pos + enc_stream;
+        enc_lit_pos_in  = stream_pos;
         if (enc_lit_len >= LEN_LONG) begin
           enc_head[8+:72] = enc_head_step[71:0];
           enc_head_count  = 4'd1 + enc_head_step[75:72];
@@ -315,7 +313,8 @@ module en_lzc_enc (
     if (enc_seq_done) begin
       enc_phase_next = PH_HEAD;
     end
-    if (enc_streaming) begin
+    // without an entry the piece is a stream piece, which fires only when streaming is allowed
+    if (!lzc_seq_valid) begin
       enc_head = {HEAD_BYTES * 8{1'b0}};
       enc_head_count = 4'd0;
       enc_tail = {TAIL_BYTES * 8{1'b0}};
@@ -360,6 +359,8 @@ module en_lzc_enc (
   wire enc_fire = lzc_seq_valid && (!enc_valid_s1 || enc_move_s1);
   wire enc_stream_fire = enc_streaming && (!enc_valid_s1 || enc_move_s1);
   wire enc_go = enc_fire || enc_stream_fire;
+  wire [POS_W-1:0] enc_pos_next = enc_pos + enc_lit_len[POS_W-1:0] + enc_match_len[POS_W-1:0] +
+      (enc_pair ? {12'd0, enc_span1} : {POS_W{1'b0}});
   // the first literals after the token of a streamed run close its swap record
   wire enc_rec = enc_fire && enc_lit_go && (enc_stream != {POS_W{1'b0}});
   wire [2:0] enc_parts_done = {1'b0, enc_parts} + (enc_dual ? 3'd2 : 3'd1);
@@ -372,6 +373,7 @@ module en_lzc_enc (
       enc_parts    <= 2'd0;
       enc_phase    <= PH_HEAD;
       enc_pos      <= {POS_W{1'b0}};
+      stream_pos   <= {POS_W{1'b0}};
       enc_extra    <= {LEN_W{1'b0}};
       enc_lit_left <= {LEN_W{1'b0}};
       enc_lit_pos  <= {POS_W{1'b0}};
@@ -388,6 +390,7 @@ module en_lzc_enc (
       enc_parts <= 2'd0;
       enc_phase <= PH_HEAD;
       enc_pos <= {POS_W{1'b0}};
+      stream_pos <= {POS_W{1'b0}};
       enc_bytes <= {LEN_W{1'b0}};
       enc_skip <= 1'b0;
       enc_full <= 1'b0;
@@ -404,6 +407,7 @@ module en_lzc_enc (
       enc_inc <= enc_go ? ({3'd0, enc_head_count} + {1'b0, enc_lit_count} +
           {3'd0, enc_tail_count} + {4'd0, enc_extra_count}) : 7'd0;
       if (enc_stream_fire) begin
+        stream_pos <= stream_pos + {10'd0, enc_lit_count};
         enc_stream <= enc_stream + {10'd0, enc_lit_count};
         enc_stream_top <= enc_stream_top + {11'd0, enc_lit_count};
       end
@@ -415,16 +419,23 @@ module en_lzc_enc (
           enc_stream <= {POS_W{1'b0}};
           enc_stream_top <= {1'b0, LIT_MAX[POS_W-1:0]};
         end
+        // a piece takes 32 literals or the rest of them
         if (enc_lit_go) begin
-          enc_lit_left <= enc_lit_left_in - {11'd0, enc_lit_count};
-          enc_lit_pos  <= enc_lit_pos_in + {10'd0, enc_lit_count};
+          if (!enc_rest_big) begin
+            enc_lit_left <= {LEN_W{1'b0}};
+          end else if (enc_phase == PH_HEAD) begin
+            enc_lit_left <= enc_head_lits - enc_stream_top;
+          end else begin
+            enc_lit_left <= enc_lit_left - LIT_MAX;
+          end
+          enc_lit_pos <= enc_lit_pos_in + {10'd0, enc_lit_count};
         end else if (enc_phase == PH_HEAD) begin
           enc_lit_left <= enc_lit_rest;
-          enc_lit_pos  <= enc_pos + enc_stream;
+          enc_lit_pos  <= stream_pos;
         end
         if (enc_seq_done) begin
-          enc_pos <= enc_pos + enc_lit_len[POS_W-1:0] + enc_match_len[POS_W-1:0] +
-              (enc_pair ? {12'd0, enc_span1} : {POS_W{1'b0}});
+          enc_pos <= enc_pos_next;
+          stream_pos <= enc_pos_next;
           enc_parts <= enc_entry_done ? 2'd0 : enc_parts_done[1:0];
         end
       end
@@ -514,7 +525,7 @@ module en_lzc_enc (
   always @(posedge clk) begin
     if (enc_go) begin
       enc_piece_s1 <= {
-        !enc_streaming && enc_entry_done && enc_final_part,
+        lzc_seq_valid && enc_entry_done && enc_final_part,
         enc_tail_count,
         enc_tail,
         enc_lit_count,
