@@ -77,7 +77,7 @@ module en_lzd (
   // input words
   wire [11:0] in_words;
   wire [16:0] parse_pos;
-  wire [175:0] parse_bytes;
+  wire [511:0] parse_view;
   wire [3:0] ext_word;
   wire [511:0] ext_data;
   wire [11:0] ext_need_word;
@@ -116,7 +116,7 @@ module en_lzd (
       .in_words   (in_words),
       .in_done    (in_done),
       .parse_pos  (parse_pos[8:0]),
-      .parse_bytes(parse_bytes),
+      .parse_view (parse_view),
       .ext_word   (ext_word),
       .ext_data   (ext_data)
   );
@@ -137,7 +137,7 @@ module en_lzd (
       .ulen       (bk_ulen_now),
       .in_words   (in_words),
       .parse_pos  (parse_pos),
-      .parse_bytes(parse_bytes),
+      .parse_view (parse_view),
       .seg_valid  (seg_valid),
       .seg_ready  (seg_ready),
       .seg_data   (seg_data),

@@ -12,7 +12,7 @@ module en_lzd_in (
     output wire [ 11:0] in_words,
     output wire         in_done,
     input  wire [  8:0] parse_pos,
-    output wire [175:0] parse_bytes,
+    output wire [511:0] parse_view,
     input  wire [  3:0] ext_word,
     output wire [511:0] ext_data
 );
@@ -23,10 +23,10 @@ module en_lzd_in (
 
   reg  [WORD_W-1:0] in_count;
   reg               in_last_seen;
+  reg               in_room;
   reg  [     255:0] in_ring                                 [0:SLOTS-1];
 
   wire [WORD_W-1:0] in_held = in_count - retire_word;
-  wire              in_room = (in_held < SLOTS[WORD_W-1:0]);
   wire              in_take = ldin_valid && ldin_ready;
   wire              in_store = in_take && !drop;
 
@@ -39,10 +39,14 @@ module en_lzd_in (
     if (!rst_n) begin
       in_count     <= {WORD_W{1'b0}};
       in_last_seen <= 1'b0;
+      in_room      <= 1'b1;
     end else if (start) begin
       in_count     <= {WORD_W{1'b0}};
       in_last_seen <= 1'b0;
+      in_room      <= 1'b1;
     end else begin
+      in_room <= (in_held < SLOTS[WORD_W-1:0] - 1'b1) ||
+          ((in_held == SLOTS[WORD_W-1:0] - 1'b1) && !in_store);
       if (in_store) begin
         in_count <= in_count + 1'b1;
       end
@@ -58,12 +62,13 @@ module en_lzd_in (
     end
   end
 
-  // parse window of 22 bytes
-  wire [SLOT_W-1:0] in_parse_lo = parse_pos[8:5];
-  wire [SLOT_W-1:0] in_parse_hi = in_parse_lo + 1'b1;
-  wire [     511:0] in_parse_win = {in_ring[in_parse_hi], in_ring[in_parse_lo]};
+  // 64 bytes from the parse position, from which the parser takes its next window
+  wire [SLOT_W-1:0] in_parse_w0 = parse_pos[8:5];
+  wire [SLOT_W-1:0] in_parse_w1 = in_parse_w0 + 4'd1;
+  wire [SLOT_W-1:0] in_parse_w2 = in_parse_w0 + 4'd2;
+  wire [     767:0] in_parse_win = {in_ring[in_parse_w2], in_ring[in_parse_w1], in_ring[in_parse_w0]};
 
-  assign parse_bytes = in_parse_win[{1'b0, parse_pos[4:0], 3'b000}+:176];
+  assign parse_view = in_parse_win[{2'b00, parse_pos[4:0], 3'b000}+:512];
 
   // extractor words
   wire [SLOT_W-1:0] in_ext_lo = ext_word;

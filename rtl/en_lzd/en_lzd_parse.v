@@ -6,7 +6,7 @@ module en_lzd_parse (
     input  wire [ 16:0] ulen,
     input  wire [ 11:0] in_words,
     output wire [ 16:0] parse_pos,
-    input  wire [175:0] parse_bytes,
+    input  wire [511:0] parse_view,
     output wire [  3:0] seg_valid,
     input  wire         seg_ready,
     output wire [151:0] seg_data,
@@ -37,6 +37,7 @@ module en_lzd_parse (
   localparam [16:0] LEN_MAX = 17'h1ffff;
   localparam [7:0] BYTE_RUN = 8'hff;
   localparam [3:0] NIBBLE_EXT = 4'hf;
+  localparam [5:0] WIN_STEP_MAX = 6'd42;
 
   reg  [ 2:0] pr_state;
   reg  [16:0] pr_pos;
@@ -51,6 +52,13 @@ module en_lzd_parse (
   reg  [16:0] pr_grow_lit;
   reg  [ 5:0] pr_grow_pair;
   reg  [ 2:0] pr_err;
+  reg  [175:0] pr_win;
+  reg          pr_win_ok;
+  reg  [11:0] pr_words;
+  reg  [16:0] pr_clen_last;
+
+  // the window holds the bytes at pr_pos, read a cycle earlier, so only words counted then are used
+  wire [175:0] parse_bytes = pr_win;
 
   wire [ 7:0] w0 = parse_bytes[7:0];
   wire [ 7:0] w1 = parse_bytes[15:8];
@@ -76,9 +84,9 @@ module en_lzd_parse (
   wire        need_cap = ({14'd0, need_off} >= pr_rem);
   // verilator lint_off UNUSEDSIGNAL
   // only the word of the last byte needed is compared
-  wire [16:0] need_pos = need_cap ? clen - 17'd1 : pr_pos + {14'd0, need_off};
+  wire [16:0] need_pos = need_cap ? pr_clen_last : pr_pos + {14'd0, need_off};
   // verilator lint_on UNUSEDSIGNAL
-  wire        avail = st_lit || st_match || (need_pos[16:5] < in_words);
+  wire        avail = st_lit || st_match || (pr_win_ok && (need_pos[16:5] < pr_words));
 
   // saturating length sums
   wire [17:0] acc_run = {1'b0, pr_acc} + 18'd255;
@@ -188,7 +196,7 @@ module en_lzd_parse (
   wire [16:0] d_far_pos = pr_pos + 17'd21;
   // verilator lint_on UNUSEDSIGNAL
   wire d_big = (pr_room[16:7] != 10'd0) && (pr_rem[16:6] != 11'd0);
-  wire d_avail = (d_far_pos[16:5] < in_words);
+  wire d_avail = (d_far_pos[16:5] < pr_words);
   wire        d_ok = st_body && d_big && d_avail && go_lit && !t_nl15 && (d_nm1 != NIBBLE_EXT) &&
       (d_off2 != 16'd0) && ({1'b0, d_off2} <= pr_out) && (d_ll2 != NIBBLE_EXT);
   wire [16:0] d_lpos1 = pr_pos + {15'd0, tk} + 17'd1;
@@ -232,6 +240,54 @@ module en_lzd_parse (
   wire [ 7:0] adv_keep = pr_pos[16:9] + l_span[16:9];
   wire [16:0] adv_pos = {adv_low[9] ? adv_up : adv_keep, adv_low[8:0]};
   wire [16:0] ext_pos = pr_pos + {15'd0, tk} + 17'd2;
+
+  // window step, the same choice as the position update below
+  wire        win_lit_far = (l_span[17:6] != 12'd0) || (l_span[5:0] > WIN_STEP_MAX);
+  reg  [ 5:0] win_step;
+  reg         win_far;
+
+  always @(*) begin
+    win_step = 6'd0;
+    win_far  = 1'b0;
+    if (st_ext) begin
+      if (pr_rem != 17'd0 && avail) begin
+        win_step = 6'd1;
+      end
+    end else if (st_end || go_err) begin
+      win_step = 6'd0;
+    end else if (m_ext && avail) begin
+      win_step = 6'd3;
+    end else if (!stall) begin
+      if (go_llext) begin
+        win_step = {4'd0, tk} + 6'd2;
+      end else if (d_ok) begin
+        win_step = d_span;
+      end else if (go_lit) begin
+        win_step = l_span[5:0];
+        win_far  = win_lit_far;
+      end
+    end
+  end
+
+  // a step past the view leaves the window empty for a cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pr_win_ok <= 1'b0;
+      pr_words  <= 12'd0;
+      pr_clen_last <= 17'd0;
+    end else if (start) begin
+      pr_win_ok <= 1'b0;
+      pr_words  <= 12'd0;
+      pr_clen_last <= clen - 17'd1;
+    end else begin
+      pr_win_ok <= !win_far;
+      pr_words  <= in_words;
+    end
+  end
+
+  always @(posedge clk) begin
+    pr_win <= parse_view[{win_step, 3'b000}+:176];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

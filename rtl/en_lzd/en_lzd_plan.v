@@ -110,7 +110,8 @@ module en_lzd_plan (
 
   // planner state
   reg [16:0] pl_out;
-  reg [16:0] pl_lit;
+  reg [16:0] pl_lit_base;
+  reg [ 4:0] pl_lit_step;
   reg [16:0] pl_rem;
   reg pl_part;
   reg pl_run;
@@ -128,6 +129,9 @@ module en_lzd_plan (
   wire [2:0] pl_err1 = sq_e1[ERR_HI:ERR_LO];
   wire [2:0] pl_err2 = sq_e2[ERR_HI:ERR_LO];
   wire [4:0] pl_room0 = 5'd16 - {1'b0, pl_out[3:0]};
+
+  // the literal count takes last pass's step here, off the path from the queue
+  wire [16:0] pl_lit = pl_lit_base + {12'd0, pl_lit_step};
 
   // pieces of the pass
   wire pl_f0 = (pl_len0 <= {12'd0, pl_room0});
@@ -155,6 +159,8 @@ module en_lzd_plan (
   wire [4:0] pl_lit1 = (pl_k1 == SEG_LIT) ? pl_c1 : 5'd0;
   wire [4:0] pl_lit2 = (pl_k2 == SEG_LIT) ? pl_c2 : 5'd0;
   wire [4:0] pl_nlit = pl_is_end ? 5'd0 : pl_lit0 + pl_lit1 + pl_lit2;
+  wire [4:0] pl_out_low = {1'b0, pl_out[3:0]} + pl_used;
+  wire [12:0] pl_out_up = pl_out[16:4] + 13'd1;
 
   // first and second match among the pieces
   wire [4:0] pl_j0 = {1'b0, pl_out[3:0]};
@@ -186,16 +192,19 @@ module en_lzd_plan (
       pl_run  <= 1'b0;
       pl_part <= 1'b0;
       pl_out  <= 17'd0;
-      pl_lit  <= 17'd0;
+      pl_lit_base <= 17'd0;
+      pl_lit_step <= 5'd0;
       pl_rem  <= 17'd0;
     end else if (start) begin
       pl_run  <= 1'b1;
       pl_part <= 1'b0;
       pl_out  <= 17'd0;
-      pl_lit  <= 17'd0;
+      pl_lit_base <= 17'd0;
+      pl_lit_step <= 5'd0;
     end else if (pl_go) begin
-      pl_out <= pl_out + {12'd0, pl_used};
-      pl_lit <= pl_lit + {12'd0, pl_nlit};
+      pl_out <= {pl_out_low[4] ? pl_out_up : pl_out[16:4], pl_out_low[3:0]};
+      pl_lit_base <= pl_lit;
+      pl_lit_step <= pl_nlit;
       if (pl_end) begin
         pl_run  <= 1'b0;
         pl_part <= 1'b0;
