@@ -93,7 +93,7 @@ part delays the others without reordering anything.
 ============ =====================================================================================
 Part         Work
 ============ =====================================================================================
-en_lzd_in    Input ring of 16 payload words in flops. Serves the parser 22 bytes from any position
+en_lzd_in    Input ring of 16 payload words in flops. Serves the parser 64 bytes from its position
              and the literal extractor two words, and drops the payload after an error.
 en_lzd_parse Walks the tokens, decodes the lengths and offsets, checks them and pushes literal and
              match segments into the segment queue and literal runs into the run queue.
@@ -120,6 +120,13 @@ both literal counts and the second match length fit in their nibbles, the second
 and at most the bytes produced before the cycle, at least 128 bytes of ulen and 64 bytes of payload
 remain, and the 22 bytes from the position are in the ring. Such a cycle pushes four segments and
 one run entry holding both literal runs. Every other sequence takes one cycle.
+
+The parser decodes from a window register of 22 bytes. In every cycle the window is loaded from the
+64 bytes that the input ring shows at the current position, shifted by the step that the position
+takes in that cycle, so the ring select stays outside the position loop. A step of more than 42
+bytes (a literal run of about 40 bytes or more) leaves the window empty, and the parser waits one
+cycle for it. Because the window was read a cycle earlier, a byte counts as present only when its
+word was in the ring in that cycle.
 
 Length byte runs of 255 are read one byte per cycle. A literal run is pushed in the cycle its length
 is known, before the offset behind it has arrived, so a run longer than the rings always drains.
@@ -172,8 +179,12 @@ its reads. A completed row is then pending until its macro takes it.
 Each macro serves one access per cycle, in this order of priority:
 
 1. a copy read of the pass being issued,
-2. the pending row of that macro,
-3. a drain read.
+2. a drain read,
+3. the pending row of that macro.
+
+The drain goes ahead of a row write because a pending row can wait without loss, while the oldest
+block of a GET drains at the rate at which its macros are free. The drain moves to another macro with
+every row, so a pending row waits at most a cycle for it.
 
 A pass is issued only when the row four rows behind its own is written and its literals are in the
 literal ring. All rows older than that are then in the macros, which is what the row choice of the
@@ -186,7 +197,7 @@ Drain
 The drain sends row after row as 32-byte words through an output queue of four words. A row is sent
 when it is complete, the last row of the block only when the block has ended without error and its
 payload has been taken. A row among the last eight produced is read from the recent rows, an older
-one from its macro when no copy read or row write uses it. While the block is decoding the drain
+one from its macro when no copy read uses it. While the block is decoding the drain
 follows it closely and reads the recent rows. When a decoded block is held back by ``ldout_ready``,
 its rows come from the macros, which are then free, and leave one word per cycle.
 
@@ -207,7 +218,8 @@ copy source not yet in a macro     rows up to three behind the pass are read fro
 two rows of one macro in a pass    the pass is split over two cycles and the first rows are kept
 recent row reused too early        a row is reused only after the row four rows later was issued,
                                    which needs the row written
-copy reads starving row writes     a waiting pass issues no read, so the pending rows are written
+copy reads starving row writes     a waiting pass issues no read, and the drain takes a macro for
+                                   one cycle per row, so the pending rows are written
 literals not yet extracted         a pass waits until its literals are in the literal ring
 long literal run                   the run is pushed before its offset is read, so input, literal
                                    ring and passes keep moving

@@ -77,6 +77,7 @@ module en_lzd (
   // input words
   wire [11:0] in_words;
   wire [16:0] parse_pos;
+  wire [ 8:0] view_pos;
   wire [511:0] parse_view;
   wire [3:0] ext_word;
   wire [511:0] ext_data;
@@ -115,7 +116,7 @@ module en_lzd (
       .retire_word(in_retire),
       .in_words   (in_words),
       .in_done    (in_done),
-      .parse_pos  (parse_pos[8:0]),
+      .parse_pos  (view_pos),
       .parse_view (parse_view),
       .ext_word   (ext_word),
       .ext_data   (ext_data)
@@ -137,6 +138,7 @@ module en_lzd (
       .ulen       (bk_ulen_now),
       .in_words   (in_words),
       .parse_pos  (parse_pos),
+      .view_pos   (view_pos),
       .parse_view (parse_view),
       .seg_valid  (seg_valid),
       .seg_ready  (seg_ready),

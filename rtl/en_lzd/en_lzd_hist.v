@@ -116,8 +116,9 @@ module en_lzd_hist (
     end
   end
 
-  // pending rows take the macros that copies leave
-  wire [MACROS-1:0] wr_go = ~rec_done & ~cp_rd;
+  // pending rows take the macros that copies and the drain leave
+  wire [MACROS-1:0] dr_claim;
+  wire [MACROS-1:0] wr_go = ~rec_done & ~cp_rd & ~dr_claim;
 
   // drain issue
   reg [11:0] dr_row;
@@ -132,7 +133,17 @@ module en_lzd_hist (
   reg d_done;
   reg [2:0] d_err;
 
-  wire [16:0] dr_ulen_last = ulen - 17'd1;
+  // the block's last byte is taken at the start, off the path from the block port
+  reg  [16:0] dr_ulen_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_ulen_last <= 17'd0;
+    end else if (start) begin
+      dr_ulen_last <= ulen - 17'd1;
+    end
+  end
+
   wire [11:0] dr_last_row = dr_ulen_last[16:5];
   wire [11:0] dr_fill_row = d_out[16:5];
   wire dr_is_last = (dr_row == dr_last_row);
@@ -140,13 +151,16 @@ module en_lzd_hist (
   wire dr_have = dr_is_last ? (dr_ok_end && in_done) : (dr_row < dr_fill_row);
   wire dr_in_rec = (dr_row + 12'd7 >= dr_fill_row);
   wire [2:0] dr_mac = dr_row[2:0];
-  wire dr_mac_free = !cp_rd[dr_mac] && !wr_go[dr_mac];
+  wire dr_mac_free = !cp_rd[dr_mac];
   wire [2:0] of_count;
   wire of_room = ({1'b0, of_count} + {3'd0, dr_s1_valid}) < OUT_DEPTH[3:0];
   wire dr_stop = dr_row > dr_last_row;
   wire         dr_go = of_room && !dr_stop && !(d_done && d_err != EN_LZD_OK) && dr_have &&
       (dr_in_rec || dr_mac_free);
   wire dr_ram_rd = dr_go && !dr_in_rec;
+
+  // the drain goes ahead of a row write, so the oldest block keeps its output rate while it fills
+  assign dr_claim = dr_ram_rd ? ({{(MACROS - 1) {1'b0}}, 1'b1} << dr_mac) : {MACROS{1'b0}};
   wire         dr_err_go = d_done && (d_err != EN_LZD_OK) && in_done && !dr_err_sent &&
       !dr_s1_valid && of_room;
   wire [5:0] dr_tail = {1'b0, dr_ulen_last[4:0]} + 6'd1;

@@ -6,6 +6,7 @@ module en_lzd_parse (
     input  wire [ 16:0] ulen,
     input  wire [ 11:0] in_words,
     output wire [ 16:0] parse_pos,
+    output wire [  8:0] view_pos,
     input  wire [511:0] parse_view,
     output wire [  3:0] seg_valid,
     input  wire         seg_ready,
@@ -56,6 +57,8 @@ module en_lzd_parse (
   reg          pr_win_ok;
   reg  [11:0] pr_words;
   reg  [16:0] pr_clen_last;
+  // a copy of the low position bits selects the input view, so the wide shift does not load the sums
+  reg  [ 8:0] pr_view_pos;
 
   // the window holds the bytes at pr_pos, read a cycle earlier, so only words counted then are used
   wire [175:0] parse_bytes = pr_win;
@@ -233,6 +236,7 @@ module en_lzd_parse (
       d_ok ? {1'b0, 13'd0, d_ll2, d_lpos2, 13'd0, d_ll1, d_lpos1} :
       {l_final, 34'd0, l_ll, l_lpos};
   assign parse_pos = pr_pos;
+  assign view_pos  = pr_view_pos;
   assign parse_done = (pr_state == ST_DONE);
 
   wire [ 9:0] adv_low = {1'b0, pr_pos[8:0]} + {1'b0, l_span[8:0]};
@@ -240,6 +244,8 @@ module en_lzd_parse (
   wire [ 7:0] adv_keep = pr_pos[16:9] + l_span[16:9];
   wire [16:0] adv_pos = {adv_low[9] ? adv_up : adv_keep, adv_low[8:0]};
   wire [16:0] ext_pos = pr_pos + {15'd0, tk} + 17'd2;
+  wire [16:0] pos_one = pr_pos + 17'd1;
+  wire [16:0] pos_three = pr_pos + 17'd3;
 
   // window step, the same choice as the position update below
   wire        win_lit_far = (l_span[17:6] != 12'd0) || (l_span[5:0] > WIN_STEP_MAX);
@@ -293,6 +299,7 @@ module en_lzd_parse (
     if (!rst_n) begin
       pr_state <= ST_DONE;
       pr_pos   <= 17'd0;
+      pr_view_pos <= 9'd0;
       pr_rem_base  <= 17'd0;
       pr_rem_step  <= 17'd0;
       pr_nm    <= 4'd0;
@@ -307,6 +314,7 @@ module en_lzd_parse (
     end else if (start) begin
       pr_state <= ST_HEAD;
       pr_pos <= 17'd0;
+      pr_view_pos <= 9'd0;
       pr_rem_base <= clen;
       pr_rem_step <= 17'd0;
       pr_out_base <= 17'd0;
@@ -328,7 +336,8 @@ module en_lzd_parse (
           pr_err   <= EN_LZD_INPUT_SHORT;
           pr_state <= ST_END;
         end else if (avail) begin
-          pr_pos      <= pr_pos + 17'd1;
+          pr_pos      <= pos_one;
+          pr_view_pos <= pos_one[8:0];
           pr_rem_step <= 17'd1;
           if (w0 == BYTE_RUN) begin
             pr_acc <= acc_next;
@@ -347,7 +356,8 @@ module en_lzd_parse (
       end else if (m_ext && avail) begin
         pr_acc      <= 17'd274;
         pr_off      <= m_off;
-        pr_pos      <= pr_pos + 17'd3;
+        pr_pos      <= pos_three;
+        pr_view_pos <= pos_three[8:0];
         pr_rem_step <= 17'd3;
         pr_state    <= ST_MLEXT;
       end else if (!stall) begin
@@ -358,17 +368,20 @@ module en_lzd_parse (
           pr_acc      <= 17'd270;
           pr_nm       <= t_tok[3:0];
           pr_pos      <= ext_pos;
+          pr_view_pos <= ext_pos[8:0];
           pr_rem_step <= {15'd0, tk} + 17'd2;
           pr_state    <= ST_LLEXT;
         end else if (d_ok) begin
           pr_grow_lit  <= l_ll;
           pr_grow_pair <= d_pair;
           pr_pos       <= d_pos_next;
+          pr_view_pos  <= d_pos_next[8:0];
           pr_rem_step  <= {11'd0, d_span};
           pr_nm        <= d_tok2[3:0];
         end else if (go_lit) begin
           pr_grow_lit <= l_ll;
           pr_pos      <= adv_pos;
+          pr_view_pos <= adv_pos[8:0];
           pr_rem_step <= l_span[16:0];
           if (!st_lit) begin
             pr_nm <= t_tok[3:0];
