@@ -43,10 +43,13 @@ the final one. ``ldin_ready`` stays low until the block's lblk transfer has take
 words that are offered early simply wait. The payload of the next block is not taken before its own
 lblk transfer.
 
-``lblk_ready`` is high only while the engine is idle. The engine becomes idle when the last ldout
-word of the previous block has been taken, so an engine starts a block only after its previous block
-has fully drained. ``lblk_ready`` is low while ``rst_n`` is asserted and may be high in the first
-cycle after reset. A reset in the middle of a block abandons it.
+``lblk_ready`` is high once the previous block has been decoded, its payload taken up to
+``ldin_last``, and its drain has either ended or sent at least eight words. The next block can
+therefore start while the words of the previous one still leave, and its words follow them on ldout
+in block order. At most two blocks are open at a time. A block whose words are held back by
+``ldout_ready`` from its first word on keeps the next one waiting, so a held block never slows the
+block before it. ``lblk_ready`` is low while ``rst_n`` is asserted and may be high in the first
+cycle after reset. A reset abandons every open block.
 
 Decoded bytes drain on ldout whenever ``ldout_ready`` allows. While ``ldout_ready`` is low the
 engine keeps decoding into its history, which holds the whole block. Every ldout word but the last
@@ -204,6 +207,20 @@ its rows come from the macros, which are then free, and leave one word per cycle
 After an error the drain sends no further rows. Once the payload has been taken up to
 ``ldin_last``, it sends the last word with no bytes and the error code.
 
+Block overlap
+~~~~~~~~~~~~~
+
+When a block ends, its part-filled last row is written to its macro like a full one, so that every
+row of the block is in the macros once the pending rows are written. The next block can then start
+while the drain still sends the previous one, which it reads from the macros alone. The new block
+writes a row into a macro only when the drain of the previous block has passed that row, and it
+waits at the row four behind its own as usual. A copy read of the new block that needs the macro of
+the previous block's next drain row waits a cycle, so the previous block keeps one word per cycle.
+Once its last word is sent, the drain turns to the new block from row 0.
+
+An engine of a GET thus decodes its next block while the older block of the other engine drains,
+instead of waiting with a decoded block for its turn on the output.
+
 Hazards
 ~~~~~~~
 
@@ -218,6 +235,8 @@ copy source not yet in a macro     rows up to three behind the pass are read fro
 two rows of one macro in a pass    the pass is split over two cycles and the first rows are kept
 recent row reused too early        a row is reused only after the row four rows later was issued,
                                    which needs the row written
+row of the draining block          the next block starts only with every recent row written, and
+overwritten                        writes a row only behind the previous block's drain
 copy reads starving row writes     a waiting pass issues no read, and the drain takes a macro for
                                    one cycle per row, so the pending rows are written
 literals not yet extracted         a pass waits until its literals are in the literal ring
@@ -261,8 +280,9 @@ Requirements
   section. Its last word carries no bytes, and all its words together carry at most ulen bytes.
 - REQ-LZD-012: every payload word of a block up to ``ldin_last`` is taken before the block's last
   ldout word is offered, also after an error.
-- REQ-LZD-013: ``lblk_ready`` is low during reset and while a block is in progress.
-  ``ldin_ready`` is low outside the payload of a block whose lblk transfer has taken place.
+- REQ-LZD-013: ``lblk_ready`` is low during reset, while a block is being decoded or its payload
+  taken, and while two blocks are open. ``ldin_ready`` is low outside the payload of a block whose
+  lblk transfer has taken place.
 - REQ-LZD-014: ``ldout_valid`` is held until ``ldout_ready``, and the ldout payload is stable
   meanwhile.
 - REQ-LZD-015: bubbles on ldin and backpressure on ldout never change the output.
@@ -280,6 +300,8 @@ Requirements
 - REQ-LZD-021: a row of the recent rows is reused only after it has been written to its macro, copy
   and drain reads of a macro address only rows already written in the block, and each macro serves
   at most one access per cycle.
+- REQ-LZD-022: a block that starts while the previous one drains writes no row of the history that
+  the previous block has not yet drained, and the words of both blocks leave in block order.
 
 Verification
 ------------

@@ -35,6 +35,7 @@ module en_lzd_chk (
     input logic         drain_last,
     input logic [ 11:0] drain_row,
     input logic [ 11:0] drain_fill_row,
+    input logic         drain_old,
     input logic         done
 );
 
@@ -54,44 +55,47 @@ module en_lzd_chk (
   assign out_last  = ldout_payload[262];
   assign out_err   = ldout_payload[265:263];
 
-  // block bookkeeping
-  logic            blk_open;
-  logic            blk_input;
-  logic [    16:0] blk_ulen;
-  logic [    17:0] blk_bytes;
-  logic [ROWS-1:0] row_written;
+  // block bookkeeping: the block being decoded and, while it drains, the one before it
+  logic  [     1:0] blk_open;
+  logic             blk_input;
+  logic  [    16:0] blk_ulen;
+  logic  [    16:0] blk_next_ulen;
+  logic  [    17:0] blk_bytes;
+  logic  [ROWS-1:0] row_written;
+  logic  [ROWS-1:0] old_written;
 
-  wire             lblk_take = lblk_valid && lblk_ready;
-  wire             ldin_take = ldin_valid && ldin_ready;
-  wire             ldout_take = ldout_valid && ldout_ready;
+  wire              lblk_take = lblk_valid && lblk_ready;
+  wire              ldin_take = ldin_valid && ldin_ready;
+  wire              ldout_take = ldout_valid && ldout_ready;
+  wire              out_end = ldout_take && out_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      blk_open  <= 1'b0;
+      blk_open  <= '0;
       blk_input <= 1'b0;
       blk_bytes <= '0;
     end else begin
-      if (lblk_take) begin
-        blk_open  <= 1'b1;
-        blk_input <= 1'b1;
-        blk_ulen  <= lblk_ulen;
-        blk_bytes <= '0;
-      end
+      blk_open <= blk_open + 2'(lblk_take) - 2'(out_end);
+      if (lblk_take) blk_input <= 1'b1;
+      if (lblk_take && (blk_open == 2'd0 || (blk_open == 2'd1 && out_end))) blk_ulen <= lblk_ulen;
+      if (lblk_take) blk_next_ulen <= lblk_ulen;
+      if (out_end && blk_open == 2'd2) blk_ulen <= blk_next_ulen;
       if (ldin_take && ldin_last) blk_input <= 1'b0;
-      if (ldout_take) begin
-        blk_bytes <= blk_bytes + 18'(out_bytes);
-        if (out_last) blk_open <= 1'b0;
-      end
+      if (ldout_take) blk_bytes <= out_last ? '0 : blk_bytes + 18'(out_bytes);
     end
   end
 
-  // rows of the block that reached the macros
+  // rows that reached the macros, of the decoding block and of the one still draining
   always @(posedge clk) begin
     if (lblk_take) begin
+      old_written <= row_written;
       row_written <= '0;
     end else begin
       for (int macro = 0; macro < 8; macro++) begin
-        if (write_go[macro]) row_written[{write_addr[macro*8+:8], 3'(macro)}] <= 1'b1;
+        if (write_go[macro]) begin
+          row_written[{write_addr[macro*8+:8], 3'(macro)}] <= 1'b1;
+          old_written[{write_addr[macro*8+:8], 3'(macro)}] <= 1'b0;
+        end
       end
     end
   end
@@ -109,15 +113,15 @@ module en_lzd_chk (
   else $error("en_lzd: lblk_ready during reset");
 
   a_lblk_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) lblk_ready |-> !blk_open)
-  else $error("en_lzd: lblk_ready before the previous block drained");
+  assert property (@(posedge clk) disable iff (!rst_n) lblk_ready |-> blk_open <= 2'd1 && !blk_input)
+  else $error("en_lzd: lblk_ready while two blocks are open or the payload is not taken");
 
   a_ldin_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) ldin_ready |-> blk_input)
   else $error("en_lzd: ldin_ready outside a block's payload");
 
   a_ldout_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n) ldout_valid |-> blk_open)
+  assert property (@(posedge clk) disable iff (!rst_n) ldout_valid |-> blk_open != 2'd0)
   else $error("en_lzd: ldout word outside a block");
 
   // words and the last word
@@ -143,7 +147,8 @@ module en_lzd_chk (
   else $error("en_lzd: block delivers more or fewer bytes than ulen");
 
   a_one_last :
-  assert property (@(posedge clk) disable iff (!rst_n) ldout_take && out_last |=> !ldout_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_end |=> !ldout_valid || blk_open != 2'd0)
   else $error("en_lzd: word after the last word of a block");
 
   // queues and rings
@@ -215,13 +220,27 @@ module en_lzd_chk (
   else $error("en_lzd: copy reads a row that is not in the macros");
 
   a_drain_written :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_rd |-> row_written[drain_row[10:0]])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_rd |-> (drain_old ? old_written[drain_row[10:0]] : row_written[drain_row[10:0]]))
   else $error("en_lzd: drain reads row %0d that is not in the macros", drain_row);
+
+  logic write_ahead;
+  always_comb begin
+    write_ahead = 1'b0;
+    for (int macro = 0; macro < 8; macro++) begin
+      if (write_go[macro] && drain_old && {1'b0, write_addr[macro*8+:8], 3'(macro)} >= drain_row)
+        write_ahead = 1'b1;
+    end
+  end
+
+  a_write_behind_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_ahead)
+  else $error("en_lzd: row written over one that the previous block has not drained");
 
   // drain order
   a_drain_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_go |-> drain_last ? done : drain_row < drain_fill_row)
+      drain_go && !drain_old |-> drain_last ? done : drain_row < drain_fill_row)
   else $error("en_lzd: row %0d drained before it was complete", drain_row);
 
 endmodule
@@ -281,5 +300,6 @@ bind en_lzd en_lzd_chk u_chk (
     .drain_last(u_hist.dr_is_last),
     .drain_row(u_hist.dr_row),
     .drain_fill_row(u_hist.dr_fill_row),
+    .drain_old(u_hist.dr_old),
     .done(u_hist.d_done)
 );

@@ -26,22 +26,23 @@ module en_lzd (
   reg bk_ready;
   reg [16:0] bk_clen;
   reg [16:0] bk_ulen;
-  reg bk_out_done;
 
   // the units start in the cycle the block is taken and load its lengths from the port
   wire bk_take = lblk_valid && bk_ready;
   wire bk_start = bk_take;
   wire [16:0] bk_clen_now = bk_take ? lblk_clen : bk_clen;
   wire [16:0] bk_ulen_now = bk_take ? lblk_ulen : bk_ulen;
-  wire bk_out_last = ldout_valid && ldout_ready && ldout_last;
 
   wire in_done;
   wire parse_done;
   wire lit_closed;
   wire ext_need;
   wire hist_done;
-  wire        bk_finish = bk_run && (bk_out_done || bk_out_last) && in_done && parse_done &&
-      lit_closed && hist_done && !ext_need;
+  wire hist_free;
+
+  // the next block is taken once this one is decoded, while its output may still drain
+  wire        bk_finish = bk_run && in_done && parse_done && lit_closed && hist_done &&
+      hist_free && !ext_need;
 
   assign lblk_ready = bk_ready;
 
@@ -49,15 +50,10 @@ module en_lzd (
     if (!rst_n) begin
       bk_run      <= 1'b0;
       bk_ready    <= 1'b0;
-      bk_out_done <= 1'b0;
     end else if (bk_take) begin
       bk_run      <= 1'b1;
       bk_ready    <= 1'b0;
-      bk_out_done <= 1'b0;
     end else if (bk_run) begin
-      if (bk_out_last) begin
-        bk_out_done <= 1'b1;
-      end
       if (bk_finish) begin
         bk_run   <= 1'b0;
         bk_ready <= 1'b1;
@@ -76,13 +72,12 @@ module en_lzd (
 
   // input words
   wire [11:0] in_words;
-  wire [16:0] parse_pos;
   wire [ 8:0] view_pos;
   wire [511:0] parse_view;
   wire [3:0] ext_word;
   wire [511:0] ext_data;
   wire [11:0] ext_need_word;
-  wire [11:0] parse_word = parse_pos[16:5];
+  wire [11:0] parse_word;
   wire [ 11:0] in_free = parse_done ? (ext_need ? ext_need_word : in_words) :
       (ext_need && ext_need_word < parse_word) ? ext_need_word : parse_word;
 
@@ -137,7 +132,7 @@ module en_lzd (
       .clen       (bk_clen_now),
       .ulen       (bk_ulen_now),
       .in_words   (in_words),
-      .parse_pos  (parse_pos),
+      .parse_word (parse_word),
       .view_pos   (view_pos),
       .parse_view (parse_view),
       .seg_valid  (seg_valid),
@@ -306,7 +301,8 @@ module en_lzd (
       .ldout_bytes (ldout_bytes),
       .ldout_last  (ldout_last),
       .ldout_err   (ldout_err),
-      .hist_done   (hist_done)
+      .hist_done   (hist_done),
+      .hist_free   (hist_free)
   );
 
 endmodule

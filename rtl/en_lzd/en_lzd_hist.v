@@ -29,7 +29,8 @@ module en_lzd_hist (
     output wire [  5:0] ldout_bytes,
     output wire         ldout_last,
     output wire [  2:0] ldout_err,
-    output wire         hist_done
+    output wire         hist_done,
+    output wire         hist_free
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -57,12 +58,13 @@ module en_lzd_hist (
   wire              c_old_pend = (c_row >= 12'd4) && !rec_done[c_old];
   wire [      17:0] c_lit_end = {1'b0, sel_lit} + {13'd0, sel_nlit};
   wire              c_lit_wait = (c_lit_end > {1'b0, lit_avail});
-  wire              c_ok = sel_valid && !c_old_pend && !c_lit_wait;
+  wire              c_dr_block;
+  wire              c_ok = sel_valid && !c_old_pend && !c_lit_wait && !c_dr_block;
   wire              c_split = sel_conflict && !c_phase;
   wire              c_issue = c_ok && !c_split;
   wire              c_first = c_ok && c_split;
-  wire              c_read1 = c_ok && (!sel_conflict || !c_phase);
-  wire              c_read2 = c_ok && (!sel_conflict || c_phase);
+  wire              c_need1 = sel_valid && (!sel_conflict || !c_phase);
+  wire              c_need2 = sel_valid && (!sel_conflict || c_phase);
 
   assign sel_ready   = c_issue;
   assign lit_rd_word = c_lit_word;
@@ -89,36 +91,39 @@ module en_lzd_hist (
   // copy reads
   wire    [      10:0] c_row1b = sel_row1 + 11'd1;
   wire    [      10:0] c_row2b = sel_row2 + 11'd1;
-  reg     [MACROS-1:0] cp_rd;
+  reg     [MACROS-1:0] cp_need;
   reg     [       7:0] cp_addr                    [0:MACROS-1];
 
   integer              mac;
   always @(*) begin
     for (mac = 0; mac < MACROS; mac = mac + 1) begin
-      cp_rd[mac]   = 1'b0;
+      cp_need[mac] = 1'b0;
       cp_addr[mac] = 8'd0;
-      if (c_read1 && sel_ram[0] && sel_row1[2:0] == mac[2:0]) begin
-        cp_rd[mac]   = 1'b1;
+      if (c_need1 && sel_ram[0] && sel_row1[2:0] == mac[2:0]) begin
+        cp_need[mac] = 1'b1;
         cp_addr[mac] = sel_row1[10:3];
       end
-      if (c_read1 && sel_ram[1] && c_row1b[2:0] == mac[2:0]) begin
-        cp_rd[mac]   = 1'b1;
+      if (c_need1 && sel_ram[1] && c_row1b[2:0] == mac[2:0]) begin
+        cp_need[mac] = 1'b1;
         cp_addr[mac] = c_row1b[10:3];
       end
-      if (c_read2 && sel_ram[2] && sel_row2[2:0] == mac[2:0]) begin
-        cp_rd[mac]   = 1'b1;
+      if (c_need2 && sel_ram[2] && sel_row2[2:0] == mac[2:0]) begin
+        cp_need[mac] = 1'b1;
         cp_addr[mac] = sel_row2[10:3];
       end
-      if (c_read2 && sel_ram[3] && c_row2b[2:0] == mac[2:0]) begin
-        cp_rd[mac]   = 1'b1;
+      if (c_need2 && sel_ram[3] && c_row2b[2:0] == mac[2:0]) begin
+        cp_need[mac] = 1'b1;
         cp_addr[mac] = c_row2b[10:3];
       end
     end
   end
 
+  wire [MACROS-1:0] cp_rd = c_ok ? cp_need : {MACROS{1'b0}};
+
   // pending rows take the macros that copies and the drain leave
   wire [MACROS-1:0] dr_claim;
-  wire [MACROS-1:0] wr_go = ~rec_done & ~cp_rd & ~dr_claim;
+  wire [MACROS-1:0] wr_behind;
+  wire [MACROS-1:0] wr_go = ~rec_done & ~cp_rd & ~dr_claim & wr_behind;
 
   // drain issue
   reg [11:0] dr_row;
@@ -133,54 +138,96 @@ module en_lzd_hist (
   reg d_done;
   reg [2:0] d_err;
 
-  // the block's last byte is taken at the start, off the path from the block port
-  reg  [16:0] dr_ulen_last;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dr_ulen_last <= 17'd0;
-    end else if (start) begin
-      dr_ulen_last <= ulen - 17'd1;
-    end
-  end
+  // the drained block is the filling one, or the one before it with all its rows in the macros
+  reg dr_old;
+  reg dr_live;
+  reg [2:0] dr_old_err;
+  reg [16:0] dr_ulen_last;
+  reg [16:0] fill_ulen_last;
 
   wire [11:0] dr_last_row = dr_ulen_last[16:5];
   wire [11:0] dr_fill_row = d_out[16:5];
   wire dr_is_last = (dr_row == dr_last_row);
-  wire dr_ok_end = d_done && (d_err == EN_LZD_OK);
-  wire dr_have = dr_is_last ? (dr_ok_end && in_done) : (dr_row < dr_fill_row);
-  wire dr_in_rec = (dr_row + 12'd7 >= dr_fill_row);
+  wire dr_blk_done = dr_old || d_done;
+  wire [2:0] dr_blk_err = dr_old ? dr_old_err : d_err;
+  wire dr_blk_in_done = dr_old || in_done;
+  wire dr_blk_bad = dr_blk_done && (dr_blk_err != EN_LZD_OK);
+  wire dr_have = dr_is_last ? (dr_blk_done && !dr_blk_bad && dr_blk_in_done) :
+      (dr_old || dr_row < dr_fill_row);
+  wire dr_in_rec = !dr_old && (dr_row + 12'd7 >= dr_fill_row);
   wire [2:0] dr_mac = dr_row[2:0];
   wire dr_mac_free = !cp_rd[dr_mac];
   wire [2:0] of_count;
   wire of_room = ({1'b0, of_count} + {3'd0, dr_s1_valid}) < OUT_DEPTH[3:0];
   wire dr_stop = dr_row > dr_last_row;
-  wire         dr_go = of_room && !dr_stop && !(d_done && d_err != EN_LZD_OK) && dr_have &&
+  wire         dr_go = dr_live && of_room && !dr_stop && !dr_blk_bad && dr_have &&
       (dr_in_rec || dr_mac_free);
   wire dr_ram_rd = dr_go && !dr_in_rec;
 
+  // the previous block drains ahead of the new block's copies, so its words leave without a gap
+  wire              dr_old_want = dr_old && dr_live && of_room && !dr_stop && !dr_blk_bad && dr_have;
+
+  assign c_dr_block = dr_old_want && cp_need[dr_mac];
+
+  // rows of a new block overwrite those of the draining one only behind its drain
+  genvar w;
+  generate
+    for (w = 0; w < MACROS; w = w + 1) begin : g_behind
+      assign wr_behind[w] = !dr_old || ({1'b0, rec_addr[w], w[2:0]} < dr_row);
+    end
+  endgenerate
+
   // the drain goes ahead of a row write, so the oldest block keeps its output rate while it fills
   assign dr_claim = dr_ram_rd ? ({{(MACROS - 1) {1'b0}}, 1'b1} << dr_mac) : {MACROS{1'b0}};
-  wire         dr_err_go = d_done && (d_err != EN_LZD_OK) && in_done && !dr_err_sent &&
+  wire         dr_err_go = dr_live && dr_blk_bad && dr_blk_in_done && !dr_err_sent &&
       !dr_s1_valid && of_room;
   wire [5:0] dr_tail = {1'b0, dr_ulen_last[4:0]} + 6'd1;
+  wire dr_drained = !dr_live;
+
+  // a block may start while the one before it drains, and its drain follows once that one is out
+  // and only once that drain moves, past what the output queue holds while ldout_ready is low
+  assign hist_free = !dr_old && (rec_done == {MACROS{1'b1}}) && (!dr_live || dr_row >= 12'd8);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dr_row      <= 12'd0;
-      dr_s1_valid <= 1'b0;
-      dr_err_sent <= 1'b0;
-    end else if (start) begin
-      dr_row      <= 12'd0;
-      dr_s1_valid <= 1'b0;
-      dr_err_sent <= 1'b0;
+      dr_row         <= 12'd0;
+      dr_s1_valid    <= 1'b0;
+      dr_err_sent    <= 1'b0;
+      dr_old         <= 1'b0;
+      dr_live        <= 1'b0;
+      dr_old_err     <= EN_LZD_OK;
+      dr_ulen_last   <= 17'd0;
+      fill_ulen_last <= 17'd0;
     end else begin
       dr_s1_valid <= dr_go;
-      if (dr_go) begin
-        dr_row <= dr_row + 12'd1;
+      if (start) begin
+        fill_ulen_last <= ulen - 17'd1;
       end
-      if (dr_err_go) begin
-        dr_err_sent <= 1'b1;
+      if (start && dr_drained) begin
+        dr_live      <= 1'b1;
+        dr_row       <= 12'd0;
+        dr_err_sent  <= 1'b0;
+        dr_ulen_last <= ulen - 17'd1;
+      end else if (dr_old && dr_drained) begin
+        dr_old       <= 1'b0;
+        dr_live      <= 1'b1;
+        dr_row       <= 12'd0;
+        dr_err_sent  <= 1'b0;
+        dr_ulen_last <= fill_ulen_last;
+      end else begin
+        if ((dr_go && dr_is_last) || dr_err_go) begin
+          dr_live <= 1'b0;
+        end
+        if (start) begin
+          dr_old     <= 1'b1;
+          dr_old_err <= d_err;
+        end
+        if (dr_go) begin
+          dr_row <= dr_row + 12'd1;
+        end
+        if (dr_err_go) begin
+          dr_err_sent <= 1'b1;
+        end
       end
     end
   end
@@ -304,7 +351,11 @@ module en_lzd_hist (
 
   wire    [10:0] d_row = d_lane[11:1];
   wire    [ 2:0] d_slot = d_row[2:0];
-  wire           d_row_full = d_valid && d_lane[0] && (d_je == 5'd16);
+  wire    [16:0] d_out_next = d_out + {12'd0, d_je} - {13'd0, d_js};
+
+  // the part-filled last row also goes to its macro, so the next block can reuse the recent rows
+  wire           d_row_tail = d_valid && d_end && (d_out_next[4:0] != 5'd0);
+  wire           d_row_full = d_valid && ((d_lane[0] && (d_je == 5'd16)) || d_row_tail);
 
   // recent rows and the written flags
   integer        slot;
@@ -330,7 +381,7 @@ module en_lzd_hist (
         rec_done[d_slot] <= 1'b0;
       end
       if (d_valid) begin
-        d_out <= d_out + {12'd0, d_je} - {13'd0, d_js};
+        d_out <= d_out_next;
       end
       if (d_valid && d_end) begin
         d_done <= 1'b1;
@@ -365,7 +416,7 @@ module en_lzd_hist (
   wire [    255:0] of_word = dr_s1_ram ? ram_rdata[dr_s1_mac] : dr_s1_data;
 
   assign of_in_data = dr_s1_valid ? {EN_LZD_OK, dr_s1_last, dr_s1_bytes, of_word} :
-      {d_err, 1'b1, 6'd0, 256'd0};
+      {dr_blk_err, 1'b1, 6'd0, 256'd0};
 
   en_fifo #(
       .WIDTH(OUT_W),

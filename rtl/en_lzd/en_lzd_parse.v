@@ -5,7 +5,7 @@ module en_lzd_parse (
     input  wire [ 16:0] clen,
     input  wire [ 16:0] ulen,
     input  wire [ 11:0] in_words,
-    output wire [ 16:0] parse_pos,
+    output wire [ 11:0] parse_word,
     output wire [  8:0] view_pos,
     input  wire [511:0] parse_view,
     output wire [  3:0] seg_valid,
@@ -235,7 +235,7 @@ module en_lzd_parse (
   assign run_data = st_end ? {1'b1, 34'd0, 34'd0} :
       d_ok ? {1'b0, 13'd0, d_ll2, d_lpos2, 13'd0, d_ll1, d_lpos1} :
       {l_final, 34'd0, l_ll, l_lpos};
-  assign parse_pos = pr_pos;
+  assign parse_word = pr_pos[16:5];
   assign view_pos  = pr_view_pos;
   assign parse_done = (pr_state == ST_DONE);
 

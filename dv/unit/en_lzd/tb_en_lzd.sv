@@ -1,5 +1,5 @@
 // covers: REQ-LZD-001 REQ-LZD-003 REQ-LZD-004 REQ-LZD-010 REQ-LZD-011 REQ-LZD-012 REQ-LZD-013
-// covers: REQ-LZD-014 REQ-LZD-015 REQ-LZD-016 REQ-LZD-019 REQ-LZD-020 REQ-LZD-021
+// covers: REQ-LZD-014 REQ-LZD-015 REQ-LZD-016 REQ-LZD-019 REQ-LZD-020 REQ-LZD-021 REQ-LZD-022
 
 module tb_en_lzd;
 
@@ -309,9 +309,10 @@ module tb_en_lzd;
     if (rst_n && ldout_valid === 1'b1 && $isunknown({ldout_bytes, ldout_last, ldout_err}))
       fail("unknown value in ldout_bytes, ldout_last or ldout_err");
 
-    // block ready only when idle
-    if (rst_n && lblk_ready && out_index < lblk_index)
-      fail($sformatf("lblk_ready high while block %0d is in progress", out_index));
+    // block ready only once the last block's payload is in, with at most that block still draining
+    if (rst_n && lblk_ready && lblk_index > out_index &&
+        (lblk_index - out_index > 1 || in_taken[lblk_index-1] != in_count[lblk_index-1]))
+      fail($sformatf("lblk_ready high while block %0d is in progress", lblk_index - 1));
 
     // payload ready only inside a started block
     if (rst_n && ldin_ready && (in_ptr >= in_words.size() || word_block[in_ptr] >= lblk_index))
@@ -341,7 +342,7 @@ module tb_en_lzd;
 
     // block in
     if (lblk_take) begin
-      if (out_index != lblk_index)
+      if (lblk_index - out_index > 1)
         fail($sformatf("block %0d: lblk taken before block %0d drained", lblk_index, out_index));
       lblk_cycle[lblk_index] = cycle;
       lblk_index++;
