@@ -129,8 +129,6 @@ module en_lzd_plan (
   wire [2:0] pl_err1 = sq_e1[ERR_HI:ERR_LO];
   wire [2:0] pl_err2 = sq_e2[ERR_HI:ERR_LO];
   wire [4:0] pl_room0 = 5'd16 - {1'b0, pl_out[3:0]};
-
-  // the literal count takes last pass's step here, off the path from the queue
   wire [16:0] pl_lit = pl_lit_base + {12'd0, pl_lit_step};
 
   // pieces of the pass
@@ -159,8 +157,6 @@ module en_lzd_plan (
   wire [4:0] pl_lit1 = (pl_k1 == SEG_LIT) ? pl_c1 : 5'd0;
   wire [4:0] pl_lit2 = (pl_k2 == SEG_LIT) ? pl_c2 : 5'd0;
   wire [4:0] pl_nlit = pl_is_end ? 5'd0 : pl_lit0 + pl_lit1 + pl_lit2;
-  wire [4:0] pl_out_low = {1'b0, pl_out[3:0]} + pl_used;
-  wire [12:0] pl_out_up = pl_out[16:4] + 13'd1;
 
   // first and second match among the pieces
   wire [4:0] pl_j0 = {1'b0, pl_out[3:0]};
@@ -192,19 +188,13 @@ module en_lzd_plan (
       pl_run  <= 1'b0;
       pl_part <= 1'b0;
       pl_out  <= 17'd0;
-      pl_lit_base <= 17'd0;
-      pl_lit_step <= 5'd0;
       pl_rem  <= 17'd0;
     end else if (start) begin
       pl_run  <= 1'b1;
       pl_part <= 1'b0;
       pl_out  <= 17'd0;
-      pl_lit_base <= 17'd0;
-      pl_lit_step <= 5'd0;
     end else if (pl_go) begin
-      pl_out <= {pl_out_low[4] ? pl_out_up : pl_out[16:4], pl_out_low[3:0]};
-      pl_lit_base <= pl_lit;
-      pl_lit_step <= pl_nlit;
+      pl_out <= pl_out + {12'd0, pl_used};
       if (pl_end) begin
         pl_run  <= 1'b0;
         pl_part <= 1'b0;
@@ -251,6 +241,20 @@ module en_lzd_plan (
       pass_m2j <= (pl_m0 && pl_m1) ? pl_j1 : pl_j2;
       pass_m2c <= (pl_m0 && pl_m1) ? pl_c1 : pl_c2;
       pass_m2off <= (pl_m0 && pl_m1) ? pl_off1 : pl_off2;
+    end
+  end
+
+  // the literal count takes last pass's step at its use, off the path from the queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_lit_base <= 17'd0;
+      pl_lit_step <= 5'd0;
+    end else if (start) begin
+      pl_lit_base <= 17'd0;
+      pl_lit_step <= 5'd0;
+    end else if (pl_go) begin
+      pl_lit_base <= pl_lit;
+      pl_lit_step <= pl_nlit;
     end
   end
 
