@@ -266,8 +266,9 @@ The clock figure is the synthesis estimate of the unit alone, before placement, 
 ``make synth TOP=en_lzd TOP_F=rtl/en_lzd.f``. Synthesis spends the time that a path does not need
 on area, so the figure shows what is left after that trade and not the depth of the logic. By the
 same run's estimate, a build for speed would leave some 580 ps. The latest paths run from the
-parser's window and counters through its decision to the next window, then from the segment queue
-through the planner, and from the output queue to ``ldout_data``.
+parser's window and counters through its decision to the next window. Next come the planner's paths
+from the segment queue, the byte-source stage behind the pass register, and the output queue to
+``ldout_data``.
 
 On blocks of minimum-length sequences (``lzd_pairs``) the engine decodes 1.33 sequences per cycle
 on its slowest block.
