@@ -331,6 +331,14 @@ module en_lzd_parse (
       pr_grow_match <= 17'd0;
       pr_grow_lit   <= 17'd0;
       pr_grow_pair  <= 6'd0;
+
+      // only the extension states read these, so they are loaded in every head and body cycle,
+      // off the path of the cycle's decision
+      if (st_head || st_body) begin
+        pr_acc <= m_ext ? 17'd274 : 17'd270;
+        pr_off <= m_off;
+      end
+
       if (st_ext) begin
         if (pr_rem == 17'd0) begin
           pr_err   <= EN_LZD_INPUT_SHORT;
@@ -354,8 +362,6 @@ module en_lzd_parse (
         pr_err   <= go_code;
         pr_state <= ST_END;
       end else if (m_ext && avail) begin
-        pr_acc      <= 17'd274;
-        pr_off      <= m_off;
         pr_pos      <= pos_three;
         pr_view_pos <= pos_three[8:0];
         pr_rem_step <= 17'd3;
@@ -365,7 +371,6 @@ module en_lzd_parse (
           pr_grow_match <= m_ml;
         end
         if (go_llext) begin
-          pr_acc      <= 17'd270;
           pr_nm       <= t_tok[3:0];
           pr_pos      <= ext_pos;
           pr_view_pos <= ext_pos[8:0];
