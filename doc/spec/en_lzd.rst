@@ -258,14 +258,14 @@ Figure                      Target         Measured                         Meas
 =========================== ============== ================================ ======================
 output bytes per cycle      at least 13    15.21 to 15.29 (lowest block     ``lzd_rate``
 on 2:1 blocks                              15.21)
-clock at the slow corner,   480 MHz        met with 7 ps to spare           ``make synth``
-unit synthesis estimate     (2,083 ps)     (110,374 cells)                  on the unit
+clock at the slow corner,   480 MHz        met with 12 ps to spare          ``make synth``
+unit synthesis estimate     (2,083 ps)     (111,068 cells)                  on the unit
 =========================== ============== ================================ ======================
 
 The clock figure is the synthesis estimate of the unit alone, before placement, from
 ``make synth TOP=en_lzd TOP_F=rtl/en_lzd.f``. Synthesis spends the time that a path does not need
 on area, so the figure shows what is left after that trade and not the depth of the logic. By the
-same run's estimate, a build for speed would leave some 580 ps. The latest paths run from the
+same run's estimate, a build for speed would leave some 620 ps. The latest paths run from the
 parser's window and counters through its decision to the next window. Next come the planner's paths
 from the segment queue, the byte-source stage behind the pass register, and the output queue to
 ``ldout_data``.
