@@ -43,10 +43,13 @@ the final one. ``ldin_ready`` stays low until the block's lblk transfer has take
 words that are offered early simply wait. The payload of the next block is not taken before its own
 lblk transfer.
 
-``lblk_ready`` is high only while the engine is idle. The engine becomes idle when the last ldout
-word of the previous block has been taken, so an engine starts a block only after its previous block
-has fully drained. ``lblk_ready`` is low while ``rst_n`` is asserted and may be high in the first
-cycle after reset. A reset in the middle of a block abandons it.
+``lblk_ready`` is high once the previous block has been decoded, its payload taken up to
+``ldin_last``, and its drain has either ended or sent at least eight words. The next block can
+therefore start while the words of the previous one still leave, and its words follow them on ldout
+in block order. At most two blocks are open at a time. A block whose words are held back by
+``ldout_ready`` from its first word on keeps the next one waiting, so a held block never slows the
+block before it. ``lblk_ready`` is low while ``rst_n`` is asserted and may be high in the first
+cycle after reset. A reset abandons every open block.
 
 Decoded bytes drain on ldout whenever ``ldout_ready`` allows. While ``ldout_ready`` is low the
 engine keeps decoding into its history, which holds the whole block. Every ldout word but the last
@@ -93,7 +96,7 @@ part delays the others without reordering anything.
 ============ =====================================================================================
 Part         Work
 ============ =====================================================================================
-en_lzd_in    Input ring of 16 payload words in flops. Serves the parser 22 bytes from any position
+en_lzd_in    Input ring of 16 payload words in flops. Serves the parser 64 bytes from its position
              and the literal extractor two words, and drops the payload after an error.
 en_lzd_parse Walks the tokens, decodes the lengths and offsets, checks them and pushes literal and
              match segments into the segment queue and literal runs into the run queue.
@@ -120,6 +123,13 @@ both literal counts and the second match length fit in their nibbles, the second
 and at most the bytes produced before the cycle, at least 128 bytes of ulen and 64 bytes of payload
 remain, and the 22 bytes from the position are in the ring. Such a cycle pushes four segments and
 one run entry holding both literal runs. Every other sequence takes one cycle.
+
+The parser decodes from a window register of 22 bytes. In every cycle the window is loaded from the
+64 bytes that the input ring shows at the current position, shifted by the step that the position
+takes in that cycle, so the ring select stays outside the position loop. A step of more than 42
+bytes (a literal run of about 40 bytes or more) leaves the window empty, and the parser waits one
+cycle for it. Because the window was read a cycle earlier, a byte counts as present only when its
+word was in the ring in that cycle.
 
 Length byte runs of 255 are read one byte per cycle. A literal run is pushed in the cycle its length
 is known, before the offset behind it has arrived, so a run longer than the rings always drains.
@@ -172,8 +182,12 @@ its reads. A completed row is then pending until its macro takes it.
 Each macro serves one access per cycle, in this order of priority:
 
 1. a copy read of the pass being issued,
-2. the pending row of that macro,
-3. a drain read.
+2. a drain read,
+3. the pending row of that macro.
+
+The drain goes ahead of a row write because a pending row can wait without loss, while the oldest
+block of a GET drains at the rate at which its macros are free. The drain moves to another macro with
+every row, so a pending row waits at most a cycle for it.
 
 A pass is issued only when the row four rows behind its own is written and its literals are in the
 literal ring. All rows older than that are then in the macros, which is what the row choice of the
@@ -186,12 +200,26 @@ Drain
 The drain sends row after row as 32-byte words through an output queue of four words. A row is sent
 when it is complete, the last row of the block only when the block has ended without error and its
 payload has been taken. A row among the last eight produced is read from the recent rows, an older
-one from its macro when no copy read or row write uses it. While the block is decoding the drain
+one from its macro when no copy read uses it. While the block is decoding the drain
 follows it closely and reads the recent rows. When a decoded block is held back by ``ldout_ready``,
 its rows come from the macros, which are then free, and leave one word per cycle.
 
 After an error the drain sends no further rows. Once the payload has been taken up to
 ``ldin_last``, it sends the last word with no bytes and the error code.
+
+Block overlap
+~~~~~~~~~~~~~
+
+When a block ends, its part-filled last row is written to its macro like a full one, so that every
+row of the block is in the macros once the pending rows are written. The next block can then start
+while the drain still sends the previous one, which it reads from the macros alone. The new block
+writes a row into a macro only when the drain of the previous block has passed that row, and it
+waits at the row four behind its own as usual. A copy read of the new block that needs the macro of
+the previous block's next drain row waits a cycle, so the previous block keeps one word per cycle.
+Once its last word is sent, the drain turns to the new block from row 0.
+
+An engine of a GET thus decodes its next block while the older block of the other engine drains,
+instead of waiting with a decoded block for its turn on the output.
 
 Hazards
 ~~~~~~~
@@ -207,7 +235,10 @@ copy source not yet in a macro     rows up to three behind the pass are read fro
 two rows of one macro in a pass    the pass is split over two cycles and the first rows are kept
 recent row reused too early        a row is reused only after the row four rows later was issued,
                                    which needs the row written
-copy reads starving row writes     a waiting pass issues no read, so the pending rows are written
+row of the draining block          the next block starts only with every recent row written, and
+overwritten                        writes a row only behind the previous block's drain
+copy reads starving row writes     a waiting pass issues no read, and the drain takes a macro for
+                                   one cycle per row, so the pending rows are written
 literals not yet extracted         a pass waits until its literals are in the literal ring
 long literal run                   the run is pushed before its offset is read, so input, literal
                                    ring and passes keep moving
@@ -227,14 +258,17 @@ Figure                      Target         Measured                         Meas
 =========================== ============== ================================ ======================
 output bytes per cycle      at least 13    15.21 to 15.29 (lowest block     ``lzd_rate``
 on 2:1 blocks                              15.21)
-clock at the slow corner,   480 MHz        met with 68 ps to spare          ``make synth``
-unit synthesis estimate     (2,083 ps)     (101,783 cells)                  on the unit
+clock at the slow corner,   480 MHz        met with 12 ps to spare          ``make synth``
+unit synthesis estimate     (2,083 ps)     (111,068 cells)                  on the unit
 =========================== ============== ================================ ======================
 
 The clock figure is the synthesis estimate of the unit alone, before placement, from
-``make synth TOP=en_lzd TOP_F=rtl/en_lzd.f``. Its latest paths are the parser's loop from its
-position through the parse bytes and the planner's loop from the segment queue to the output
-position.
+``make synth TOP=en_lzd TOP_F=rtl/en_lzd.f``. Synthesis spends the time that a path does not need
+on area, so the figure shows what is left after that trade and not the depth of the logic. By the
+same run's estimate, a build for speed would leave some 620 ps. The latest paths run from the
+parser's window and counters through its decision to the next window. Next come the planner's paths
+from the segment queue, the byte-source stage behind the pass register, and the output queue to
+``ldout_data``.
 
 On blocks of minimum-length sequences (``lzd_pairs``) the engine decodes 1.33 sequences per cycle
 on its slowest block.
@@ -249,8 +283,9 @@ Requirements
   section. Its last word carries no bytes, and all its words together carry at most ulen bytes.
 - REQ-LZD-012: every payload word of a block up to ``ldin_last`` is taken before the block's last
   ldout word is offered, also after an error.
-- REQ-LZD-013: ``lblk_ready`` is low during reset and while a block is in progress.
-  ``ldin_ready`` is low outside the payload of a block whose lblk transfer has taken place.
+- REQ-LZD-013: ``lblk_ready`` is low during reset, while a block is being decoded or its payload
+  taken, and while two blocks are open. ``ldin_ready`` is low outside the payload of a block whose
+  lblk transfer has taken place.
 - REQ-LZD-014: ``ldout_valid`` is held until ``ldout_ready``, and the ldout payload is stable
   meanwhile.
 - REQ-LZD-015: bubbles on ldin and backpressure on ldout never change the output.
@@ -268,6 +303,8 @@ Requirements
 - REQ-LZD-021: a row of the recent rows is reused only after it has been written to its macro, copy
   and drain reads of a macro address only rows already written in the block, and each macro serves
   at most one access per cycle.
+- REQ-LZD-022: a block that starts while the previous one drains writes no row of the history that
+  the previous block has not yet drained, and the words of both blocks leave in block order.
 
 Verification
 ------------

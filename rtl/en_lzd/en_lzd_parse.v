@@ -5,8 +5,9 @@ module en_lzd_parse (
     input  wire [ 16:0] clen,
     input  wire [ 16:0] ulen,
     input  wire [ 11:0] in_words,
-    output wire [ 16:0] parse_pos,
-    input  wire [175:0] parse_bytes,
+    output wire [ 11:0] parse_word,
+    output wire [  8:0] view_pos,
+    input  wire [511:0] parse_view,
     output wire [  3:0] seg_valid,
     input  wire         seg_ready,
     output wire [151:0] seg_data,
@@ -37,6 +38,7 @@ module en_lzd_parse (
   localparam [16:0] LEN_MAX = 17'h1ffff;
   localparam [7:0] BYTE_RUN = 8'hff;
   localparam [3:0] NIBBLE_EXT = 4'hf;
+  localparam [5:0] WIN_STEP_MAX = 6'd42;
 
   reg  [ 2:0] pr_state;
   reg  [16:0] pr_pos;
@@ -51,6 +53,15 @@ module en_lzd_parse (
   reg  [16:0] pr_grow_lit;
   reg  [ 5:0] pr_grow_pair;
   reg  [ 2:0] pr_err;
+  reg  [175:0] pr_win;
+  reg          pr_win_ok;
+  reg  [11:0] pr_words;
+  reg  [16:0] pr_clen_last;
+  // a copy of the low position bits selects the input view, so the wide shift does not load the sums
+  reg  [ 8:0] pr_view_pos;
+
+  // the window holds the bytes at pr_pos, read a cycle earlier, so only words counted then are used
+  wire [175:0] parse_bytes = pr_win;
 
   wire [ 7:0] w0 = parse_bytes[7:0];
   wire [ 7:0] w1 = parse_bytes[15:8];
@@ -76,9 +87,9 @@ module en_lzd_parse (
   wire        need_cap = ({14'd0, need_off} >= pr_rem);
   // verilator lint_off UNUSEDSIGNAL
   // only the word of the last byte needed is compared
-  wire [16:0] need_pos = need_cap ? clen - 17'd1 : pr_pos + {14'd0, need_off};
+  wire [16:0] need_pos = need_cap ? pr_clen_last : pr_pos + {14'd0, need_off};
   // verilator lint_on UNUSEDSIGNAL
-  wire        avail = st_lit || st_match || (need_pos[16:5] < in_words);
+  wire        avail = st_lit || st_match || (pr_win_ok && (need_pos[16:5] < pr_words));
 
   // saturating length sums
   wire [17:0] acc_run = {1'b0, pr_acc} + 18'd255;
@@ -188,7 +199,7 @@ module en_lzd_parse (
   wire [16:0] d_far_pos = pr_pos + 17'd21;
   // verilator lint_on UNUSEDSIGNAL
   wire d_big = (pr_room[16:7] != 10'd0) && (pr_rem[16:6] != 11'd0);
-  wire d_avail = (d_far_pos[16:5] < in_words);
+  wire d_avail = (d_far_pos[16:5] < pr_words);
   wire        d_ok = st_body && d_big && d_avail && go_lit && !t_nl15 && (d_nm1 != NIBBLE_EXT) &&
       (d_off2 != 16'd0) && ({1'b0, d_off2} <= pr_out) && (d_ll2 != NIBBLE_EXT);
   wire [16:0] d_lpos1 = pr_pos + {15'd0, tk} + 17'd1;
@@ -224,7 +235,8 @@ module en_lzd_parse (
   assign run_data = st_end ? {1'b1, 34'd0, 34'd0} :
       d_ok ? {1'b0, 13'd0, d_ll2, d_lpos2, 13'd0, d_ll1, d_lpos1} :
       {l_final, 34'd0, l_ll, l_lpos};
-  assign parse_pos = pr_pos;
+  assign parse_word = pr_pos[16:5];
+  assign view_pos  = pr_view_pos;
   assign parse_done = (pr_state == ST_DONE);
 
   wire [ 9:0] adv_low = {1'b0, pr_pos[8:0]} + {1'b0, l_span[8:0]};
@@ -232,11 +244,62 @@ module en_lzd_parse (
   wire [ 7:0] adv_keep = pr_pos[16:9] + l_span[16:9];
   wire [16:0] adv_pos = {adv_low[9] ? adv_up : adv_keep, adv_low[8:0]};
   wire [16:0] ext_pos = pr_pos + {15'd0, tk} + 17'd2;
+  wire [16:0] pos_one = pr_pos + 17'd1;
+  wire [16:0] pos_three = pr_pos + 17'd3;
+
+  // window step, the same choice as the position update below
+  wire        win_lit_far = (l_span[17:6] != 12'd0) || (l_span[5:0] > WIN_STEP_MAX);
+  reg  [ 5:0] win_step;
+  reg         win_far;
+
+  always @(*) begin
+    win_step = 6'd0;
+    win_far  = 1'b0;
+    if (st_ext) begin
+      if (pr_rem != 17'd0 && avail) begin
+        win_step = 6'd1;
+      end
+    end else if (st_end || go_err) begin
+      win_step = 6'd0;
+    end else if (m_ext && avail) begin
+      win_step = 6'd3;
+    end else if (!stall) begin
+      if (go_llext) begin
+        win_step = {4'd0, tk} + 6'd2;
+      end else if (d_ok) begin
+        win_step = d_span;
+      end else if (go_lit) begin
+        win_step = l_span[5:0];
+        win_far  = win_lit_far;
+      end
+    end
+  end
+
+  // a step past the view leaves the window empty for a cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pr_win_ok <= 1'b0;
+      pr_words  <= 12'd0;
+      pr_clen_last <= 17'd0;
+    end else if (start) begin
+      pr_win_ok <= 1'b0;
+      pr_words  <= 12'd0;
+      pr_clen_last <= clen - 17'd1;
+    end else begin
+      pr_win_ok <= !win_far;
+      pr_words  <= in_words;
+    end
+  end
+
+  always @(posedge clk) begin
+    pr_win <= parse_view[{win_step, 3'b000}+:176];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pr_state <= ST_DONE;
       pr_pos   <= 17'd0;
+      pr_view_pos <= 9'd0;
       pr_rem_base  <= 17'd0;
       pr_rem_step  <= 17'd0;
       pr_nm    <= 4'd0;
@@ -251,6 +314,7 @@ module en_lzd_parse (
     end else if (start) begin
       pr_state <= ST_HEAD;
       pr_pos <= 17'd0;
+      pr_view_pos <= 9'd0;
       pr_rem_base <= clen;
       pr_rem_step <= 17'd0;
       pr_out_base <= 17'd0;
@@ -267,12 +331,21 @@ module en_lzd_parse (
       pr_grow_match <= 17'd0;
       pr_grow_lit   <= 17'd0;
       pr_grow_pair  <= 6'd0;
+
+      // only the extension states read these, so they are loaded in every head and body cycle,
+      // off the path of the cycle's decision
+      if (st_head || st_body) begin
+        pr_acc <= m_ext ? 17'd274 : 17'd270;
+        pr_off <= m_off;
+      end
+
       if (st_ext) begin
         if (pr_rem == 17'd0) begin
           pr_err   <= EN_LZD_INPUT_SHORT;
           pr_state <= ST_END;
         end else if (avail) begin
-          pr_pos      <= pr_pos + 17'd1;
+          pr_pos      <= pos_one;
+          pr_view_pos <= pos_one[8:0];
           pr_rem_step <= 17'd1;
           if (w0 == BYTE_RUN) begin
             pr_acc <= acc_next;
@@ -289,9 +362,8 @@ module en_lzd_parse (
         pr_err   <= go_code;
         pr_state <= ST_END;
       end else if (m_ext && avail) begin
-        pr_acc      <= 17'd274;
-        pr_off      <= m_off;
-        pr_pos      <= pr_pos + 17'd3;
+        pr_pos      <= pos_three;
+        pr_view_pos <= pos_three[8:0];
         pr_rem_step <= 17'd3;
         pr_state    <= ST_MLEXT;
       end else if (!stall) begin
@@ -299,20 +371,22 @@ module en_lzd_parse (
           pr_grow_match <= m_ml;
         end
         if (go_llext) begin
-          pr_acc      <= 17'd270;
           pr_nm       <= t_tok[3:0];
           pr_pos      <= ext_pos;
+          pr_view_pos <= ext_pos[8:0];
           pr_rem_step <= {15'd0, tk} + 17'd2;
           pr_state    <= ST_LLEXT;
         end else if (d_ok) begin
           pr_grow_lit  <= l_ll;
           pr_grow_pair <= d_pair;
           pr_pos       <= d_pos_next;
+          pr_view_pos  <= d_pos_next[8:0];
           pr_rem_step  <= {11'd0, d_span};
           pr_nm        <= d_tok2[3:0];
         end else if (go_lit) begin
           pr_grow_lit <= l_ll;
           pr_pos      <= adv_pos;
+          pr_view_pos <= adv_pos[8:0];
           pr_rem_step <= l_span[16:0];
           if (!st_lit) begin
             pr_nm <= t_tok[3:0];

@@ -110,7 +110,8 @@ module en_lzd_plan (
 
   // planner state
   reg [16:0] pl_out;
-  reg [16:0] pl_lit;
+  reg [16:0] pl_lit_base;
+  reg [ 4:0] pl_lit_step;
   reg [16:0] pl_rem;
   reg pl_part;
   reg pl_run;
@@ -128,6 +129,7 @@ module en_lzd_plan (
   wire [2:0] pl_err1 = sq_e1[ERR_HI:ERR_LO];
   wire [2:0] pl_err2 = sq_e2[ERR_HI:ERR_LO];
   wire [4:0] pl_room0 = 5'd16 - {1'b0, pl_out[3:0]};
+  wire [16:0] pl_lit = pl_lit_base + {12'd0, pl_lit_step};
 
   // pieces of the pass
   wire pl_f0 = (pl_len0 <= {12'd0, pl_room0});
@@ -186,16 +188,13 @@ module en_lzd_plan (
       pl_run  <= 1'b0;
       pl_part <= 1'b0;
       pl_out  <= 17'd0;
-      pl_lit  <= 17'd0;
       pl_rem  <= 17'd0;
     end else if (start) begin
       pl_run  <= 1'b1;
       pl_part <= 1'b0;
       pl_out  <= 17'd0;
-      pl_lit  <= 17'd0;
     end else if (pl_go) begin
       pl_out <= pl_out + {12'd0, pl_used};
-      pl_lit <= pl_lit + {12'd0, pl_nlit};
       if (pl_end) begin
         pl_run  <= 1'b0;
         pl_part <= 1'b0;
@@ -242,6 +241,20 @@ module en_lzd_plan (
       pass_m2j <= (pl_m0 && pl_m1) ? pl_j1 : pl_j2;
       pass_m2c <= (pl_m0 && pl_m1) ? pl_c1 : pl_c2;
       pass_m2off <= (pl_m0 && pl_m1) ? pl_off1 : pl_off2;
+    end
+  end
+
+  // the literal count takes last pass's step at its use, off the path from the queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_lit_base <= 17'd0;
+      pl_lit_step <= 5'd0;
+    end else if (start) begin
+      pl_lit_base <= 17'd0;
+      pl_lit_step <= 5'd0;
+    end else if (pl_go) begin
+      pl_lit_base <= pl_lit;
+      pl_lit_step <= pl_nlit;
     end
   end
 
