@@ -74,7 +74,9 @@ module en_rs_chk #(
     input logic               dec_read_pending,
     input logic               dec_pair_in_ready,
     input logic               chk_push,
-    input logic               chk_in_ready
+    input logic               chk_in_ready,
+    input logic               inv_start,
+    input logic [        1:0] inv_phase
 );
 
   localparam logic [1:0] BANK_FILL = 2'd1;
@@ -275,6 +277,11 @@ module en_rs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_push |-> chk_in_ready)
   else $error("en_rs: check result buffer overflow");
 
+  // one solve at a time
+  a_inv_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_start |-> inv_phase == 2'd0)
+  else $error("en_rs: inverter started while solving");
+
 endmodule
 
 bind en_rs en_rs_chk #(
@@ -353,5 +360,7 @@ bind en_rs en_rs_chk #(
     .dec_read_pending (u_dec_drain.read_pending),
     .dec_pair_in_ready(u_dec_drain.pair_in_ready),
     .chk_push         (chk_push),
-    .chk_in_ready     (chk_in_ready)
+    .chk_in_ready     (chk_in_ready),
+    .inv_start        (u_dec.inv_start),
+    .inv_phase        (u_dec.u_inv.inv_phase)
 );

@@ -9,7 +9,7 @@ smtbmc bitwuzla
 [script]
 read_slang -DFORMAL -I. en_defs.vh en_ram_sp.v en_fifo.v en_gf_mul.v en_rs_ginv.v en_rs_inv.v en_rs_cache.v en_rs_regs.v en_rs_dec.v en_rs_drain.v en_rs.v en_rs_formal.sv --top en_rs_formal
 prep -top en_rs_formal
-cutpoint c:*u_inv.g_step?3?.singular_s3
+cutpoint c:*u_inv.out_singular
 opt_clean
 
 [files]

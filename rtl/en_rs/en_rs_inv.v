@@ -5,188 +5,167 @@ module en_rs_inv (
     input         in_valid,
     input [127:0] in_mat,
 
-    output         out_valid,
-    output [127:0] out_inv,
-    output         out_singular
+    output reg         out_valid,
+    output     [127:0] out_inv,
+    output reg         out_singular
 );
 
   localparam integer N = 4;
   localparam integer COLS = 2 * N;
-  localparam integer AUG_W = 8 * N * COLS;
+  localparam integer ROW_W = 8 * COLS;
+  localparam integer AUG_W = N * ROW_W;
+  localparam [1:0] COL_LAST = 2'd3;
 
-  genvar gs, gi, gj;
+  // phases of one pivot column
+  localparam [1:0] PH_IDLE = 2'd0;
+  localparam [1:0] PH_PIVOT = 2'd1;
+  localparam [1:0] PH_SCALE = 2'd2;
+  localparam [1:0] PH_ELIM = 2'd3;
 
-  wire [      N:0] step_valid;
-  wire [AUG_W-1:0] step_aug      [0:N];
-  wire [      N:0] step_singular;
+  genvar gi, gj;
 
-  // augmented matrix [m | i]
+  reg  [      1:0] inv_phase;
+  reg  [      1:0] inv_col;
+  reg  [AUG_W-1:0] inv_aug;
+  reg  [      7:0] inv_pivot;
+
+  // augmented matrix [m | i], pivoted on column 0 in the cycle it arrives
+  wire [AUG_W-1:0] load_aug;
+
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_load_row
       for (gj = 0; gj < COLS; gj = gj + 1) begin : g_load_col
         if (gj < N) begin : g_left
-          assign step_aug[0][8*(COLS*gi+gj)+:8] = in_mat[8*(N*gi+gj)+:8];
+          assign load_aug[8*(COLS*gi+gj)+:8] = in_mat[8*(N*gi+gj)+:8];
         end else begin : g_right
-          assign step_aug[0][8*(COLS*gi+gj)+:8] = gj - N == gi ? 8'd1 : 8'd0;
+          assign load_aug[8*(COLS*gi+gj)+:8] = gj - N == gi ? 8'd1 : 8'd0;
         end
       end
     end
   endgenerate
 
-  assign step_valid[0]    = in_valid;
-  assign step_singular[0] = 1'b0;
+  wire [AUG_W-1:0] pivot_aug = in_valid ? load_aug : inv_aug;
+  wire [      1:0] pivot_col = in_valid ? 2'd0 : inv_col;
 
-  // one pivot column per step, three register stages each
+  // pivot search on and below the diagonal, lowest row first
+  wire [    N-1:0] search_rows = {N{1'b1}} << pivot_col;
+  wire [    N-1:0] nonzero;
+  reg  [      1:0] pivot_row;
+  reg              pivot_found;
+  integer          i;
+
   generate
-    for (gs = 0; gs < N; gs = gs + 1) begin : g_step
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_nz
+      wire [ROW_W-1:0] data = pivot_aug[ROW_W*gi+:ROW_W];
+      assign nonzero[gi] = search_rows[gi] && data[8*pivot_col+:8] != 8'd0;
+    end
+  endgenerate
 
-      // pivot search below the diagonal
-      wire    [N-1:0] nonzero;
-      reg     [  1:0] pivot_row;
-      reg             pivot_found;
-      integer         i;
-
-      for (gi = 0; gi < N; gi = gi + 1) begin : g_nz
-        assign nonzero[gi] = gi >= gs && step_aug[gs][8*(COLS*gi+gs)+:8] != 8'd0;
+  always @(*) begin
+    pivot_row   = pivot_col;
+    pivot_found = 1'b0;
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (nonzero[i]) begin
+        pivot_row   = i[1:0];
+        pivot_found = 1'b1;
       end
+    end
+  end
 
-      always @(*) begin
-        pivot_row   = gs[1:0];
-        pivot_found = 1'b0;
-        for (i = N - 1; i >= 0; i = i - 1) begin
-          if (nonzero[i]) begin
-            pivot_row   = i[1:0];
-            pivot_found = 1'b1;
-          end
-        end
-      end
+  wire [ROW_W-1:0] pivot_data = pivot_aug[ROW_W*pivot_row+:ROW_W];
+  wire [ROW_W-1:0] diag_data = pivot_aug[ROW_W*pivot_col+:ROW_W];
+  wire [      7:0] pivot_inv;
 
-      wire [8*COLS-1:0] pivot_data = step_aug[gs][8*COLS*pivot_row+:8*COLS];
-      wire [       7:0] pivot_inv;
+  en_rs_ginv u_ginv (
+      .a(pivot_data[8*pivot_col+:8]),
+      .y(pivot_inv)
+  );
 
-      en_rs_ginv u_ginv (
-          .a(pivot_data[8*gs+:8]),
-          .y(pivot_inv)
-      );
+  // swap the pivot row onto the diagonal
+  wire [AUG_W-1:0] swapped;
 
-      // swap the pivot row into place
-      wire [AUG_W-1:0] swapped;
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_swap
+      wire [1:0] row = gi;
+      assign swapped[ROW_W*gi+:ROW_W] = row == pivot_col ? pivot_data :
+          row == pivot_row ? diag_data : pivot_aug[ROW_W*gi+:ROW_W];
+    end
+  endgenerate
 
-      for (gi = 0; gi < N; gi = gi + 1) begin : g_swap
-        if (gi == gs) begin : g_pivot
-          assign swapped[8*COLS*gi+:8*COLS] = pivot_data;
-        end else begin : g_other
-          assign swapped[8*COLS*gi+:8*COLS] = pivot_row == gi ?
-              step_aug[gs][8*COLS*gs+:8*COLS] : step_aug[gs][8*COLS*gi+:8*COLS];
-        end
-      end
+  // one multiplier array serves both the scaling of the pivot row and the elimination
+  wire [ROW_W-1:0] diag_row = inv_aug[ROW_W*inv_col+:ROW_W];
+  wire [AUG_W-1:0] updated;
 
-      reg             valid_s1;
-      reg [AUG_W-1:0] aug_s1;
-      reg [      7:0] inv_s1;
-      reg             singular_s1;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          valid_s1 <= 1'b0;
-        end else begin
-          valid_s1 <= step_valid[gs];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (step_valid[gs]) begin
-          aug_s1      <= swapped;
-          inv_s1      <= pivot_inv;
-          singular_s1 <= step_singular[gs] || !pivot_found;
-        end
-      end
-
-      // scale the pivot row
-      wire [8*COLS-1:0] scaled;
-
-      for (gj = 0; gj < COLS; gj = gj + 1) begin : g_scale
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_row
+      wire [      1:0] row = gi;
+      wire [ROW_W-1:0] old = inv_aug[ROW_W*gi+:ROW_W];
+      wire [      7:0] factor = inv_phase == PH_SCALE ? inv_pivot : old[8*inv_col+:8];
+      wire [ROW_W-1:0] product;
+      for (gj = 0; gj < COLS; gj = gj + 1) begin : g_col
         en_gf_mul u_mul (
-            .a(inv_s1),
-            .b(aug_s1[8*(COLS*gs+gj)+:8]),
-            .p(scaled[8*gj+:8])
+            .a(factor),
+            .b(diag_row[8*gj+:8]),
+            .p(product[8*gj+:8])
         );
       end
-
-      reg             valid_s2;
-      reg [AUG_W-1:0] aug_s2;
-      reg             singular_s2;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          valid_s2 <= 1'b0;
-        end else begin
-          valid_s2 <= valid_s1;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (valid_s1) begin
-          aug_s2                    <= aug_s1;
-          aug_s2[8*COLS*gs+:8*COLS] <= scaled;
-          singular_s2               <= singular_s1;
-        end
-      end
-
-      // clear the pivot column in the other rows
-      wire [AUG_W-1:0] reduced;
-
-      for (gi = 0; gi < N; gi = gi + 1) begin : g_row
-        for (gj = 0; gj < COLS; gj = gj + 1) begin : g_col
-          if (gi == gs) begin : g_pivot
-            assign reduced[8*(COLS*gi+gj)+:8] = aug_s2[8*(COLS*gi+gj)+:8];
-          end else begin : g_other
-            wire [7:0] product;
-            en_gf_mul u_mul (
-                .a(aug_s2[8*(COLS*gi+gs)+:8]),
-                .b(aug_s2[8*(COLS*gs+gj)+:8]),
-                .p(product)
-            );
-            assign reduced[8*(COLS*gi+gj)+:8] = aug_s2[8*(COLS*gi+gj)+:8] ^ product;
-          end
-        end
-      end
-
-      reg             valid_s3;
-      reg [AUG_W-1:0] aug_s3;
-      reg             singular_s3;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          valid_s3 <= 1'b0;
-        end else begin
-          valid_s3 <= valid_s2;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (valid_s2) begin
-          aug_s3      <= reduced;
-          singular_s3 <= singular_s2;
-        end
-      end
-
-      assign step_valid[gs+1]    = valid_s3;
-      assign step_aug[gs+1]      = aug_s3;
-      assign step_singular[gs+1] = singular_s3;
+      assign updated[ROW_W*gi+:ROW_W] = inv_phase == PH_SCALE ?
+          (row == inv_col ? product : old) : (row == inv_col ? old : old ^ product);
     end
   endgenerate
+
+  // column sequence
+  wire last_col = inv_col == COL_LAST;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_phase    <= PH_IDLE;
+      inv_col      <= 2'd0;
+      out_valid    <= 1'b0;
+      out_singular <= 1'b0;
+    end else begin
+      out_valid <= inv_phase == PH_ELIM && last_col;
+      if (in_valid) begin
+        inv_phase    <= PH_SCALE;
+        inv_col      <= 2'd0;
+        out_singular <= !pivot_found;
+      end else begin
+        case (inv_phase)
+          PH_PIVOT: begin
+            inv_phase    <= PH_SCALE;
+            out_singular <= out_singular || !pivot_found;
+          end
+          PH_SCALE: begin
+            inv_phase <= PH_ELIM;
+          end
+          PH_ELIM: begin
+            inv_phase <= last_col ? PH_IDLE : PH_PIVOT;
+            inv_col   <= inv_col + 2'd1;
+          end
+          default: begin
+            inv_phase <= PH_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid || inv_phase == PH_PIVOT) begin
+      inv_aug   <= swapped;
+      inv_pivot <= pivot_inv;
+    end else if (inv_phase == PH_SCALE || inv_phase == PH_ELIM) begin
+      inv_aug <= updated;
+    end
+  end
 
   // right half holds the inverse
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_out_row
       for (gj = 0; gj < N; gj = gj + 1) begin : g_out_col
-        assign out_inv[8*(N*gi+gj)+:8] = step_aug[N][8*(COLS*gi+N+gj)+:8];
+        assign out_inv[8*(N*gi+gj)+:8] = inv_aug[8*(COLS*gi+N+gj)+:8];
       end
     end
   endgenerate
-
-  assign out_valid    = step_valid[N];
-  assign out_singular = step_singular[N];
 
 endmodule
