@@ -31,6 +31,7 @@ enc_par        out   valid/ready, data[255:0], row[1:0], last
 dec_cmd        in    valid/ready, check, profile[2:0], erase[15:0], surv[19:0]
 dec_dat        in    valid/ready, data[255:0], col[4:0], word[8:0], last, words[9:0]
 dec_par        out   valid/ready, data[255:0], row[1:0], last
+dec_solve      out   valid, singular
 dec_chk        out   valid/ready, bad[3:0]
 ============== ===== ===========================================================================
 
@@ -73,6 +74,12 @@ Minv[l][t] if it is parity shard k + r_t. The sums are the erased units. They le
 as e rows of ``words`` words, row l holding shard j_l, with ``last`` on the final word of each
 row. Words past the end of a short erased unit come out as zero.
 
+Every command ends its setup with one ``dec_solve_valid`` pulse, in command order and before the
+next ``dec_cmd`` handshake. ``dec_solve_singular`` is set with it when the e-by-e matrix of a
+rebuild has no inverse, which happens only with a profile whose coefficients are not a Cauchy
+matrix. Such a stripe still takes its columns and sends its e rows, but every word is zero, so the
+user must discard them and fail the job.
+
 A check (``check`` = 1) has ``erase`` = 0 and sends all k + m shards. Data shard j enters with the
 code coefficients c(r, j) and parity shard k + r with 1 on row r and 0 elsewhere, so every row of
 a clean stripe sums to zero. No ``dec_par`` word is produced. Instead one ``dec_chk`` entry per
@@ -94,7 +101,8 @@ pivot row, and elimination in the other rows. Scaling and elimination share one 
 multipliers. There is no divider. The search of column 0 runs on the matrix as it is loaded, so
 the inverse is ready 12 cycles after the start, and a new matrix may start once the previous
 result is out. The setup waits for the result, so only one solve is ever in progress. A singular
-matrix, which a Cauchy profile never gives, is marked and kept out of the cache. The inverse is inserted into the
+matrix is kept out of the cache, so every stripe of the pattern is solved again, and it is
+reported on ``dec_solve``. The inverse is inserted into the
 first free entry, or else over the entry inserted longest ago. A hit does not change the order.
 
 Every accepted register write to a profile page clears that profile's cache entries, and a
@@ -254,6 +262,9 @@ Requirements
 - REQ-RS-042: after a reset in mid-stripe both banks are free, no output is valid, the cache is
   empty and every register reads zero, and a stream started afterwards gives the expected
   results.
+- REQ-RS-043: every ``dec_cmd`` gets exactly one ``dec_solve_valid`` pulse, after its handshake and
+  before the next one. ``dec_solve_singular`` is set exactly when the e-by-e matrix of a rebuild is
+  singular, and then every ``dec_par`` word of the stripe is zero and the pattern is not cached.
 
 Verification
 ------------
@@ -270,7 +281,10 @@ dv/unit/en_rs/en_rs_dec_gen.py, which draws random Cauchy profiles (k from 1 to 
 every check entry with the syndrome galois computes. The stream opens with a fixed cache sequence
 on one profile (four misses, a hit, the oldest entry replaced and missed again), then rebuilds a
 pattern twice, reloads the profile with a new matrix at a barrier and rebuilds the pattern again.
-It goes on with every erasure count over data and parity shards, survivor sets of parity only,
+It then loads the same profile with coefficients that are not a Cauchy matrix (two equal columns
+and a zero column), rebuilds three patterns whose matrix galois finds singular, one of them twice,
+and one that is not, and reloads a Cauchy matrix. Every setup result is compared with the singular
+flag that galois gives. It goes on with every erasure count over data and parity shards, survivor sets of parity only,
 clean checks and checks with one corrupted data or parity unit, and a random mix of full and short
 stripes. The expected hit or miss of every rebuild comes from a model of the cache and is compared
 with the setup. The busy inputs step through all four combinations while either source pauses at

@@ -76,7 +76,8 @@ module en_rs_chk #(
     input logic               chk_push,
     input logic               chk_in_ready,
     input logic               inv_start,
-    input logic [        1:0] inv_phase
+    input logic [        1:0] inv_phase,
+    input logic [       31:0] inv_col0
 );
 
   localparam logic [1:0] BANK_FILL = 2'd1;
@@ -282,6 +283,10 @@ module en_rs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) inv_start |-> inv_phase == 2'd0)
   else $error("en_rs: inverter started while solving");
 
+  a_inv_col0_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_start |-> $stable(inv_col0))
+  else $error("en_rs: inverter started in the cycle that column 0 was gathered");
+
 endmodule
 
 bind en_rs en_rs_chk #(
@@ -362,5 +367,8 @@ bind en_rs en_rs_chk #(
     .chk_push         (chk_push),
     .chk_in_ready     (chk_in_ready),
     .inv_start        (u_dec.inv_start),
-    .inv_phase        (u_dec.u_inv.inv_phase)
+    .inv_phase        (u_dec.u_inv.inv_phase),
+    .inv_col0         ({
+      u_dec.gather_mat[103:96], u_dec.gather_mat[71:64], u_dec.gather_mat[39:32], u_dec.gather_mat[7:0]
+    })
 );

@@ -70,6 +70,10 @@ module en_rs #(
     output [        1:0] dec_par_row,
     output               dec_par_last,
 
+    // setup result of every decoder command
+    output dec_solve_valid,
+    output dec_solve_singular,
+
     // check results out
     output       dec_chk_valid,
     input        dec_chk_ready,
@@ -341,6 +345,8 @@ module en_rs #(
       .start_check    (dec_start_check),
       .start_ok       (dec_start_ok),
       .start_bank     (dec_start_pick),
+      .solve_valid    (dec_solve_valid),
+      .solve_singular (dec_solve_singular),
       .valid_s4       (dec_valid_s4),
       .prod_s4        (dec_prod_s4),
       .first_s4       (dec_first_s4),

@@ -38,6 +38,10 @@ module en_rs_dec #(
     input  start_ok,
     input  start_bank,
 
+    // setup result of every command
+    output solve_valid,
+    output solve_singular,
+
     // products towards the banks
     output reg                 valid_s4,
     output reg [4*8*LANES-1:0] prod_s4,
@@ -310,9 +314,13 @@ module en_rs_dec #(
 
   // context slots
 
+  // a singular stripe gets a zero inverse, so its rows come out as zeros
   wire slot_write = (su_state == SU_RESOLVE && (cmd_check || dx_hit)) || inv_done;
   wire [127:0] slot_write_inv = cmd_check ? 128'h01000000_00010000_00000100_00000001 :
-      dx_hit ? dx_inv : inv_result;
+      dx_hit ? dx_inv : inv_singular ? 128'd0 : inv_result;
+
+  assign solve_valid    = slot_write;
+  assign solve_singular = inv_done && inv_singular;
 
   reg valid_s1;
   reg last_s1;

@@ -65,6 +65,13 @@ class Cache:
         self.key[victim] = key
         return MISS
 
+    def probe(self, key):
+        """A lookup that inserts nothing, as for a singular matrix."""
+        for i in range(CACHE_ENTRIES):
+            if self.valid[i] and self.key[i] == key:
+                return HIT
+        return MISS
+
     def flush(self, profile):
         for i in range(CACHE_ENTRIES):
             if self.valid[i] and self.key[i][0] == profile:
@@ -89,7 +96,8 @@ class Stream:
         self.dat = []
         self.par = []
         self.chk = []
-        self.counts = {"e": set(), "kinds": set(), "all_parity": 0, "bad": 0, "clean": 0}
+        self.counts = {"e": set(), "kinds": set(), "all_parity": 0, "bad": 0, "clean": 0,
+                       "singular": 0}
 
     def units(self, k, words, kind):
         lengths = [words] * k
@@ -119,9 +127,9 @@ class Stream:
             return unit
         return 2 * self.rng.randrange(1, unit // 2)
 
-    def command(self, check, p, erase, surv, expect, barrier, hold=0):
+    def command(self, check, p, erase, surv, expect, barrier, hold=0, singular=False):
         self.cmds.append((check, p, erase, surv, barrier, expect, len(self.dat), len(self.par),
-                          len(self.chk), hold))
+                          len(self.chk), hold, singular))
 
     def columns(self, shards, words):
         for n, shard in enumerate(shards):
@@ -143,13 +151,24 @@ class Stream:
         surv = [s for s in range(k + m) if s not in erased][:k]
         erase_mask = sum(1 << j for j in lost)
         surv_mask = sum(1 << s for s in surv)
-        expect = self.cache.lookup((p, erase_mask, surv_mask))
-        self.command(0, p, erase_mask, surv_mask, NONE if hold else expect, barrier, hold)
+
+        # the erased block of the parity rows among the survivors, lowest first
+        rows = [s - k for s in surv if s >= k][:len(lost)]
+        block = GF(self.matrices[p][np.ix_(rows, lost)])
+        singular = np.linalg.det(block) == 0
+        key = (p, erase_mask, surv_mask)
+        expect = self.cache.probe(key) if singular else self.cache.lookup(key)
+        self.command(0, p, erase_mask, surv_mask, NONE if hold else expect, barrier, hold,
+                     singular)
         self.columns([(s, data[s] if s < k else parity[s - k]) for s in surv], words)
+
+        # a singular stripe is rebuilt as zeros
         for row, j in enumerate(lost):
             for w in range(words):
-                value = word_hex(data[j][w]) | (row << 256) | (int(w == words - 1) << 258)
+                word = 0 if singular else word_hex(data[j][w])
+                value = word | (row << 256) | (int(w == words - 1) << 258)
                 self.par.append(value | (int(unchecked) << 259))
+        self.counts["singular"] += int(singular)
         self.counts["e"].add(len(lost))
         self.counts["kinds"].add(kind)
         if all(s >= k for s in surv):
@@ -179,8 +198,8 @@ class Stream:
         self.chk.append(bad)
         self.counts["bad" if bad else "clean"] += 1
 
-    def rewrite(self, p):
-        self.matrices[p] = cauchy(self.ks[p], self.rng)
+    def rewrite(self, p, matrix=None):
+        self.matrices[p] = cauchy(self.ks[p], self.rng) if matrix is None else matrix
         self.rewrites += profile_writes(p, self.ks[p], self.ms[p], self.matrices[p])
         self.cache.flush(p)
 
@@ -282,6 +301,24 @@ def stream(st, stripes):
     assert st.rebuild(p, lost, "short", barrier=True) == MISS
     assert st.rebuild(p, lost, "full") == HIT
 
+    # a matrix that is not Cauchy: column 1 repeats column 0 and column 5 is zero, so the
+    # rebuilds of shards 0 and 1 together or of shard 5 are singular, and shard 0 alone is not
+    matrix = st.matrices[p].copy()
+    matrix[:, 1] = matrix[:, 0]
+    matrix[:, 5] = 0
+    st.rewrite(p, matrix)
+    pair = GF(matrix[np.ix_([0, 1], [0, 1])])
+    assert np.linalg.det(pair) == 0 and matrix[0, 5] == 0 and matrix[0, 0] != 0
+    assert st.rebuild(p, [0, 1], "short", barrier=True) == MISS
+    assert st.rebuild(p, [0, 1], "full") == MISS
+    assert st.rebuild(p, [5], "short") == MISS
+    assert st.rebuild(p, [0], "short") == MISS
+    assert st.rebuild(p, [0, 1, 17], "short") == MISS
+    assert st.rebuild(p, [0], "short") == HIT
+    assert st.counts["singular"] == 4
+    st.rewrite(p)
+    assert st.rebuild(p, lost, "short", barrier=True) == MISS
+
     # every erasure count, all-parity survivors, data and parity lost together
     for e in range(1, 5):
         st.rebuild(1, st.erasures(1, e, 0), "full" if e == 2 else "short")
@@ -345,9 +382,10 @@ def main():
     dump("rsd_regs.hex", [(a << 32) | d for a, d in st.regs], 12)
     dump("rsd_rewrite.hex", [(a << 32) | d for a, d in st.rewrites], 12)
     cmds = []
-    for check, p, erase, surv, barrier, expect, dat, par, chk, hold in st.cmds:
+    for check, p, erase, surv, barrier, expect, dat, par, chk, hold, singular in st.cmds:
         value = check | (p << 1) | (erase << 4) | (surv << 20) | (int(barrier) << 40)
         value |= (expect << 41) | (dat << 43) | (par << 75) | (chk << 107) | (hold << 139)
+        value |= int(singular) << 141
         cmds.append(value)
     dump("rsd_cmd.hex", cmds, 36)
     dump("rsd_dat.hex", st.dat, 71)

@@ -1,4 +1,4 @@
-// covers: REQ-RS-001 REQ-RS-002 REQ-RS-004 REQ-RS-020 REQ-RS-021 REQ-RS-022 REQ-RS-030 REQ-RS-031 REQ-RS-032 REQ-RS-033 REQ-RS-034 REQ-RS-035 REQ-RS-036 REQ-RS-037 REQ-RS-038 REQ-RS-039 REQ-RS-040 REQ-RS-041 REQ-RS-042
+// covers: REQ-RS-001 REQ-RS-002 REQ-RS-004 REQ-RS-020 REQ-RS-021 REQ-RS-022 REQ-RS-030 REQ-RS-031 REQ-RS-032 REQ-RS-033 REQ-RS-034 REQ-RS-035 REQ-RS-036 REQ-RS-037 REQ-RS-038 REQ-RS-039 REQ-RS-040 REQ-RS-041 REQ-RS-042 REQ-RS-043
 module en_rs_dec_tb;
 
   localparam int MAX_REGS = 256;
@@ -57,6 +57,9 @@ module en_rs_dec_tb;
 
   always #1 clk = ~clk;
 
+  logic dec_solve_valid;
+  logic dec_solve_singular;
+
   en_rs dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -108,7 +111,9 @@ module en_rs_dec_tb;
       .dec_par_last   (dec_par_last),
       .dec_chk_valid  (dec_chk_valid),
       .dec_chk_ready  (dec_chk_ready),
-      .dec_chk_bad    (dec_chk_bad)
+      .dec_chk_bad       (dec_chk_bad),
+      .dec_solve_valid   (dec_solve_valid),
+      .dec_solve_singular(dec_solve_singular)
   );
 
   logic  [ 47:0] reg_mem    [ MAX_REGS];
@@ -130,6 +135,7 @@ module en_rs_dec_tb;
   int            n_enc_exp;
   int            reset_at;
   int            n_sweep;
+  int            n_singular;
   int            errors = 0;
   int            cycles = 0;
   int            in_rate;
@@ -373,14 +379,35 @@ module en_rs_dec_tb;
   int miss_cycles = 0;
   int hit_cycles = 0;
 
+  // singular matrices: one setup result per command, flagged as galois predicts
+  logic cmd_singular;
+  int solves;
+  int singular_seen;
+
   always @(posedge clk) begin
     if (!rst_n || !feed) begin
-      cmd_taken <= 0;
+      cmd_taken     <= 0;
+      solves        <= 0;
+      singular_seen <= 0;
     end else begin
       if (dec_cmd_valid && dec_cmd_ready) begin
-        cmd_taken   <= cmd_taken + 1;
-        cmd_expect  <= dec_cmd_bus[42:41];
-        setup_start <= cycles;
+        cmd_taken    <= cmd_taken + 1;
+        cmd_expect   <= dec_cmd_bus[42:41];
+        cmd_singular <= dec_cmd_bus[141];
+        setup_start  <= cycles;
+      end
+      if (dec_solve_valid) begin
+        solves <= solves + 1;
+        if (solves != cmd_taken - 1) begin
+          $error("command %0d: setup result %0d", cmd_taken - 1, solves);
+          errors++;
+        end
+        if (dec_solve_singular !== cmd_singular) begin
+          $error("command %0d: singular %0d, expected %0d", cmd_taken - 1, dec_solve_singular,
+                 cmd_singular);
+          errors++;
+        end
+        if (dec_solve_singular) singular_seen <= singular_seen + 1;
       end
       if (dut.u_dec.su_state == 3'd2 && !dut.u_dec.cmd_check) begin
         if (cmd_expect == 2'd0 && !dut.u_dec.dx_hit) begin
@@ -623,6 +650,14 @@ module en_rs_dec_tb;
         $error("borrowing not seen: encoder %0d decoder %0d", enc_borrows, dec_borrows);
         errors++;
       end
+    end
+    n_singular = 0;
+    for (int c = 0; c < n_cmd; c++) n_singular += int'(cmd_mem[c][141]);
+    $display("setup: %0d results, %0d of them singular", solves, singular_seen);
+    if (solves != n_cmd || singular_seen != n_singular) begin
+      $error("setup results: %0d of %0d, singular %0d of %0d", solves, n_cmd, singular_seen,
+             n_singular);
+      errors++;
     end
     $display("setup: %0d hits, longest hit or check %0d cycles; %0d misses, longest %0d cycles",
              hits, hit_cycles, misses, miss_cycles);
