@@ -75,7 +75,7 @@ as e rows of ``words`` words, row l holding shard j_l, with ``last`` on the fina
 row. Words past the end of a short erased unit come out as zero.
 
 Every command ends its setup with one ``dec_solve_valid`` pulse, in command order and before the
-next ``dec_cmd`` handshake. ``dec_solve_singular`` is set with it when the e-by-e matrix of a
+next ``dec_cmd`` handshake. ``dec_singular`` is set with it when the e-by-e matrix of a
 rebuild has no inverse, which happens only with a profile whose coefficients are not a Cauchy
 matrix. Such a stripe still takes its columns and sends its e rows, but every word is zero, so the
 user must discard them and fail the job.
@@ -263,7 +263,7 @@ Requirements
   empty and every register reads zero, and a stream started afterwards gives the expected
   results.
 - REQ-RS-043: every ``dec_cmd`` gets exactly one ``dec_solve_valid`` pulse, after its handshake and
-  before the next one. ``dec_solve_singular`` is set exactly when the e-by-e matrix of a rebuild is
+  before the next one. ``dec_singular`` is set exactly when the e-by-e matrix of a rebuild is
   singular, and then every ``dec_par`` word of the stripe is zero and the pattern is not cached.
 
 Verification

@@ -72,7 +72,7 @@ module en_rs #(
 
     // setup result of every decoder command
     output dec_solve_valid,
-    output dec_solve_singular,
+    output dec_singular,
 
     // check results out
     output       dec_chk_valid,
@@ -346,7 +346,7 @@ module en_rs #(
       .start_ok       (dec_start_ok),
       .start_bank     (dec_start_pick),
       .solve_valid    (dec_solve_valid),
-      .solve_singular (dec_solve_singular),
+      .solve_singular (dec_singular),
       .valid_s4       (dec_valid_s4),
       .prod_s4        (dec_prod_s4),
       .first_s4       (dec_first_s4),

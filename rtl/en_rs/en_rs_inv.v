@@ -23,26 +23,26 @@ module en_rs_inv (
   localparam [1:0] PH_ELIM = 2'd3;
 
   genvar gi, gj;
-  integer i;
+  integer             i;
 
-  reg [      1:0] inv_phase;
-  reg [      1:0] inv_col;
-  reg [AUG_W-1:0] inv_aug;
-  reg [ROW_W-1:0] inv_prow;
-  reg [  8*N-1:0] inv_factor;
-  reg [      7:0] inv_pivot;
+  reg     [      1:0] inv_phase;
+  reg     [      1:0] inv_col;
+  reg     [AUG_W-1:0] inv_aug;
+  reg     [ROW_W-1:0] inv_prow;
+  reg     [  8*N-1:0] inv_factor;
+  reg     [      7:0] inv_pivot;
 
   // column 0 pivot, searched a cycle ahead
   // The search of column 0 runs on every cycle and its registered result is taken with in_valid,
   // which keeps the search off the path from in_valid. Column 0 of in_mat must therefore be
   // stable in the cycle before in_valid, which the gather order of the setup gives.
-  wire [    N-1:0] first_nonzero;
-  reg  [      1:0] first_row;
-  reg              first_found;
-  reg  [      1:0] load_row;
-  reg              load_found;
-  reg  [      7:0] load_pivot;
-  wire [      7:0] first_inv;
+  wire    [    N-1:0] first_nonzero;
+  reg     [      1:0] first_row;
+  reg                 first_found;
+  reg     [      1:0] load_row;
+  reg                 load_found;
+  reg     [      7:0] load_pivot;
+  wire    [      7:0] first_inv;
 
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_first_nz
@@ -93,11 +93,11 @@ module en_rs_inv (
 
   // pivot search of the later columns, on and below the diagonal, lowest row first
   // the elimination of the previous column leaves this column in col_bytes
-  wire [    N-1:0] search_rows = {N{1'b1}} << inv_col;
-  wire [    N-1:0] nonzero;
-  reg  [  8*N-1:0] col_bytes;
-  reg  [      1:0] pivot_row;
-  reg              pivot_found;
+  wire [  N-1:0] search_rows = {N{1'b1}} << inv_col;
+  wire [  N-1:0] nonzero;
+  reg  [8*N-1:0] col_bytes;
+  reg  [    1:0] pivot_row;
+  reg            pivot_found;
 
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_nz

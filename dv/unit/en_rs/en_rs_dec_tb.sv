@@ -58,7 +58,7 @@ module en_rs_dec_tb;
   always #1 clk = ~clk;
 
   logic dec_solve_valid;
-  logic dec_solve_singular;
+  logic dec_singular;
 
   en_rs dut (
       .clk            (clk),
@@ -111,9 +111,9 @@ module en_rs_dec_tb;
       .dec_par_last   (dec_par_last),
       .dec_chk_valid  (dec_chk_valid),
       .dec_chk_ready  (dec_chk_ready),
-      .dec_chk_bad       (dec_chk_bad),
-      .dec_solve_valid   (dec_solve_valid),
-      .dec_solve_singular(dec_solve_singular)
+      .dec_chk_bad    (dec_chk_bad),
+      .dec_solve_valid(dec_solve_valid),
+      .dec_singular   (dec_singular)
   );
 
   logic  [ 47:0] reg_mem    [ MAX_REGS];
@@ -402,12 +402,12 @@ module en_rs_dec_tb;
           $error("command %0d: setup result %0d", cmd_taken - 1, solves);
           errors++;
         end
-        if (dec_solve_singular !== cmd_singular) begin
-          $error("command %0d: singular %0d, expected %0d", cmd_taken - 1, dec_solve_singular,
+        if (dec_singular !== cmd_singular) begin
+          $error("command %0d: singular %0d, expected %0d", cmd_taken - 1, dec_singular,
                  cmd_singular);
           errors++;
         end
-        if (dec_solve_singular) singular_seen <= singular_seen + 1;
+        if (dec_singular) singular_seen <= singular_seen + 1;
       end
       if (dut.u_dec.su_state == 3'd2 && !dut.u_dec.cmd_check) begin
         if (cmd_expect == 2'd0 && !dut.u_dec.dx_hit) begin
