@@ -47,6 +47,30 @@ module en_stripe_wr #(
   localparam [CMD_CNT_W-1:0] CMD_ROOM = CMD_DEPTH[CMD_CNT_W-1:0] - 1'b1;
   localparam [DATA_CNT_W-1:0] DATA_FULL = DATA_DEPTH[DATA_CNT_W-1:0];
 
+  // chunk command, registered ahead of the add because the placer selects its operands
+  reg        add_valid_s0;
+  reg [63:0] add_base_s0;
+  reg [31:0] add_offset_s0;
+  reg [12:0] add_len_s0;
+  reg        add_mark_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_valid_s0 <= 1'b0;
+    end else begin
+      add_valid_s0 <= chunk_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chunk_valid) begin
+      add_base_s0   <= chunk_base;
+      add_offset_s0 <= chunk_offset;
+      add_len_s0    <= chunk_len;
+      add_mark_s0   <= chunk_mark;
+    end
+  end
+
   // address add, low half
   reg        add_valid_s1;
   reg [31:0] add_base_hi_s1;
@@ -58,16 +82,16 @@ module en_stripe_wr #(
     if (!rst_n) begin
       add_valid_s1 <= 1'b0;
     end else begin
-      add_valid_s1 <= chunk_valid;
+      add_valid_s1 <= add_valid_s0;
     end
   end
 
   always @(posedge clk) begin
-    if (chunk_valid) begin
-      add_base_hi_s1 <= chunk_base[63:32];
-      add_lo_s1      <= {1'b0, chunk_base[31:0]} + {1'b0, chunk_offset};
-      add_len_s1     <= chunk_len;
-      add_mark_s1    <= chunk_mark;
+    if (add_valid_s0) begin
+      add_base_hi_s1 <= add_base_s0[63:32];
+      add_lo_s1      <= {1'b0, add_base_s0[31:0]} + {1'b0, add_offset_s0};
+      add_len_s1     <= add_len_s0;
+      add_mark_s1    <= add_mark_s0;
     end
   end
 
@@ -146,8 +170,8 @@ module en_stripe_wr #(
   assign wr_dat_last = data_out[256];
 
   // a pushed word may close a chunk, so the adder stages count as taken entries
-  wire [CMD_CNT_W-1:0] cmd_pending = cmd_count + {{(CMD_CNT_W - 1) {1'b0}}, add_valid_s1} +
-      {{(CMD_CNT_W - 1) {1'b0}}, add_valid_s2};
+  wire [CMD_CNT_W-1:0] cmd_pending = cmd_count + {{(CMD_CNT_W - 1) {1'b0}}, add_valid_s0} +
+      {{(CMD_CNT_W - 1) {1'b0}}, add_valid_s1} + {{(CMD_CNT_W - 1) {1'b0}}, add_valid_s2};
 
   // commands accepted by the client and not yet done, in command order
   reg [DONE_W-1:0] done_open;
@@ -178,9 +202,10 @@ module en_stripe_wr #(
   end
 
   assign done_idle = done_open == {DONE_W{1'b0}};
-  assign done_err  = done_bad;
+  assign done_err = done_bad;
 
-  assign room      = data_count != DATA_FULL && cmd_pending <= CMD_ROOM;
-  assign cmd_idle  = !add_valid_s1 && !add_valid_s2 && cmd_count == {CMD_CNT_W{1'b0}};
+  assign room = data_count != DATA_FULL && cmd_pending <= CMD_ROOM;
+  assign cmd_idle  = !add_valid_s0 && !add_valid_s1 && !add_valid_s2 &&
+      cmd_count == {CMD_CNT_W{1'b0}};
 
 endmodule
