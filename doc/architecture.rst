@@ -195,6 +195,8 @@ dec_par         rs -> get       data[255:0], row[1:0], last; rebuild only: one r
                                 words for every bit of erase, lowest shard first
 dec_chk         rs -> get       bad[3:0]; check only: one entry per stripe, the parity rows
                                 whose sum is not zero
+dec_solve       rs -> get       singular; a valid pulse without ready at the end of the setup
+                                of every command, before the next command is taken
 gjob            ctl -> out      job, sgl[63:0], sglcnt[15:0], len[31:0], clen[31:0]; one per
                                 GET that passed its verify pass
 gstr            ctl -> out      data[255:0], bytes[5:0] (1 to 32), last; the compressed object

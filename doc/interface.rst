@@ -334,6 +334,7 @@ Code Name          Meaning
 6    UNRECOVERABLE more than m shards lost, nothing written
 7    DATA_CORRUPT  a block or rebuilt shard did not check
 8    UNCHANGED     MIGRATE: the tier did not change, nothing moved
+9    SINGULAR      the profile's coefficients cannot rebuild the lost shards, nothing written
 ==== ============= ==================================================================
 
 Stored object

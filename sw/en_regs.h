@@ -82,7 +82,7 @@ enum en_opcode { EN_OP_PUT = 1, EN_OP_GET = 2, EN_OP_MIGRATE = 3, EN_OP_SCRUB = 
 enum en_status {
   EN_ST_OK = 0, EN_ST_INVALID = 1, EN_ST_TOO_LARGE = 2, EN_ST_NO_BUFFER = 3,
   EN_ST_POOL_ERROR = 4, EN_ST_DMA_ERROR = 5, EN_ST_UNRECOVERABLE = 6, EN_ST_DATA_CORRUPT = 7,
-  EN_ST_UNCHANGED = 8
+  EN_ST_UNCHANGED = 8, EN_ST_SINGULAR = 9
 };
 
 /* memory layouts */

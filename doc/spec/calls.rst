@@ -99,8 +99,12 @@ read the list. A list that holds fewer than len bytes completes DMA_ERROR.
 The compressed object is parsed as headers and payloads. A header with non-zero bits 30:17, a raw
 block whose stored length differs from its block length, a compressed block whose stored length is 0
 or not below its block length, or a last payload that does not end exactly at clen makes the GET
-DATA_CORRUPT, and so do a decompressor error and a block CRC mismatch. When several failures meet,
-the status is the first of DMA_ERROR, UNRECOVERABLE and DATA_CORRUPT.
+DATA_CORRUPT, and so do a decompressor error and a block CRC mismatch.
+
+A profile loaded with coefficients that are not a Cauchy matrix can give an erasure pattern whose
+matrix has no inverse. Such a GET completes SINGULAR, reads no destination list and writes nothing
+to the destination. When several failures meet, the status is the first of DMA_ERROR,
+UNRECOVERABLE, SINGULAR and DATA_CORRUPT.
 
 The CQ entry of a GET carries the record's tier, profile, unit, pool, clen and len, and the erasure
 set it used (named and CRC-failed, bits 19:0 of result).
@@ -124,6 +128,8 @@ set it used (named and CRC-failed, bits 19:0 of result).
 - REQ-GET-008: the encoder and decoder roles of en_rs each own one bank and borrow the other only
   while the other role has no job in progress. A MIGRATE keeps both roles in progress from start to
   end, so each role uses its own bank only.
+- REQ-GET-009: a GET whose rebuild matrix is singular completes SINGULAR, reads no destination
+  list and writes nothing to the destination.
 
 Decompressor
 ~~~~~~~~~~~~
@@ -160,10 +166,12 @@ the record's placement.
 - REQ-GET-023: the new record is written to the aux address only after every new shard write has an
   OKAY response and every rebuilt shard's CRC32C matches the old record. The record named by the
   command is never written.
-- REQ-GET-024: every unsuccessful end after allocation (DMA_ERROR, DATA_CORRUPT) returns all new
-  buffers to the store and leaves the old buffers with the object.
+- REQ-GET-024: every unsuccessful end after allocation (DMA_ERROR, SINGULAR, DATA_CORRUPT) returns
+  all new buffers to the store and leaves the old buffers with the object.
 - REQ-GET-025: on success the CQ entry reports the new placement, and the old buffers are released
   to software. The block never writes a free ring.
+- REQ-GET-026: a MIGRATE whose rebuild matrix is singular completes SINGULAR and writes no new
+  record.
 
 SCRUB
 -----

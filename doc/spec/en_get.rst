@@ -43,6 +43,7 @@ dec_busy            out   the decoder role of en_rs has a job in progress
 enc_borrow          in    the encoder role holds bank 1
 dec_cmd, dec_dat    out   stripe commands and columns to en_rs
 dec_par, dec_chk    in    rebuilt rows and check results from en_rs
+dec_solve           in    valid, singular: setup result of every ``dec_cmd``
 madm, mres          both  MIGRATE admission to en_tier and its result
 mobj                out   the rebuilt compressed object of a MIGRATE, to en_stripe
 mgo                 out   job, ok: the rebuilt-shard CRCs of a MIGRATE are known
@@ -172,6 +173,14 @@ bytes remain, with the remainder and ``last`` when 32 bytes or fewer remain, and
 end is dropped. The phase B walker starts a job only when the previous job has left the emitter,
 so ``gjob`` and ``gstr`` follow one job at a time.
 
+en_rs ends the setup of every command with one ``dec_solve_valid`` pulse before it takes the next
+command, so the pulse is credited to the slot of the last ``dec_cmd``, which sets the slot's solved
+flag and, with ``dec_singular``, its singular flag. A GET that uses en_rs waits before its ``gjob``
+until the first stripe is solved. Every stripe of a job has the same erasure pattern, so the first
+result holds for the whole job. After a singular result the GET sends no ``gjob``, and phase B
+still takes its survivor reads and its rows, which en_rs sends as zeros, but drops every word, so
+the output part neither reads the destination list nor writes the destination.
+
 SCRUB
 ~~~~~
 
@@ -196,10 +205,11 @@ After an OK result en_tier has already planned the new object in en_stripe. The 
 decodes as a GET, with phase A whenever E holds a data shard, but phase B sends the object on
 ``mobj`` instead of ``gstr`` and no ``gjob`` is sent. ``mobj_clen`` and ``mobj_job`` travel with
 every word. When phase B has checked the rebuilt shards, ``mgo`` carries the job and ``ok``, which
-is clear after a rebuilt CRC mismatch or a DMA error of the job. The job completes after
-``mdone`` with ``rel`` set. It is OK with the new tier, profile, unit and pool, k' and m' in bytes
-16 and 17 of ``result`` and E in bits 51:32 when ``mdone_ok`` is set. Otherwise it is DMA_ERROR
-when the job has a DMA error, and DATA_CORRUPT when it has not.
+is clear after a rebuilt CRC mismatch, a singular matrix or a DMA error of the job, so en_stripe
+writes no record and returns the new buffers. The job completes after ``mdone`` with ``rel`` set.
+It is OK with the new tier, profile, unit and pool, k' and m' in bytes 16 and 17 of ``result``
+and E in bits 51:32 when ``mdone_ok`` is set. Otherwise it is DMA_ERROR when the job has a DMA
+error, SINGULAR after a singular matrix, and DATA_CORRUPT otherwise.
 
 ``mig_busy`` is high from the intake of a MIGRATE until its completion has been taken, and it also
 holds ``dec_busy`` high, so that each role of en_rs keeps to its own bank for the whole MIGRATE.
@@ -209,7 +219,7 @@ Completion
 
 A slot is ready to complete when it ended early (INVALID, DMA_ERROR, UNRECOVERABLE, a refused
 MIGRATE), when a SCRUB has finished phase B and has its CRC mask, when a GET has finished phase B
-and received ``gend``, or when a MIGRATE has finished phase B and received ``mdone``. The ready slot is
+and received ``gend`` (or was singular, which has no ``gend``), or when a MIGRATE has finished phase B and received ``mdone``. The ready slot is
 loaded into the ``gcpl`` output register and freed in the same cycle. The status is the first that
 applies of:
 
@@ -220,6 +230,7 @@ INVALID         opcode, record address or record check
 DMA_ERROR       ``job_err`` of the job, an err beat of the record or verify reads,
                 ``gend`` with DMA_ERROR, or a failed report write
 UNRECOVERABLE   more than m shards in E
+SINGULAR        a ``dec_solve`` result with ``dec_singular`` set
 DATA_CORRUPT    a rebuilt shard CRC mismatch or ``gend`` with DATA_CORRUPT
 OK              none of the above
 =============== ======================================================================
@@ -319,20 +330,23 @@ Requirements
   written, and completes with the count, the overflow flag and the mask of shards whose CRC32C
   differs from the record.
 - REQ-GET-050: the completion status is the first of INVALID, DMA_ERROR, UNRECOVERABLE,
-  DATA_CORRUPT and OK that applies, and the completion fields are those of the record.
-- REQ-GET-051: a GET that decodes completes only after its ``gend`` and after phase B has checked
-  its rebuilt shards.
+  SINGULAR, DATA_CORRUPT and OK that applies, and the completion fields are those of the record.
+- REQ-GET-051: a GET that decodes completes only after its ``gend`` (none for a singular GET) and
+  after phase B has checked its rebuilt shards.
 - REQ-GET-052: every read command of the control part is tagged, carries eop and covers whole
   64-byte beats, and phase A and phase B each emit one 32-byte word per cycle when their streams
   are ready.
 - REQ-GET-053: a MIGRATE sends ``madm`` only after its verify pass found at most m erasures and
   no DMA error, and a refused ``mres`` completes with its status, no ``mobj`` and no ``mgo``.
 - REQ-GET-054: after an OK ``mres`` the MIGRATE sends exactly clen bytes of the object on
-  ``mobj``, one ``mgo`` whose ``ok`` is clear after a rebuilt CRC mismatch or a DMA error, and
-  completes with ``rel`` only after ``mdone``: OK when ``mdone_ok`` is set, otherwise DMA_ERROR
-  or DATA_CORRUPT.
+  ``mobj``, one ``mgo`` whose ``ok`` is clear after a rebuilt CRC mismatch, a singular matrix or a
+  DMA error, and completes with ``rel`` only after ``mdone``: OK when ``mdone_ok`` is set,
+  otherwise DMA_ERROR, SINGULAR or DATA_CORRUPT.
 - REQ-GET-055: ``mig_busy`` and ``dec_busy`` are high from the intake of a MIGRATE until its
   completion is taken.
+- REQ-GET-056: a GET that uses en_rs sends its ``gjob`` only after the first ``dec_solve`` result
+  of the job, and after a singular result it sends no ``gjob`` and no ``gstr`` word and completes
+  SINGULAR.
 
 Verification
 ~~~~~~~~~~~~

@@ -238,7 +238,7 @@ module en_get_ctl_chk (
   else $error("en_get_ctl: gend of job %0d, which is not decoding", gend_job);
 
   a_status :
-  assert property (@(posedge clk) disable iff (!rst_n) gcpl_valid |-> gcpl_status <= 8'h08)
+  assert property (@(posedge clk) disable iff (!rst_n) gcpl_valid |-> gcpl_status <= 8'h09)
   else $error("en_get_ctl: completion status %0d", gcpl_status);
 
   // profile busy around the record check
@@ -294,7 +294,7 @@ module en_get_ctl_chk (
 
   a_rel_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gcpl_valid && gcpl_rel |-> gcpl_status inside {8'h00, 8'h05, 8'h07})
+      gcpl_valid && gcpl_rel |-> gcpl_status inside {8'h00, 8'h05, 8'h07, 8'h09})
   else $error("en_get_ctl: buffers released with status %0d", gcpl_status);
 
   a_gadm_known :

@@ -59,6 +59,8 @@ module en_get (
     input  wire         dec_chk_valid,
     output wire         dec_chk_ready,
     input  wire [  3:0] dec_chk_bad,
+    input  wire         dec_solve_valid,
+    input  wire         dec_singular,
 
     // migrate
     output wire         madm_valid,
@@ -290,6 +292,8 @@ module en_get (
       .dec_chk_valid  (dec_chk_valid),
       .dec_chk_ready  (dec_chk_ready),
       .dec_chk_bad    (dec_chk_bad),
+      .dec_solve_valid(dec_solve_valid),
+      .dec_singular   (dec_singular),
       .madm_valid     (madm_valid),
       .madm_ready     (madm_ready),
       .madm_job       (madm_job),

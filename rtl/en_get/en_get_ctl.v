@@ -65,6 +65,8 @@ module en_get_ctl (
     input  wire         dec_chk_valid,
     output wire         dec_chk_ready,
     input  wire [  3:0] dec_chk_bad,
+    input  wire         dec_solve_valid,
+    input  wire         dec_singular,
 
     // migrate
     output wire         madm_valid,
@@ -286,6 +288,9 @@ module en_get_ctl (
   wire [  1:0] slot_unrec;
   wire [  1:0] slot_corrupt;
   wire [  1:0] slot_rs;
+  wire [  1:0] slot_solved;
+  wire [  1:0] slot_singular;
+  reg          solve_slot;
   wire [  1:0] slot_decoded;
   wire [  1:0] slot_gend;
   wire [  1:0] slot_bdone;
@@ -373,6 +378,9 @@ module en_get_ctl (
       .mask_valid        (pha_mask_valid),
       .mask_slot         (pha_mask_slot),
       .mask_fail         (pha_mask_fail),
+      .solve_valid       (dec_solve_valid),
+      .solve_slot        (solve_slot),
+      .solve_singular    (dec_singular),
       .done_valid        (phb_done_valid),
       .done_slot         (phb_slot),
       .done_corrupt      (phb_done_corrupt),
@@ -397,6 +405,8 @@ module en_get_ctl (
       .tab_unrec         (slot_unrec),
       .tab_corrupt       (slot_corrupt),
       .tab_rs            (slot_rs),
+      .tab_solved        (slot_solved),
+      .tab_singular      (slot_singular),
       .tab_decoded       (slot_decoded),
       .tab_gend          (slot_gend),
       .tab_bdone         (slot_bdone),
@@ -624,6 +634,13 @@ module en_get_ctl (
 
   assign dec_busy = dec_busy_r;
 
+  // en_rs ends the setup of a command before it takes the next one, so each setup result belongs
+  // to the job of the last command sent
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) solve_slot <= 1'b0;
+    else if (dec_cmd_valid && dec_cmd_ready) solve_slot <= pha_slot;
+  end
+
   // completion
   en_get_ctl_cpl u_cpl (
       .clk          (clk),
@@ -635,6 +652,7 @@ module en_get_ctl (
       .tab_dma      (slot_dma),
       .tab_unrec    (slot_unrec),
       .tab_corrupt  (slot_corrupt),
+      .tab_singular (slot_singular),
       .tab_decoded  (slot_decoded),
       .tab_gend     (slot_gend),
       .tab_bdone    (slot_bdone),
@@ -803,6 +821,8 @@ module en_get_ctl (
       .info_check    (slot_scrub[phb_slot]),
       .info_mig      (slot_mig[phb_slot]),
       .info_erase    (slot_erase[phb_slot*20+:20]),
+      .info_solve    (!slot_rs[phb_slot] || slot_solved[phb_slot]),
+      .info_singular (slot_singular[phb_slot]),
       .info_aux      (slot_aux[phb_slot*64+:64]),
       .info_auxlen   (slot_auxlen[phb_slot*32+:32]),
       .hdl_shard     (phb_hdl_shard),

@@ -10,6 +10,7 @@ module en_get_ctl_cpl (
     input wire [1:0] tab_dma,
     input wire [1:0] tab_unrec,
     input wire [1:0] tab_corrupt,
+    input wire [1:0] tab_singular,
     input wire [1:0] tab_decoded,
     input wire [1:0] tab_gend,
     input wire [1:0] tab_bdone,
@@ -80,8 +81,10 @@ module en_get_ctl_cpl (
 
   reg cpl_mig;
 
+  // a singular GET sends no gjob, so no gend comes back for it
   wire [SLOTS-1:0] slot_done = tab_used & (tab_ready | tab_decoded & tab_bdone &
-      (tab_scrub & ~tab_mask_wait | tab_mig & tab_mdone | ~tab_scrub & ~tab_mig & tab_gend));
+      (tab_scrub & ~tab_mask_wait | tab_mig & tab_mdone |
+       ~tab_scrub & ~tab_mig & (tab_gend | tab_singular)));
   wire cs_dma = tab_dma[slot] || job_err[info_job];
   wire cs_fields = tab_rec_ok[slot];
   wire [15:0] cs_count16 = info_count[31:16] != 16'd0 ? 16'hFFFF : info_count[15:0];
@@ -105,6 +108,7 @@ module en_get_ctl_cpl (
       else if (tab_refused[slot]) gcpl_status <= info_mstatus;
       else if (tab_rel[slot] && tab_mdone_ok[slot]) gcpl_status <= EN_ST_OK;
       else if (cs_dma) gcpl_status <= EN_ST_DMA_ERROR;
+      else if (tab_singular[slot]) gcpl_status <= EN_ST_SINGULAR;
       else if (tab_rel[slot]) gcpl_status <= EN_ST_DATA_CORRUPT;
       else if (tab_unrec[slot]) gcpl_status <= EN_ST_UNRECOVERABLE;
       else if (tab_corrupt[slot]) gcpl_status <= EN_ST_DATA_CORRUPT;
@@ -155,7 +159,8 @@ module en_get_ctl_cpl (
   always @(posedge clk) begin
     if (mgo_load) begin
       mgo_job <= mgo_info_job;
-      mgo_ok  <= !tab_corrupt[mgo_slot] && !tab_dma[mgo_slot] && !job_err[mgo_info_job];
+      mgo_ok  <= !tab_corrupt[mgo_slot] && !tab_singular[mgo_slot] && !tab_dma[mgo_slot] &&
+          !job_err[mgo_info_job];
     end
   end
 

@@ -18,6 +18,8 @@ module en_get_ctl_phb (
     input  wire        info_check,
     input  wire        info_mig,
     input  wire [19:0] info_erase,
+    input  wire        info_solve,
+    input  wire        info_singular,
     input  wire [63:0] info_aux,
     input  wire [31:0] info_auxlen,
 
@@ -154,8 +156,14 @@ module en_get_ctl_phb (
                               walk_state == W_END || phb_cmd_ready);
   wire emit_job_done;
 
+  // a GET that rebuilds waits for the setup of its first stripe, and after a singular matrix it
+  // sends no gjob and drops its words, so that the destination is neither read nor written
+  wire walk_get = !info_check && !info_mig;
+  wire walk_held = walk_get && !info_solve;
+  wire walk_drop = walk_get && info_singular;
+
   assign start_ready    = walk_state == W_IDLE;
-  assign gjob_valid     = walk_state == W_JOB && !info_check && !info_mig;
+  assign gjob_valid     = walk_state == W_JOB && walk_get && info_solve && !info_singular;
   assign gjob_job       = info_job;
   assign gjob_sgl       = info_sgl;
   assign gjob_sglcnt    = info_sglcnt;
@@ -185,7 +193,7 @@ module en_get_ctl_phb (
         W_JOB: begin
           if (info_check) begin
             walk_state <= info_m == 3'd0 ? W_END : W_PUSH;
-          end else if (gjob_ready || info_mig) begin
+          end else if (gjob_valid && gjob_ready || info_mig || walk_drop && !walk_held) begin
             walk_state <= W_SEL;
           end
         end
@@ -317,6 +325,7 @@ module en_get_ctl_phb (
   reg [31:0] rank_crc[0:EN_M_MAX-1];
   reg [1:0] crc_rank;
   reg emit_corrupt;
+  reg emit_drop;
   reg rpt_cmd_done;
   reg rpt_dat_done;
   reg [63:0] rpt_addr;
@@ -386,7 +395,9 @@ module en_get_ctl_phb (
       chk_count      <= 32'd0;
       phb_credit     <= 1'b0;
       done_valid     <= 1'b0;
+      emit_drop      <= 1'b0;
     end else begin
+      if (walk_state == W_JOB) emit_drop <= walk_drop;
       phb_credit   <= beat_pop;
       crc_valid_s1 <= crc_word;
       crc_valid_s2 <= crc_valid_s1;
@@ -492,7 +503,7 @@ module en_get_ctl_phb (
   ) u_str (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (emit_out),
+      .in_valid (emit_out && !emit_drop),
       .in_ready (str_in_ready),
       .in_data  ({emit_data, emit_bytes, emit_final, info_mig, info_job, info_clen}),
       .out_valid(str_valid),

@@ -54,6 +54,11 @@ module en_get_ctl_slot (
     input wire        mask_slot,
     input wire [19:0] mask_fail,
 
+    // setup results of en_rs
+    input wire solve_valid,
+    input wire solve_slot,
+    input wire solve_singular,
+
     // phase b results
     input wire        done_valid,
     input wire        done_slot,
@@ -85,6 +90,8 @@ module en_get_ctl_slot (
     output wire [1:0] tab_unrec,
     output wire [1:0] tab_corrupt,
     output wire [1:0] tab_rs,
+    output wire [1:0] tab_solved,
+    output wire [1:0] tab_singular,
     output wire [1:0] tab_decoded,
     output wire [1:0] tab_gend,
     output wire [1:0] tab_bdone,
@@ -165,6 +172,8 @@ module en_get_ctl_slot (
   reg     [SLOTS-1:0] slot_unrec;
   reg     [SLOTS-1:0] slot_corrupt;
   reg     [SLOTS-1:0] slot_rs;
+  reg     [SLOTS-1:0] slot_solved;
+  reg     [SLOTS-1:0] slot_singular;
   reg     [SLOTS-1:0] slot_decoded;
   reg     [SLOTS-1:0] slot_gend;
   reg     [SLOTS-1:0] slot_bdone;
@@ -237,6 +246,8 @@ module en_get_ctl_slot (
       slot_unrec     <= {SLOTS{1'b0}};
       slot_corrupt   <= {SLOTS{1'b0}};
       slot_rs        <= {SLOTS{1'b0}};
+      slot_solved    <= {SLOTS{1'b0}};
+      slot_singular  <= {SLOTS{1'b0}};
       slot_decoded   <= {SLOTS{1'b0}};
       slot_gend      <= {SLOTS{1'b0}};
       slot_bdone     <= {SLOTS{1'b0}};
@@ -265,6 +276,8 @@ module en_get_ctl_slot (
         slot_unrec[free_slot]     <= 1'b0;
         slot_corrupt[free_slot]   <= 1'b0;
         slot_rs[free_slot]        <= 1'b0;
+        slot_solved[free_slot]    <= 1'b0;
+        slot_singular[free_slot]  <= 1'b0;
         slot_decoded[free_slot]   <= 1'b0;
         slot_gend[free_slot]      <= 1'b0;
         slot_bdone[free_slot]     <= 1'b0;
@@ -320,6 +333,10 @@ module en_get_ctl_slot (
       if (mdone_valid) begin
         slot_mdone[mdone_slot]    <= 1'b1;
         slot_mdone_ok[mdone_slot] <= mdone_ok;
+      end
+      if (solve_valid) begin
+        slot_solved[solve_slot] <= 1'b1;
+        if (solve_singular) slot_singular[solve_slot] <= 1'b1;
       end
       if (done_valid) begin
         slot_mgo[done_slot]   <= slot_mig[done_slot];
@@ -436,6 +453,8 @@ module en_get_ctl_slot (
   assign tab_unrec     = slot_unrec;
   assign tab_corrupt   = slot_corrupt;
   assign tab_rs        = slot_rs;
+  assign tab_solved    = slot_solved;
+  assign tab_singular  = slot_singular;
   assign tab_decoded   = slot_decoded;
   assign tab_gend      = slot_gend;
   assign tab_bdone     = slot_bdone;

@@ -73,6 +73,7 @@ localparam [7:0] EN_ST_DMA_ERROR     = 8'h05;
 localparam [7:0] EN_ST_UNRECOVERABLE = 8'h06;
 localparam [7:0] EN_ST_DATA_CORRUPT  = 8'h07;
 localparam [7:0] EN_ST_UNCHANGED     = 8'h08;
+localparam [7:0] EN_ST_SINGULAR      = 8'h09;
 
 // ring entry sizes in bytes
 localparam integer EN_SQE_BYTES  = 64;

@@ -331,6 +331,8 @@ module en_top (
   wire                             dec_par_last;
   wire                             dec_chk_valid;
   wire [                      3:0] dec_chk_bad;
+  wire                             dec_solve_valid;
+  wire                             dec_singular;
   wire                             enc_busy;
 
   // migrate
@@ -864,7 +866,9 @@ module en_top (
       .dec_par_last   (dec_par_last),
       .dec_chk_valid  (dec_chk_valid),
       .dec_chk_ready  (dec_chk_ready),
-      .dec_chk_bad    (dec_chk_bad)
+      .dec_chk_bad    (dec_chk_bad),
+      .dec_solve_valid(dec_solve_valid),
+      .dec_singular   (dec_singular)
   );
 
   // decompressors
@@ -948,6 +952,8 @@ module en_top (
       .dec_chk_valid  (dec_chk_valid),
       .dec_chk_ready  (dec_chk_ready),
       .dec_chk_bad    (dec_chk_bad),
+      .dec_solve_valid(dec_solve_valid),
+      .dec_singular   (dec_singular),
       .madm_valid     (madm_valid),
       .madm_ready     (madm_ready),
       .madm_job       (madm_job),

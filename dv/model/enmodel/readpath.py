@@ -135,6 +135,17 @@ def decode_matrix(coef, k, chosen):
     return np.array(np.linalg.inv(field(rows)), dtype=np.uint8)
 
 
+def singular(record, coef, erased):
+    """A rebuild whose decode matrix has no inverse, which a Cauchy profile never gives."""
+    k, m = record.k, record.m
+    if not erased & ((1 << k) - 1):
+        return False
+    field = gf()
+    chosen = survivors(erased, k, m)
+    rows = [[int(c == i) for c in range(k)] if i < k else list(coef[i - k]) for i in chosen]
+    return int(np.linalg.det(field(rows))) == 0
+
+
 def rebuild(record, coef, erased, shards):
     """Data shards with the erased ones computed from the k lowest surviving shards."""
     k, m = record.k, record.m
@@ -266,12 +277,16 @@ def get(dev, command):
         outcome.status = tiers.ST_UNRECOVERABLE
         outcome.note = f"{popcount(erased)} erasures"
         return outcome
+    # a singular rebuild is known before the destination list is read
+    coef = dev.profiles[record.profile].matrix()
+    if singular(record, coef, erased):
+        outcome.status, outcome.note = tiers.ST_SINGULAR, "singular decode matrix"
+        return outcome
     if list_error:
         return unknown(tiers.ST_DMA_ERROR, "list fetch")
     if total < record.length:
         return unknown(tiers.ST_DMA_ERROR, "short list")
 
-    coef = dev.profiles[record.profile].matrix()
     data, rebuilt = rebuild(record, coef, erased, shards)
     bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
     out, reason = decode_object(destripe(record, data), record.length)
@@ -377,8 +392,15 @@ def migrate(dev, command):
     pool = dev.pools[placement.pool]
     handles = pool.take(dev.mem, placement.k + placement.m)
     outcome.handles = handles
-    data, rebuilt = rebuild(record, dev.profiles[record.profile].matrix(), erased, shards)
-    bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
+    coef = dev.profiles[record.profile].matrix()
+    lost = singular(record, coef, erased)
+    if lost:
+        lengths = record.lengths()
+        data = [shards.get(j) or bytes(lengths[j]) for j in range(record.k)]
+        bad = []
+    else:
+        data, rebuilt = rebuild(record, coef, erased, shards)
+        bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
     obj = destripe(record, data)
     new_shards, crcs = encode(obj, placement.k, placement.m, UNIT_BYTES[placement.unit],
                               dev.profiles[placement.profile].matrix())
@@ -388,10 +410,16 @@ def migrate(dev, command):
                         handles + [0] * (SHARDS - len(handles)), crcs + [0] * (SHARDS - len(crcs)))
     write_error = any(shard and dev.mem.error(handle, len(shard), "w")
                       for handle, shard in zip(handles, new_shards))
-    write_error = write_error or dev.mem.error(command.aux, REC_BYTES, "w")
-    if write_error or bad:
-        outcome.status = tiers.ST_DMA_ERROR if write_error else tiers.ST_DATA_CORRUPT
-        outcome.note = "shard or record write" if write_error else f"rebuilt shard {bad[0]}"
+    # a singular MIGRATE writes no record, so only its shard writes can fail
+    if not lost:
+        write_error = write_error or dev.mem.error(command.aux, REC_BYTES, "w")
+    if write_error or lost or bad:
+        if write_error:
+            outcome.status, outcome.note = tiers.ST_DMA_ERROR, "shard or record write"
+        elif lost:
+            outcome.status, outcome.note = tiers.ST_SINGULAR, "singular decode matrix"
+        else:
+            outcome.status, outcome.note = tiers.ST_DATA_CORRUPT, f"rebuilt shard {bad[0]}"
         for handle, shard in zip(handles, new_shards):
             dev.expect_unknown(handle, len(shard))
         pool.give_back(handles)

@@ -696,6 +696,30 @@ def migrate_corrupt():
     return case
 
 
+def get_singular():
+    case = migrate_case("get_singular", "degraded GET and MIGRATE on a profile that is not Cauchy",
+                        [(16, 1 << 20), (12, 1 << 20), (12, 1 << 20)],
+                        [((0, 1, 1), (1, 0, 2), PASSED)])
+    data = gen.gen_2to1(200000, 4400)
+    record = case.store(data, 1, 1)
+    case.originals[record] = data
+
+    # columns 0 and 1 equal in both parity rows, so shards 0 and 1 cannot be rebuilt together
+    coef = [list(row) for row in case.dev.profiles[1].matrix()]
+    for row in coef:
+        row[1] = row[0]
+    case.profile(1, 4, 2, coef)
+    case.get(GET_QUEUE, record, len(data), case.destination(len(data), [(3, 100000)]),
+             erase=shards_of([0, 1]))
+    case.migrate(GET_QUEUE, record, len(data), erase=shards_of([0, 1]))
+
+    # a GET without a rebuild still returns the object, and the next rebuild fails again
+    case.get(GET_QUEUE, record, len(data), case.destination(len(data), [(2, 150000)]))
+    case.get(GET_QUEUE, record, len(data), case.destination(len(data)), erase=shards_of([1, 0]))
+    case.doorbell(GET_QUEUE)
+    return case
+
+
 CASES = {
     "get_clean": get_clean,
     "get_degraded": get_degraded,
@@ -713,6 +737,7 @@ CASES = {
     "migrate_shard_error": migrate_shard_error,
     "migrate_unrecover": migrate_unrecover,
     "migrate_corrupt": migrate_corrupt,
+    "get_singular": get_singular,
 }
 
 LARGE = {"perf_get"}

@@ -225,6 +225,8 @@ module en_get_ctl_tb;
   logic [  1:0] dec_par_row;
   logic dec_chk_valid, dec_chk_ready;
   logic [3:0] dec_chk_bad;
+  logic dec_solve_valid;
+  logic dec_singular;
   logic madm_valid, madm_ready, mres_valid, mres_ready, mobj_valid, mobj_ready, mobj_last;
   logic [3:0] madm_job, mres_job, mobj_job, mres_pool;
   logic [5:0] madm_policy, mobj_bytes;
@@ -312,6 +314,8 @@ module en_get_ctl_tb;
       .dec_chk_valid  (dec_chk_valid),
       .dec_chk_ready  (dec_chk_ready),
       .dec_chk_bad    (dec_chk_bad),
+      .dec_solve_valid(dec_solve_valid),
+      .dec_singular   (dec_singular),
       .madm_valid     (madm_valid),
       .madm_ready     (madm_ready),
       .madm_job       (madm_job),
@@ -662,7 +666,12 @@ module en_get_ctl_tb;
       dec_dat_ready <= 1'b0;
       dec_par_valid <= 1'b0;
       dec_chk_valid <= 1'b0;
+      dec_solve_valid <= 1'b0;
+      dec_singular <= 1'b0;
     end else begin
+      // every command is solved, and none is singular, in the cycle after it is taken
+      dec_solve_valid <= dec_cmd_valid && dec_cmd_ready;
+      dec_singular <= 1'b0;
       if (!dec_busy) begin
         if (chance(3)) enc_borrow <= !enc_borrow;
       end else if (enc_borrow && chance(10)) begin
