@@ -98,12 +98,13 @@ The inverter holds one 4-by-8 augmented matrix and one pivot step, which it appl
 columns in turn. Each column takes three cycles: pivot search with row swap and the inverse of
 the pivot from a constant table (``en_rs_ginv.v``, written by ``en_rs_ginv.py``), scaling of the
 pivot row, and elimination in the other rows. Scaling and elimination share one array of 32
-multipliers. There is no divider. The search of column 0 runs on the matrix as it is loaded, so
-the inverse is ready 12 cycles after the start, and a new matrix may start once the previous
-result is out. The setup waits for the result, so only one solve is ever in progress. A singular
-matrix is kept out of the cache, so every stripe of the pattern is solved again, and it is
-reported on ``dec_solve``. The inverse is inserted into the
-first free entry, or else over the entry inserted longest ago. A hit does not change the order.
+multipliers. There is no divider. The pivot of column 0 is searched in the cycle before the
+start, from column 0 of the gathered matrix, which the setup writes first. The inverse is
+therefore ready 12 cycles after the start, and a new matrix may start once the previous result is
+out. The setup waits for the result, so only one solve is ever in progress. A singular matrix is
+kept out of the cache, so every stripe of the pattern is solved again, and it is reported on
+``dec_solve``. The inverse is inserted into the first free entry, or else over the entry inserted
+longest ago. A hit does not change the order.
 
 Every accepted register write to a profile page clears that profile's cache entries, and a
 result whose profile was written during the solve is not inserted. Because a coefficient write
@@ -283,10 +284,10 @@ on one profile (four misses, a hit, the oldest entry replaced and missed again),
 pattern twice, reloads the profile with a new matrix at a barrier and rebuilds the pattern again.
 It then loads the same profile with coefficients that are not a Cauchy matrix (two equal columns
 and a zero column), rebuilds three patterns whose matrix galois finds singular, one of them twice,
-and one that is not, and reloads a Cauchy matrix. Every setup result is compared with the singular
-flag that galois gives. It goes on with every erasure count over data and parity shards, survivor sets of parity only,
-clean checks and checks with one corrupted data or parity unit, and a random mix of full and short
-stripes. The expected hit or miss of every rebuild comes from a model of the cache and is compared
+and one that is not, and reloads a Cauchy matrix. Every setup result is compared with the
+singular flag that galois gives. It goes on with every erasure count over data and parity shards,
+survivor sets of parity only, clean checks and checks with one corrupted data or parity unit, and
+a random mix of full and short stripes. The expected hit or miss of every rebuild comes from a model of the cache and is compared
 with the setup. The busy inputs step through all four combinations while either source pauses at
 stripe boundaries now and then, so that both roles borrow. The testbench fails on a stall inside a
 stripe of either role, on a borrow against the busy inputs, when either role never fills one bank
