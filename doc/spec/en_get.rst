@@ -215,9 +215,15 @@ so ``gjob`` and ``gstr`` follow one job at a time.
 
 en_rs ends the setup of every command with one ``dec_solve_valid`` pulse before it takes the next
 command, so the pulse is credited to the slot of the last ``dec_cmd``, which sets the slot's solved
-flag and, with ``dec_singular``, its singular flag. A GET that uses en_rs waits before its ``gjob``
-until the first stripe is solved. Every stripe of a job has the same erasure pattern, so the first
-result holds for the whole job. After a singular result the GET sends no ``gjob``, and phase B
+flag and, with ``dec_singular``, its singular flag. The slot travels with the command through the
+column queue, because the phase A walker may already have started the next job. A GET that uses
+en_rs waits before its ``gjob`` until its first stripe on the final erasure set is solved. Every
+stripe of a job has the same erasure pattern, so that result holds for the whole job.
+
+The result of an early stripe is held until the verify pass ends. It is credited when the final
+erasure set equals the named one, and dropped when stripe 0 is sent again or the job completes
+DMA_ERROR or UNRECOVERABLE, so a stale result never makes a job SINGULAR nor releases its
+``gjob``. After a singular result the GET sends no ``gjob``, and phase B
 still takes its survivor reads and its rows, which en_rs sends as zeros, but drops every word, so
 the output part neither reads the destination list nor writes the destination.
 
@@ -394,9 +400,10 @@ Requirements
   completes DMA_ERROR or UNRECOVERABLE instead, the early stripe's rows are dropped, the job
   completes only after its early stripe has been sent, and ``dec_busy`` stays high until the last
   dropped row.
-- REQ-GET-058: a GET that uses en_rs sends its ``gjob`` only after the first ``dec_solve`` result
-  of the job, and after a singular result it sends no ``gjob`` and no ``gstr`` word and completes
-  SINGULAR.
+- REQ-GET-058: a GET that uses en_rs sends its ``gjob`` only after the ``dec_solve`` result of
+  its first stripe on the final erasure set, and after a singular result of that stripe it sends
+  no ``gjob`` and no ``gstr`` word and completes SINGULAR. The result of an early stripe that is
+  sent again or dropped changes neither.
 
 Verification
 ~~~~~~~~~~~~

@@ -68,6 +68,11 @@ module en_get_ctl_chk (
     input logic         phb_busy,
     input logic         phb_slot,
     input logic         pha_early,
+    input logic         solve_take,
+    input logic         solve_slot,
+    input logic         solve_now,
+    input logic         solve_late,
+    input logic         early_kept,
     input logic         pha_slot,
     input logic         pha_q_valid,
     input logic         pha_q_slot,
@@ -291,6 +296,17 @@ module en_get_ctl_chk (
       pha_early && pha_start_ready && pha_q_valid |-> pha_q_slot == pha_slot)
   else $error("en_get_ctl: early stripe of slot %0d decided by slot %0d", pha_slot, pha_q_slot);
 
+  // a setup result counts only once the early stripe of its slot is kept
+  a_solve_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(solve_now && solve_late))
+  else $error("en_get_ctl: two setup results credited in one cycle");
+
+  a_early_solve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solve_take && pha_early && solve_slot == pha_slot |-> early_kept)
+  else $error("en_get_ctl: setup result of slot %0d credited before its early stripe is kept",
+              solve_slot);
+
   a_drop_rows :
   assert property (@(posedge clk) disable iff (!rst_n) par_drop <= 3'd4)
   else $error("en_get_ctl: %0d rows to drop", par_drop);
@@ -403,6 +419,11 @@ bind en_get_ctl en_get_ctl_chk u_chk (
     .phb_busy       (!phb_start_ready),
     .phb_slot       (phb_slot),
     .pha_early      (pha_early),
+    .solve_take     (solve_take),
+    .solve_slot     (solve_slot),
+    .solve_now      (solve_now),
+    .solve_late     (solve_late),
+    .early_kept     (early_kept || early_keep),
     .pha_slot       (pha_slot),
     .pha_q_valid    (pha_q_valid),
     .pha_q_slot     (pha_q_slot),

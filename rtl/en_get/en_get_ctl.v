@@ -290,7 +290,9 @@ module en_get_ctl (
   wire [  1:0] slot_rs;
   wire [  1:0] slot_solved;
   wire [  1:0] slot_singular;
-  reg          solve_slot;
+  wire         solve_take;
+  wire         solve_slot;
+  wire         solve_singular;
   wire [  1:0] slot_decoded;
   wire [  1:0] slot_gend;
   wire [  1:0] slot_bdone;
@@ -378,9 +380,9 @@ module en_get_ctl (
       .mask_valid        (pha_mask_valid),
       .mask_slot         (pha_mask_slot),
       .mask_fail         (pha_mask_fail),
-      .solve_valid       (dec_solve_valid),
+      .solve_valid       (solve_take),
       .solve_slot        (solve_slot),
-      .solve_singular    (dec_singular),
+      .solve_singular    (solve_singular),
       .done_valid        (phb_done_valid),
       .done_slot         (phb_slot),
       .done_corrupt      (phb_done_corrupt),
@@ -642,6 +644,9 @@ module en_get_ctl (
   wire [2:0] pha_early_rows;
   reg        drop_abort;
   wire       early_same = pha_early && pha_slot == fin_slot;
+  wire       pha_early_start = fin_early_go && pha_start_ready && !pha_early && !pha_q_valid;
+  wire       pha_cmd_slot;
+  wire       pha_cmd_early;
   wire       early_abort = fin_eval && (fin_eval_dma || fin_eval_unrec) && early_same;
   wire       early_redo = fin_push && fin_push_redo && early_same;
   wire       drop_active = par_drop != 3'd0 && phb_start_ready;
@@ -684,11 +689,64 @@ module en_get_ctl (
   assign dec_busy = dec_busy_r;
 
   // en_rs ends the setup of a command before it takes the next one, so each setup result belongs
-  // to the job of the last command sent
+  // to the last command sent. the slot comes with the command, because the phase a walk may
+  // already be on the next job
+  reg  solve_cmd_slot;
+  reg  solve_cmd_early;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) solve_slot <= 1'b0;
-    else if (dec_cmd_valid && dec_cmd_ready) solve_slot <= pha_slot;
+    if (!rst_n) begin
+      solve_cmd_slot  <= 1'b0;
+      solve_cmd_early <= 1'b0;
+    end else if (dec_cmd_valid && dec_cmd_ready) begin
+      solve_cmd_slot  <= pha_cmd_slot;
+      solve_cmd_early <= pha_cmd_early;
+    end
   end
+
+  // the result of an early stripe counts only once the verify pass keeps the named erasures.
+  // until then it is held here, and it is dropped when stripe 0 is sent again or the job ends
+  // without a decode, so that a stale singular result neither ends the job nor frees its gjob
+  wire early_keep = fin_push && !fin_push_redo && early_same;
+  wire early_void = early_redo || early_abort;
+  wire solve_early = dec_solve_valid && solve_cmd_early;
+  reg  early_kept;
+  reg  early_stale;
+  reg  early_held;
+  reg  early_held_singular;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_kept          <= 1'b0;
+      early_stale         <= 1'b0;
+      early_held          <= 1'b0;
+      early_held_singular <= 1'b0;
+    end else begin
+      if (pha_early_start) begin
+        early_kept  <= 1'b0;
+        early_stale <= 1'b0;
+      end else if (early_keep) begin
+        early_kept <= 1'b1;
+      end else if (early_void) begin
+        early_stale <= 1'b1;
+      end
+      if (pha_early_start || early_keep || early_void) begin
+        early_held <= 1'b0;
+      end else if (solve_early && !early_kept && !early_stale) begin
+        early_held          <= 1'b1;
+        early_held_singular <= dec_singular;
+      end
+    end
+  end
+
+  wire solve_now = dec_solve_valid &&
+      (!solve_cmd_early || early_kept || early_keep) &&
+      !(solve_cmd_early && (early_stale || early_void));
+  wire solve_late = early_keep && early_held;
+
+  assign solve_take     = solve_now || solve_late;
+  assign solve_slot     = solve_now ? solve_cmd_slot : pha_slot;
+  assign solve_singular = solve_now ? dec_singular : early_held_singular;
 
   // completion
   en_get_ctl_cpl u_cpl (
@@ -808,7 +866,7 @@ module en_get_ctl (
       .start_slot     (pha_q_slot),
       .start_redo     (pha_q_redo),
       .slot           (pha_slot),
-      .early_valid    (fin_early_go && pha_start_ready && !pha_early && !pha_q_valid),
+      .early_valid    (pha_early_start),
       .early_slot     (fin_slot),
       .early_abort    (early_abort),
       .early          (pha_early),
@@ -849,6 +907,8 @@ module en_get_ctl (
       .dec_cmd_profile(dec_cmd_profile),
       .dec_cmd_erase  (dec_cmd_erase),
       .dec_cmd_surv   (dec_cmd_surv),
+      .dec_cmd_slot   (pha_cmd_slot),
+      .dec_cmd_early  (pha_cmd_early),
       .dec_dat_valid  (dec_dat_valid),
       .dec_dat_ready  (dec_dat_ready),
       .dec_dat_data   (dec_dat_data),

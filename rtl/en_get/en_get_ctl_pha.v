@@ -61,6 +61,8 @@ module en_get_ctl_pha (
     output wire [  2:0] dec_cmd_profile,
     output wire [ 15:0] dec_cmd_erase,
     output wire [ 19:0] dec_cmd_surv,
+    output wire         dec_cmd_slot,
+    output wire         dec_cmd_early,
     output wire         dec_dat_valid,
     input  wire         dec_dat_ready,
     output wire [255:0] dec_dat_data,
@@ -77,7 +79,7 @@ module en_get_ctl_pha (
   localparam integer REM_W = 33;
   localparam integer BEAT_DEPTH = 128;
   localparam integer COL_DEPTH = 8;
-  localparam integer COL_W = 1 + 1 + 5 + 10 + 10 + 1 + 3 + 16 + 20 + 1 + 1;
+  localparam integer COL_W = 1 + 1 + 1 + 5 + 10 + 10 + 1 + 3 + 16 + 20 + 1 + 1;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam integer DAT_W = 256 + 5 + 9 + 1 + 10;
 
@@ -256,6 +258,7 @@ module en_get_ctl_pha (
       .in_valid(push_go),
       .in_ready(col_in_ready),
       .in_data({
+        early,
         walk_first,
         walk_final,
         walk_col,
@@ -274,11 +277,12 @@ module en_get_ctl_pha (
       .count(col_count_unused)
   );
 
-  wire       col_first = col_data[COL_W-1];
-  wire       col_last = col_data[COL_W-2];
-  wire [4:0] col_shard = col_data[COL_W-3-:5];
-  wire [9:0] col_nread = col_data[COL_W-8-:10];
-  wire [9:0] col_words = col_data[COL_W-18-:10];
+  wire       col_early = col_data[COL_W-1];
+  wire       col_first = col_data[COL_W-2];
+  wire       col_last = col_data[COL_W-3];
+  wire [4:0] col_shard = col_data[COL_W-4-:5];
+  wire [9:0] col_nread = col_data[COL_W-9-:10];
+  wire [9:0] col_words = col_data[COL_W-19-:10];
 
   wire       col_job_end = col_data[1];
   wire       col_slot = col_data[0];
@@ -288,6 +292,8 @@ module en_get_ctl_pha (
   assign dec_cmd_profile = col_data[40:38];
   assign dec_cmd_erase   = col_data[37:22];
   assign dec_cmd_surv    = col_data[21:2];
+  assign dec_cmd_slot    = col_slot;
+  assign dec_cmd_early   = col_early;
 
   // survivor beats
   wire         beat_valid;

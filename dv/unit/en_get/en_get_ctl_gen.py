@@ -13,7 +13,7 @@ from enmodel import stripe  # noqa: E402
 UNIT_BYTES = (4096, 8192, 16384)
 OP_GET, OP_MIGRATE, OP_SCRUB = 2, 3, 4
 ST_OK, ST_INVALID, ST_DMA, ST_UNREC, ST_CORRUPT = 0, 1, 5, 6, 7
-ST_TOO_LARGE, ST_NO_BUFFER, ST_UNCHANGED = 2, 3, 8
+ST_TOO_LARGE, ST_NO_BUFFER, ST_UNCHANGED, ST_SINGULAR = 2, 3, 8, 9
 REC_BASE = 0x1000_0000
 BUF_BASE = 0x2000_0000
 BUF_BYTES = 1 << 20
@@ -101,8 +101,10 @@ def main():
     jobs, cpls, gjobs, strs, cmds, cols, pars, chks, rpts = [], [], [], [], [], [], [], [], []
     madm, mobjs, mgos = [], [], []
     alts, alt_cols = [], []
+    alt_sing, cmd_sing = [], []
     buffer_index = 0
-    count = {"mix": 40, "small": 60, "scrub": 24, "perf": 6, "early": 24}[mode]
+    count = {"mix": 40, "small": 60, "scrub": 24, "perf": 6, "early": 24, "singular": 32}[mode]
+    early_mode = mode in ("early", "singular")
 
     for number in range(count):
         job = number % 16
@@ -111,12 +113,20 @@ def main():
                            "gend_corrupt", "gend_dma", "migrate", "migrate", "migrate"])
         if mode == "scrub":
             kind = "scrub"
-        if mode == "early":
+        if early_mode:
             kind = rng.choice(["keep", "redo", "redo", "unrec", "dmaver"])
+        # the stand-in en_rs reports the early stripe, or the stripes on the final set, singular
+        sing_early = sing_final = False
+        if mode == "singular":
+            sing_early = rng.random() < 0.6
+            if kind == "keep":
+                sing_final = sing_early
+            elif kind == "redo":
+                sing_final = not sing_early if rng.random() < 0.7 else sing_early
         profile = rng.choice([0, 1, 2, 3, 4, 5, 6, 7])
         if mode == "perf":
             kind, profile = "perf", 1
-        if mode == "early":
+        if early_mode:
             profile = rng.choice([0, 1, 2, 5, 6, 7])
         k, m = PROFILES[profile]
         unit_code = rng.randrange(3) if mode != "small" else 0
@@ -126,7 +136,7 @@ def main():
         if mode == "perf":
             # a 1 MiB object at 2:1 with its 16 block headers
             clen = 524288 + 16 * 8
-        elif mode == "early":
+        elif early_mode:
             clen = rng.randrange(k * unit // 2, 3 * k * unit)
         elif mode == "small":
             clen = rng.randrange(1, 3 * k * unit)
@@ -214,7 +224,7 @@ def main():
                 rs_corrupt = 1
         if kind == "perf":
             named = (1 << 2) | (1 << 5)
-        if mode == "early":
+        if early_mode:
             lost = rng.randrange(1, m + 1)
             filled = [j for j in range(k) if data[j]]
             named = 1 << rng.choice(filled)
@@ -275,8 +285,11 @@ def main():
         if status in (ST_INVALID, ST_DMA) and kind in ("invalid", "dmarec"):
             cpls.append((job, status, 0, 0, 0, 0, 0, 0, 0, 0))
             continue
+        alt_count = len(alts)
         add_alt(alts, alt_cols, number, op, mig, named, failing, status, k, m, unit, clen,
                 profile, stored, victim, mode)
+        if len(alts) != alt_count:
+            alt_sing.append((number, int(sing_early)))
         if kind in ("dmaver", "dmaver_early") and status == ST_DMA:
             cpls.append((job, ST_DMA, tier, profile, unit_code, pool, clen, length, None, 0))
             madm[-1] = None
@@ -295,6 +308,7 @@ def main():
             for s in range(stripes if m > 0 else 0):
                 words_n = unit_span(clen, k, unit, s, 0) // 32
                 cmds.append((1, profile, 0, mask))
+                cmd_sing.append(0)
                 for i in range(k + m):
                     span = unit_span(clen, k, unit, s, i if i < k else 0)
                     unit_data = bytes(stored[i][s * unit:s * unit + span])
@@ -326,7 +340,7 @@ def main():
             continue
 
         # get, or the rebuild of a migrate
-        if not mig:
+        if not mig and not sing_final:
             gjobs.append((job, number, length, clen))
         data_erased = [j for j in range(k) if erase >> j & 1]
         degraded = bool(data_erased)
@@ -342,6 +356,7 @@ def main():
             words_n = unit_span(clen, k, unit, s, 0) // 32
             if degraded:
                 cmds.append((0, profile, erase & ((1 << k) - 1), surv))
+                cmd_sing.append(int(sing_final))
                 order = [i for i in range(k + m) if surv >> i & 1]
                 for i in order:
                     span = unit_span(clen, k, unit, s, i if i < k else 0)
@@ -352,6 +367,9 @@ def main():
                 for rank, j in enumerate(data_erased):
                     span = unit_span(clen, k, unit, s, j)
                     row = bytes(shards[j][s * unit:s * unit + span]).ljust(words_n * 32, b"\0")
+                    # a singular matrix gives zero rows
+                    if sing_final:
+                        row = bytes(len(row))
                     if rs_corrupt and rank == 0 and s == 0:
                         row = bytes([row[0] ^ 0x5A]) + row[1:]
                         if span > 0:
@@ -359,6 +377,9 @@ def main():
                             out[j * unit] ^= 0x5A
                     for w, word in enumerate(words(row)):
                         pars.append((rank, w == words_n - 1, word))
+        if sing_final:
+            cpls.append((job, ST_SINGULAR, tier, profile, unit_code, pool, clen, length, erase, 0))
+            continue
         for x in range(0, clen, 32):
             piece = bytes(out[x:x + 32])
             (mobjs if mig else strs).append((x + 32 >= clen, len(piece), piece))
@@ -431,6 +452,12 @@ def main():
     with open(os.path.join(build, "altcol.hex"), "w") as out:
         for last, col, w, words_n, word in alt_cols:
             out.write("%x %x %x %x %s\n" % (int(last), col, w, words_n, hexword(word)))
+    with open(os.path.join(build, "altsing.hex"), "w") as out:
+        for number, flag in alt_sing:
+            out.write("%x %x\n" % (number, flag))
+    with open(os.path.join(build, "cmdsing.hex"), "w") as out:
+        for flag in cmd_sing:
+            out.write("%x\n" % flag)
     with open(os.path.join(build, "prof.hex"), "w") as out:
         for k, m in PROFILES:
             out.write("%x %x\n" % (k, m))

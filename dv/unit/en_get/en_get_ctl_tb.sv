@@ -1,4 +1,4 @@
-// covers: REQ-GET-003 REQ-GET-004 REQ-GET-030 REQ-GET-031 REQ-GET-040 REQ-GET-041 REQ-GET-042 REQ-GET-043 REQ-GET-044 REQ-GET-045 REQ-GET-046 REQ-GET-047 REQ-GET-048 REQ-GET-049 REQ-GET-050 REQ-GET-051 REQ-GET-052 REQ-GET-053 REQ-GET-054 REQ-GET-055 REQ-GET-056 REQ-GET-057
+// covers: REQ-GET-003 REQ-GET-004 REQ-GET-030 REQ-GET-031 REQ-GET-040 REQ-GET-041 REQ-GET-042 REQ-GET-043 REQ-GET-044 REQ-GET-045 REQ-GET-046 REQ-GET-047 REQ-GET-048 REQ-GET-049 REQ-GET-050 REQ-GET-051 REQ-GET-052 REQ-GET-053 REQ-GET-054 REQ-GET-055 REQ-GET-056 REQ-GET-057 REQ-GET-058
 module en_get_ctl_tb;
 
   localparam int WATCHDOG = 4000000;
@@ -16,6 +16,8 @@ module en_get_ctl_tb;
   int perf = 0;
   int serial = 0;
   int early_min = 0;
+  int singular_min = 0;
+  int solve_delay = 0;
   int str_first = -1;
   int str_final = 0;
   int overlaps = 0;
@@ -76,6 +78,8 @@ module en_get_ctl_tb;
   int mgo_exp[$][2];
   alt_t alt_of[int];
   col_t alt_cols[$];
+  int alt_singular[int];
+  int cmd_singular[$];
 
   task automatic load();
     int fd, n;
@@ -202,6 +206,12 @@ module en_get_ctl_tb;
         fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
     ) == 5)
       alt_cols.push_back(col);
+    $fclose(fd);
+    fd = $fopen({build, "/altsing.hex"}, "r");
+    while ($fscanf(fd, "%h %h\n", v0, v1) == 2) alt_singular[v0] = v1;
+    $fclose(fd);
+    fd = $fopen({build, "/cmdsing.hex"}, "r");
+    while ($fscanf(fd, "%h\n", v0) == 1) cmd_singular.push_back(v0);
     $fclose(fd);
     fd = $fopen({build, "/prof.hex"}, "r");
     n  = 0;
@@ -700,6 +710,12 @@ module en_get_ctl_tb;
   alt_t cur_alt;
   int alt_word = 0;
 
+  // setup result of the stand-in en_rs, solve_delay cycles after the command or at once
+  int solve_wait = 0;
+  logic solve_flag = 1'b0;
+  int stale_singular = 0, kept_singular = 0, fresh_singular = 0, singular_cpls = 0;
+  logic after_alt = 1'b0;
+
   always @(posedge clk) begin
     early_seen <= rst_n && u_dut.pha_early;
     if (rst_n && u_dut.pha_early && !early_seen) begin
@@ -718,15 +734,21 @@ module en_get_ctl_tb;
       dec_solve_valid <= 1'b0;
       dec_singular <= 1'b0;
     end else begin
-      // every command is solved, and none is singular, in the cycle after it is taken
-      dec_solve_valid <= dec_cmd_valid && dec_cmd_ready;
-      dec_singular <= 1'b0;
+      dec_solve_valid <= 1'b0;
+      dec_singular    <= 1'b0;
+      if (solve_wait > 0) begin
+        solve_wait--;
+        if (solve_wait == 0) begin
+          dec_solve_valid <= 1'b1;
+          dec_singular    <= solve_flag;
+        end
+      end
       if (!dec_busy) begin
         if (chance(3)) enc_borrow <= !enc_borrow;
       end else if (enc_borrow && chance(10)) begin
         enc_borrow <= 1'b0;
       end
-      dec_cmd_ready <= pending < 2 && !stripe_open && chance(rate);
+      dec_cmd_ready <= pending < 2 && !stripe_open && solve_wait == 0 && chance(rate);
       dec_dat_ready <= chance(rate);
 
       if (dec_cmd_valid && dec_cmd_ready && early_number >= 0 && alt_of.exists(early_number))
@@ -740,6 +762,9 @@ module en_get_ctl_tb;
           errors++;
         end
         stale_stripes++;
+        solve_flag = alt_singular.exists(cur_alt.number) && alt_singular[cur_alt.number] != 0;
+        if (solve_flag) stale_singular++;
+        after_alt = !solve_flag;
         if (!cur_alt.ends && !u_dut.ver_start_ready) restarts_before_verify++;
         if (cur_alt.ends) stale_aborts++;
         early_number = -1;
@@ -749,6 +774,8 @@ module en_get_ctl_tb;
         stripe_open = 1'b1;
       end else if (dec_cmd_valid && dec_cmd_ready) begin
         cmd_t e;
+        logic was_early;
+        was_early = early_number >= 0;
         early_number = -1;
         if (cmd_index >= cmds.size()) begin
           $error("unexpected dec_cmd");
@@ -763,13 +790,25 @@ module en_get_ctl_tb;
             errors++;
           end
           cur_cmd = e;
+          solve_flag = cmd_index < cmd_singular.size() && cmd_singular[cmd_index] != 0;
+          if (solve_flag && was_early) kept_singular++;
+          if (solve_flag && after_alt) fresh_singular++;
         end
+        after_alt = 1'b0;
         if (perf != 0 && cmd_index % (cmds.size() / jobs.size()) == 0 && cmd_index != 0 &&
             cur_gjob >= 0)
           overlaps++;
         cmd_index++;
         pending++;
         stripe_open = 1'b1;
+      end
+      if (dec_cmd_valid && dec_cmd_ready) begin
+        if (solve_delay == 0) begin
+          dec_solve_valid <= 1'b1;
+          dec_singular    <= solve_flag;
+        end else begin
+          solve_wait = solve_delay;
+        end
       end
 
       if (dec_dat_valid && dec_dat_ready && alt_open) begin
@@ -972,6 +1011,7 @@ module en_get_ctl_tb;
 
       if (gcpl_valid && gcpl_ready) begin
         cpl_t e;
+        if (gcpl_status == 8'd9) singular_cpls++;
         if (cpl_wait[gcpl_job].size() == 0) begin
           $error("completion of idle job %0d", gcpl_job);
           errors++;
@@ -1002,6 +1042,8 @@ module en_get_ctl_tb;
     void'($value$plusargs("perf=%d", perf));
     void'($value$plusargs("serial=%d", serial));
     void'($value$plusargs("early=%d", early_min));
+    void'($value$plusargs("singular=%d", singular_min));
+    void'($value$plusargs("solve_delay=%d", solve_delay));
     load();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1031,6 +1073,13 @@ module en_get_ctl_tb;
     if (early_min != 0 && (early_starts < early_min || restarts_before_verify == 0 ||
                            stale_aborts == 0)) begin
       $error("too few early starts, restarts or aborted early stripes");
+      errors++;
+    end
+    $display("%0d singular stale stripes, %0d singular kept early stripes, %0d singular restarts, %0d SINGULAR completions",
+             stale_singular, kept_singular, fresh_singular, singular_cpls);
+    if (singular_min != 0 && (stale_singular < singular_min || kept_singular == 0 ||
+                              fresh_singular == 0)) begin
+      $error("too few singular early stripes, kept or restarted");
       errors++;
     end
     if (perf != 0) begin
