@@ -330,6 +330,7 @@ fin_surv    en_get_ctl_fin   the survivor set
 fin_mres    en_get_ctl_fin   ``mres`` fields, and refused MIGRATEs become ready
 mgo_load    en_get_ctl_cpl   clears the pending ``mgo``
 mdone       port             re-stripe done and its ok flag
+solve       en_get_ctl       setup result of en_rs: solved, and singular with ``dec_singular``
 done        en_get_ctl_phb   phase B finished, with corrupt, err and the scrub count
 gend        port             output part finished, with its status
 =========== ================ ========================================================================
@@ -421,20 +422,24 @@ meet a corrupt rebuilt row or a failed shard write. An en_tier and en_stripe mod
 ``madm``, ``mobj`` and ``mgo`` and answers with ``mres`` and ``mdone``. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
 credit, bank and ordering assertions.
 
-================== ====================================================================
-Test               Scenario
-================== ====================================================================
-get_ctl_mix        40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
-get_ctl_small      60 mixed requests with 4 KiB units and short objects
-get_ctl_scrub      24 SCRUBs
-get_ctl_slow       mixed requests, 40% ready, latency 150 cycles
-get_ctl_perf       six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
-                   unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
-get_ctl_early      24 GETs one at a time, each with a named data shard: kept early stripes,
-                   failed shards found by the verify pass (restart), unrecoverable jobs
-                   and verify read errors (early stripe dropped), 80% ready
-get_ctl_early_slow as get_ctl_early with 50% ready and 150 cycles of latency
-================== ====================================================================
+===================== ====================================================================
+Test                  Scenario
+===================== ====================================================================
+get_ctl_mix           40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
+get_ctl_small         60 mixed requests with 4 KiB units and short objects
+get_ctl_scrub         24 SCRUBs
+get_ctl_slow          mixed requests, 40% ready, latency 150 cycles
+get_ctl_perf          six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
+                      unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
+get_ctl_early         24 GETs one at a time, each with a named data shard: kept early stripes,
+                      failed shards found by the verify pass (restart), unrecoverable jobs
+                      and verify read errors (early stripe dropped), 80% ready
+get_ctl_early_slow    as get_ctl_early with 50% ready and 150 cycles of latency
+get_ctl_singular      32 GETs as in get_ctl_early, where the en_rs model reports the early
+                      stripe, the stripes on the final erasure set, or both, as singular
+get_ctl_singular_late as get_ctl_singular with the setup result 40 cycles after the command,
+                      60% ready and 100 cycles of latency
+===================== ====================================================================
 
 In get_ctl_early and get_ctl_early_slow the testbench takes the first ``dec_cmd`` after an early
 start as the job's stripe 0 on its named erasures. For a job whose final erasure set differs or
@@ -442,6 +447,14 @@ that does not decode, the generator gives that stripe's command and columns, and
 answers it with rows of a fixed pattern, which fail the ``gstr`` check unless they are dropped.
 The test fails with fewer than 8 early starts, with no restart whose early stripe was sent before
 the verify result, or with no dropped stripe of a job that did not decode.
+
+In get_ctl_singular and get_ctl_singular_late the en_rs model answers every command with its
+setup result and takes the singular flag from the generator, which chooses it for the early stripe
+and for the stripes on the final erasure set. A job whose final stripes are singular is expected
+to complete SINGULAR with no ``gjob`` and no ``gstr`` word, and any other job completes as it would
+without the flag. The test fails with fewer than 2 singular early stripes that were sent again or
+dropped, with no singular early stripe that was kept, or with no singular restart after an early
+stripe that was not singular.
 
 get_ctl_perf fails when ``gstr`` carries fewer than 0.85 words per cycle from its first to its
 last word, or when the first ``dec_cmd`` of a job does not arrive while the previous job's object
