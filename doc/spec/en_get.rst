@@ -43,6 +43,7 @@ dec_busy            out   the decoder role of en_rs has a job in progress
 enc_borrow          in    the encoder role holds bank 1
 dec_cmd, dec_dat    out   stripe commands and columns to en_rs
 dec_par, dec_chk    in    rebuilt rows and check results from en_rs
+dec_solve           in    valid, singular: setup result of every ``dec_cmd``
 madm, mres          both  MIGRATE admission to en_tier and its result
 mobj                out   the rebuilt compressed object of a MIGRATE, to en_stripe
 mgo                 out   job, ok: the rebuilt-shard CRCs of a MIGRATE are known
@@ -212,6 +213,20 @@ bytes remain, with the remainder and ``last`` when 32 bytes or fewer remain, and
 end is dropped. The phase B walker starts a job only when the previous job has left the emitter,
 so ``gjob`` and ``gstr`` follow one job at a time.
 
+en_rs ends the setup of every command with one ``dec_solve_valid`` pulse before it takes the next
+command, so the pulse is credited to the slot of the last ``dec_cmd``, which sets the slot's solved
+flag and, with ``dec_singular``, its singular flag. The slot travels with the command through the
+column queue, because the phase A walker may already have started the next job. A GET that uses
+en_rs waits before its ``gjob`` until its first stripe on the final erasure set is solved. Every
+stripe of a job has the same erasure pattern, so that result holds for the whole job.
+
+The result of an early stripe is held until the verify pass ends. It is credited when the final
+erasure set equals the named one, and dropped when stripe 0 is sent again or the job completes
+DMA_ERROR or UNRECOVERABLE, so a stale result never makes a job SINGULAR nor releases its
+``gjob``. After a singular result the GET sends no ``gjob``, and phase B
+still takes its survivor reads and its rows, which en_rs sends as zeros, but drops every word, so
+the output part neither reads the destination list nor writes the destination.
+
 SCRUB
 ~~~~~
 
@@ -236,10 +251,11 @@ After an OK result en_tier has already planned the new object in en_stripe. The 
 decodes as a GET, with phase A whenever E holds a data shard, but phase B sends the object on
 ``mobj`` instead of ``gstr`` and no ``gjob`` is sent. ``mobj_clen`` and ``mobj_job`` travel with
 every word. When phase B has checked the rebuilt shards, ``mgo`` carries the job and ``ok``, which
-is clear after a rebuilt CRC mismatch or a DMA error of the job. The job completes after
-``mdone`` with ``rel`` set. It is OK with the new tier, profile, unit and pool, k' and m' in bytes
-16 and 17 of ``result`` and E in bits 51:32 when ``mdone_ok`` is set. Otherwise it is DMA_ERROR
-when the job has a DMA error, and DATA_CORRUPT when it has not.
+is clear after a rebuilt CRC mismatch, a singular matrix or a DMA error of the job, so en_stripe
+writes no record and returns the new buffers. The job completes after ``mdone`` with ``rel`` set.
+It is OK with the new tier, profile, unit and pool, k' and m' in bytes 16 and 17 of ``result``
+and E in bits 51:32 when ``mdone_ok`` is set. Otherwise it is DMA_ERROR when the job has a DMA
+error, SINGULAR after a singular matrix, and DATA_CORRUPT otherwise.
 
 ``mig_busy`` is high from the intake of a MIGRATE until its completion has been taken, and it also
 holds ``dec_busy`` high, so that each role of en_rs keeps to its own bank for the whole MIGRATE.
@@ -249,7 +265,7 @@ Completion
 
 A slot is ready to complete when it ended early (INVALID, DMA_ERROR, UNRECOVERABLE, a refused
 MIGRATE), when a SCRUB has finished phase B and has its CRC mask, when a GET has finished phase B
-and received ``gend``, or when a MIGRATE has finished phase B and received ``mdone``. The ready slot is
+and received ``gend`` (or was singular, which has no ``gend``), or when a MIGRATE has finished phase B and received ``mdone``. The ready slot is
 loaded into the ``gcpl`` output register and freed in the same cycle. The status is the first that
 applies of:
 
@@ -260,6 +276,7 @@ INVALID         opcode, record address or record check
 DMA_ERROR       ``job_err`` of the job, an err beat of the record or verify reads,
                 ``gend`` with DMA_ERROR, or a failed report write
 UNRECOVERABLE   more than m shards in E
+SINGULAR        a ``dec_solve`` result with ``dec_singular`` set
 DATA_CORRUPT    a rebuilt shard CRC mismatch or ``gend`` with DATA_CORRUPT
 OK              none of the above
 =============== ======================================================================
@@ -313,6 +330,7 @@ fin_surv    en_get_ctl_fin   the survivor set
 fin_mres    en_get_ctl_fin   ``mres`` fields, and refused MIGRATEs become ready
 mgo_load    en_get_ctl_cpl   clears the pending ``mgo``
 mdone       port             re-stripe done and its ok flag
+solve       en_get_ctl       setup result of en_rs: solved, and singular with ``dec_singular``
 done        en_get_ctl_phb   phase B finished, with corrupt, err and the scrub count
 gend        port             output part finished, with its status
 =========== ================ ========================================================================
@@ -361,18 +379,18 @@ Requirements
   written, and completes with the count, the overflow flag and the mask of shards whose CRC32C
   differs from the record.
 - REQ-GET-050: the completion status is the first of INVALID, DMA_ERROR, UNRECOVERABLE,
-  DATA_CORRUPT and OK that applies, and the completion fields are those of the record.
-- REQ-GET-051: a GET that decodes completes only after its ``gend`` and after phase B has checked
-  its rebuilt shards.
+  SINGULAR, DATA_CORRUPT and OK that applies, and the completion fields are those of the record.
+- REQ-GET-051: a GET that decodes completes only after its ``gend`` (none for a singular GET) and
+  after phase B has checked its rebuilt shards.
 - REQ-GET-052: every read command of the control part is tagged, carries eop and covers whole
   64-byte beats, and phase A and phase B each emit one 32-byte word per cycle when their streams
   are ready.
 - REQ-GET-053: a MIGRATE sends ``madm`` only after its verify pass found at most m erasures and
   no DMA error, and a refused ``mres`` completes with its status, no ``mobj`` and no ``mgo``.
 - REQ-GET-054: after an OK ``mres`` the MIGRATE sends exactly clen bytes of the object on
-  ``mobj``, one ``mgo`` whose ``ok`` is clear after a rebuilt CRC mismatch or a DMA error, and
-  completes with ``rel`` only after ``mdone``: OK when ``mdone_ok`` is set, otherwise DMA_ERROR
-  or DATA_CORRUPT.
+  ``mobj``, one ``mgo`` whose ``ok`` is clear after a rebuilt CRC mismatch, a singular matrix or a
+  DMA error, and completes with ``rel`` only after ``mdone``: OK when ``mdone_ok`` is set,
+  otherwise DMA_ERROR, SINGULAR or DATA_CORRUPT.
 - REQ-GET-055: ``mig_busy`` and ``dec_busy`` are high from the intake of a MIGRATE until its
   completion is taken.
 - REQ-GET-056: a GET whose named erasures include a data shard, started by the verify pass while
@@ -383,6 +401,10 @@ Requirements
   completes DMA_ERROR or UNRECOVERABLE instead, the early stripe's rows are dropped, the job
   completes only after its early stripe has been sent, and ``dec_busy`` stays high until the last
   dropped row.
+- REQ-GET-058: a GET that uses en_rs sends its ``gjob`` only after the ``dec_solve`` result of
+  its first stripe on the final erasure set, and after a singular result of that stripe it sends
+  no ``gjob`` and no ``gstr`` word and completes SINGULAR. The result of an early stripe that is
+  sent again or dropped changes neither.
 
 Verification
 ~~~~~~~~~~~~
@@ -400,20 +422,24 @@ meet a corrupt rebuilt row or a failed shard write. An en_tier and en_stripe mod
 ``madm``, ``mobj`` and ``mgo`` and answers with ``mres`` and ``mdone``. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
 credit, bank and ordering assertions.
 
-================== ====================================================================
-Test               Scenario
-================== ====================================================================
-get_ctl_mix        40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
-get_ctl_small      60 mixed requests with 4 KiB units and short objects
-get_ctl_scrub      24 SCRUBs
-get_ctl_slow       mixed requests, 40% ready, latency 150 cycles
-get_ctl_perf       six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
-                   unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
-get_ctl_early      24 GETs one at a time, each with a named data shard: kept early stripes,
-                   failed shards found by the verify pass (restart), unrecoverable jobs
-                   and verify read errors (early stripe dropped), 80% ready
-get_ctl_early_slow as get_ctl_early with 50% ready and 150 cycles of latency
-================== ====================================================================
+===================== ====================================================================
+Test                  Scenario
+===================== ====================================================================
+get_ctl_mix           40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
+get_ctl_small         60 mixed requests with 4 KiB units and short objects
+get_ctl_scrub         24 SCRUBs
+get_ctl_slow          mixed requests, 40% ready, latency 150 cycles
+get_ctl_perf          six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
+                      unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
+get_ctl_early         24 GETs one at a time, each with a named data shard: kept early stripes,
+                      failed shards found by the verify pass (restart), unrecoverable jobs
+                      and verify read errors (early stripe dropped), 80% ready
+get_ctl_early_slow    as get_ctl_early with 50% ready and 150 cycles of latency
+get_ctl_singular      32 GETs as in get_ctl_early, where the en_rs model reports the early
+                      stripe, the stripes on the final erasure set, or both, as singular
+get_ctl_singular_late as get_ctl_singular with the setup result 40 cycles after the command,
+                      60% ready and 100 cycles of latency
+===================== ====================================================================
 
 In get_ctl_early and get_ctl_early_slow the testbench takes the first ``dec_cmd`` after an early
 start as the job's stripe 0 on its named erasures. For a job whose final erasure set differs or
@@ -421,6 +447,14 @@ that does not decode, the generator gives that stripe's command and columns, and
 answers it with rows of a fixed pattern, which fail the ``gstr`` check unless they are dropped.
 The test fails with fewer than 8 early starts, with no restart whose early stripe was sent before
 the verify result, or with no dropped stripe of a job that did not decode.
+
+In get_ctl_singular and get_ctl_singular_late the en_rs model answers every command with its
+setup result and takes the singular flag from the generator, which chooses it for the early stripe
+and for the stripes on the final erasure set. A job whose final stripes are singular is expected
+to complete SINGULAR with no ``gjob`` and no ``gstr`` word, and any other job completes as it would
+without the flag. The test fails with fewer than 2 singular early stripes that were sent again or
+dropped, with no singular early stripe that was kept, or with no singular restart after an early
+stripe that was not singular.
 
 get_ctl_perf fails when ``gstr`` carries fewer than 0.85 words per cycle from its first to its
 last word, or when the first ``dec_cmd`` of a job does not arrive while the previous job's object
