@@ -262,3 +262,106 @@ otherwise.
      - The buffer uses explicit case selects, and a shared en_onehot_mux serves both paths.
      - make elab (the old en_fifo gave the warning), common_onehot_mux.
      - runs: make elab, common_onehot_mux
+
+Review of the read path RTL
+---------------------------
+
+A reading of the read path RTL, its known issues and a clean CI run found the faults below. Each
+was fixed at its cause with a test or run that fails on the old design, except where the status
+says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 26 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - RR-1
+     - Sixteen back-to-back degraded GETs of 1 MiB run at 23.72 output bytes per cycle, below the
+       24 of REQ-GET-006. The oldest block's drain loses the single-port history macros to row
+       writes and copy reads, so about 34 KB of each block drains after its decode, and an engine
+       waits for its decoded block to drain before it takes the next. The first object spends
+       about 10,000 cycles in its verify pass and 4,700 in stripe 0 of phase A, one after the
+       other.
+     - high
+     - The drain goes ahead of pending row writes. An engine starts its next block once the
+       current one is decoded and its drain is moving, and writes a row only behind the older
+       block's drain (REQ-LZD-022). Phase A sends stripe 0 on the named erasures while the verify
+       pass runs, sends it again when the verify pass adds a failed shard, and no destination
+       byte is written before the verify pass ends (REQ-GET-056, REQ-GET-057).
+     - make perf (top_perf_get, with counters of where the engine cycles go), get_ctl_early,
+       get_ctl_early_slow.
+     - runs: top_perf_get (28.20 bytes per cycle over the run, first output at cycle 12,878),
+       get_ctl_early, get_ctl_early_slow
+   * - RR-2
+     - The synthesis with the units kept apart misses 2,083 ps by 84 ps on en_lzd's parser cone
+       (``pr_pos`` to the literal run FIFO) and en_lzc's encoder path (``enc_parts`` to
+       ``enc_bytes``, two 17-bit sums and a compare in series).
+     - high
+     - en_lzd parses from a registered 22-byte window loaded from a 64-byte view of the input ring,
+       with registered lengths and ready. en_lzc compares the bytes so far a cycle late, compares
+       length bytes against constants and adds a slice after its piece FIFO. The next worst paths
+       of en_lzc, en_merge, en_split, en_dma, en_tier, en_host, en_rs and en_stripe were cut the
+       same way.
+     - make synth, and the layout of each unit (make pnr).
+     - see the verification document for the synthesis and layout figures
+   * - RR-3
+     - A coefficient write in the roughly 130 cycles between a GET's SQ fetch and its intake by
+       en_get is accepted, against REQ-IF-060.
+     - medium
+     - en_host holds every profile busy from the commit of any SQ fetch until the entry has left
+       its read-path queue, failed its checks or been admitted (REQ-HOST-021).
+     - top_get_profile_busy, which failed on the old design.
+     - runs: top_get_profile_busy
+   * - RR-4
+     - A 64 KiB block ending in a long literal run followed by a match takes 10,122 cycles against
+       the 8,256-cycle bound of REQ-LZC-017, because the token ahead of the literals holds the
+       match length.
+     - medium
+     - The literals of a run that could not otherwise be copied in time are streamed ahead of
+       their sequence, and the output stage restores LZ4 order from a record of the token's
+       position.
+     - lzc_tail, lzc_tailmix (two streamed runs, a streamed final run and a raw block that
+       streams, with output backpressure), lzc_rate.
+     - runs: lzc_tail (8,228 cycles), lzc_tailmix, lzc_rate, top_perf (30.98)
+   * - RR-5
+     - A profile whose coefficients are not a Cauchy matrix gives a singular rebuild matrix. It is
+       kept out of the inverse cache, but its rows are written as if good and only the rebuilt
+       shard CRC catches them. The inverter is unrolled over four pivot steps with 128 multipliers
+       although it solves at most one matrix per cache miss.
+     - high
+     - en_rs reports a singular matrix with each setup result. A GET completes SINGULAR and writes
+       nothing to the destination, and a MIGRATE completes SINGULAR with no new record and its new
+       buffers returned. The inverter applies one pivot step of three cycles to each column in
+       turn, with 32 shared multipliers, and solves in 12 cycles.
+     - en_rs_decode (a non-Cauchy profile checked against galois), top_get_singular.
+     - runs: en_rs_*, top_get_singular, proofs en_rs
+   * - RR-6
+     - en_get_out_list is a second scatter-gather walker beside en_dma_sgl, and its 8 credits keep
+       the write rate only for destination entries of 128 bytes or more.
+     - medium
+     - en_dma's walker has a port for source lists and one for destination lists, each a read
+       client of its own with 64 credits and a 64-beat store. en_get_out_list is removed.
+     - en_dma_sgl_contend, en_dma_sgl_hold, en_dma_sgl_small16, en_dma_sgl_small1.
+     - runs: the four tests (one segment per cycle on each port), get_out_*, top_sgl, top_err_list
+   * - RR-7
+     - en_host holds about 18 kbit of per-queue configuration in flops, one array per field, each
+       just under the RAM wrapper's threshold.
+     - low
+     - The SQ and CQ bases, MSI address and data and the coalescing time sit in a context RAM
+       (en_host_ctx), read on a fetch, a completion or a register access. en_dma's list store,
+       beat error flags and read residue moved behind the wrappers too.
+     - en_host unit tests, the ring and MSI top-level tests, the en_host proof; synthesis
+       register counts in the verification document.
+     - runs: en_host_*, top_wrr, top_msi, top_msi_calls, top_ring_wrap, top_err_cq, top_err_sq
+   * - RR-8
+     - en_get_ctl.v holds about 880 lines of logic, and en_tier_pool.v about 650.
+     - low
+     - en_get_ctl is split into the slot table, the record stage, the verify result stage and
+       the completion. en_tier_pool's registers and counts moved to en_tier_pool_regs.
+     - The en_get and en_tier unit tests with unchanged cycle counts.
+     - runs: get_ctl_*, tier_*
