@@ -272,7 +272,7 @@ Bytes   Field  Use
 0       opcode 1 PUT, 2 GET, 3 MIGRATE, 4 SCRUB
 1       policy bits 5:0, PUT only
 2-3     cmd_id returned in the CQ entry
-4-7     erase  GET: bits 19:0 shards to treat as lost
+4-7     erase  GET, MIGRATE: bits 19:0 shards to treat as lost
 8-15    len    PUT: object length in bytes, 1 to 2^32 - 1
 16-23   ctime  PUT: creation time in ns
 24-31   sgl    PUT source or GET destination list (16-byte aligned)

@@ -58,6 +58,8 @@ def test_files():
     for fields in run_tests.load([]):
         files = set()
         filelist(os.path.join(ROOT, fields["files"]), files)
+        if fields.get("test_file"):
+            files.add(os.path.join(ROOT, fields["test_file"]))
         for key in ("prep", "post"):
             for word in shlex.split(fields.get(key, "")):
                 if word.endswith(".py") and os.path.exists(os.path.join(ROOT, word)):

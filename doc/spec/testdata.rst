@@ -144,23 +144,30 @@ Files
 All numbers are hexadecimal without a prefix. Addresses are 16 digits, register addresses 4 and
 register values 8.
 
-=============== ==============================================================================
-File            Lines
-=============== ==============================================================================
-mem.txt         ``ADDR MASK DATA``: the initial memory, one 64-byte line per row
-regs.txt        ``wr REG VALUE RESP``: register writes to apply in order after reset
-steps.txt       ``wr REG VALUE RESP``, ``wait REG MASK VALUE``, ``rd REG MASK VALUE``,
-                ``reads COUNT`` or ``poke ADDR MASK DATA``, applied in order after regs.txt
-errors.txt      ``err KIND LOW HIGH RESP``: error ranges of the memory, and ``slow LOW HIGH
-                EXTRA``: a range whose bursts answer EXTRA cycles late
-expect_msi.txt  ``msi QUEUE ADDR DATA COUNT TIME WRITES``: the MSI settings of a queue and the
-                number of MSI writes it must send
-expect_mem.txt  ``ADDR MASK DATA``: memory contents at the end
-expect_cq.txt   ``cq QUEUE SLOT ADDR MASK DATA``: every CQ entry written, in completion order
-expect_regs.txt ``rd REG MASK VALUE``: register values at the end
-jobs.txt        a summary of every command, its placement, shard handles and CRCs, and the
-                fetch order; for reading only
-=============== ==============================================================================
+================ ==============================================================================
+File             Lines
+================ ==============================================================================
+mem.txt          ``ADDR MASK DATA``: the initial memory, one 64-byte line per row
+regs.txt         ``wr REG VALUE RESP``: register writes to apply in order after reset
+steps.txt        ``wr REG VALUE RESP``, ``wait REG MASK VALUE``, ``rd REG MASK VALUE``,
+                 ``reads COUNT`` or ``poke ADDR MASK DATA``, applied in order after regs.txt
+errors.txt       ``err KIND LOW HIGH RESP``: error ranges of the memory, and ``slow LOW HIGH
+                 EXTRA``: a range whose bursts answer EXTRA cycles late
+expect_msi.txt   ``msi QUEUE ADDR DATA COUNT TIME WRITES``: the MSI settings of a queue and the
+                 number of MSI writes it must send
+expect_mem.txt   ``ADDR MASK DATA``: memory contents at the end
+expect_cq.txt    ``cq QUEUE SLOT ADDR MASK DATA``: every CQ entry written, in completion order
+expect_regs.txt  ``rd REG MASK VALUE``: register values at the end
+expect_reset.txt ``busy QUEUE``: a queue that must have an SQ entry fetched and not yet completed
+                 when a test with RESET_AFTER_CQ resets the block
+jobs.txt         a summary of every command, its placement, shard handles and CRCs, and the
+                 fetch order; for reading only
+================ ==============================================================================
+
+Every file but jobs.txt ends with a line ``end N`` (N decimal), where N counts the lines above it.
+The testbench stops with a fatal error on a file without that line, on a count that differs, on a
+line that does not parse, and on an expect_cq.txt, expect_mem.txt or expect_regs.txt without
+entries. Any other file may hold only its end line, which says that nothing is expected.
 
 In ``ADDR MASK DATA`` rows, ADDR is 64-byte aligned, DATA is the line as a 512-bit little-endian
 number (byte 0 is the last two digits) and MASK has bit i set when byte i is given. In mem.txt every

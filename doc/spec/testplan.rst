@@ -29,10 +29,15 @@ A test proceeds as follows:
 6. The test passes when every check passed, the memory saw no protocol fault and no gap inside a
    write burst, and neither read nor write bursts outstanding ever passed 64.
 
-Each test program (``dv/tb/tests/top_<name>.sv``) is a package of knobs read by ``tb_top`` and
-carries the test's ``covers:`` line. Its filelist ``dv/tb/top_<name>.f`` puts it ahead of
-``dv/tb/tb_top.f``. Plusargs ``+budget=N``, ``+ready_pct=N`` and ``+latency=N`` override the knobs
-for a run by hand.
+A top-level test is added as exactly two pieces: one file ``dv/tb/tests/top_<name>.sv`` and one
+line in ``dv/tb/tests.txt``. The file holds the test's ``covers:`` line and its knobs, each knob once,
+as the localparams of a package ``tb_test``. The line names the file with ``test=`` beside
+``files=dv/tb/tb_top.f``. The file is not compiled. ``scripts/run_tests.py`` passes every knob to the
+testbench as a plusarg (``BUDGET`` as ``+budget=N``, and so on), and ``tb_top`` stops with a fatal
+error when one is missing, so every top-level test runs from a single build of ``tb_top`` per
+simulator. Plusargs in the line's ``args`` come first and therefore override a knob, which is how
+``top_latency_400`` and ``top_latency_1000`` share one test file. A filelist that lists only
+``-f dv/tb/tb_top.f`` and one test file is read the same way.
 
 ======================= ============================================================================
 Knob                    Effect
@@ -45,7 +50,8 @@ RESET_AFTER_CQ          reset once this many CQ entries are seen with bursts sti
                         run the whole case again from the same image
 FIRST_CYCLE             present a doorbell and a register read from the first cycle after reset
 SLOW_SOURCE             extra latency for the first source segment of queue 0, slot 0
-PERF_TARGET             input bytes per cycle below which the test fails
+PERF_TARGET             input bytes per cycle below which the test fails (0 for none, may be a
+                        fraction)
 PEAK_MIN                read or write bursts outstanding that the test must reach at least once
                         in one direction, so a test meant to load the memory fails when it does
                         not
@@ -245,9 +251,10 @@ top_scrub                a clean object, a corrupt parity unit, a corrupt data u
 top_perf_get (DR-6, 8)   the 16 objects of top_perf stored as RS(8,3) at 16 KiB and read back
                          behind one doorbell with data shards 0 and 5 erased by name
 top_migrate_degraded     a 600,000-byte object from RS(8,3) at 16 KiB into RS(4,2) at 4 KiB
-(DR-1)                   with two data shards failing their CRC, an RS(4,2) object into RS(8,3)
-                         with a failing parity shard, and one whose tier is unchanged, beside
-                         four PUTs; then a GET of each new record
+(DR-1)                   with two data shards failing their CRC and a third named in the erase
+                         mask, an RS(4,2) object into RS(8,3) with a failing parity shard and a
+                         named data shard, and one whose tier is unchanged, beside four PUTs;
+                         then a GET of each new record
 top_migrate_too_large    1.5 MiB of random bytes from RS(8,3) into RS(4,2) with 256 KiB
 (DR-13)                  buffers: TOO_LARGE with the old record and shards unchanged, then a
                          MIGRATE that fits and a GET of its new record
@@ -266,12 +273,30 @@ Every MIGRATE writes its new record into its own
 area filled with 0xA5, which must read unchanged unless the MIGRATE completes OK. The CQ entry of an
 OK MIGRATE is checked in full. For UNCHANGED the result is not checked, for TOO_LARGE, NO_BUFFER,
 POOL_ERROR and INVALID bytes 8 to 23 must be zero, and for UNRECOVERABLE, DMA_ERROR and
-DATA_CORRUPT only cmd_id, status, phase, sq_index and queue are checked. The model degrades the
-objects of these tests by CRC failures only, because the erase field of the SQ entry belongs to
-GET.
+DATA_CORRUPT only cmd_id, status, phase, sq_index and queue are checked. The objects of these tests
+lose shards by CRC failures, and in top_migrate_degraded also by named erasures in the erase field,
+which a MIGRATE's verify pass takes as a GET's does.
 
 top_perf_get prints the sum of the len fields of the CQ entries divided by the cycles from the GET
 doorbell to the last CQ entry, and fails below 24 bytes per cycle.
+
+Constrained-random tests
+------------------------
+
+top_random_1 to top_random_3 mix PUT, GET, SCRUB and MIGRATE on five queues in three passes, each
+pass rung once the one before has completed, with AXI errors on sources, shards, records, lists and
+destinations. The second pass reads back and migrates what the first one wrote, and the third reads
+back what the second wrote. GET and MIGRATE both set the erase mask. The case is built three times,
+and each build learns from the model run of the one before which written records read back valid.
+A record that did not is still read one time in eight, and otherwise a valid record written through
+the same queue is read in its place, so the number of reads stays as drawn. The case generator fails
+when one completion in twenty or more is INVALID.
+
+top_random_reset resets the block after the first completion, with a PUT, a GET with a named
+erasure, a SCRUB and a MIGRATE with a named erasure on four queues. The testbench counts the SQ
+entries fetched on each queue from the read bursts into the ring, and at the reset it requires
+every queue of expect_reset.txt to have more entries fetched than completed. The whole case then
+runs again from the same image.
 
 Planned tests
 -------------

@@ -62,6 +62,11 @@ def main():
         counts[name] = counts.get(name, 0) + 1
     summary = " ".join(f"{name}={count}" for name, count in sorted(counts.items()))
     print(f"{options.case}: {len(completions)} completions ({summary}) in {options.out}")
+    invalid = counts.get("INVALID", 0)
+    if 20 * invalid >= len(completions):
+        print(f"{invalid} of {len(completions)} completions are INVALID, one in twenty or more",
+              file=sys.stderr)
+        return 1
     return 0
 
 

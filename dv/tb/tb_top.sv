@@ -5,7 +5,6 @@
 // verilator lint_off UNUSEDSIGNAL
 // verilator lint_off SYNCASYNCNET
 module tb_top;
-  import tb_test::*;
 
   localparam int QUEUES = 64;
   localparam int MAX_REPORT = 20;
@@ -183,11 +182,38 @@ module tb_top;
       .rready (m_axi_rready)
   );
 
-  // knobs, from the test program and plusargs
+  // knobs, one plusarg each
   string  case_dir;
   longint budget;
   int     ready_pct;
+  int     reset_after;
+  bit     first_cycle;
+  int     slow_source;
+  real    perf_target;
+  int     peak_min;
   int     failures = 0;
+
+  function automatic longint knob(string name);
+    longint value;
+    if (!$value$plusargs({name, "=%d"}, value)) $fatal(1, "no +%s= knob", name);
+    return value;
+  endfunction
+
+  function automatic void read_knobs();
+    string text;
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR");
+    budget = knob("budget");
+    ready_pct = int'(knob("ready_pct"));
+    reset_after = int'(knob("reset_after_cq"));
+    first_cycle = knob("first_cycle") != 0;
+    slow_source = int'(knob("slow_source"));
+    peak_min = int'(knob("peak_min"));
+    if (!$value$plusargs("perf_target=%s", text)) $fatal(1, "no +perf_target= knob");
+    perf_target = text.atoreal();
+    u_mem.ready_pct = ready_pct;
+    u_mem.jitter = int'(knob("jitter"));
+    u_mem.latency = int'(knob("latency"));
+  endfunction
 
   function automatic void fail(string text);
     failures++;
@@ -393,9 +419,29 @@ module tb_top;
     write_reg(queue_reg(q, 'h18), tail, 2'b00);
   endtask
 
+  // sq entries fetched per queue, counted from the read bursts that fall in each ring
+  longint sq_fetched[QUEUES];
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && m_axi_arready) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (sq_base[q] != 0 && ring_log[q] != 0) begin
+          logic [63:0] base;
+          logic [63:0] addr;
+          base = {sq_base[q][63:6], 6'd0};
+          for (int b = 0; b <= int'(m_axi_arlen); b++) begin
+            addr = m_axi_araddr + 64'(64 * b);
+            if (addr >= base && addr < base + (64'(64) << ring_log[q])) sq_fetched[q]++;
+          end
+        end
+      end
+    end
+  end
+
   // completion collector
   function automatic void cq_reset();
     for (int q = 0; q < QUEUES; q++) begin
+      sq_fetched[q] = 0;
       cq_seen[q].delete();
       cq_time[q].delete();
       cq_acked[q] = 0;
@@ -599,6 +645,7 @@ module tb_top;
   step_t setup[$];
   step_t steps[$];
   cqe_t cq_expect[$];
+  int busy_expect[$];
 
   function automatic int open_file(string name);
     int fd;
@@ -607,25 +654,52 @@ module tb_top;
     return fd;
   endfunction
 
-  function automatic void load_memory();
+  // each case file closes with "end N", N counting the lines above it
+  function automatic void read_table(string name, bit needed, ref string lines[$]);
     int fd;
     string line;
+    int count;
+    bit ended;
+    lines.delete();
+    ended = 0;
+    count = -1;
+    fd = open_file(name);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (ended) $fatal(1, "%s/%s: text after the end line", case_dir, name);
+      // x, z, ? and _ pass as digits in a read of %h or %d
+      foreach (line[i])
+      if (line[i] inside {"x", "X", "z", "Z", "?", "_"}) bad_line(name, line);
+      if ($sscanf(line, "end %d", count) == 1) ended = 1;
+      else lines.push_back(line);
+    end
+    $fclose(fd);
+    if (!ended) $fatal(1, "%s/%s: no end line", case_dir, name);
+    if (count != lines.size())
+      $fatal(1, "%s/%s: %0d lines, but the end line counts %0d", case_dir, name, lines.size(),
+             count);
+    if (needed && lines.size() == 0) $fatal(1, "%s/%s: no expected values", case_dir, name);
+  endfunction
+
+  function automatic void bad_line(string name, string line);
+    $fatal(1, "%s/%s: line does not parse: %s", case_dir, name, line);
+  endfunction
+
+  function automatic void load_memory();
+    string lines[$];
     logic [63:0] addr;
     logic [63:0] mask;
     logic [511:0] data;
     u_mem.clear();
-    fd = open_file("mem.txt");
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if ($sscanf(line, "%h %h %h", addr, mask, data) == 3) u_mem.write_line(addr, mask, data);
+    read_table("mem.txt", 1, lines);
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "%h %h %h", addr, mask, data) != 3) bad_line("mem.txt", lines[i]);
+      u_mem.write_line(addr, mask, data);
     end
-    $fclose(fd);
   endfunction
 
   function automatic void load_steps(string name, ref step_t list[$]);
-    int fd;
-    string line;
     step_t s;
     int a;
     int b;
@@ -633,11 +707,12 @@ module tb_top;
     logic [63:0] line_addr;
     logic [63:0] line_mask;
     logic [511:0] line_data;
+    string lines[$];
+    string line;
     list.delete();
-    fd = open_file(name);
-    while ($fgets(
-        line, fd
-    ) != 0) begin
+    read_table(name, 0, lines);
+    foreach (lines[i]) begin
+      line = lines[i];
       if ($sscanf(line, "poke %h %h %h", line_addr, line_mask, line_data) == 3) begin
         s.kind      = STEP_POKE;
         s.addr      = '0;
@@ -676,35 +751,30 @@ module tb_top;
         s.value = a;
         s.resp  = 0;
         list.push_back(s);
+      end else begin
+        bad_line(name, line);
       end
     end
-    $fclose(fd);
   endfunction
 
 
   function automatic void load_msi();
-    int fd;
-    string line;
     msi_t m;
+    string lines[$];
     msi_expect.delete();
-    fd = $fopen({case_dir, "/expect_msi.txt"}, "r");
-    if (fd == 0) return;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
+    read_table("expect_msi.txt", 0, lines);
+    foreach (lines[i]) begin
       if ($sscanf(
-              line, "msi %h %h %h %d %d %d", m.queue, m.addr, m.data, m.count, m.time_, m.writes
-          ) == 6) begin
-        m.total = 0;
-        msi_expect.push_back(m);
-      end
+              lines[i], "msi %h %h %h %d %d %d", m.queue, m.addr, m.data, m.count, m.time_, m.writes
+          ) != 6)
+        bad_line("expect_msi.txt", lines[i]);
+      m.total = 0;
+      msi_expect.push_back(m);
     end
-    $fclose(fd);
   endfunction
 
   function automatic void load_case();
-    int fd;
-    string line;
+    string lines[$];
     string kind;
     logic [63:0] low;
     logic [63:0] high;
@@ -713,26 +783,29 @@ module tb_top;
     load_memory();
     load_steps("regs.txt", setup);
     load_steps("steps.txt", steps);
-    fd = open_file("errors.txt");
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if ($sscanf(line, "err %s %h %h %d", kind, low, high, resp) == 4)
+    read_table("errors.txt", 0, lines);
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "err %s %h %h %d", kind, low, high, resp) == 4)
         u_mem.add_error(low, high, kind == "w", 2'(resp));
-      else if ($sscanf(line, "slow %h %h %d", low, high, resp) == 3)
+      else if ($sscanf(lines[i], "slow %h %h %d", low, high, resp) == 3)
         u_mem.set_slow(low, high, resp);
+      else bad_line("errors.txt", lines[i]);
     end
-    $fclose(fd);
     load_msi();
-    cq_expect.delete();
-    fd = open_file("expect_cq.txt");
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if ($sscanf(line, "cq %h %h %h %h %h", e.queue, e.slot, e.addr, e.mask, e.data) == 5)
-        cq_expect.push_back(e);
+    busy_expect.delete();
+    read_table("expect_reset.txt", 0, lines);
+    foreach (lines[i]) begin
+      int q;
+      if ($sscanf(lines[i], "busy %d", q) != 1) bad_line("expect_reset.txt", lines[i]);
+      busy_expect.push_back(q);
     end
-    $fclose(fd);
+    cq_expect.delete();
+    read_table("expect_cq.txt", 1, lines);
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "cq %h %h %h %h %h", e.queue, e.slot, e.addr, e.mask, e.data) != 5)
+        bad_line("expect_cq.txt", lines[i]);
+      cq_expect.push_back(e);
+    end
     foreach (msi_expect[i]) begin
       foreach (cq_expect[j]) begin
         if (cq_expect[j].queue == msi_expect[i].queue) msi_expect[i].total++;
@@ -1027,8 +1100,7 @@ module tb_top;
   endtask
 
   task automatic check_memory();
-    int fd;
-    string line;
+    string text[$];
     logic [63:0] addr;
     logic [63:0] mask;
     logic [511:0] data;
@@ -1037,11 +1109,9 @@ module tb_top;
     longint bad;
     lines = 0;
     bad = 0;
-    fd = open_file("expect_mem.txt");
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if ($sscanf(line, "%h %h %h", addr, mask, data) != 3) continue;
+    read_table("expect_mem.txt", 1, text);
+    foreach (text[i]) begin
+      if ($sscanf(text[i], "%h %h %h", addr, mask, data) != 3) bad_line("expect_mem.txt", text[i]);
       lines++;
       got = u_mem.read_line(addr);
       for (int b = 0; b < 64; b++) begin
@@ -1053,23 +1123,19 @@ module tb_top;
         end
       end
     end
-    $fclose(fd);
     if (bad > 0) fail($sformatf("%0d of %0d expected lines differ", bad, lines));
     else $display("memory: %0d expected lines match", lines);
   endtask
 
   task automatic check_regs();
-    int fd;
-    string line;
+    string lines[$];
     int a;
     int m;
     int v;
     logic [31:0] data;
-    fd = open_file("expect_regs.txt");
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if ($sscanf(line, "rd %h %h %h", a, m, v) != 3) continue;
+    read_table("expect_regs.txt", 1, lines);
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "rd %h %h %h", a, m, v) != 3) bad_line("expect_regs.txt", lines[i]);
       // pool refills may still be running when the last job ends
       for (int tries = 0; tries < 64; tries++) begin
         read_reg(16'(a), data);
@@ -1079,7 +1145,6 @@ module tb_top;
       if ((data & m) != v)
         fail($sformatf("register %04h reads %08h, expected %08h under %08h", a, data, v, m));
     end
-    $fclose(fd);
   endtask
 
   task automatic wait_completions();
@@ -1088,7 +1153,7 @@ module tb_top;
 
   task automatic run_case();
     run_program();
-    if (SLOW_SOURCE > 0) slow_first_source(SLOW_SOURCE);
+    if (slow_source > 0) slow_first_source(slow_source);
     run_steps();
     wait_completions();
   endtask
@@ -1096,18 +1161,8 @@ module tb_top;
   initial begin
     longint bytes;
     real rate;
-    int reset_after;
 
-    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR");
-    budget = BUDGET;
-    ready_pct = READY_PCT;
-    void'($value$plusargs("budget=%d", budget));
-    void'($value$plusargs("ready_pct=%d", ready_pct));
-    reset_after = RESET_AFTER_CQ;
-    u_mem.ready_pct = ready_pct;
-    u_mem.jitter = JITTER;
-    u_mem.latency = LATENCY;
-    void'($value$plusargs("latency=%d", u_mem.latency));
+    read_knobs();
     cq_reset();
 
     load_case();
@@ -1115,7 +1170,7 @@ module tb_top;
              setup.size(), steps.size(), cq_expect.size());
 
     hold_reset(16);
-    if (FIRST_CYCLE) begin
+    if (first_cycle) begin
       first_cycle_access();
       register_checks();
     end else begin
@@ -1124,6 +1179,8 @@ module tb_top;
     repeat (4) @(posedge clk);
 
     // reset in mid-traffic, then the whole case again from the same image
+    if (reset_after == 0 && busy_expect.size() > 0)
+      fail("the case names calls in flight at a reset, but the test has no reset");
     if (reset_after > 0) begin
       fork
         run_case();
@@ -1133,10 +1190,18 @@ module tb_top;
       $display("reset at cycle %0d with %0d completions seen and %0d bursts in flight", cycle,
                cq_count, u_mem.outstanding());
       if (cq_count >= longint'(cq_expect.size())) fail("every completion arrived before the reset");
+      foreach (busy_expect[i]) begin
+        int q;
+        q = busy_expect[i];
+        $display("reset: queue %0d has %0d entries fetched and %0d completed", q, sq_fetched[q],
+                 cq_seen[q].size());
+        if (sq_fetched[q] <= longint'(cq_seen[q].size()))
+          fail($sformatf("queue %0d has no call in flight at the reset", q));
+      end
       hold_reset(8);
       load_memory();
       cq_reset();
-      if (FIRST_CYCLE) first_cycle_access();
+      if (first_cycle) first_cycle_access();
       else release_reset();
       check_reset_values();
     end
@@ -1154,22 +1219,22 @@ module tb_top;
     if (u_mem.rd_peak > 64 || u_mem.wr_peak > 64)
       fail($sformatf("peaks of %0d reads and %0d writes outstanding", u_mem.rd_peak, u_mem.wr_peak
            ));
-    if (u_mem.rd_peak < PEAK_MIN && u_mem.wr_peak < PEAK_MIN)
+    if (u_mem.rd_peak < peak_min && u_mem.wr_peak < peak_min)
       fail($sformatf(
            "peaks of %0d reads and %0d writes stayed below %0d",
            u_mem.rd_peak,
            u_mem.wr_peak,
-           PEAK_MIN
+           peak_min
            ));
     if (u_mem.w_gaps > 0) fail($sformatf("%0d gaps inside write bursts", u_mem.w_gaps));
 
-    if (PERF_TARGET > 0) begin
+    if (perf_target > 0) begin
       bytes = 0;
       foreach (cq_expect[i]) bytes += longint'(cq_expect[i].data[223:192]);
       rate = real'(bytes) / real'(last_cq - first_doorbell);
-      $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (target %0d)", bytes,
-               last_cq - first_doorbell, rate, PERF_TARGET);
-      if (rate < PERF_TARGET) fail("throughput below target");
+      $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (target %.1f)", bytes,
+               last_cq - first_doorbell, rate, perf_target);
+      if (rate < perf_target) fail("throughput below target");
 
       for (int q = 0; q < QUEUES; q++)
       for (int i = 0; i < cq_time[q].size(); i++)

@@ -47,6 +47,7 @@ class Case:
         self.sources = {}
         self.slow_ranges = []
         self.msi_queues = []
+        self.busy_at_reset = []
         self.originals = {}
         self.reg(0x010, CLOCK & 0xFFFFFFFF)
         self.reg(0x014, CLOCK >> 32)
@@ -381,17 +382,17 @@ class Case:
         self.finish()
         os.makedirs(directory, exist_ok=True)
         image = self.image
-        with open(os.path.join(directory, "mem.txt"), "w") as out:
+        with Table(directory, "mem.txt") as out:
             for number in sorted(image.pages):
                 page = image.pages[number]
                 for line in range(0, 4096, 64):
                     chunk = page[line:line + 64]
                     if any(chunk):
                         write_line(out, number * 4096 + line, (1 << 64) - 1, chunk)
-        with open(os.path.join(directory, "regs.txt"), "w") as out:
+        with Table(directory, "regs.txt") as out:
             for _, address, value, resp in self.regs:
                 out.write(f"wr {address:04x} {value:08x} {resp}\n")
-        with open(os.path.join(directory, "steps.txt"), "w") as out:
+        with Table(directory, "steps.txt") as out:
             for step in self.steps:
                 if step[0] == "wr":
                     out.write(f"wr {step[1]:04x} {step[2]:08x} {step[3]}\n")
@@ -404,28 +405,31 @@ class Case:
                     out.write(f"rd {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
                 else:
                     out.write(f"wait {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
-        with open(os.path.join(directory, "errors.txt"), "w") as out:
+        with Table(directory, "errors.txt") as out:
             for low, high, kind, resp in self.dev.mem.errors:
                 out.write(f"err {kind} {low:016x} {high:016x} {resp}\n")
             for low, high, extra in self.slow_ranges:
                 out.write(f"slow {low:016x} {high:016x} {extra}\n")
-        with open(os.path.join(directory, "expect_msi.txt"), "w") as out:
+        with Table(directory, "expect_msi.txt") as out:
             for queue, address, data, count, time in self.msi_queues:
                 total = sum(1 for c in self.dev.completions if c.queue == queue and c.written)
                 writes = (total + count - 1) // count
                 out.write(f"msi {queue:02x} {address:016x} {data:08x} {count} {time} {writes}\n")
-        with open(os.path.join(directory, "expect_mem.txt"), "w") as out:
+        with Table(directory, "expect_reset.txt") as out:
+            for queue in self.busy_at_reset:
+                out.write(f"busy {queue}\n")
+        with Table(directory, "expect_mem.txt") as out:
             for line in sorted(self.dev.checked):
                 mask = self.dev.checked[line]
                 if mask:
                     write_line(out, line, mask, self.dev.mem.read(line, 64))
-        with open(os.path.join(directory, "expect_cq.txt"), "w") as out:
+        with Table(directory, "expect_cq.txt") as out:
             for done in self.dev.completions:
                 if done.written:
                     data = int.from_bytes(done.entry, "little")
                     out.write(f"cq {done.queue:02x} {done.slot:04x} {done.address:016x} "
                               f"{done.mask:08x} {data:064x}\n")
-        with open(os.path.join(directory, "expect_regs.txt"), "w") as out:
+        with Table(directory, "expect_regs.txt") as out:
             for address, mask, value in self.expected_regs():
                 out.write(f"rd {address:04x} {mask:08x} {value:08x}\n")
         with open(os.path.join(directory, "jobs.txt"), "w") as out:
@@ -445,6 +449,27 @@ class Case:
             for queue, slot in self.dev.fetch_order:
                 out.write(f"fetch {queue} {slot}\n")
         return self.dev.completions
+
+
+class Table:
+    """A file the testbench reads: its last line, end N, counts the lines above it."""
+
+    def __init__(self, directory, name):
+        self.path = os.path.join(directory, name)
+        self.lines = 0
+
+    def __enter__(self):
+        self.handle = open(self.path, "w")
+        return self
+
+    def write(self, text):
+        self.lines += text.count("\n")
+        self.handle.write(text)
+
+    def __exit__(self, kind, value, trace):
+        if kind is None:
+            self.handle.write(f"end {self.lines}\n")
+        self.handle.close()
 
 
 def write_line(out, address, mask, data):

@@ -588,9 +588,9 @@ def migrate_degraded():
     corrupt_shard(case, record_of(case, second), 5, 99)
     for index in range(4):
         case.put(0, mixed(40000 + 9000 * index, 3910 + index), policy=3)
-    targets = [case.migrate(GET_QUEUE, first, len(large)),
-               case.migrate(GET_QUEUE, second, len(small)),
-               case.migrate(GET_QUEUE, third, len(same))]
+    targets = [case.migrate(GET_QUEUE, first, len(large), erase=shards_of([3])),
+               case.migrate(GET_QUEUE, second, len(small), erase=shards_of([0])),
+               case.migrate(GET_QUEUE, third, len(same), erase=shards_of([2]))]
     for target, data in zip(targets[:2], (large, small)):
         case.originals[target] = data
         case.get(GET_QUEUE, target, len(data), case.destination(len(data), [(3, 100000)]))

@@ -46,15 +46,18 @@ def line_in(rng, address, length):
 class Mix:
     """Profiles, pools and policies of a random case, and the objects it has stored."""
 
-    def __init__(self, case, rng):
+    def __init__(self, case, rng, readable=None):
         self.case = case
         self.rng = rng
+        self.readable = readable
         self.thresholds = {}
         self.tiers = {}
         self.spare_pool = FIRST_SPARE_POOL
         self.spare_handles = {}
         self.next_policy = 0
         self.corrupted = set()
+        self.candidates = set()
+        self.written = []
 
     # configuration
     def profiles(self):
@@ -153,6 +156,18 @@ class Mix:
                 self.case.poke(address, value)
             self.corrupted.add(record)
 
+    def pick(self, queue, record, length):
+        """The record to read back: itself where an earlier build of the case found it written,
+        and one time in eight where it was not; otherwise a record written through the same
+        queue, so that a MIGRATE of it takes from the same pools."""
+        self.candidates.add(record)
+        chance = self.rng.random()
+        if self.readable is None or record in self.readable or chance < 0.125:
+            return record, length
+        written = [(item[1], item[2]) for item in self.written
+                   if item[0] == queue and item[1] in self.readable]
+        return self.rng.choice(written) if written else (record, length)
+
     def failures(self, m):
         """Shards to fail: mostly within m, sometimes one more."""
         return self.rng.choice([0, 0, 0, min(m, 1), m, m + 1])
@@ -193,7 +208,7 @@ class Mix:
 
     def migrate(self, queue, record, length):
         case = self.case
-        target = case.migrate(queue, record, length)
+        target = case.migrate(queue, record, length, erase=self.erase(record))
         case.originals[target] = case.originals.get(record)
         return target
 
@@ -247,10 +262,10 @@ def settle(case, queues):
     case.wait(0x00C, 0x1F, 0)
 
 
-def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1):
+def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1, readable=None):
     rng = random.Random(seed)
     case = Case(f"random_{seed}", "random PUT, GET, SCRUB and MIGRATE traffic with AXI errors")
-    mix = Mix(case, rng)
+    mix = Mix(case, rng, readable)
     mix.profiles()
     mix.pools()
     policies = {queue: [mix.policy(queue) for _ in range(3)] for queue in ALLOC_QUEUES}
@@ -320,7 +335,11 @@ def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1):
     # second pass: reads and MIGRATEs of what the first stored, and more PUTs
     second = []
     damaged = []
+    mix.written = [(queue, record, length) for kind, queue, record, length in made
+                   if kind in ("put", "migrate")]
     for kind, queue, record, length in made:
+        if kind in ("put", "migrate"):
+            record, length = mix.pick(queue, record, length)
         if kind == "put":
             second.append((rng.choice(["get", "get", "scrub"]), rng.choice(READ_QUEUES), record,
                            length))
@@ -338,8 +357,11 @@ def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1):
     counts.append(list(case.count))
 
     # third pass: the second pass's PUTs and MIGRATEs read back
+    mix.written += [(queue, record, length) for kind, queue, record, length in made
+                    if kind in ("put", "migrate")]
     for kind, queue, record, length in made:
         if kind in ("put", "migrate"):
+            record, length = mix.pick(queue, record, length)
             issue(mix, (rng.choice(["get", "get", "scrub"]), rng.choice(READ_QUEUES), record,
                         length))
     counts.append(list(case.count))
@@ -357,7 +379,21 @@ def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1):
         if number < len(counts) - 1:
             settle(case, used)
     case.corrupted = mix.corrupted
+    case.candidates = mix.candidates
     return case
+
+
+def settled(build, rounds=3):
+    """Builds a case until its reads follow the outcomes of the same build: each round runs the
+    model and passes on which written records read back valid. The first pass of every round is
+    the same, so the third round reads what the second one wrote."""
+    readable = None
+    for _ in range(rounds - 1):
+        case = build(readable)
+        case.run()
+        readable = {record for record in case.candidates
+                    if record_of(case, record).valid(case.dev.profiles)}
+    return build(readable)
 
 
 def issue(mix, job):
@@ -425,7 +461,7 @@ def random_reset():
     case.get(1, degraded, 400000, case.destination(400000, [(rng.randint(0, 63), 65536)]),
              erase=shards_of([4]))
     case.scrub(2, scrubbed, 400000, 3)
-    target = case.migrate(3, moving, 400000)
+    target = case.migrate(3, moving, 400000, erase=shards_of([2]))
     case.originals[target] = case.originals[moving]
 
     # the PUT and the MIGRATE read back once everything before them completed
@@ -440,6 +476,7 @@ def random_reset():
     settle(case, range(4))
     case.doorbell(1)
     case.doorbell(2)
+    case.busy_at_reset = [0, 1, 2, 3]
     return case
 
 
@@ -525,9 +562,11 @@ def msi_calls():
 
 
 CASES = {
-    "random_1": lambda: random_mix(101),
-    "random_2": lambda: random_mix(202, puts=12, reads=8, migrates=5, errors=1),
-    "random_3": lambda: random_mix(303, puts=8, reads=12, migrates=4, errors=2),
+    "random_1": lambda: settled(lambda readable: random_mix(101, readable=readable)),
+    "random_2": lambda: settled(lambda readable: random_mix(202, puts=12, reads=8, migrates=5,
+                                                            errors=1, readable=readable)),
+    "random_3": lambda: settled(lambda readable: random_mix(303, puts=8, reads=12, migrates=4,
+                                                            errors=2, readable=readable)),
     "random_reset": random_reset,
     "disable_get": disable_get,
     "msi_calls": msi_calls,

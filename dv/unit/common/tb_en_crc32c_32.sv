@@ -55,6 +55,25 @@ module tb_en_crc32c_32;
     end
   end
 
+  // x, z, ? and _ pass as digits in a read of %h or %d, so a file that holds one is refused
+  function automatic void refuse_digits(string path);
+    int fd;
+    int number;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      number++;
+      foreach (line[i])
+      if (line[i] inside {"x", "X", "z", "Z", "?", "_"})
+        $fatal(1, "%s: line %0d does not parse", path, number);
+    end
+    $fclose(fd);
+  endfunction
+
   initial begin
     string path;
     int    handle;
@@ -66,6 +85,7 @@ module tb_en_crc32c_32;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors");
+    refuse_digits(path);
     handle = $fopen(path, "r");
     if (handle == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(
@@ -82,6 +102,7 @@ module tb_en_crc32c_32;
       check_s1 = 1'b1;
       checked++;
     end
+    if (!$feof(handle)) $fatal(1, "%s: line %0d does not parse", path, checked + 1);
     $fclose(handle);
     @(posedge clk);
     check_s1 = 1'b0;

@@ -30,6 +30,25 @@ module tb_en_crc32c_8;
     $fatal(1, "watchdog: %0d cycles", MaxCycles);
   end
 
+  // x, z, ? and _ pass as digits in a read of %h or %d, so a file that holds one is refused
+  function automatic void refuse_digits(string path);
+    int fd;
+    int number;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      number++;
+      foreach (line[i])
+      if (line[i] inside {"x", "X", "z", "Z", "?", "_"})
+        $fatal(1, "%s: line %0d does not parse", path, number);
+    end
+    $fclose(fd);
+  endfunction
+
   initial begin
     string path;
     int    handle;
@@ -40,6 +59,7 @@ module tb_en_crc32c_8;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors");
+    refuse_digits(path);
     handle = $fopen(path, "r");
     if (handle == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(
@@ -61,6 +81,7 @@ module tb_en_crc32c_8;
       end
       checked++;
     end
+    if (!$feof(handle)) $fatal(1, "%s: line %0d does not parse", path, checked + 1);
     $fclose(handle);
     if (checked < 100) $error("only %0d vectors", checked);
     if (errors == 0 && checked >= 100) $display("TEST PASSED (%0d vectors)", checked);

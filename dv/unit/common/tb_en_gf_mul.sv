@@ -36,6 +36,8 @@ module tb_en_gf_mul;
     rst_n = 1'b1;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors");
     $readmemh(path, table_p);
+    foreach (table_p[i])
+    if ($isunknown(table_p[i])) $fatal(1, "%s: entry %0d missing or unparsed", path, i);
     for (int i = 0; i < 65536; i++) begin
       {a, b} = i[15:0];
       @(posedge clk);

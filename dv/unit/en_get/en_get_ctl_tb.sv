@@ -70,6 +70,39 @@ module en_get_ctl_tb;
   str_t mobjs[$];
   int mgo_exp[$][2];
 
+  // x, z, ? and _ pass as digits in a read of %h or %d, so a file that holds one is refused
+  function automatic void refuse_digits(string path);
+    int fd;
+    int number;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      number++;
+      foreach (line[i])
+      if (line[i] inside {"x", "X", "z", "Z", "?", "_"})
+        $fatal(1, "%s: line %0d does not parse", path, number);
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic int open_hex(string name);
+    int fd;
+    refuse_digits({build, "/", name});
+    fd = $fopen({build, "/", name}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/%s", build, name);
+    return fd;
+  endfunction
+
+  // the read loops stop at the first line that does not parse
+  function automatic void close_hex(int fd, string name);
+    if (!$feof(fd)) $fatal(1, "%s/%s: a line does not parse", build, name);
+    $fclose(fd);
+  endfunction
+
   task automatic load();
     int fd, n;
     longint a;
@@ -84,10 +117,10 @@ module en_get_ctl_tb;
     longint e[7];
     int v0, v1;
     logic [127:0] r;
-    fd = $fopen({build, "/mem.hex"}, "r");
+    fd = open_hex("mem.hex");
     while ($fscanf(fd, "%h %h\n", a, line) == 2) mem[a] = line;
-    $fclose(fd);
-    fd = $fopen({build, "/jobs.hex"}, "r");
+    close_hex(fd, "mem.hex");
+    fd = open_hex("jobs.hex");
     while ($fscanf(
         fd,
         "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
@@ -110,8 +143,8 @@ module en_get_ctl_tb;
         j.mdone_ok
     ) == 17)
       jobs.push_back(j);
-    $fclose(fd);
-    fd = $fopen({build, "/cpl.hex"}, "r");
+    close_hex(fd, "jobs.hex");
+    fd = open_hex("cpl.hex");
     while ($fscanf(
         fd,
         "%h %h %h %h %h %h %h %h %h %h %h\n",
@@ -128,52 +161,52 @@ module en_get_ctl_tb;
         c.rel
     ) == 11)
       cpls.push_back(c);
-    $fclose(fd);
-    fd = $fopen({build, "/madm.hex"}, "r");
+    close_hex(fd, "cpl.hex");
+    fd = open_hex("madm.hex");
     while ($fscanf(
         fd, "%h %h %h %h %h %h %h\n", e[0], e[1], e[2], e[3], e[4], e[5], e[6]
     ) == 7)
       madm_exp.push_back(e);
-    $fclose(fd);
-    fd = $fopen({build, "/mobj.hex"}, "r");
+    close_hex(fd, "madm.hex");
+    fd = open_hex("mobj.hex");
     while ($fscanf(fd, "%h %h %h\n", s.last, s.bytes, s.data) == 3) mobjs.push_back(s);
-    $fclose(fd);
-    fd = $fopen({build, "/mgo.hex"}, "r");
+    close_hex(fd, "mobj.hex");
+    fd = open_hex("mgo.hex");
     while ($fscanf(fd, "%h %h\n", v0, v1) == 2) mgo_exp.push_back('{v0, v1});
-    $fclose(fd);
-    fd = $fopen({build, "/gjob.hex"}, "r");
+    close_hex(fd, "mgo.hex");
+    fd = open_hex("gjob.hex");
     while ($fscanf(fd, "%h %h %h %h\n", g[0], g[1], g[2], g[3]) == 4) gjob_exp.push_back(g);
-    $fclose(fd);
-    fd = $fopen({build, "/str.hex"}, "r");
+    close_hex(fd, "gjob.hex");
+    fd = open_hex("str.hex");
     while ($fscanf(fd, "%h %h %h\n", s.last, s.bytes, s.data) == 3) strs.push_back(s);
-    $fclose(fd);
-    fd = $fopen({build, "/col.hex"}, "r");
+    close_hex(fd, "str.hex");
+    fd = open_hex("col.hex");
     while ($fscanf(
         fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
     ) == 5)
       cols.push_back(col);
-    $fclose(fd);
-    fd = $fopen({build, "/cmd.hex"}, "r");
+    close_hex(fd, "col.hex");
+    fd = open_hex("cmd.hex");
     while ($fscanf(
         fd, "%h %h %h %h\n", cmd.check, cmd.profile, cmd.erase, cmd.surv
     ) == 4)
       cmds.push_back(cmd);
-    $fclose(fd);
-    fd = $fopen({build, "/par.hex"}, "r");
+    close_hex(fd, "cmd.hex");
+    fd = open_hex("par.hex");
     while ($fscanf(fd, "%h %h %h\n", p.rank, p.last, p.data) == 3) pars.push_back(p);
-    $fclose(fd);
-    fd = $fopen({build, "/chk.hex"}, "r");
+    close_hex(fd, "par.hex");
+    fd = open_hex("chk.hex");
     while ($fscanf(fd, "%h\n", v0) == 1) chks.push_back(v0);
-    $fclose(fd);
-    fd = $fopen({build, "/rpt.hex"}, "r");
+    close_hex(fd, "chk.hex");
+    fd = open_hex("rpt.hex");
     while ($fscanf(
         fd, "%h %h\n", a, r
     ) == 2) begin
       rpt_addr.push_back(a);
       rpt_data.push_back(r);
     end
-    $fclose(fd);
-    fd = $fopen({build, "/prof.hex"}, "r");
+    close_hex(fd, "rpt.hex");
+    fd = open_hex("prof.hex");
     n  = 0;
     while ($fscanf(
         fd, "%h %h\n", v0, v1
@@ -182,7 +215,8 @@ module en_get_ctl_tb;
       prof_m[n] = v1;
       n++;
     end
-    $fclose(fd);
+    close_hex(fd, "prof.hex");
+    if (jobs.size() == 0 || cpls.size() == 0) $fatal(1, "%s: no jobs or no expected completions", build);
   endtask
 
   function automatic bit chance(int percent);

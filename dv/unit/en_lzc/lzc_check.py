@@ -20,7 +20,11 @@ def read_blocks(path):
         data = handle.read()
     offset = 0
     while offset < len(data):
+        if offset + 4 > len(data):
+            raise ValueError(f"{path}: cut inside a block length")
         (size,) = struct.unpack_from("<I", data, offset)
+        if offset + 4 + size > len(data):
+            raise ValueError(f"{path}: cut inside a block")
         blocks.append(data[offset + 4:offset + 4 + size])
         offset += 4 + size
     return blocks
@@ -32,9 +36,14 @@ def read_output(path):
         lines = [line.split() for line in handle if line.strip()]
     index = 0
     while index < len(lines):
+        if len(lines[index]) != 7:
+            raise ValueError(f"{path}: line does not parse: {' '.join(lines[index])}")
         job, tag, slen, raw, crc, cycles, stalls = lines[index]
+        int(job), int(tag)
         slen = int(slen)
         words = (slen + 31) // 32
+        if index + 1 + words > len(lines) or any(len(word) != 1 for word in lines[index + 1:index + 1 + words]):
+            raise ValueError(f"{path}: payload of the block at line {index + 1} does not parse")
         payload = b"".join(bytes.fromhex(word[0])[::-1] for word in lines[index + 1:index + 1 + words])
         results.append(dict(slen=slen, raw=int(raw), crc=int(crc, 16), cycles=int(cycles),
                             stalls=int(stalls), payload=payload))
@@ -49,9 +58,16 @@ def main():
     parser.add_argument("--min-rate", type=float, default=0.0)
     parser.add_argument("--max-overhead", type=int, default=-1)
     options = parser.parse_args()
-    blocks = read_blocks(os.path.join(options.build, "blocks.bin"))
-    results = read_output(os.path.join(options.build, "out.txt"))
+    try:
+        blocks = read_blocks(os.path.join(options.build, "blocks.bin"))
+        results = read_output(os.path.join(options.build, "out.txt"))
+    except ValueError as error:
+        print(f"does not parse: {error}")
+        return 1
     errors = 0
+    if not blocks:
+        print("no blocks expected")
+        return 1
     if len(results) != len(blocks):
         print("expected %d blocks, got %d" % (len(blocks), len(results)))
         return 1

@@ -79,21 +79,43 @@ module tb_en_lzc;
   int             out_fd;
   int             errors;
 
+  // x, z, ? and _ pass as digits in a read of %h or %d, so a file that holds one is refused
+  function automatic void refuse_digits(string path);
+    int fd;
+    int number;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      number++;
+      foreach (line[i])
+      if (line[i] inside {"x", "X", "z", "Z", "?", "_"})
+        $fatal(1, "%s: line %0d does not parse", path, number);
+    end
+    $fclose(fd);
+  endfunction
+
   task automatic load_blocks();
     int fd;
     int n;
     logic [511:0] beat;
+    refuse_digits(in_path);
     fd = $fopen(in_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", in_path);
-    void'($fscanf(fd, "%d", block_count));
+    if ($fscanf(fd, "%d", block_count) != 1) $fatal(1, "%s: no block count", in_path);
+    if (block_count < 1) $fatal(1, "no blocks in %s", in_path);
     for (int b = 0; b < block_count; b++) begin
-      void'($fscanf(fd, "%d", block_len[b]));
+      if ($fscanf(fd, "%d", block_len[b]) != 1) $fatal(1, "%s: block %0d length unreadable", in_path, b);
       n = (block_len[b] + 63) / 64;
       for (int i = 0; i < n; i++) begin
-        void'($fscanf(fd, "%h", beat));
+        if ($fscanf(fd, "%h", beat) != 1) $fatal(1, "%s: block %0d short", in_path, b);
         beats[b].push_back(beat);
       end
     end
+    if ($fscanf(fd, "%h", beat) != -1) $fatal(1, "%s: text after the last block", in_path);
     $fclose(fd);
   endtask
 

@@ -78,10 +78,30 @@ module tb_en_lzd;
   int             burst;
   bit             overlap;
 
+  // x, z, ? and _ pass as digits in a read of %h or %d, so a file that holds one is refused
+  function automatic void refuse_digits(string path);
+    int fd;
+    int number;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    number = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      number++;
+      foreach (line[i])
+      if (line[i] inside {"x", "X", "z", "Z", "?", "_"})
+        $fatal(1, "%s: line %0d does not parse", path, number);
+    end
+    $fclose(fd);
+  endfunction
+
   task automatic load_vectors();
     int fd;
     int words;
     logic [255:0] word;
+    refuse_digits(vectors);
     fd = $fopen(vectors, "r");
     if (fd == 0) $fatal(1, "cannot open %s", vectors);
     void'($fscanf(fd, "%d", block_count));
@@ -116,6 +136,7 @@ module tb_en_lzd;
         end
       end
     end
+    if ($fscanf(fd, "%h", word) != -1) $fatal(1, "%s: text after the last block", vectors);
     $fclose(fd);
   endtask
 

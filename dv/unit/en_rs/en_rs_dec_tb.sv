@@ -546,6 +546,29 @@ module en_rs_dec_tb;
     $readmemh({build, "/rsd_enc_in.hex"}, enc_in_mem);
     $readmemh({build, "/rsd_enc_exp.hex"}, enc_exp_mem);
 
+    // a file that is short or has a line that does not parse leaves words unknown
+    for (int i = 0; i < 10; i++)
+    if ($isunknown(count_mem[i])) $fatal(1, "%s/rsd_count.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_regs; i++)
+    if ($isunknown(reg_mem[i])) $fatal(1, "%s/rsd_regs.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < count_mem[1]; i++)
+    if ($isunknown(rewrite_mem[i])) $fatal(1, "%s/rsd_rewrite.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_cmd; i++)
+    if ($isunknown(cmd_mem[i])) $fatal(1, "%s/rsd_cmd.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_dat; i++)
+    if ($isunknown(dat_mem[i])) $fatal(1, "%s/rsd_dat.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_par; i++)
+    if ($isunknown(par_mem[i])) $fatal(1, "%s/rsd_par.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_chk; i++)
+    if ($isunknown(chk_mem[i])) $fatal(1, "%s/rsd_chk.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_sweep; i++)
+    if ($isunknown(sweep_mem[i])) $fatal(1, "%s/rsd_sweep.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_enc_in; i++)
+    if ($isunknown(enc_in_mem[i])) $fatal(1, "%s/rsd_enc_in.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_enc_exp; i++)
+    if ($isunknown(enc_exp_mem[i])) $fatal(1, "%s/rsd_enc_exp.hex: word %0d missing or unparsed", build, i);
+    if (n_par + n_chk + n_enc_exp == 0) $fatal(1, "%s: no expected output", build);
+
     rst_n      = 1'b0;
     creg_valid = 1'b0;
     creg_write = 1'b0;

@@ -203,6 +203,17 @@ module en_rs_tb;
     $readmemh({build, "/rs_in.hex"}, in_mem);
     $readmemh({build, "/rs_exp.hex"}, exp_mem);
 
+    // a file that is short or has a line that does not parse leaves words unknown
+    for (int i = 0; i < 3; i++)
+    if ($isunknown(count_mem[i])) $fatal(1, "%s/rs_count.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_regs; i++)
+    if ($isunknown(reg_mem[i])) $fatal(1, "%s/rs_regs.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_in; i++)
+    if ($isunknown(in_mem[i])) $fatal(1, "%s/rs_in.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_out; i++)
+    if ($isunknown(exp_mem[i])) $fatal(1, "%s/rs_exp.hex: word %0d missing or unparsed", build, i);
+    if (n_in == 0 || n_out == 0) $fatal(1, "%s: no input or no expected parity", build);
+
     rst_n      = 1'b0;
     creg_valid = 1'b0;
     creg_write = 1'b0;

@@ -516,6 +516,31 @@ module en_stripe_tb;
     $readmemh({build, "/st_result.hex"}, result_mem);
     if (n_rec != 0) $readmemh({build, "/st_rec.hex"}, rec_mem);
     $readmemh({build, "/st_errline.hex"}, errline_mem);
+
+    // a file that is short or has a line that does not parse leaves words unknown
+    for (int i = 0; i < 10; i++)
+    if ($isunknown(count_mem[i])) $fatal(1, "%s/st_count.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_regs; i++)
+    if ($isunknown(reg_mem[i])) $fatal(1, "%s/st_regs.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_plans; i++)
+    if ($isunknown(plan_mem[i])) $fatal(1, "%s/st_plan.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_hdl; i++)
+    if ($isunknown(hdl_mem[i])) $fatal(1, "%s/st_hdl.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_obj; i++)
+    if ($isunknown(obj_mem[i])) $fatal(1, "%s/st_obj.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_exp; i++)
+    if ($isunknown(exp_mem[i])) $fatal(1, "%s/st_exp.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_cpl; i++)
+    if ($isunknown(cpl_mem[i])) $fatal(1, "%s/st_cpl.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_mobj; i++)
+    if ($isunknown(mobj_mem[i])) $fatal(1, "%s/st_mobj.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_go; i++)
+    if ($isunknown(go_mem[i])) $fatal(1, "%s/st_go.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_rec; i++)
+    if ($isunknown(rec_mem[i])) $fatal(1, "%s/st_rec.hex: word %0d missing or unparsed", build, i);
+    for (int i = 0; i < n_errline; i++)
+    if ($isunknown(errline_mem[i])) $fatal(1, "%s/st_errline.hex: word %0d missing or unparsed", build, i);
+    if (n_exp == 0 || n_cpl == 0) $fatal(1, "%s: no expected shards or completions", build);
     for (int i = 0; i < n_errline; i++) err_line[errline_mem[i]] = 1'b1;
 
     rst_n      = 1'b0;
