@@ -38,7 +38,7 @@ coverage:
 	$(PYTHON) scripts/coverage.py -j $(JOBS)
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run -j $(JOBS)
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw

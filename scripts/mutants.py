@@ -6,8 +6,9 @@ comments and declarations), or of one unit with --unit, splits them into control
 draws half of the rows from each with shuf on a fixed seed, and appends them to
 dv/mutants/table.tsv. Rows already in the table
 are kept, so later draws only add rows. run: applies every row whose unit is listed in
-dv/mutants/units.txt to a copy of the tree and runs that unit's tests there. A row is killed when a
-test fails through a check, an assertion or the cycle watchdog. A row whose copy does not parse is
+dv/mutants/units.txt to a copy of the tree and runs the tests that the row's tests field names
+(patterns of scripts/run_tests.py) there, one at a time, rows in parallel. A row is killed when a
+test fails through a check, an assertion or the cycle watchdog, and its remaining tests are skipped. A row whose copy does not parse is
 reported as not building, and a wall-clock time-out is no kill. Survivors fail the run unless
 dv/mutants/waivers.txt names them with a reason (at most two) or dv/mutants/equivalent.txt names
 them as proved equivalent by `prove`, which runs eqy on the mutated module against the design.
@@ -22,6 +23,9 @@ import re
 import shutil
 import subprocess
 import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
@@ -153,20 +157,32 @@ def apply(row, work):
     return None if parse.returncode == 0 else "does not build"
 
 
-def run_row(row):
+def run_row(row, timeout):
+    """Runs the row's tests one at a time in a mutated copy, and stops at the first kill."""
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     problem = apply(row, work)
     if problem:
         return row, problem
-    result = subprocess.run([sys.executable, "scripts/run_tests.py", "-j", "2",
-                             "--timeout", "900"] + row["tests"].split(),
-                            cwd=work, capture_output=True, text=True)
-    failed = [l for l in result.stdout.splitlines() if l.startswith("FAIL")]
-    if not failed:
-        return row, "survived"
-    if all("wall-clock time-out" in l for l in failed):
-        return row, "time-out (no kill)"
-    return row, "killed by " + failed[0].split()[1].rstrip(":")
+    names = [t["name"] for t in run_tests.load(row["tests"].split()) if "known" not in t]
+    if not names:
+        return row, "names no test"
+    timed_out = []
+    for name in names:
+        result = subprocess.run([sys.executable, "scripts/run_tests.py", "--exact", "-j", "1",
+                                 "--timeout", str(timeout), name],
+                                cwd=work, capture_output=True, text=True)
+        failed = [line for line in result.stdout.splitlines() if line.startswith("FAIL")]
+        if result.returncode != 0 and not failed:
+            return row, "test run broke: " + (result.stderr.strip().splitlines() or ["?"])[-1]
+        if any("wall-clock time-out" in line for line in failed):
+            timed_out.append(name)
+        elif failed:
+            shutil.rmtree(work, ignore_errors=True)
+            return row, f"killed by {name}"
+    if timed_out:
+        return row, f"time-out in {' '.join(timed_out)} (no kill)"
+    shutil.rmtree(work, ignore_errors=True)
+    return row, f"survived {len(names)} tests"
 
 
 def run(options):
@@ -191,7 +207,7 @@ def run(options):
                 proved[ident] = note.strip()
     killed = survived = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for row, outcome in pool.map(run_row, rows):
+        for row, outcome in pool.map(lambda r: run_row(r, options.timeout), rows):
             note = ""
             if outcome.startswith("killed"):
                 killed += 1
@@ -204,7 +220,7 @@ def run(options):
                 note = f" (waived: {waived[row['id']]})"
             else:
                 survived += 1
-            print(f"{row['id']} {row['file']}:{row['line']} {outcome}{note}")
+            print(f"{row['id']} {row['file']}:{row['line']} {outcome}{note}", flush=True)
     print(f"{killed} passed, {survived} failed")
     sys.exit(1 if survived else 0)
 
@@ -245,6 +261,8 @@ def main():
                         help="draw every row of this kind, to replace a row that left the table")
     parser.add_argument("--unit", help="draw or run only the rows of this unit")
     parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900,
+                        help="wall-clock seconds a test may take; a time-out is no kill")
     options = parser.parse_args()
     {"draw": draw, "run": run, "prove": prove}[options.command](options)
 
