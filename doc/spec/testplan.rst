@@ -298,6 +298,59 @@ entries fetched on each queue from the read bursts into the ring, and at the res
 every queue of expect_reset.txt to have more entries fetched than completed. The whole case then
 runs again from the same image.
 
+Cover points
+------------
+
+``tb_top`` holds the cover points below as ``cover property`` statements on its ports and on the
+events it collects. They run in the simulator with every test, and ``make coverage`` reports each
+one as hit or not hit over all tests and fails when one is never hit, unless ``COVER_KNOWN`` in
+``scripts/coverage.py`` names it with its reason.
+
+======================= ========================================================================
+Cover point             Event
+======================= ========================================================================
+cp_status_ok to         a CQ entry with that status, one point for each of the nine statuses
+cp_status_unchanged     (ok, invalid, too_large, no_buffer, pool_error, dma_error,
+                        unrecoverable, data_corrupt, unchanged)
+cp_cq_wrap              a CQ entry written with phase 0, after its ring has wrapped
+cp_msi                  an MSI write
+cp_reset_busy           a reset with bursts in flight (RESET_AFTER_CQ)
+cp_read_burst_16        a read burst of 16 beats accepted
+cp_write_burst_16       a write burst of 16 beats accepted
+cp_read_error           a read beat answered SLVERR or DECERR
+cp_write_error          a write answered SLVERR or DECERR
+cp_reads_64             64 read bursts outstanding at the memory
+cp_register_refused     a register write answered SLVERR
+======================= ========================================================================
+
+Coverage
+--------
+
+``make coverage`` builds every testbench once under Verilator with line coverage, user coverage
+and assertions, and runs every unit and top-level test from that build with its own seed, a random
+initial state (``+verilator+rand+reset+2``) and the same plusargs as ``make test``. A failing test
+fails the run. The data is merged and reported per unit of ``rtl/``: Verilator's line points on an
+arm of an if or case statement are counted as branches, the others as lines. The run fails below
+90% of the lines or of the branches of the RTL, and writes every point never reached to
+``build/coverage/missed.txt``. Only files that are not shipped are left out, each with its reason:
+
+================================== ================================================================
+Left out                           Reason
+================================== ================================================================
+``dv/``                            testbenches, checkers and the simulation models of the RAM
+                                   macros, none of which is shipped
+``dv/checkers/en_tier_pool_chk``   not built under Verilator, which refuses a constant assigned to
+                                   an unpacked array; it still runs in the simulator
+``dv/checkers/en_rst_sync_chk``    not built under Verilator, which checks its deferred assertion
+                                   as an immediate one, so it fires on the time-zero glitch before
+                                   the asynchronous reset reaches the output; it still runs in the
+                                   simulator
+================================== ================================================================
+
+``make test`` runs every test in the simulator, where the checkers' sequence operators are checked
+in full, and ``make coverage`` runs them again under Verilator. No test of ``make test`` runs under
+Verilator, so the two targets share no run.
+
 Planned tests
 -------------
 

@@ -438,6 +438,35 @@ module tb_top;
     end
   end
 
+  // cover points of the test plan; each event bumps its count, and a point is hit in a cycle
+  // after its count moved
+  int status_count[9] = '{default: 0};
+  int wrap_count = 0;
+  int msi_count = 0;
+  int reset_busy_count = 0;
+
+  cp_status_ok: cover property (@(posedge clk) status_count[0] != $past(status_count[0]));
+  cp_status_invalid: cover property (@(posedge clk) status_count[1] != $past(status_count[1]));
+  cp_status_too_large: cover property (@(posedge clk) status_count[2] != $past(status_count[2]));
+  cp_status_no_buffer: cover property (@(posedge clk) status_count[3] != $past(status_count[3]));
+  cp_status_pool_error: cover property (@(posedge clk) status_count[4] != $past(status_count[4]));
+  cp_status_dma_error: cover property (@(posedge clk) status_count[5] != $past(status_count[5]));
+  cp_status_unrecoverable: cover property (@(posedge clk) status_count[6] != $past(status_count[6]));
+  cp_status_data_corrupt: cover property (@(posedge clk) status_count[7] != $past(status_count[7]));
+  cp_status_unchanged: cover property (@(posedge clk) status_count[8] != $past(status_count[8]));
+  cp_cq_wrap: cover property (@(posedge clk) wrap_count != $past(wrap_count));
+  cp_msi: cover property (@(posedge clk) msi_count != $past(msi_count));
+  cp_reset_busy: cover property (@(posedge clk) reset_busy_count != $past(reset_busy_count));
+  cp_read_burst_16: cover property (@(posedge clk) m_axi_arvalid && m_axi_arready &&
+                                    m_axi_arlen == 8'd15);
+  cp_write_burst_16: cover property (@(posedge clk) m_axi_awvalid && m_axi_awready &&
+                                     m_axi_awlen == 8'd15);
+  cp_read_error: cover property (@(posedge clk) m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
+  cp_write_error: cover property (@(posedge clk) m_axi_bvalid && m_axi_bready && m_axi_bresp[1]);
+  cp_reads_64: cover property (@(posedge clk) u_mem.rd_outstanding == 64);
+  cp_register_refused: cover property (@(posedge clk) s_axil_bvalid && s_axil_bready &&
+                                       s_axil_bresp == 2'b10);
+
   // completion collector
   function automatic void cq_reset();
     for (int q = 0; q < QUEUES; q++) begin
@@ -471,6 +500,8 @@ module tb_top;
           logic [255:0] entry;
           entry = cq_entry(q, cq_slot[q]);
           if (entry[24] == cq_phase[q]) begin
+            if (entry[23:16] < 9) status_count[entry[19:16]]++;
+            if (!entry[24]) wrap_count++;
             cq_seen[q].push_back(entry);
             cq_time[q].push_back(cycle);
             cq_count++;
@@ -515,6 +546,7 @@ module tb_top;
     longint first;
     m = msi_expect[index];
     q = m.queue;
+    msi_count++;
     msi_seen[q]++;
     number = msi_seen[q];
     need   = longint'(number) * m.count;
@@ -1198,6 +1230,7 @@ module tb_top;
         if (sq_fetched[q] <= longint'(cq_seen[q].size()))
           fail($sformatf("queue %0d has no call in flight at the reset", q));
       end
+      reset_busy_count++;
       hold_reset(8);
       load_memory();
       cq_reset();
