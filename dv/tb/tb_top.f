@@ -32,4 +32,5 @@ dv/checkers/en_tier_chk.sv
 dv/checkers/en_tier_pool_chk.sv
 dv/checkers/en_tier_refill_chk.sv
 dv/tb/tb_axi_mem.sv
+dv/tb/tb_perf.sv
 dv/tb/tb_top.sv
