@@ -1,4 +1,13 @@
-module en_tier_formal (
+module en_tier_formal #(
+    parameter integer POOLS       = 2,
+    parameter integer STORE_DEPTH = 4,
+    parameter integer SETS        = 2,
+    parameter integer SLOTS       = 20,
+    parameter integer CMDS        = 2,
+    parameter integer BEATS       = 2,
+    parameter integer NEED_MAX    = 3,
+    parameter integer JOBS        = 4
+) (
     input logic clk,
 
     input logic        preg_valid,
@@ -28,14 +37,7 @@ module en_tier_formal (
     input logic [63:0] watch_in
 );
 
-  // two pools of four, two sets
-  localparam integer POOLS = 2;
-  localparam integer STORE_DEPTH = 4;
-  localparam integer SETS = 2;
-  localparam integer SLOTS = 20;
-  localparam integer CMDS = 2;
-  localparam integer BEATS = 2;
-  localparam integer NEED_MAX = 3;
+  localparam integer STORE_AW = $clog2(STORE_DEPTH);
 
   // ownership of the watched handle
   localparam [1:0] G_SW = 2'd0;
@@ -224,10 +226,10 @@ module en_tier_formal (
     n = 0;
     for (integer i = 0; i < STORE_DEPTH; i++) begin
       if ((p == 1'b0) && (i < u_pool.g_pool[0].stored) &&
-          (u_pool.u_store.g_flop.ram_mem[{1'b0, 2'(u_pool.g_pool[0].head + 2'(i))}] == watch))
+          (u_pool.u_store.g_flop.ram_mem[{1'b0, STORE_AW'(u_pool.g_pool[0].head + STORE_AW'(i))}] == watch))
         n = n + 1;
       if ((p == 1'b1) && (i < u_pool.g_pool[1].stored) &&
-          (u_pool.u_store.g_flop.ram_mem[{1'b1, 2'(u_pool.g_pool[1].head + 2'(i))}] == watch))
+          (u_pool.u_store.g_flop.ram_mem[{1'b1, STORE_AW'(u_pool.g_pool[1].head + STORE_AW'(i))}] == watch))
         n = n + 1;
     end
     return n;
@@ -288,9 +290,9 @@ module en_tier_formal (
   // environment
   always @(*) begin
     assume (!preg_valid || !preg_open);
-    assume (pq_pool_in < 4'd2);
+    assume (pq_pool_in < 4'(POOLS));
     assume ((pq_need_in >= 5'd1) && (pq_need_in <= 5'(NEED_MAX)));
-    assume (!alloc_start || ((alloc_job < 4'd4) && !u_pool.job_live[alloc_job]));
+    assume (!alloc_start || ((alloc_job < 4'(JOBS)) && !u_pool.job_live[alloc_job]));
     assume (!jrel_valid || u_pool.job_live[jrel_job]);
     assume (!rd_dat_valid || ((rd_open != 3'd0) && (rd_credits != 3'd0)));
     // software places a handle in a ring only while it owns it
