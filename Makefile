@@ -6,7 +6,7 @@ TOP      ?= en_top
 TOP_F    ?= rtl/en_top.f
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint test elab ratio perf formal mutants mutants-draw matrix synth coverage clean
+.PHONY: all lint test elab ratio perf formal mutants mutants-draw matrix synth coverage pnr pnr-report eqcheck gate clean
 
 all: lint test elab
 
@@ -45,6 +45,43 @@ mutants-draw:
 
 synth:
 	$(SYNTH_CMD)
+
+# layout unit by unit; UNIT picks some of them
+UNIT ?= $(PNR_UNITS)
+
+pnr:
+	@failed=""; \
+	for unit in $(UNIT); do \
+	  echo "pnr $$unit"; \
+	  { $(call PNR_SYNTH,$$unit) && $(call PNR_LAYOUT,$$unit); } || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py $(UNIT) || failed="$$failed report"; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(UNIT)
+
+# routed netlists against their RTL, unit by unit
+eqcheck:
+	@failed=""; \
+	for unit in $(UNIT); do \
+	  { $(call EQ_REF,$$unit) && $(call EQ_CMD,$$unit); } || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "eqcheck failed:$$failed"; exit 1; fi
+
+# synthesized top level: a PUT and a degraded GET of one object, started from unknown state
+GATE_NETLIST ?= build/synth/en_top.v
+
+gate:
+	test -s $(GATE_NETLIST) || $(MAKE) synth
+	rm -rf build/gate && mkdir -p build/gate/case
+	$(PYTHON) dv/model/get_case.py --case gate_put_get --out build/gate/case
+	{ echo dv/tb/tests/top_gate_put_get.sv; echo +incdir+rtl/include; \
+	  echo dv/tb/tb_axi_mem.sv; echo dv/tb/tb_top.sv; echo dv/tb/tb_reset_known.sv; \
+	  echo $(GATE_NETLIST); cat dv/macros.f; ls $(GATE_CELLS); } > build/gate/files.f
+	$(GATE_SIM) > build/gate/sim.log 2>&1; status=$$?; tail -n 5 build/gate/sim.log; \
+	test $$status -eq 0 && grep -q "TEST PASSED" build/gate/sim.log \
+	  && grep -q "reset check: control outputs known" build/gate/sim.log
 
 clean:
 	rm -rf build

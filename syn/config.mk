@@ -1,12 +1,29 @@
 # layout of one unit at a time under OpenROAD-flow-scripts
-export PLATFORM      = asap7
-export DESIGN_NAME  ?= en_top
+SYN_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_ROOT := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= en_merge
 export DESIGN_NICKNAME = enna_ec_$(DESIGN_NAME)
-export SDC_FILE      = $(dir $(lastword $(MAKEFILE_LIST)))constraints.sdc
+
+# sources from the unit's file list
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/, \
+                         $(shell grep -v '^+incdir' $(REPO_ROOT)/rtl/$(DESIGN_NAME).f))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
+export SDC_FILE      = $(SYN_DIR)/constraints.sdc
+
+# parity buffers of en_rs at 64 words a row in place of 256 (shards of up to 4 KiB)
+ifeq ($(DESIGN_NAME),en_rs)
+export VERILOG_TOP_PARAMS = WORD_W 7
+endif
+
+# slow and fast corners
 export CORNER        = WC
 export CORNERS       = WC BC
 export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
@@ -15,5 +32,10 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+
+# slack at each corner and open nets, for the summary
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
