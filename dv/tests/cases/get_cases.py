@@ -696,7 +696,27 @@ def migrate_corrupt():
     return case
 
 
+# one object through the synthesized netlist
+def gate_put_get():
+    case = Case("gate_put_get", "a PUT, then a GET of the same object with data shard 1 named lost")
+    case.profile(0, 4, 2)
+    case.pool(0, 16)
+    case.policy(0, (0, 0, 0))
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+    data = mixed(6000, 3950)
+    records = put_then_get(case, [(data, 0)])
+    destination = case.destination(len(data))
+    case.get(GET_QUEUE, records[0], len(data), destination, erase=shards_of([1]))
+    case.doorbell(0)
+    case.wait_cq(0)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
 CASES = {
+    "gate_put_get": gate_put_get,
     "get_clean": get_clean,
     "get_degraded": get_degraded,
     "get_unrecoverable": get_unrecoverable,
