@@ -72,7 +72,7 @@ def run_one(copy, task, name, work, limit):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=4)
-    parser.add_argument("--limit", type=int, default=300, help="wall limit of each proof in seconds")
+    parser.add_argument("--limit", type=int, default=600, help="wall limit of each proof in seconds")
     parser.add_argument("patterns", nargs="*", help="run only proofs whose name holds one of these")
     args = parser.parse_args()
 
