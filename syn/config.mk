@@ -6,9 +6,9 @@ export PLATFORM        = asap7
 export DESIGN_NAME    ?= en_merge
 export DESIGN_NICKNAME = enna_ec_$(DESIGN_NAME)
 
-# sources from the unit's file list
-export VERILOG_FILES = $(addprefix $(REPO_ROOT)/, \
-                         $(shell grep -v '^+incdir' $(REPO_ROOT)/rtl/$(DESIGN_NAME).f))
+# sources from the unit's file list, with the shared blocks that some lists leave to the top level
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/, $(sort \
+                         $(shell grep -hv '^+incdir' $(REPO_ROOT)/rtl/common.f $(REPO_ROOT)/rtl/$(DESIGN_NAME).f)))
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
 export SDC_FILE      = $(SYN_DIR)/constraints.sdc
 
