@@ -36,7 +36,7 @@ def read_json(path):
 
 
 def read_corners(path):
-    """Worst path of each corner and check, and the count of open nets."""
+    """Worst path of each corner and check over the path groups, and the count of open nets."""
     if not os.path.exists(path):
         raise ReportError(f"{path}: missing")
     slack, paths, open_nets, section, start, end = {}, {}, None, None, None, None
@@ -68,10 +68,11 @@ def read_corners(path):
             match = PATH_SLACK.match(text)
             if not match or not (start and end):
                 raise ReportError(f"{path}:{number}: slack line not understood: {text}")
-            if section in slack:
-                raise ReportError(f"{path}:{number}: second path in the {section} section")
-            slack[section] = float(match.group(1))
-            paths[section] = (start, end, slack[section])
+            value = float(match.group(1))
+            if section not in slack or value < slack[section]:
+                slack[section] = value
+                paths[section] = (start, end, value)
+            start = end = None
     for corner in CORNERS:
         for delay in ("max", "min"):
             if (corner, delay) not in slack:
