@@ -100,10 +100,13 @@ def load(patterns, exact=False):
     return tests
 
 
+def knob_args(test):
+    return " ".join(f"+{name.lower()}={value}" for name, value in test["knobs"].items())
+
+
 def plusargs(test, build):
     args = test.get("args", "").replace("{build}", build)
-    knobs = " ".join(f"+{name.lower()}={value}" for name, value in test["knobs"].items())
-    return f"{args} {knobs}".strip()
+    return f"{args} {knob_args(test)}".strip()
 
 
 def run(test, sim, timeout, folder="test"):
@@ -170,7 +173,14 @@ def main():
     parser.add_argument("-j", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--exact", action="store_true", help="patterns are whole test names")
+    parser.add_argument("--knobs", action="store_true", help="print one test's knobs as plusargs")
     options = parser.parse_args()
+    if options.knobs:
+        tests = load(options.patterns, exact=True)
+        if len(tests) != 1:
+            sys.exit("--knobs takes one test name")
+        print(knob_args(tests[0]))
+        return
     sim = os.environ.get("SIM", os.path.join(ROOT, "tools", "sim"))
     os.environ.setdefault("SIM_CACHE", os.path.join(ROOT, "build", "sim-cache"))
     tests = load(options.patterns, options.exact)
