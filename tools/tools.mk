@@ -40,4 +40,4 @@ EQ_CMD = tools/eqcheck.sh $(1)
 # synthesized top level in the simulator, from unknown register values, with the kit's cell models
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_SIM   = poppy sim -f build/gate/files.f --top tb_top --seed 1 -nospecify +case=build/gate/case
+GATE_SIM   = poppy sim -f build/gate/files.f --top tb_top --seed 1 -nospecify +case=build/gate/case $(GATE_KNOBS)
