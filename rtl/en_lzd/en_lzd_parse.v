@@ -291,8 +291,12 @@ module en_lzd_parse (
     end
   end
 
+  // a far step reads past the view, so the view is padded with zeros to keep that read defined;
+  // the window it loads is marked empty
+  wire [687:0] view_padded = {176'd0, parse_view};
+
   always @(posedge clk) begin
-    pr_win <= parse_view[{win_step, 3'b000}+:176];
+    pr_win <= view_padded[{1'b0, win_step, 3'b000}+:176];
   end
 
   always @(posedge clk or negedge rst_n) begin
