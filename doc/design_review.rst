@@ -365,3 +365,49 @@ says otherwise.
        the completion. en_tier_pool's registers and counts moved to en_tier_pool_regs.
      - The en_get and en_tier unit tests with unchanged cycle counts.
      - runs: get_ctl_*, tier_*
+   * - RR-9
+     - The testbench's memory check skipped a line it could not parse and passed on an empty
+       expectation file. A garbled CQ queue field (``cq x0``) and a garbled en_get completion line
+       still printed TEST PASSED, because the simulator's hex and decimal reads take x, z, ? and _
+       as digits.
+     - medium
+     - Each expectation file ends in a count line. Every reader of the testbenches and the Python
+       post checks fails the test on a missing count, a wrong count, an empty expectation, a line
+       that does not parse, or one that holds x, z, ? or _.
+     - Seventeen runs on corrupted copies of the expectation files (eight top-level, nine unit),
+       each of which must fail.
+     - runs: the seventeen corrupted runs failed with the expected message (not part of
+       ``make test``)
+   * - RR-10
+     - The random tests read back records of failed PUTs and refused MIGRATEs, so about one
+       completion in six was INVALID. top_random_reset assumed, without a check, that every call
+       kind was in flight at the reset. No test set the erase mask of a MIGRATE.
+     - medium
+     - Each random case is built three times and reads back the records that the model saw
+       written, with a record that was never written one time in eight. The case fails when one
+       completion in twenty or more is INVALID. top_random_reset counts the SQ entries fetched and
+       completed per queue and checks that each queue has work in flight at the reset. The random
+       tests and top_migrate_degraded name erasures of a MIGRATE, also on shards that fail their
+       CRC.
+     - top_random_1, top_random_2, top_random_3, top_random_reset, top_migrate_degraded.
+     - runs: the five tests (2, 2 and 0 INVALID of 67, 74 and 68 completions)
+   * - RR-11
+     - Early phase A and the SINGULAR status were built apart and then joined. A setup result was
+       credited to the job that phase A was walking when the command was taken, which can already
+       be the next job, and the result of an early stripe that was later sent again counted, so a
+       job could complete SINGULAR on its named erasures alone or wait for its ``gjob`` forever.
+     - high
+     - Each rebuild command carries its slot and an early bit to en_rs and back. The result of an
+       early stripe is held until the verify pass ends, counted only when the final erasure set
+       equals the named set, and dropped when stripe 0 is sent again or the job ends without a
+       decode (REQ-GET-058).
+     - get_ctl_singular, get_ctl_singular_late (both failed on the joined design before the fix).
+     - runs: get_ctl_singular, get_ctl_singular_late, top_get_singular
+   * - RR-12
+     - The parser window of en_lzd is loaded from its 64-byte view by the cycle's step. A step
+       past 42 bytes, whose window is then marked empty, read past the end of the view, which
+       synthesis warns gives an undefined value in simulation.
+     - low
+     - The view is padded with zeros for that read.
+     - make synth (no warning on the read), lzd_* tests.
+     - runs: lzd_*; make synth was not run again after the change

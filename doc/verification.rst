@@ -26,38 +26,46 @@ Level                    Tests    Contents
 common library           13       RAM wrappers (flop and macro builds), FIFO, CRC32C against the
                                   crc32c package, all GF(2^8) products against galois, arbiters,
                                   one-hot select, packer, realigner, register slice
-en_host                  12       register map, doorbells, WRR, CQ order and phase, full rings and
-                                  job table, drain, MSI and coalescing, ring errors, INVALID,
-                                  read-path routing
-en_dma                   10       random clients against an AXI4 memory with reordering, errors,
+en_host                  12       register map and context RAM, doorbells, WRR, CQ order and
+                                  phase, full rings and job table, drain, MSI and coalescing, ring
+                                  errors, INVALID, read-path routing
+en_dma                   14       random clients against an AXI4 memory with reordering, errors,
                                   interleaving, deep and slow memories, throughput, 64 read slots,
-                                  a client that holds its credit
+                                  a client that holds its credit, both list walker ports under
+                                  contention and with 1-byte and 16-byte entries
 en_tier                  18       tier rule, admission checks, pools, refill, aborts, clock,
                                   MIGRATE admission, TOO_LARGE on clen, arbitration with PUT
 en_split, en_merge       11       block cutting against a model, merge order with blocks finishing
                                   out of order (DR-2), backpressure
-en_lzc                   15       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
+en_lzc                   16       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
                                   backpressure, write buffer collisions, cycles per block of every
-                                  kind of data, raw blocks beside the next block; every block
-                                  compared with the model and decoded by the lz4 library
+                                  kind of data, streamed literal runs, raw blocks beside the next
+                                  block; every block compared with the model and decoded by the
+                                  lz4 library
 en_lzd                   15       blocks from the lz4 library over the corpus and the 2:1
                                   generator, every offset 1 to 64 at every lane, length edges,
                                   every malformed case followed by a good block, random
                                   corruption, backpressure, held output, resets, rate
-en_stripe, en_rs         11       layout, parity against galois, CRCs and record for RS(4,2) to
+en_stripe, en_rs         12       layout, parity against galois, CRCs and record for RS(4,2) to
                                   RS(16,4) and k = 1, DR-7 edges, coefficient writes while busy,
-                                  rebuild of 1 to 4 erasures and check against galois, inverse
-                                  cache and profile reload, bank borrowing by role, MIGRATE objects
-en_get                   10       control part against a memory model (record, verify, phases,
-                                  scrub, overlap of jobs), output part with stand-in engines
-                                  (parsing, order, faults, destination alignment, rate)
-top level                62       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
-                                  MIGRATE with errors, resets and the throughput runs, and
-                                  constrained-random traffic over all four calls
+                                  rebuild of 1 to 4 erasures and check against galois, singular
+                                  matrices of a non-Cauchy profile, inverse cache and profile
+                                  reload, bank borrowing by role, MIGRATE objects
+en_get                   15       control part against a memory model (record, verify, early
+                                  phase A and its restart, singular results, phases, scrub,
+                                  overlap of jobs), output part with stand-in engines (parsing,
+                                  order, faults, destination alignment, rate)
+top level                64       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
+                                  MIGRATE with errors, resets and the throughput runs,
+                                  constrained-random traffic over all four calls, and the
+                                  gate-level case
 ======================== ======== ================================================================
 
-Three tests fail and are marked known at the top level, and one in en_lzc. The known-issues
-document lists them.
+Every top-level test runs from one build of the top-level testbench, and takes its settings as
+plusargs from its test file under ``dv/tb/tests/``. Each expectation file the model writes ends in
+a count line, and a reader of the testbench fails the test on a missing or empty file, a line that
+does not parse, or a count that does not match. One test fails and is marked known (top_latency_1000,
+which has no customer target). The known-issues document lists it.
 
 Proofs
 ------
