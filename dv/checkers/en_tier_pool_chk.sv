@@ -4,13 +4,17 @@ module en_tier_pool_chk #(
     parameter int SETS        = 16,
     parameter int JOBS        = 16,
     parameter int PIDX_W      = 4,
-    parameter int SET_W       = 4
+    parameter int SET_W       = 4,
+    parameter int STORE_AW    = 6,
+    parameter int RET_AW      = 9
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [ POOLS*8-1:0] pool_fill_all,
     input logic [ POOLS*8-1:0] pool_stored_all,
+    input logic [POOLS*STORE_AW-1:0] pool_head_all,
+    input logic [POOLS*STORE_AW-1:0] pool_tail_all,
     input logic [POOLS*10-1:0] pool_ret_all,
     input logic [POOLS*10-1:0] pool_held_all,
     input logic [    JOBS-1:0] job_live,
@@ -20,12 +24,15 @@ module en_tier_pool_chk #(
     input logic [  PIDX_W-1:0] set_pool       [SETS],
     input logic [         4:0] set_wait       [SETS],
     input logic [         4:0] set_live       [SETS],
+    input logic [         4:0] set_lo         [SETS],
 
     input logic              rf_reserve,
     input logic [PIDX_W-1:0] rf_pool,
     input logic [       3:0] rf_entries,
     input logic              bw_write,
     input logic [      63:0] bw_handle,
+    input logic              bw_drop,
+    input logic [       3:0] tag_entries,
     input logic [PIDX_W-1:0] tag_pool,
     input logic              ar_valid,
     input logic              ar_store,
@@ -35,8 +42,15 @@ module en_tier_pool_chk #(
     input logic              al_active,
     input logic [       4:0] al_direct,
     input logic [       4:0] al_issued,
+    input logic [       4:0] al_count,
+    input logic [       4:0] al_slot,
+    input logic [RET_AW-1:0] al_base,
+    input logic [       4:0] ar_slot_s1,
     input logic [PIDX_W-1:0] al_pool,
     input logic [      63:0] store_rd_data,
+    input logic              mv_active,
+    input logic [ SET_W-1:0] mv_set,
+    input logic [RET_AW-1:0] mv_base,
     input logic              mv_issue,
     input logic [PIDX_W-1:0] mv_pool,
     input logic              mv_wr_valid,
@@ -228,6 +242,65 @@ module en_tier_pool_chk #(
   ) != 0)
   else $error("en_tier_pool: allocation from a set without waiting returns");
 
+  // store ring and fill count, where fill also counts reserved entries not yet written
+  int reserved[POOLS];
+  logic [POOLS-1:0] bad_fill_q;
+
+  for (genvar p = 0; p < POOLS; p++) begin : g_ring
+    a_store_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pool_tail_all[p*STORE_AW+:STORE_AW] ==
+        pool_head_all[p*STORE_AW+:STORE_AW] + pool_stored_all[p*8+:STORE_AW])
+    else $error("en_tier_pool: pool %0d store pointers differ from its count", p);
+  end
+
+  a_fill_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_fill_q == '0)
+  else
+    $error(
+        "en_tier_pool: fill of pools 0x%h differs from stored plus reserved entries", bad_fill_q
+    );
+
+  // allocation and mover state against the job and set records
+  int al_slot_want;
+  int al_reads_left;
+
+  always_comb begin
+    al_slot_want = int'(set_lo[job_set[al_job]]) + int'(set_wait[job_set[al_job]]) + int'(al_issued);
+    if (al_slot_want >= SLOTS) al_slot_want -= SLOTS;
+    al_reads_left = int'(al_count) - ((al_issued > al_direct) ? int'(al_issued) : int'(al_direct));
+  end
+
+  a_alloc_state :
+  assert property (@(posedge clk) disable iff (!rst_n) al_active |->
+      job_live[al_job] && al_count == job_count[al_job] && al_pool == job_pool[al_job] &&
+      int'(al_base) == int'(job_set[al_job]) * SLOTS && al_issued <= al_count &&
+      al_direct <= al_count && int'(al_slot) == al_slot_want &&
+      al_reads_left <= count8(pool_stored_all, al_pool))
+  else $error("en_tier_pool: allocation state differs from the records of job %0d", al_job);
+
+  a_alloc_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_s1 |->
+      al_active && al_issued != 0 && ar_direct_s1 == (al_issued - 5'd1 < al_direct) &&
+      int'(ar_slot_s1) == ((al_slot == 0) ? SLOTS - 1 : int'(al_slot) - 1))
+  else $error("en_tier_pool: handle read does not match the allocation");
+
+  a_mover_state :
+  assert property (@(posedge clk) disable iff (!rst_n) mv_active |->
+      !al_active && mv_pool == set_pool[mv_set] && int'(mv_base) == int'(mv_set) * SLOTS)
+  else $error("en_tier_pool: mover state differs from set %0d", mv_set);
+
+  logic set_lo_ok;
+
+  always_comb begin
+    set_lo_ok = 1'b1;
+    for (int s = 0; s < SETS; s++) if (set_lo[s] >= SLOTS) set_lo_ok = 1'b0;
+  end
+
+  a_set_range :
+  assert property (@(posedge clk) disable iff (!rst_n) set_lo_ok)
+  else $error("en_tier_pool: a set's first slot is out of range");
+
   // waiting returns of a taken set go first, store handles after them
   logic took_store;
   logic bad_order_q;
@@ -328,7 +401,16 @@ module en_tier_pool_chk #(
       bad_jrel_q   <= 1'b0;
       bad_block_q  <= '0;
       bad_ret_q    <= '0;
+      bad_fill_q   <= '0;
+      for (int p = 0; p < POOLS; p++) reserved[p] = 0;
     end else begin
+      for (int p = 0; p < POOLS; p++) begin
+        bad_fill_q[p] <= count8(pool_fill_all, p) != count8(pool_stored_all, p) + reserved[p] +
+            int'(mv_wr_valid && mv_wr_pool == p);
+      end
+      if (rf_reserve) reserved[rf_pool] += int'(rf_entries);
+      if (bw_write) reserved[tag_pool]--;
+      if (bw_drop) reserved[tag_pool] -= int'(tag_entries);
       bad_refill_q <= bw_write && owner_of(bw_handle) != SW;
       bad_alloc_q <= ar_valid_s1 && (ar_direct_s1 ? owner_of(
           ret_rd_data
@@ -410,12 +492,16 @@ bind en_tier_pool en_tier_pool_chk #(
     .SETS       (SETS),
     .JOBS       (EN_JOBS),
     .PIDX_W     (PIDX_W),
-    .SET_W      (SET_W)
+    .SET_W      (SET_W),
+    .STORE_AW   (STORE_AW),
+    .RET_AW     (RET_AW)
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .pool_fill_all  (pool_fill_all),
     .pool_stored_all(pool_stored_all),
+    .pool_head_all  (pool_head_all),
+    .pool_tail_all  (pool_tail_all),
     .pool_ret_all   (pool_ret_all),
     .pool_held_all  (u_regs.pool_held_all),
     .job_live       (job_live),
@@ -425,11 +511,14 @@ bind en_tier_pool en_tier_pool_chk #(
     .set_pool       (set_pool),
     .set_wait       (set_wait),
     .set_live       (set_live),
+    .set_lo         (set_lo),
     .rf_reserve     (rf_reserve),
     .rf_pool        (rf_pool),
     .rf_entries     (rf_entries),
     .bw_write       (bw_write),
     .bw_handle      (bw_handle),
+    .bw_drop        (bw_drop),
+    .tag_entries    (tag_entries),
     .tag_pool       (tag_pool),
     .ar_valid       (ar_valid),
     .ar_store       (ar_store),
@@ -439,8 +528,15 @@ bind en_tier_pool en_tier_pool_chk #(
     .al_active      (al_active),
     .al_direct      (al_direct),
     .al_issued      (al_issued),
+    .al_count       (al_count),
+    .al_slot        (al_slot),
+    .al_base        (al_base),
+    .ar_slot_s1     (ar_slot_s1),
     .al_pool        (al_pool),
     .store_rd_data  (store_rd_data),
+    .mv_active      (mv_active),
+    .mv_set         (mv_set),
+    .mv_base        (mv_base),
     .mv_issue       (mv_issue),
     .mv_pool        (mv_pool),
     .mv_wr_valid    (mv_wr_valid),

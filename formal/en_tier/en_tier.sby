@@ -1,10 +1,10 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 38
+prove: mode prove
+prove: depth 6
 cover: mode cover
 cover: depth 38
 cover: vcd off
@@ -13,7 +13,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -I. en_defs.vh en_fifo.v en_ram_1r1w.v en_tier_refill.v en_tier_pool.v en_tier_formal.sv --top en_tier_formal
+read_slang -DFORMAL -I. en_defs.vh en_fifo.v en_ram_1r1w.v en_tier_refill.v en_tier_pool_regs.v en_tier_pool.v en_tier_formal.sv --top en_tier_formal
 prep -top en_tier_formal
 
 [files]
@@ -21,5 +21,6 @@ prep -top en_tier_formal
 ../../rtl/common/en_fifo.v
 ../../rtl/common/en_ram_1r1w.v
 ../../rtl/en_tier/en_tier_refill.v
+../../rtl/en_tier/en_tier_pool_regs.v
 ../../rtl/en_tier/en_tier_pool.v
 ../../formal/en_tier/en_tier_formal.sv

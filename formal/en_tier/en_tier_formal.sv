@@ -193,8 +193,8 @@ module en_tier_formal #(
   wire h_take = u_pool.ar_valid_s1 && u_pool.ar_direct_s1 && (u_pool.ret_rd_data == watch);
   wire h_move = u_pool.mv_wr_valid && (u_pool.ret_rd_data == watch);
   wire h_jrel = u_pool.jr_valid && u_pool.job_live[u_pool.jr_job] && (g_state == G_JOB) && (g_job == u_pool.jr_job);
-  wire clear_now = u_pool.pr_go && u_pool.pr_write && !u_pool.pr_fault && (u_pool.pr_offset == 6'h1C) &&
-                   u_pool.pr_wdata[1];
+  wire clear_now = u_pool.u_regs.pr_go && u_pool.u_regs.pr_write && !u_pool.u_regs.pr_fault && (u_pool.u_regs.pr_offset == 6'h1C) &&
+                   u_pool.u_regs.pr_wdata[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +213,7 @@ module en_tier_formal #(
       end else if (h_move) begin
         g_state <= G_BLOCK;
       end else if (clear_now && (g_state == G_BLOCK) && (count_store_in(
-              u_pool.pr_index
+              u_pool.u_regs.pr_index
           ) != 0)) begin
         g_state <= G_SW;
       end
@@ -225,11 +225,11 @@ module en_tier_formal #(
     integer n;
     n = 0;
     for (integer i = 0; i < STORE_DEPTH; i++) begin
-      if ((p == 1'b0) && (i < u_pool.g_pool[0].stored) &&
-          (u_pool.u_store.g_flop.ram_mem[{1'b0, STORE_AW'(u_pool.g_pool[0].head + STORE_AW'(i))}] == watch))
+      if ((p == 1'b0) && (i < u_pool.u_regs.g_pool[0].stored) &&
+          (u_pool.u_store.g_flop.ram_mem[{1'b0, STORE_AW'(u_pool.u_regs.g_pool[0].head + STORE_AW'(i))}] == watch))
         n = n + 1;
-      if ((p == 1'b1) && (i < u_pool.g_pool[1].stored) &&
-          (u_pool.u_store.g_flop.ram_mem[{1'b1, STORE_AW'(u_pool.g_pool[1].head + STORE_AW'(i))}] == watch))
+      if ((p == 1'b1) && (i < u_pool.u_regs.g_pool[1].stored) &&
+          (u_pool.u_store.g_flop.ram_mem[{1'b1, STORE_AW'(u_pool.u_regs.g_pool[1].head + STORE_AW'(i))}] == watch))
         n = n + 1;
     end
     return n;
@@ -284,8 +284,8 @@ module en_tier_formal #(
     end
   end
 
-  wire [2:0] total_block = 3'(in_store) + {2'd0, h_alloc};
-  wire [2:0] total_ret = 3'(in_wait) + {2'd0, h_move};
+  wire [7:0] total_block = 8'(in_store) + {7'd0, h_alloc};
+  wire [7:0] total_ret = 8'(in_wait) + {7'd0, h_move};
 
   // environment
   always @(*) begin
@@ -309,16 +309,154 @@ module en_tier_formal #(
       // a move back to the store carries a returned buffer
       a_move_returned : assert (!h_move || (g_state == G_RET));
       // software's buffers are nowhere in the block
-      a_sw_absent : assert ((g_state != G_SW) || ((total_block == 3'd0) && (total_ret == 3'd0)));
+      a_sw_absent : assert ((g_state != G_SW) || ((total_block == 8'd0) && (total_ret == 8'd0)));
       // a free buffer is in its store exactly once
       a_block_once :
-      assert ((g_state != G_BLOCK) || ((total_block == 3'd1) && (total_ret == 3'd0)));
+      assert ((g_state != G_BLOCK) || ((total_block == 8'd1) && (total_ret == 8'd0)));
       // an aborted job's buffer waits exactly once to go back
-      a_return_once : assert ((g_state != G_RET) || ((total_ret == 3'd1) && (total_block == 3'd0)));
+      a_return_once : assert ((g_state != G_RET) || ((total_ret == 8'd1) && (total_block == 8'd0)));
       // a held buffer is recorded for its job only
       a_job_once :
       assert ((g_state != G_JOB) ||
-                           ((in_job == 1) && u_pool.job_live[g_job] && (total_block == 3'd0) && (total_ret == 3'd0)));
+                           ((in_job == 1) && u_pool.job_live[g_job] && (total_block == 8'd0) && (total_ret == 8'd0)));
+    end
+  end
+
+
+  // helper invariants for induction
+  localparam integer TAGS = CMDS;
+  localparam integer TAG_PW = (TAGS > 1) ? $clog2(TAGS) : 1;
+  localparam integer BEAT_PW = (BEATS > 1) ? $clog2(BEATS) : 1;
+
+  integer in_jobs;
+  integer pending     [POOLS];
+  integer waiting     [POOLS];
+  integer tag_word;
+  integer tag_slot;
+  logic   set_owned   [SETS];
+
+  always @(*) begin
+    in_jobs = 0;
+    for (integer s = 0; s < SETS; s++) begin
+      for (integer i = 0; i < NEED_MAX; i++) begin
+        if ((i < u_pool.set_live[s]) && (i < written[s]) &&
+            (u_pool.u_return.g_flop.ram_mem[slot_word(
+                s, i+integer'(u_pool.set_wait[s])
+            )] == watch))
+          in_jobs = in_jobs + 1;
+      end
+    end
+    for (integer s = 0; s < SETS; s++) begin
+      set_owned[s] = 1'b0;
+      for (integer j = 0; j < JOBS; j++) begin
+        if (u_pool.job_live[j] && (integer'(u_pool.job_set[j]) == s)) set_owned[s] = 1'b1;
+      end
+    end
+    for (integer p = 0; p < POOLS; p++) begin
+      pending[p] = 0;
+      waiting[p] = 0;
+      for (integer s = 0; s < SETS; s++) begin
+        if (integer'(u_pool.set_pool[s]) == p) waiting[p] = waiting[p] + integer'(u_pool.set_wait[s]);
+      end
+      if (u_pool.al_active && (integer'(u_pool.al_pool) == p) && (u_pool.al_issued < u_pool.al_direct))
+        waiting[p] = waiting[p] + integer'(u_pool.al_direct) - integer'(u_pool.al_issued);
+      for (integer i = 0; i < TAGS; i++) begin
+        tag_slot = integer'(u_pool.u_refill.u_tags.fifo_rd_ptr) + i;
+        if (tag_slot >= TAGS) tag_slot = tag_slot - TAGS;
+        tag_word = integer'(u_pool.u_refill.u_tags.g_flop.fifo_mem[tag_slot]);
+        if ((i < integer'(u_pool.u_refill.u_tags.fifo_count)) && ((tag_word / 16) == p))
+          pending[p] = pending[p] + (tag_word % 16);
+      end
+      if (u_pool.u_refill.tag_valid && (integer'(u_pool.tag_pool) == p))
+        pending[p] = pending[p] - integer'(u_pool.u_refill.bw_lane);
+      if (u_pool.mv_wr_valid && (integer'(u_pool.mv_wr_pool) == p)) pending[p] = pending[p] + 1;
+    end
+  end
+
+  wire [7:0] al_stored = (u_pool.al_pool == 1'b0) ? u_pool.u_regs.g_pool[0].stored :
+                         u_pool.u_regs.g_pool[1].stored;
+  wire [4:0] al_set_lo = u_pool.set_lo[u_pool.job_set[u_pool.al_job]];
+  wire [4:0] al_set_wait = u_pool.set_wait[u_pool.job_set[u_pool.al_job]];
+  wire [5:0] al_slot_sum = {1'b0, al_set_lo} + {1'b0, al_set_wait} + {1'b0, u_pool.al_issued};
+  wire [4:0] al_slot_want = (al_slot_sum >= 6'(SLOTS)) ? 5'(al_slot_sum - 6'(SLOTS)) : al_slot_sum[4:0];
+  wire [4:0] al_reads_left = u_pool.al_count -
+                             ((u_pool.al_issued > u_pool.al_direct) ? u_pool.al_issued : u_pool.al_direct);
+
+  always @(*) begin
+    if (rst_n) begin
+      // watched handle in no job but its owner
+      a_h_jobs : assert (in_jobs == ((g_state == G_JOB) ? 1 : 0));
+      a_h_owner : assert ((g_state != G_JOB) || (g_job < 4'(JOBS)));
+      a_h_need : assert ((pq_need >= 5'd1) && (pq_need <= 5'(NEED_MAX)) && (pq_pool < 4'(POOLS)));
+
+      // pool counts
+      for (integer p = 0; p < POOLS; p++) begin
+        assert (integer'(u_pool.pool_ret_all[p*10+:10]) == waiting[p]);
+        assert ((integer'(u_pool.pool_fill_all[p*8+:8]) ==
+                            integer'(u_pool.pool_stored_all[p*8+:8]) + pending[p]) &&
+                           (integer'(u_pool.pool_fill_all[p*8+:8]) <= STORE_DEPTH));
+        assert (u_pool.pool_tail_all[p*STORE_AW+:STORE_AW] ==
+                           u_pool.pool_head_all[p*STORE_AW+:STORE_AW] +
+                           u_pool.pool_stored_all[p*8+:STORE_AW]);
+      end
+
+      // tag fifo and lanes
+      a_h_tags : assert ((u_pool.u_refill.u_tags.fifo_count <= 2'(TAGS)) &&
+                         (u_pool.u_refill.u_tags.fifo_wr_ptr ==
+                          TAG_PW'(u_pool.u_refill.u_tags.fifo_rd_ptr + u_pool.u_refill.u_tags.fifo_count)));
+      a_h_beats : assert ((u_pool.u_refill.u_beats.fifo_count <= 2'(BEATS)) &&
+                          (u_pool.u_refill.u_beats.fifo_wr_ptr ==
+                           BEAT_PW'(u_pool.u_refill.u_beats.fifo_rd_ptr + u_pool.u_refill.u_beats.fifo_count)));
+      for (integer i = 0; i < TAGS; i++) begin
+        assert ((i >= integer'(u_pool.u_refill.u_tags.fifo_count)) ||
+            ((u_pool.u_refill.u_tags.g_flop.fifo_mem[TAG_PW'(u_pool.u_refill.u_tags.fifo_rd_ptr + i)][3:0] >= 4'd1) &&
+             (u_pool.u_refill.u_tags.g_flop.fifo_mem[TAG_PW'(u_pool.u_refill.u_tags.fifo_rd_ptr + i)][3:0] <= 4'd8)));
+      end
+      a_h_lane : assert ((u_pool.u_refill.bw_lane == 3'd0) ||
+                         (u_pool.u_refill.tag_valid && u_pool.u_refill.beat_valid &&
+                          !u_pool.u_refill.beat_data[512] &&
+                          ({1'b0, u_pool.u_refill.bw_lane} < u_pool.tag_entries)));
+      a_h_reserve : assert (!((u_pool.u_refill.rf_state == 2'd2) && u_pool.u_refill.rf_want) ||
+                            ((u_pool.rf_entries >= 4'd1) && (u_pool.rf_entries <= 4'd8)));
+
+      // jobs and sets
+      for (integer j = 0; j < 16; j++) begin
+        assert (!u_pool.job_live[j] || (j < JOBS));
+        assert (!u_pool.job_live[j] ||
+                              ((u_pool.set_live[u_pool.job_set[j]] == u_pool.job_count[j]) &&
+                               (u_pool.job_count[j] != 5'd0) &&
+                               (u_pool.set_pool[u_pool.job_set[j]] == u_pool.job_pool[j])));
+        for (integer k = 0; k < j; k++) begin
+          assert (!u_pool.job_live[j] || !u_pool.job_live[k] ||
+                                  (u_pool.job_set[j] != u_pool.job_set[k]));
+        end
+      end
+      for (integer s = 0; s < SETS; s++) begin
+        assert (({1'b0, u_pool.set_wait[s]} + {1'b0, u_pool.set_live[s]} <= 6'(NEED_MAX)) &&
+                               (u_pool.set_lo[s] < 5'(SLOTS)));
+        assert ((u_pool.set_live[s] == 5'd0) || set_owned[s]);
+      end
+
+      // allocation
+      a_h_al_idle : assert (u_pool.al_active || !u_pool.ar_valid_s1);
+      a_h_al_job : assert (!u_pool.al_active ||
+          (u_pool.job_live[u_pool.al_job] && (alloc_owner == u_pool.al_job) &&
+           (u_pool.al_base == 6'(u_pool.job_set[u_pool.al_job]) * 6'(SLOTS)) &&
+           (u_pool.al_count == u_pool.job_count[u_pool.al_job]) &&
+           (u_pool.al_pool == u_pool.job_pool[u_pool.al_job]) &&
+           (u_pool.al_pool == pq_pool[0]) &&
+           (u_pool.al_issued <= u_pool.al_count) && (u_pool.al_direct <= u_pool.al_count) &&
+           (u_pool.al_slot == al_slot_want) &&
+           ({3'd0, al_reads_left} <= al_stored)));
+      a_h_al_s1 : assert (!u_pool.ar_valid_s1 ||
+          ((u_pool.al_issued != 5'd0) &&
+           (u_pool.ar_direct_s1 == (u_pool.al_issued - 5'd1 < u_pool.al_direct)) &&
+           (u_pool.ar_slot_s1 == ((u_pool.al_slot == 5'd0) ? 5'(SLOTS - 1) : u_pool.al_slot - 5'd1))));
+
+      // mover
+      a_h_mover : assert (!u_pool.mv_active ||
+          (!u_pool.al_active && (u_pool.mv_pool == u_pool.set_pool[u_pool.mv_set]) &&
+           (u_pool.mv_base == 6'(u_pool.mv_set) * 6'(SLOTS))));
     end
   end
 
@@ -327,6 +465,7 @@ module en_tier_formal #(
     if (rst_n) begin
       c_alloc : cover (h_alloc);
       c_return : cover (g_state == G_RET);
+      c_release : cover (h_jrel && !u_pool.jr_abort);
       c_move : cover (h_move);
       c_take : cover (h_take);
     end
