@@ -24,7 +24,12 @@ module en_tier_refill_chk #(
     input logic                       beat_in_ready,
     input logic                       bw_pop,
     input logic [$clog2(BEATS+1)-1:0] beat_count,
-    input logic                       rd_credit
+    input logic                       rd_credit,
+    input logic                       tag_valid,
+    input logic [                3:0] tag_entries,
+    input logic                       beat_valid,
+    input logic                       beat_err,
+    input logic [                2:0] bw_lane
 );
 
   a_rd_cmd_held :
@@ -51,6 +56,16 @@ module en_tier_refill_chk #(
   a_cmd_room :
   assert property (@(posedge clk) disable iff (!rst_n) ad_valid_s3 |-> cmd_in_ready)
   else $error("en_tier_refill: refill command fifo overflow");
+
+  // a reservation holds one to eight entries, and a beat is written lane by lane to its last entry
+  a_reserve_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) rf_reserve |-> rf_entries inside {[1 : 8]})
+  else $error("en_tier_refill: reservation of %0d entries", rf_entries);
+
+  a_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bw_lane != 0 |-> tag_valid && beat_valid && !beat_err && {1'b0, bw_lane} < tag_entries)
+  else $error("en_tier_refill: lane %0d past the %0d entries of its beat", bw_lane, tag_entries);
 
   // beats received less credits returned are the beats still buffered
   int beats_in;
@@ -104,5 +119,10 @@ bind en_tier_refill en_tier_refill_chk #(
     .beat_in_ready(beat_in_ready),
     .bw_pop       (bw_pop),
     .beat_count   (beat_count),
-    .rd_credit    (rd_credit)
+    .rd_credit    (rd_credit),
+    .tag_valid    (tag_valid),
+    .tag_entries  (tag_entries),
+    .beat_valid   (beat_valid),
+    .beat_err     (beat_data[512]),
+    .bw_lane      (bw_lane)
 );

@@ -10,7 +10,8 @@ cover: depth 38
 cover: vcd off
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc --nomem bitwuzla
 
 [script]
 read_slang -DFORMAL -I. en_defs.vh en_fifo.v en_ram_1r1w.v en_tier_refill.v en_tier_pool_regs.v en_tier_pool.v en_tier_formal.sv --top en_tier_formal
