@@ -62,25 +62,27 @@ document lists them.
 Proofs
 ------
 
-``make formal`` runs every proof under ``formal/``. Each proof property is an immediate assertion
-in a formal wrapper and is also written as a concurrent assertion in the unit's bound checker, so it
-runs in every simulation too. CI does not run ``make formal``, because the en_tier proof takes
-about 30 minutes. In the en_rs proofs the inverter's singular flag is a free input, which
-over-approximates the design, so the inverter itself is checked only in simulation, and the room of
-the check-result buffer is proved only to the bounded depth. After en_tier's RAM enables were gated
-by the reset, its cover run passed again, but its bounded run reached step 35 of 38 without a
-counterexample and was stopped by a 50-minute limit on a loaded machine, so depth 38 is not
-decided for the current design. The en_host proof was run again with read-path requests in its
-environment, and the en_common and en_dma proofs after their changes.
+``make formal`` runs every proof under ``formal/``. Each proof property is an immediate assertion in
+a formal wrapper and is also written as a concurrent assertion in the unit's bound checker, so it
+runs in every simulation too. CI does not run ``make formal``. In the en_rs proofs the inverter's
+singular flag is a free input, which over-approximates the design, so the inverter itself is checked
+only in simulation, and the room of the check-result buffer is proved only to the bounded depth. The
+en_tier proof is inductive. Its wrapper follows one buffer and also asserts the invariants that tie
+the store pointers and counts, the return counts, the refill tags and lanes, the job and set
+records, the allocation and the mover to each other, and the bound checker holds those of the design
+as concurrent assertions. Its cover run reaches an allocation, an abort, a release, a move back to
+the store and a take of a returned buffer, the last at step 37. The en_host proof was run again with
+read-path requests in its environment, and the en_common and en_dma proofs after their changes.
 
 =========== ============================================================ ========== ===========
 Proof       Property                                                     Engine     Depth
 =========== ============================================================ ========== ===========
 en_merge    every block of every object is delivered once and in order,  smtbmc     13
             over two objects (8-byte words, three blocks)
-en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     38 (35 on
-            it to software, an abort returns all of its buffers                     the current
-                                                                                    design)
+en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     unbounded
+            it to software, an abort returns all of its buffers (2       (k-ind.)   (induction
+            pools of 4 store entries, 2 sets of 20 slots, 4 jobs of up              depth 6)
+            to 3 buffers, 2 refill commands and beats)
 en_dma      each AXI ID returns its bursts to their owners in order,     smtbmc     unbounded
             and no tag is lost                                           (k-ind.)   (induction
                                                                                     depth 4)
