@@ -70,39 +70,73 @@ which has no customer target). The known-issues document lists it.
 Proofs
 ------
 
-``make formal`` runs every proof under ``formal/``. Each proof property is an immediate assertion in
-a formal wrapper and is also written as a concurrent assertion in the unit's bound checker, so it
-runs in every simulation too. CI does not run ``make formal``. In the en_rs proofs the inverter's
-singular flag is a free input, which over-approximates the design, so the inverter itself is checked
-only in simulation, and the room of the check-result buffer is proved only to the bounded depth. The
-en_tier proof is inductive. Its wrapper follows one buffer and also asserts the invariants that tie
-the store pointers and counts, the return counts, the refill tags and lanes, the job and set
-records, the allocation and the mover to each other, and the bound checker holds those of the design
-as concurrent assertions. Its cover run reaches an allocation, an abort, a release, a move back to
-the store and a take of a returned buffer, the last at step 37. The en_host proof was run again with
-read-path requests in its environment, and the en_common and en_dma proofs after their changes.
+``make formal`` runs every proof under ``formal/``, four at a time, and fails on a proof that ends
+in anything but PASS or runs past ten minutes of wall time. Each proof property is an immediate
+assertion in a formal wrapper and is also written as a concurrent assertion in the unit's bound
+checker, so it runs in every simulation too. In the en_rs proofs the inverter's singular flag is a
+free input, which over-approximates the design, so the inverter itself is checked only in
+simulation, and the room of the check-result buffer is proved only to the bounded depth.
 
-=========== ============================================================ ========== ===========
-Proof       Property                                                     Engine     Depth
-=========== ============================================================ ========== ===========
-en_merge    every block of every object is delivered once and in order,  smtbmc     13
+The en_tier proof is inductive. Its wrapper follows one buffer and also asserts the invariants that
+tie the store pointers and counts, the return counts, the refill tags and lanes, the job and set
+records, the allocation and the mover to each other, and the bound checker holds those of the
+design as concurrent assertions. The wrapper's buffer totals were widened from 3 to 8 bits for this
+proof, because eight copies of the followed buffer counted as none in the earlier bounded runs. Its
+cover run reaches an allocation, a release, an abort, a move back to the store and a take of a
+returned buffer, the last at step 37. A copy in which an abort does not return a job's buffers fails
+the induction.
+
+The wall times below are those of one ``make formal`` run on 8 cores shared with simulations
+(load average about 40), 6 minutes 18 seconds in all.
+
+=========== ============================================================ ========== =========== ========
+Proof       Property                                                     Engine     Depth       Time
+=========== ============================================================ ========== =========== ========
+en_merge    every block of every object is delivered once and in order,  smtbmc     13          205 s
             over two objects (8-byte words, three blocks)
-en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     unbounded
+en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     unbounded   99 s
             it to software, an abort returns all of its buffers (2       (k-ind.)   (induction
             pools of 4 store entries, 2 sets of 20 slots, 4 jobs of up              depth 6)
             to 3 buffers, 2 refill commands and beats)
-en_dma      each AXI ID returns its bursts to their owners in order,     smtbmc     unbounded
+en_dma      each AXI ID returns its bursts to their owners in order,     smtbmc     unbounded   5 s
             and no tag is lost                                           (k-ind.)   (induction
                                                                                     depth 4)
-en_rs       a parity bank is never written while it still owes parity    abc pdr    unbounded
-            reads, for the encoder and the decoder role, and no role     and smtbmc (bmc 29)
+en_rs       a parity bank is never written while it still owes parity    abc pdr    unbounded;  152 s;
+            reads, for the encoder and the decoder role, and no role     and smtbmc bmc 29      359 s
             takes the other's bank while the other has a job in
             progress
-en_host     a queue with DRAIN set has no job in flight 28 cycles later  smtbmc     64
+en_host     a queue with DRAIN set has no job in flight 28 cycles later  abc bmc3   64          68 s
             (8 queues, 2 job slots, PUT and read-path requests answered
             after one cycle)
-en_common   FIFO, arbiter, packer and realigner invariants               smtbmc     24
-=========== ============================================================ ========== ===========
+en_common   FIFO, arbiter, packer and realigner invariants               smtbmc     24          13 s
+=========== ============================================================ ========== =========== ========
+
+The cover runs of en_dma, en_merge, en_rs and en_tier pass in the same run. Each proof property has
+a concurrent assertion of the same name or content in the unit's checker:
+
+=========== ===================================================== =================================
+Proof       Properties of the wrapper                             Concurrent assertions
+=========== ===================================================== =================================
+en_tier     a_alloc_free, a_take_returned, a_move_returned,       en_tier_pool_chk: a_alloc_free,
+            a_sw_absent, a_block_once, a_return_once, a_job_once  a_move_returned, a_refill_unowned,
+                                                                  a_block_count, a_ret_count,
+                                                                  a_jrel_all
+en_rs       a_no_overwrite, a_dec_no_overwrite, a_no_extra_read,  en_rs_chk: the same names, and
+            a_dec_no_extra_read, a_pair_room, a_dec_pair_room,    a_fill_apart, a_read_drain_bank,
+            a_chk_room, a_no_borrow_busy, a_dec_no_borrow_busy,   a_dec_read_drain_bank for the bank
+            bank exclusion                                        exclusion
+en_dma      a_order, a_empty, a_count, a_push                     en_dma_tagq_chk: the same names
+en_merge    a_obj_stream, a_bdat_order, a_obj_bytes, a_order      en_merge_chk: the same names
+en_host     p_drain_bound                                         en_host_chk: a_drain_bound, whose
+                                                                  bound follows the work in flight
+en_common   count range, no overflow, one-hot grant, grant        en_fifo_chk, en_arb_rr_chk,
+            requested, work conserving, full words                en_arb_wrr_chk, en_pack_chk,
+                                                                  en_realign_chk
+=========== ===================================================== =================================
+
+The pairs were matched by name and content. Helper invariants of the en_tier wrapper that depend
+on its environment (the job range, the allocation's pool, the NEED_MAX bound), the FIFO pointer
+relation and the followed buffer stay in the wrapper only.
 
 Mutants
 -------
@@ -148,44 +182,73 @@ Synthesis
 ``syn/constraints.sdc``, which sets the 2,083 ps clock with 50 ps of uncertainty and leaves 60% of
 the cycle to the block at every port. The memory macros enter as library cells. The units below
 are kept as modules of their own so that the cell report splits by unit, and logic is not
-optimized across their ports. ``make synth SYNTH_KEEP=`` builds the same design flat. The clock
-figures are the synthesis estimate of the layout (wires, clock tree and port buffers). No layout
-has been made, so timing after routing is not known.
+optimized across their ports. The clock figure is the synthesis estimate of the layout (wires,
+clock tree and port buffers). Synthesis spends the spare time of every path on smaller cells, so
+its slack stays near zero however short a path is, and the layout of each unit is the measure of
+its timing.
 
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         129,418   31,508    0      make synth
-en_dma     1         169,304   46,834    48     make synth
-en_tier    1         42,331    9,528     19     make synth
-en_split   1         23,180    6,341     0      make synth
-en_lzc     4         541,556   107,008   224    make synth
-en_merge   1         8,156     1,590     0      make synth
-en_stripe  1         32,920    7,259     8      make synth
-en_rs      1         135,244   21,806    16     make synth
-en_get     1         123,918   27,968    24     make synth
-en_lzd     2         204,686   27,038    16     make synth
-en_top     1         98        2         0      make synth
+en_host    1         70,823    16,628    4      make synth
+en_dma     1         148,482   38,472    70     make synth
+en_tier    1         42,155    9,528     19     make synth
+en_split   1         23,550    6,388     0      make synth
+en_lzc     4         581,612   123,052   224    make synth
+en_merge   1         8,190     1,595     0      make synth
+en_stripe  1         33,821    7,446     8      make synth
+en_rs      1         124,473   20,077    16     make synth
+en_get     1         112,046   24,923    24     make synth
+en_lzd     2         222,974   27,530    16     make synth
+en_top     1         100       2         0      make synth
 ========== ========= ========= ========= ====== ============
 
 The en_lzc and en_lzd rows count all their engines, and the en_top row holds the reset
-synchronizer and the glue between units.
+synchronizer and the glue between units. In all, en_top has 1,368,226 cells, 275,641 registers
+and 381 macros, and the estimate misses the clock by @SYNTH_MISS@. The run was made on the design
+before en_lzd's parser view was padded (RR-12).
 
-================================ ============================================= =====================
-Figure                           Measured                                      Target name
-================================ ============================================= =====================
-en_top flat                      1,403,243 cells, 287,198 registers, 355       make synth SYNTH_KEEP=
-                                 macros, clock met with 69 ps to spare
-en_top with the units kept       1,410,811 cells, 286,882 registers, 355       make synth
-                                 macros, clock missed by 84 ps
-================================ ============================================= =====================
+en_host keeps in flops only what its arbiter, enable, drain and completion logic read for every
+queue in every cycle, and holds the rest of the queue configuration in a context RAM:
 
-The latest path of the flat build runs in en_lzd's parser from ``pr_pos[8]`` to ``pr_pos[5]``.
-With the units kept, the clock is missed on the same parser cone (``pr_pos[8]`` to the literal run
-FIFO), on the en_lzc encoder path from ``enc_parts`` to ``enc_bytes`` (49 ps in an earlier run of
-the same en_lzc), whose cone holds two 17-bit sums and a compare in series, and by 21 ps on the
-reset release from the synchronizer into the fourth en_lzc. Both units meet the clock when
-synthesized alone (en_lzd by 68 ps, en_lzc by 62 ps). These paths are listed in the known issues.
+=========================================== ====== ===== ==========================================
+Storage                                     Bits   Kind  Reason
+=========================================== ====== ===== ==========================================
+SQ and CQ bases, MSI address and data,      15,040 RAM   read one queue at a time (fetch commit,
+coalescing time                                          CQ and MSI writer, register access)
+SIZE, ENABLE, DRAIN, WEIGHT, SQ tail, CQ    2,944  flops read for every queue in every cycle
+head, coalescing count                                   (eligibility, arbiter, CQ room, MSI)
+SQ head, CQ tail, phase                     1,600  flops compared for every queue in every cycle
+unissued and in-flight counts, room,        3,584  flops several queues updated in one cycle,
+coalescing count, deadline                               deadlines compared in every cycle
+ring error and lost index                   1,088  flops written by the error logic while the
+                                                         register path owns the RAM write port
+job table, 16 slots                         3,632  flops up to six writers per cycle, every slot
+                                                         compared in every cycle
+FIFOs                                       2,572  flops en_fifo, under the wrapper's threshold
+=========================================== ====== ===== ==========================================
+
+en_dma's storage:
+
+=========================================== ============== ============== ===========================
+Storage                                     Bits           Kind           Reason
+=========================================== ============== ============== ===========================
+read buffer                                 64 x 16 x 512  RAM (8 macros) read one beat at a time
+write staging                               3 x 32 x 512   RAM            read one beat at a time
+list walker store, two ports                2 x 64 x 386   RAM            read one beat at a time
+beat error flags                            1,024          RAM wrapper    read one entry at a time
+                                                           (flops)
+read residue                                12 x 512       RAM            read one client at a time,
+                                                                          with a 512-bit bypass
+drain queues                                3,640          flops          every queue head is read
+                                                                          in every cycle
+read and write tag tables                   1,600 and 896  flops          the head is read in the
+                                                                          cycle its response arrives
+per-client output and skid registers        8 x 1,024      flops          port registers
+W output queue                              4 x 577        flops          its head drives the W
+                                                                          channel in every cycle
+read command slices                         8 x 2 x 94     flops          input slices
+=========================================== ============== ============== ===========================
 
 RAM read data
 ~~~~~~~~~~~~~
