@@ -77,7 +77,12 @@ module en_lzc_chk (
     input logic [  15:0] table_rd_en,
     input logic [ 127:0] table_rd_addr,
     input logic [  15:0] table_wr_en,
-    input logic [ 127:0] table_wr_addr
+    input logic [ 127:0] table_wr_addr,
+    input logic          parse_valid,
+    input logic [  15:0] parse_chain,
+    input logic [  15:0] parse_offset,
+    input logic [  15:0] parse_prev_chain,
+    input logic [   2:0] parse_flags
 );
 
   // sequence entry fields
@@ -103,6 +108,14 @@ module en_lzc_chk (
       bdat_payload
   ))
   else $error("en_lzc: bdat dropped or changed before ready");
+
+  // s8 compare flags match the offset and chains they stand for
+  a_parse_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parse_valid |-> parse_flags == {
+      parse_prev_chain == parse_chain, parse_prev_chain == parse_offset, parse_chain == parse_offset
+  })
+  else $error("en_lzc: s8 compare flags differ from the offset and chains");
 
   // fifos never see a push without room
   a_in_fifo_room :
@@ -583,5 +596,10 @@ bind en_lzc en_lzc_chk u_chk (
       u_table.g_bank[2].u_bank.wr_addr,
       u_table.g_bank[1].u_bank.wr_addr,
       u_table.g_bank[0].u_bank.wr_addr
-    })
+    }),
+    .parse_valid(u_parse.parse_valid_s8),
+    .parse_chain(u_parse.parse_chain_s8),
+    .parse_offset(u_parse.parse_offset),
+    .parse_prev_chain(u_parse.parse_prev_chain),
+    .parse_flags({u_parse.parse_prev_cur, u_parse.parse_eq_prev, u_parse.parse_eq_cur})
 );

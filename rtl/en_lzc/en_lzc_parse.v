@@ -176,14 +176,20 @@ module en_lzc_parse (
   reg [3:0] parse_hold_from;
   reg [NEAR_BYTES*8-1:0] parse_hold_bytes;
 
+  // offset and chain compares, kept as flags to keep the parse cone short
+  reg parse_eq_cur;
+  reg parse_eq_prev;
+  reg parse_prev_cur;
+
   wire [POS_W-1:0] parse_base_s8 = {parse_index_s8, 3'b000} - 16'd8;
-  wire parse_eq_cur_s8 = (parse_chain_s8 == parse_offset);
-  wire parse_eq_prev_s8 = (parse_prev_chain == parse_offset);
-  wire parse_prev_cur_s8 = (parse_prev_chain == parse_chain_s8);
+  wire parse_eq_cur_s8 = parse_eq_cur;
+  wire parse_eq_prev_s8 = parse_eq_prev;
+  wire parse_prev_cur_s8 = parse_prev_cur;
 
   reg parse_match_s8;
   reg [POS_W-1:0] parse_start_s8;
   reg [POS_W-1:0] parse_offset_s8;
+  reg parse_new_off_s8;
   reg [POS_W-1:0] parse_lit_s8;
   reg [4:0] parse_lit_from_s8;
   reg parse_cur_ok_s8;
@@ -211,6 +217,7 @@ module en_lzc_parse (
     parse_match_s8    = parse_in_match;
     parse_start_s8   = parse_start;
     parse_offset_s8  = parse_offset;
+    parse_new_off_s8 = 1'b0;
     parse_lit_s8    = parse_lit;
     parse_lit_from_s8 = parse_lit_from;
     parse_cur_ok_s8  = parse_eq_cur_s8;
@@ -265,6 +272,7 @@ module en_lzc_parse (
             (parse_cmp_s8[8+k+:4] == 4'hF)) begin
           parse_match_s8    = 1'b1;
           parse_offset_s8  = parse_chain_s8;
+          parse_new_off_s8 = 1'b1;
           parse_cur_ok_s8  = 1'b1;
           parse_prev_ok_s8 = parse_prev_cur_s8 && (parse_index_s8 != 13'd0);
           parse_run_s8  = 1'b1;
@@ -355,6 +363,32 @@ module en_lzc_parse (
       parse_hold_near  <= parse_near_cur_s8;
       parse_hold_back  <= parse_back_cur_s8;
       parse_hold_from  <= parse_from_s8;
+    end
+  end
+
+  // next compare flags, from the candidates of the next offset and chains; they are exact from
+  // the first load of the s8 chain on, which is not reset
+  wire parse_chain_eq_s7 = (parse_chain_s7 == parse_chain_s8);
+  wire parse_offset_eq_s7 = (parse_chain_s7 == parse_offset);
+  wire parse_prev_eq_s7 = (parse_chain_s7 == parse_prev_chain);
+  wire parse_zero_s7 = lzc_stall ? (parse_chain_s8 == 16'd0) : (parse_chain_s7 == 16'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_eq_cur   <= 1'b0;
+      parse_eq_prev  <= 1'b1;
+      parse_prev_cur <= 1'b0;
+    end else if (lzc_start) begin
+      parse_eq_cur   <= parse_zero_s7;
+      parse_eq_prev  <= 1'b1;
+      parse_prev_cur <= parse_zero_s7;
+    end else if (parse_take_s8) begin
+      parse_eq_cur   <= parse_new_off_s8 ? parse_chain_eq_s7 : parse_offset_eq_s7;
+      parse_eq_prev  <= parse_new_off_s8 || parse_eq_cur;
+      parse_prev_cur <= parse_chain_eq_s7;
+    end else if (!lzc_stall) begin
+      parse_eq_cur   <= parse_offset_eq_s7;
+      parse_prev_cur <= parse_prev_eq_s7;
     end
   end
 
