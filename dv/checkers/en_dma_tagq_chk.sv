@@ -58,6 +58,13 @@ module en_dma_tagq_chk #(
   a_push :
   assert property (push_valid |-> push_ready);
 
+  // no push is taken while the queue is in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_ready : assert (!push_ready);
+    end
+  end
+
 endmodule
 
 bind en_dma_tagq en_dma_tagq_chk #(
