@@ -1,6 +1,8 @@
 // covers: REQ-COM-031 REQ-COM-032 REQ-COM-033
 module tb_en_crc32c_32;
 
+  import tb_expect_pkg::*;
+
   localparam int MaxCycles = 200000;
 
   logic         clk;
@@ -54,25 +56,6 @@ module tb_en_crc32c_32;
       if (errors < 10) $error("registered: got %h expected %h", crc_out_p, expect_s1);
     end
   end
-
-  // x, z, ? and _ pass as digits in a read of %h or %d, so a file that holds one is refused
-  function automatic void refuse_digits(string path);
-    int fd;
-    int number;
-    string line;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    number = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      number++;
-      foreach (line[i])
-      if (line[i] inside {"x", "X", "z", "Z", "?", "_"})
-        $fatal(1, "%s: line %0d does not parse", path, number);
-    end
-    $fclose(fd);
-  endfunction
 
   initial begin
     string path;

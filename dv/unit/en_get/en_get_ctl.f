@@ -17,4 +17,5 @@ rtl/en_get/en_get_ctl.v
 dv/checkers/en_ram_1r1w_chk.sv
 dv/checkers/en_fifo_chk.sv
 dv/checkers/en_get_ctl_chk.sv
+dv/unit/common/tb_expect_pkg.sv
 dv/unit/en_get/en_get_ctl_tb.sv

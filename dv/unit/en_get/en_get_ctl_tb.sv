@@ -1,6 +1,8 @@
 // covers: REQ-GET-003 REQ-GET-004 REQ-GET-030 REQ-GET-031 REQ-GET-040 REQ-GET-041 REQ-GET-042 REQ-GET-043 REQ-GET-044 REQ-GET-045 REQ-GET-046 REQ-GET-047 REQ-GET-048 REQ-GET-049 REQ-GET-050 REQ-GET-051 REQ-GET-052 REQ-GET-053 REQ-GET-054 REQ-GET-055 REQ-GET-056 REQ-GET-057 REQ-GET-058
 module en_get_ctl_tb;
 
+  import tb_expect_pkg::*;
+
   localparam int WATCHDOG = 4000000;
   localparam longint ERR_BASE = 64'h7000_0000;
 
@@ -80,25 +82,6 @@ module en_get_ctl_tb;
   col_t alt_cols[$];
   int alt_singular[int];
   int cmd_singular[$];
-
-  // x, z, ? and _ pass as digits in a read of %h or %d, so a file that holds one is refused
-  function automatic void refuse_digits(string path);
-    int fd;
-    int number;
-    string line;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    number = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      number++;
-      foreach (line[i])
-      if (line[i] inside {"x", "X", "z", "Z", "?", "_"})
-        $fatal(1, "%s: line %0d does not parse", path, number);
-    end
-    $fclose(fd);
-  endfunction
 
   function automatic int open_hex(string name);
     int fd;

@@ -20,4 +20,5 @@ dv/checkers/en_pack_chk.sv
 dv/checkers/en_lzc_chk.sv
 dv/checkers/en_ram_sp_chk.sv
 dv/checkers/en_ram_1r1w_chk.sv
+dv/unit/common/tb_expect_pkg.sv
 dv/unit/en_lzc/tb_en_lzc.sv

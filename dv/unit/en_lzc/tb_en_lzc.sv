@@ -3,6 +3,8 @@
 
 module tb_en_lzc;
 
+  import tb_expect_pkg::*;
+
   localparam integer IN_BEATS = 32;
   localparam integer MAX_BLOCKS = 96;
   localparam integer MAX_BEATS = 1024;
@@ -78,25 +80,6 @@ module tb_en_lzc;
   string          out_path;
   int             out_fd;
   int             errors;
-
-  // x, z, ? and _ pass as digits in a read of %h or %d, so a file that holds one is refused
-  function automatic void refuse_digits(string path);
-    int fd;
-    int number;
-    string line;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    number = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      number++;
-      foreach (line[i])
-      if (line[i] inside {"x", "X", "z", "Z", "?", "_"})
-        $fatal(1, "%s: line %0d does not parse", path, number);
-    end
-    $fclose(fd);
-  endfunction
 
   task automatic load_blocks();
     int fd;
