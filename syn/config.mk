@@ -30,8 +30,12 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The register file macros bring their 210 signal pins out on M4 along one long edge, between the
+# macro's own M4 supply rails, and a 2 um halo left the router too few tracks to reach them. Keep
+# cells 10 um off every macro.
+export MACRO_PLACE_HALO = 10 10
 
 # floorplan
 export CORE_UTILIZATION ?= 40
