@@ -44,5 +44,8 @@ export PLACE_DENSITY    ?= 0.60
 # slack at each corner and open nets, for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
 
+# second hold repair behind the clock tree
+export POST_CTS_TCL = $(SYN_DIR)/cts_hold.tcl
+
 # repair hold to 20 ps beyond the check, because routing after the last repair takes a few ps back
 export HOLD_SLACK_MARGIN = 20
