@@ -37,6 +37,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # cells 10 um off every macro.
 export MACRO_PLACE_HALO = 10 10
 
+# macro pins onto the M5 tracks
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
+
 # floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
