@@ -1,56 +1,32 @@
 # Line each macro up with the routing tracks beside the edge that carries its pins. The register
 # file pins are 24 nm deep with the macro's M4 supply rails 24 nm behind them, so the M4 cover of a
 # via dropped onto a pin comes too close to the rails, and the router can't clear that spacing
-# error. Each macro is unmirrored in y, its pins are put on M4 tracks, and it is moved sideways to
-# where the nearest M3 and M5 tracks cover the pin with vias that end within it.
+# error. Each macro is unmirrored in y, its pins are put on M4 tracks, and it is moved sideways
+# until the nearest M3 and M5 tracks run just outside its pin edge, the places where the router
+# reached the pins without errors.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set pin_layer [$tech findLayer M4]
 set track_y [[$block findTrackGrid $pin_layer] getGridY]
 set track_y_origin [lindex $track_y 0]
 set track_y_pitch [expr {[lindex $track_y 1] - $track_y_origin}]
-set pin_depth 24
-set rail_gap 24
+# the M5 track half a wire width outside the pin edge, and an M3 track at most that far out
 set access {}
-foreach name {M3 M5} {
+foreach {name nearest} {M3 1 M5 0} {
   set layer [$tech findLayer $name]
   set grid [[$block findTrackGrid $layer] getGridX]
-  set cover 0
-  foreach via [$tech getVias] {
-    if { ![$via isDefault] } {
-      continue
-    }
-    if { [$via getTopLayer] ne $pin_layer && [$via getBottomLayer] ne $pin_layer } {
-      continue
-    }
-    if { [$via getTopLayer] ne $layer && [$via getBottomLayer] ne $layer } {
-      continue
-    }
-    foreach box [$via getBoxes] {
-      if { [$box getTechLayer] eq $pin_layer } {
-        set cover [expr {max($cover, [$box xMax])}]
-      }
-    }
-  }
-  lappend access [list [lindex $grid 0] [expr {[lindex $grid 1] - [lindex $grid 0]}] $cover]
+  set half_width [expr {[$layer getWidth] / 2}]
+  lappend access [list [lindex $grid 0] [expr {[lindex $grid 1] - [lindex $grid 0]}] \
+                    [expr {$nearest ? 1 : $half_width}] $half_width]
 }
 
-# on each layer a via that covers part of the pin and ends within it, and none that ends between
-# the pin and the rails
-proc reaches_pin { edge side access depth gap } {
+proc reaches_pin { edge side access } {
   foreach layer_access $access {
-    lassign $layer_access origin pitch cover
+    lassign $layer_access origin pitch nearest farthest
     set found 0
-    for {set offset [expr {-$cover}]} {$offset < $depth + $gap} {incr offset} {
-      set track [expr {$edge - $side * $offset}]
-      if { ($track - $origin) % $pitch != 0 } {
-        continue
-      }
-      set cover_end [expr {$offset + $cover}]
-      if { $cover_end > 0 && $cover_end <= $depth } {
+    for {set offset $nearest} {$offset <= $farthest} {incr offset} {
+      if { ($edge + $side * $offset - $origin) % $pitch == 0 } {
         set found 1
-      } elseif { $cover_end > $depth && $cover_end < $depth + $gap } {
-        return 0
       }
     }
     if { !$found } {
@@ -110,7 +86,7 @@ foreach inst [$block getInsts] {
   set pin_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
   set delta_y [snap_delta $pin_y $track_y_origin $track_y_pitch]
 
-  # an M5 track just outside the pin edge
+  # M3 and M5 tracks beside the pin edge
   set bbox [$inst getBBox]
   set pin_min ""
   set pin_max ""
@@ -134,11 +110,11 @@ foreach inst [$block getInsts] {
   }
   if { $side != 0 } {
     for {set step 0} {$step < 200} {incr step} {
-      if { [reaches_pin [expr {$edge + $step}] $side $access $pin_depth $rail_gap] } {
+      if { [reaches_pin [expr {$edge + $step}] $side $access] } {
         set delta_x $step
         break
       }
-      if { [reaches_pin [expr {$edge - $step}] $side $access $pin_depth $rail_gap] } {
+      if { [reaches_pin [expr {$edge - $step}] $side $access] } {
         set delta_x [expr {-$step}]
         break
       }
