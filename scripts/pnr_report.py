@@ -40,6 +40,7 @@ def read_corners(path):
     if not os.path.exists(path):
         raise ReportError(f"{path}: missing")
     slack, paths, open_nets, section, start, end = {}, {}, None, None, None, None
+    missed = set()
     for number, line in enumerate(open(path), 1):
         text = line.strip()
         match = HEADER.match(text)
@@ -69,6 +70,10 @@ def read_corners(path):
             if not match or not (start and end):
                 raise ReportError(f"{path}:{number}: slack line not understood: {text}")
             value = float(match.group(1))
+            # a miss that rounds to zero still counts as one
+            if match.group(2) == "VIOLATED" and value >= 0:
+                value = -0.0
+                missed.add(section)
             if section not in slack or value < slack[section]:
                 slack[section] = value
                 paths[section] = (start, end, value)
@@ -79,7 +84,7 @@ def read_corners(path):
                 raise ReportError(f"{path}: no {delay} path for corner {corner}")
     if open_nets is None:
         raise ReportError(f"{path}: no count of unrouted nets")
-    return slack, paths, open_nets
+    return slack, paths, open_nets, missed
 
 
 def unit_row(unit):
@@ -90,7 +95,7 @@ def unit_row(unit):
     route_path = os.path.join(logs, "5_2_route.json")
     final = read_json(final_path)
     route = read_json(route_path)
-    slack, paths, open_nets = read_corners(os.path.join(reports, "6_corners.rpt"))
+    slack, paths, open_nets, missed = read_corners(os.path.join(reports, "6_corners.rpt"))
     row = {
         "cells": int(metric(final, "finish__design__instance__count", final_path)),
         "macros": int(metric(final, "finish__design__instance__count__macros", final_path)),
@@ -99,7 +104,7 @@ def unit_row(unit):
         "drc": int(metric(route, "detailedroute__route__drc_errors", route_path)),
         "open": open_nets,
     }
-    return row, slack, paths
+    return row, slack, paths, missed
 
 
 def main():
@@ -111,7 +116,7 @@ def main():
     failures = []
     for unit in units:
         try:
-            row, slack, paths = unit_row(unit)
+            row, slack, paths, missed = unit_row(unit)
         except (ReportError, ValueError, json.JSONDecodeError) as error:
             print(f"{unit:<10} no result: {error}")
             failures.append(unit)
@@ -123,7 +128,7 @@ def main():
         bad = row["drc"] > 0 or row["open"] > 0
         for corner in CORNERS:
             for delay in ("max", "min"):
-                if slack[(corner, delay)] < 0:
+                if slack[(corner, delay)] < 0 or (corner, delay) in missed:
                     bad = True
                     start, end, value = paths.get((corner, delay), ("?", "?", slack[(corner, delay)]))
                     check = "setup" if delay == "max" else "hold"

@@ -8,7 +8,7 @@ foreach corner $::env(CORNERS) {
     set channel [open $corner_report a]
     puts $channel "corner $corner $delay"
     close $channel
-    report_checks -path_delay $delay -corner $corner -digits 1 >> $corner_report
+    report_checks -path_delay $delay -corner $corner -digits 2 >> $corner_report
   }
 }
 
