@@ -32,12 +32,11 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The register file macros bring their 210 signal pins out on M4 along one long edge, between the
-# macro's own M4 supply rails, and a 2 um halo left the router too few tracks to reach them. Keep
-# cells 10 um off every macro.
+# The register file macros bring their 210 signal pins out on M4 along one long edge. Cells are
+# kept 10 um off every macro, the platform's own default, so that these pins have room to escape.
 export MACRO_PLACE_HALO = 10 10
 
-# macro pins onto the M5 tracks
+# macros lined up with the routing tracks
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
 
 # floorplan
