@@ -30,8 +30,14 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The register file macros bring their 210 signal pins out on M4 along one long edge. Cells are
+# kept 10 um off every macro, the platform's own default, so that these pins have room to escape.
+export MACRO_PLACE_HALO = 10 10
+
+# macros lined up with the routing tracks
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
 
 # floorplan
 export CORE_UTILIZATION ?= 40
@@ -39,6 +45,9 @@ export PLACE_DENSITY    ?= 0.60
 
 # slack at each corner and open nets, for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
+
+# second hold repair behind the clock tree
+export POST_CTS_TCL = $(SYN_DIR)/cts_hold.tcl
 
 # repair hold to 20 ps beyond the check, because routing after the last repair takes a few ps back
 export HOLD_SLACK_MARGIN = 20
