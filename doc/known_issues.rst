@@ -10,14 +10,19 @@ Features not built
 
 Every call of the interface document is built.
 
-@LAYOUT_FEATURE@
+The layout has not been completed for the current design, so the block is not released. en_dma
+misses hold at the fast corner by 4.1 ps (``u_rd_buf.w_data`` into a read buffer macro) and en_tier
+by less than 0.1 ps (``u_adm.wplan_policy`` to its output port), en_get has not been laid out, and
+en_host, en_merge, en_split, en_stripe and en_rs, laid out only before the last round of fixes,
+have not been laid out again. The equivalence check of the routed netlists and the gate-level run
+have not been repeated on the current design (see the verification document).
 
 Failing tests
 -------------
 
 These tests run in ``make test`` and are marked ``known=`` in their lists, so they do not fail it.
 
-- top_latency_1000: PUT throughput at a memory latency of 1,000 cycles is 27.9 input bytes per
+- top_latency_1000: PUT throughput at a memory latency of 1,000 cycles is 27.94 input bytes per
   cycle. The customer's figure of 28 is set at the testbench latency of 120 cycles, where top_perf
   gives 30.98, so this run has no customer target. Each compressor appears to wait one memory
   latency at the start of every block, because en_split issues a block's reads only once a
@@ -28,15 +33,22 @@ Missed targets
 
 None of the customer's targets is missed (see the README's results).
 
-@CHECKS@
+Checks not met
+--------------
+
+- Line and branch coverage (``make coverage``) has not been measured on the current design. Its
+  Verilator builds of the testbenches ran for over 30 minutes on a shared machine and the run was
+  stopped, so the 90% target and the test plan's cover points are not shown, and ``make coverage``
+  is not part of the CI command.
+- The full-size synthesis with the units kept apart (``make synth``) misses 2,083 ps by 34 ps by
+  its estimate of the layout. The latest path runs in en_lzc's parser from ``parse_index_s8`` to
+  ``parse_end_st_s9``. This is the best figure of two rounds of cuts (84, 54, then 34 ps).
 
 Weaknesses
 ----------
 
 Timing and layout
 ~~~~~~~~~~~~~~~~~
-
-@TIMING@
 
 - Synthesis trades any spare time of a path for smaller cells, so its slack stays near zero however
   short the logic is. The unit figures therefore do not show the margin left for the layout, and
@@ -116,4 +128,3 @@ Verification
   that the model saw written, and the random and larger GET tests take several minutes each.
 - ``make test`` runs in the simulator and ``make coverage`` under Verilator, so they share no
   simulation run.
-@VERIF@

@@ -141,39 +141,49 @@ relation and the followed buffer stay in the wrapper only.
 Mutants
 -------
 
-``make mutants`` applies one-line faults to copies of the tree and runs the owning unit's tests on
-each copy. ``scripts/mutants.py draw`` drew the lines once with shuf on a fixed seed, half of them
-from control logic, and picked each fault from a fixed operator list. The table
+``make mutants`` applies one-line faults to copies of the tree and runs each row against the tests
+its row names, eight rows at a time, one test at a time, stopping at the first kill.
+``scripts/mutants.py draw`` drew the lines once with shuf on a fixed seed, half of them from
+control logic, and picked each fault from a fixed operator list. The table
 ``dv/mutants/table.tsv`` was committed before any run, and it lists these deliberate test bugs with
 their old and new text and the tests that run against them. A row leaves the table only when it
-does not build or its line is gone, and later draws only add rows. A mutant is killed when one of
-its tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no
-kill. A survivor needs a new test or a proof of equivalence, and at most two may be waived, each
-with a reason in ``dv/mutants/waivers.txt``. ``dv/mutants/units.txt`` names the units whose rows
-run in CI, which today is every built unit.
+does not build or its line is gone, and later draws only add rows. An edit above a row moves its
+line, and the nearest line with the same text stands for it. A mutant is killed when one of its
+tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no kill.
+A survivor needs a new test or a proof of equivalence, and at most two may be waived, each with a
+reason in ``dv/mutants/waivers.txt``.
 
-The table holds 38 rows: 26 of the first draw of 30, the shares of en_lzd (M32 to M35) and en_get
-(M38 to M41) drawn when their tests first passed, and replacements for rows whose lines are gone
-(M31 for M22, M36 for M30, M37 for M12 and M42 for M06). In the last run of every row
-(``make mutants``), 34 were killed, two were proved equivalent by eqy (``scripts/mutants.py
-prove``, recorded in ``dv/mutants/equivalent.txt``; M27 was proved again on the current en_lzc
-encoder, 1,600 partitions) and two are waived. M13 first survived and was killed by a new test of
-back-to-back register reads. M41 survived until get_out_tails added objects cut inside a block
-header, and M37 until en_rs_decode_flush swept a coefficient write across a cache insert.
+The table holds 38 rows, 19 in control logic and 19 in data logic: 26 of the first draw of 30, the
+shares of en_lzd (M32 to M35) and en_get (M38 to M41) drawn when their tests first passed, and
+replacements for rows whose lines are gone (M31 for M22, M36 for M30, M37 for M12, M42 for M06, and
+M43 and M44 for M16 and M21, whose lines moved to en_tier_pool_regs.v when en_tier_pool was split).
+The lines of M09 and M31 were moved with their statements, because the nearest line of the same
+text had become another statement.
+
+In the last run of every row (``make mutants``, 13 minutes 43 seconds on 8 shared cores), 33 were
+killed, two are proved equivalent by eqy (``scripts/mutants.py prove``, recorded in
+``dv/mutants/equivalent.txt``; M31 was proved again on the current tag queue) and two are waived
+(M26 and M44). M01 survived that run and is now killed by ``a_reset_ready`` of the tag queue
+checker, which requires the queue to refuse a push while it is in reset. That row and the rows of
+en_dma were run again after the checker was added, and the en_lzc rows ran before the last change
+of en_lzc's parser.
 
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench once under Verilator with line and branch coverage
-of the RTL and the checkers' assertions, runs the top-level tests on it and merges the data. Two
-checkers are left out of that build, as the script says (Verilator refuses one, and checks the
-other's deferred assertion as an immediate one). The testbench, checkers and macro models are not
-measured. The last complete run, before the read path was added, covered 97.5% of lines and 97.9%
-of branches over the 35 PUT tests that then passed under Verilator. top_no_buffer and top_perf,
-the two tests that stopped at reset under Verilator, now pass in ``make coverage``. A run over
-every top-level test of the current design was started and stopped unfinished, because its build
-and tests take more than an hour on a loaded machine, so the coverage of the read path is not
-known.
+``make coverage`` builds each testbench once under Verilator with line and branch coverage and with
+its assertions, runs every unit and top-level test from that build with the seed, random initial
+state and plusargs that ``make test`` gives it, merges the data and reports lines and branches per
+unit of ``rtl/``. It fails below 90% of the lines or of the branches of the shipped RTL, and when a
+cover point of the test plan is never hit. The testbenches, checkers and RAM macro models are left
+out, and two checkers are not built under Verilator (the script gives the reasons). The cover
+points are cover properties of the top-level testbench on its ports and events, listed in the test
+plan.
+
+``make coverage`` has not been run to its end on the current design. One attempt built the
+testbenches for over 30 minutes on a machine shared by eight runs and was stopped, so the coverage
+figures of the current design are not known, and the target of 90% is not shown. It is not in the
+CI command for the same reason.
 
 Synthesis
 ---------
@@ -190,23 +200,25 @@ its timing.
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         70,823    16,628    4      make synth
-en_dma     1         148,482   38,472    70     make synth
-en_tier    1         42,155    9,528     19     make synth
-en_split   1         23,550    6,388     0      make synth
-en_lzc     4         581,612   123,052   224    make synth
-en_merge   1         8,190     1,595     0      make synth
-en_stripe  1         33,821    7,446     8      make synth
-en_rs      1         124,473   20,077    16     make synth
-en_get     1         112,046   24,923    24     make synth
+en_host    1         70,727    16,628    4      make synth
+en_dma     1         148,816   38,472    70     make synth
+en_tier    1         42,056    9,528     19     make synth
+en_split   1         23,529    6,388     0      make synth
+en_lzc     4         589,328   123,072   224    make synth
+en_merge   1         8,233     1,595     0      make synth
+en_stripe  1         33,903    7,446     8      make synth
+en_rs      1         124,524   20,077    16     make synth
+en_get     1         111,844   24,923    24     make synth
 en_lzd     2         222,974   27,530    16     make synth
 en_top     1         100       2         0      make synth
 ========== ========= ========= ========= ====== ============
 
 The en_lzc and en_lzd rows count all their engines, and the en_top row holds the reset
-synchronizer and the glue between units. In all, en_top has 1,368,226 cells, 275,641 registers
-and 381 macros, and the estimate misses the clock by @SYNTH_MISS@. The run was made on the design
-before en_lzd's parser view was padded (RR-12).
+synchronizer and the glue between units. In all, en_top has 1,376,034 cells, 275,661 registers
+and 381 macros, and the estimate misses the clock by 34 ps. The latest path runs in the fourth
+en_lzc's parser, from ``parse_index_s8`` to ``parse_end_st_s9``. Two rounds of cuts took the miss
+from 84 ps to 54 ps and then to 34 ps, and a third change, which only removed an adder from that
+path, gave 68 ps with the latest path moved to the output stage of en_lzc, so it was not kept.
 
 en_host keeps in flops only what its arbiter, enable, drain and completion logic read for every
 queue in every cycle, and holds the rest of the queue configuration in a context RAM:
@@ -278,7 +290,45 @@ en_rs parity banks             1    the odd word of a pair can arrive cycles aft
                                     word's read, and every en_rs test fails without the copy
 ============================== ==== ============================================================
 
-What is not run
----------------
+What was run for this state
+---------------------------
 
-The layout, the equivalence check of the netlists and the gate-level simulation are not run.
+The whole of ``make test`` passed (189 tests, one known issue) on the design before the last change
+of en_lzc's parser, the padding of en_lzd's parser view, the inductive en_tier proof's checker
+assertions and the tag queue checker. After those changes the en_lzc, en_dma and en_tier unit tests
+and the top-level tests top_rs42_u4k, top_sizes, top_rs83_u16k, top_back_to_back, top_random_reset,
+top_reset_mid, top_migrate_degraded, top_no_buffer, top_size_reset and top_err_source_slverr were
+run again and passed. ``make lint``, ``make formal``, ``make mutants`` and ``make synth`` ran as
+stated above. ``make coverage`` did not complete.
+
+Layout, equivalence and gate level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` synthesizes each unit and lays it out under the OpenROAD flow scripts from
+``syn/config.mk`` and ``syn/constraints.sdc`` at 2,083 ps and the WC and BC corners. The ports of a
+unit are timed against a virtual clock with 150 ps of source latency, which stands for the clock
+tree of a neighbouring unit, with separate minimum and maximum delays. Cells keep 10 um off the
+memory macros, the macros are placed so that the router reaches the register file pins on the M3
+and M5 tracks, and hold is repaired a second time behind the clock tree with a cap of 50% on added
+buffers. ``scripts/pnr_report.py`` reads the flow's reports and fails on a missing report or a line
+it cannot parse. The second layout attempt ran on the design of the merged review fixes, before the
+last change of en_lzc's parser and the padding of en_lzd's parser view:
+
+================= ========= ====== ======== ====== ======== ======= ======== ======= === ========
+Unit              Cells     Macros Area     Util.  Setup WC Hold WC Setup BC Hold BC DRC Unrouted
+                                   (um2)    (%)    (ps)     (ps)    (ps)     (ps)
+================= ========= ====== ======== ====== ======== ======= ======== ======= === ========
+en_lzc (one)      735,188   56     85,752   44.6   38.7     29.9    592.4    8.4     0   0
+en_lzd (one)      422,261   8      41,185   44.4   164.0    49.4    625.4    2.6     0   0
+en_dma            538,959   46     60,725   48.2   176.8    65.7    677.9    -4.1    0   0
+en_tier           152,436   19     14,146   48.1   180.0    48.2    322.0    -0.0    0   0
+================= ========= ====== ======== ====== ======== ======= ======== ======= === ========
+
+In the first attempt, on the design before the review fixes, en_merge, en_split, en_stripe, en_rs
+and en_host passed at both corners with no DRC violation and every net routed, and ``make eqcheck``
+proved each of their routed netlists equal to its RTL, and en_dma's too. ``make gate`` ran the
+synthesized en_top of that design on top_gate_put_get from unknown state: the test passed and every
+valid and ready output of both ports was known on each cycle after reset. en_host, en_merge,
+en_split, en_stripe and en_rs have not been laid out again on the current design, en_get has not
+been laid out, and the equivalence check and the gate-level run have not been repeated on the
+current design.
