@@ -14,7 +14,9 @@ The layout has not been completed for the current design, so the block is not re
 misses hold at the fast corner by 4.1 ps (``u_rd_buf.w_data`` into a read buffer macro) and en_tier
 by less than 0.1 ps (``u_adm.wplan_policy`` to its output port), en_get has not been laid out, and
 en_host, en_merge, en_split, en_stripe and en_rs, laid out only before the last round of fixes,
-have not been laid out again. The equivalence check of the routed netlists and the gate-level run
+have not been laid out again. The equivalence check of en_lzd's routed netlist gave no answer in
+time. The hold misses come from timing the ports against a fixed 150 ps of virtual clock latency,
+which is longer than the real clock tree at BC. The equivalence check of the routed netlists and the gate-level run
 have not been repeated on the current design (see the verification document).
 
 Failing tests

@@ -324,6 +324,14 @@ en_dma            538,959   46     60,725   48.2   176.8    65.7    677.9    -4.
 en_tier           152,436   19     14,146   48.1   180.0    48.2    322.0    -0.0    0   0
 ================= ========= ====== ======== ====== ======== ======= ======== ======= === ========
 
+``make eqcheck`` proved the routed netlists of en_lzc, en_tier and en_dma of this attempt equal
+to their RTL. The check of en_lzd had given no answer when this state was recorded, so it counts as
+not passed. The two hold misses come from the port model: the ports are timed against a fixed
+150 ps of virtual clock latency, while en_tier's real tree measured 143 to 197 ps at WC and 77 to
+95 ps at BC, so hold repair pads port paths at the fast corner (en_dma took about 90,500 hold
+buffers, 8% of its area). Timing the ports against the unit's own clock tree has not been tried in
+a full layout.
+
 In the first attempt, on the design before the review fixes, en_merge, en_split, en_stripe, en_rs
 and en_host passed at both corners with no DRC violation and every net routed, and ``make eqcheck``
 proved each of their routed netlists equal to its RTL, and en_dma's too. ``make gate`` ran the
