@@ -485,7 +485,7 @@ module tb_top;
     first_doorbell = -1;
   endfunction
 
-  // first-object milestones of the read path, for the perf report
+  // first-object events of the read path, for the perf report
   longint first_rec = -1;
   longint first_ver_done = -1;
   longint first_dec_cmd = -1;
