@@ -221,6 +221,54 @@ module tb_en_dma;
       .rready (rready)
   );
 
+  // every client has driver variables of its own, because Verilator lets nonblocking writes of
+  // different processes to one packed vector overwrite each other
+  logic           rd_cmd_valid_d [RdClients];
+  logic [   63:0] rd_cmd_addr_d  [RdClients];
+  logic [   23:0] rd_cmd_len_d   [RdClients];
+  logic [    3:0] rd_cmd_job_d   [RdClients];
+  logic           rd_cmd_tagged_d[RdClients];
+  logic           rd_cmd_eop_d   [RdClients];
+  logic           wr_cmd_valid_d [WrClients];
+  logic [   63:0] wr_cmd_addr_d  [WrClients];
+  logic [   12:0] wr_cmd_len_d   [WrClients];
+  logic [    3:0] wr_cmd_job_d   [WrClients];
+  logic           wr_cmd_tagged_d[WrClients];
+  logic           wr_dat_valid_d [WrClients];
+  logic [  255:0] wr_dat_data_d  [WrClients];
+  logic           wr_dat_last_d  [WrClients];
+  logic           sgl_cmd_valid_d[Ports];
+  logic [   63:0] sgl_cmd_addr_d [Ports];
+  logic [   15:0] sgl_cmd_cnt_d  [Ports];
+  logic [    3:0] sgl_cmd_job_d  [Ports];
+
+  for (genvar c = 0; c < RdClients; c++) begin : g_rd_drive
+    assign rd_cmd_valid[c] = rd_cmd_valid_d[c];
+    assign rd_cmd_addr[c*64+:64] = rd_cmd_addr_d[c];
+    assign rd_cmd_len[c*24+:24] = rd_cmd_len_d[c];
+    assign rd_cmd_job[c*4+:4] = rd_cmd_job_d[c];
+    assign rd_cmd_tagged[c] = rd_cmd_tagged_d[c];
+    assign rd_cmd_eop[c] = rd_cmd_eop_d[c];
+  end
+
+  for (genvar c = 0; c < WrClients; c++) begin : g_wr_drive
+    assign wr_cmd_valid[c] = wr_cmd_valid_d[c];
+    assign wr_cmd_addr[c*64+:64] = wr_cmd_addr_d[c];
+    assign wr_cmd_len[c*13+:13] = wr_cmd_len_d[c];
+    assign wr_cmd_job[c*4+:4] = wr_cmd_job_d[c];
+    assign wr_cmd_tagged[c] = wr_cmd_tagged_d[c];
+    assign wr_dat_valid[c] = wr_dat_valid_d[c];
+    assign wr_dat_data[c*256+:256] = wr_dat_data_d[c];
+    assign wr_dat_last[c] = wr_dat_last_d[c];
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_sgl_drive
+    assign sgl_cmd_valid[p] = sgl_cmd_valid_d[p];
+    assign sgl_cmd_addr[p*64+:64] = sgl_cmd_addr_d[p];
+    assign sgl_cmd_cnt[p*16+:16] = sgl_cmd_cnt_d[p];
+    assign sgl_cmd_job[p*4+:4] = sgl_cmd_job_d[p];
+  end
+
   initial clk = 0;
   always #1 clk = ~clk;
 
@@ -471,41 +519,41 @@ module tb_en_dma;
   task automatic drive_reads(int c);
     for (int n = 0; n < rcmds[c].size(); n++) begin
       while (!pick(valid_pct)) @(posedge clk);
-      rd_cmd_valid[c] <= 1;
-      rd_cmd_addr[c*64+:64] <= rcmds[c][n].addr;
-      rd_cmd_len[c*24+:24] <= rcmds[c][n].len;
-      rd_cmd_job[c*4+:4] <= rcmds[c][n].job;
-      rd_cmd_tagged[c] <= rcmds[c][n].tag_on;
-      rd_cmd_eop[c] <= rcmds[c][n].eop;
+      rd_cmd_valid_d[c] <= 1;
+      rd_cmd_addr_d[c] <= rcmds[c][n].addr;
+      rd_cmd_len_d[c] <= rcmds[c][n].len;
+      rd_cmd_job_d[c] <= rcmds[c][n].job;
+      rd_cmd_tagged_d[c] <= rcmds[c][n].tag_on;
+      rd_cmd_eop_d[c] <= rcmds[c][n].eop;
       @(posedge clk);
       while (!rd_cmd_ready[c]) @(posedge clk);
-      rd_cmd_valid[c] <= 0;
+      rd_cmd_valid_d[c] <= 0;
     end
   endtask
 
   task automatic drive_one_read(int c, rcmd_t r);
-    rd_cmd_valid[c] <= 1;
-    rd_cmd_addr[c*64+:64] <= r.addr;
-    rd_cmd_len[c*24+:24] <= r.len;
-    rd_cmd_job[c*4+:4] <= r.job;
-    rd_cmd_tagged[c] <= r.tag_on;
-    rd_cmd_eop[c] <= r.eop;
+    rd_cmd_valid_d[c] <= 1;
+    rd_cmd_addr_d[c] <= r.addr;
+    rd_cmd_len_d[c] <= r.len;
+    rd_cmd_job_d[c] <= r.job;
+    rd_cmd_tagged_d[c] <= r.tag_on;
+    rd_cmd_eop_d[c] <= r.eop;
     @(posedge clk);
     while (!rd_cmd_ready[c]) @(posedge clk);
-    rd_cmd_valid[c] <= 0;
+    rd_cmd_valid_d[c] <= 0;
   endtask
 
   task automatic drive_write_cmds(int c);
     for (int n = 0; n < wcmds[c].size(); n++) begin
       while (!pick(valid_pct)) @(posedge clk);
-      wr_cmd_valid[c] <= 1;
-      wr_cmd_addr[c*64+:64] <= wcmds[c][n].addr;
-      wr_cmd_len[c*13+:13] <= wcmds[c][n].len;
-      wr_cmd_job[c*4+:4] <= wcmds[c][n].job;
-      wr_cmd_tagged[c] <= wcmds[c][n].tag_on;
+      wr_cmd_valid_d[c] <= 1;
+      wr_cmd_addr_d[c] <= wcmds[c][n].addr;
+      wr_cmd_len_d[c] <= wcmds[c][n].len;
+      wr_cmd_job_d[c] <= wcmds[c][n].job;
+      wr_cmd_tagged_d[c] <= wcmds[c][n].tag_on;
       @(posedge clk);
       while (!wr_cmd_ready[c]) @(posedge clk);
-      wr_cmd_valid[c] <= 0;
+      wr_cmd_valid_d[c] <= 0;
     end
   endtask
 
@@ -519,12 +567,12 @@ module tb_en_dma;
           d[i*8+:8] = (32 * w + i < wcmds[c][n].len) ? wcmds[c][n].data[32*w+i] : 8'($urandom);
         end
         while (!pick(valid_pct)) @(posedge clk);
-        wr_dat_valid[c] <= 1;
-        wr_dat_data[c*256+:256] <= d;
-        wr_dat_last[c] <= (w == words - 1);
+        wr_dat_valid_d[c] <= 1;
+        wr_dat_data_d[c] <= d;
+        wr_dat_last_d[c] <= (w == words - 1);
         @(posedge clk);
         while (!wr_dat_ready[c]) @(posedge clk);
-        wr_dat_valid[c] <= 0;
+        wr_dat_valid_d[c] <= 0;
       end
     end
   endtask
@@ -532,13 +580,13 @@ module tb_en_dma;
   task automatic drive_lists(int p);
     foreach (scmds[p][n]) begin
       while (!pick(valid_pct)) @(posedge clk);
-      sgl_cmd_valid[p] <= 1;
-      sgl_cmd_addr[p*64+:64] <= scmds[p][n].addr;
-      sgl_cmd_cnt[p*16+:16] <= scmds[p][n].cnt;
-      sgl_cmd_job[p*4+:4] <= scmds[p][n].job;
+      sgl_cmd_valid_d[p] <= 1;
+      sgl_cmd_addr_d[p] <= scmds[p][n].addr;
+      sgl_cmd_cnt_d[p] <= scmds[p][n].cnt;
+      sgl_cmd_job_d[p] <= scmds[p][n].job;
       @(posedge clk);
       while (!sgl_cmd_ready[p]) @(posedge clk);
-      sgl_cmd_valid[p] <= 0;
+      sgl_cmd_valid_d[p] <= 0;
     end
   endtask
 
@@ -869,29 +917,35 @@ module tb_en_dma;
       mem.b_gap_pct    = mem.ar_stall_pct;
     end
 
-    rd_cmd_valid = 0;
-    wr_cmd_valid = 0;
-    wr_dat_valid = 0;
-    wr_dat_last = 0;
-    sgl_cmd_valid = 0;
+    for (int c = 0; c < RdClients; c++) begin
+      rd_cmd_valid_d[c] = 0;
+      rd_cmd_addr_d[c] = 0;
+      rd_cmd_len_d[c] = 0;
+      rd_cmd_job_d[c] = 0;
+      rd_cmd_tagged_d[c] = 0;
+      rd_cmd_eop_d[c] = 0;
+    end
+    for (int c = 0; c < WrClients; c++) begin
+      wr_cmd_valid_d[c] = 0;
+      wr_cmd_addr_d[c] = 0;
+      wr_cmd_len_d[c] = 0;
+      wr_cmd_job_d[c] = 0;
+      wr_cmd_tagged_d[c] = 0;
+      wr_dat_valid_d[c] = 0;
+      wr_dat_data_d[c] = 0;
+      wr_dat_last_d[c] = 0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      sgl_cmd_valid_d[p] = 0;
+      sgl_cmd_addr_d[p] = 0;
+      sgl_cmd_cnt_d[p] = 0;
+      sgl_cmd_job_d[p] = 0;
+    end
     rd_credit = 0;
     job_start_valid = 0;
     job_start_job = 0;
     split_short_valid = 0;
     split_short_job = 0;
-    rd_cmd_addr = 0;
-    rd_cmd_len = 0;
-    rd_cmd_job = 0;
-    rd_cmd_tagged = 0;
-    rd_cmd_eop = 0;
-    wr_cmd_addr = 0;
-    wr_cmd_len = 0;
-    wr_cmd_job = 0;
-    wr_cmd_tagged = 0;
-    wr_dat_data = 0;
-    sgl_cmd_addr = 0;
-    sgl_cmd_cnt = 0;
-    sgl_cmd_job = 0;
     sgl_seg_ready = 0;
     for (int p = 0; p < Ports; p++) begin
       sgl_index[p] = 0;
@@ -969,7 +1023,9 @@ module tb_en_dma;
       $display("short job %0d", short_job);
     end
 
-    rst_n = 0;
+    // a real falling edge, so that the asynchronous resets act before the first clock
+    rst_n = 1;
+    #0 rst_n = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1;
     @(posedge clk);
