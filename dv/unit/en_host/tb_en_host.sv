@@ -559,27 +559,30 @@ module tb_en_host;
   always @(posedge clk) begin
     treg_done <= 1'b0;
     creg_done <= 1'b0;
-    if (treg_valid)
+    // the request is copied before the fork, as Verilator may start the branch after the update
+    if (treg_valid) begin
+      automatic bit [15:0] a = treg_addr;
+      automatic bit w = treg_write;
       fork
         begin
-          automatic bit [15:0] a = treg_addr;
-          automatic bit w = treg_write;
           repeat ($urandom_range(1, 6)) @(posedge clk);
           treg_done  <= 1'b1;
           treg_rdata <= {16'h7000, a};
           treg_err   <= (a == 16'h3FFC) && w;
         end
       join_none
-    if (creg_valid)
+    end
+    if (creg_valid) begin
+      automatic bit [15:0] a = creg_addr;
       fork
         begin
-          automatic bit [15:0] a = creg_addr;
           repeat ($urandom_range(1, 6)) @(posedge clk);
           creg_done  <= 1'b1;
           creg_rdata <= {16'h6000, a};
           creg_err   <= (a == 16'h47FC);
         end
       join_none
+    end
   end
 
   // read client model
@@ -769,6 +772,13 @@ module tb_en_host;
     end
   end
 
+  // one variable per job, because Verilator lets nonblocking writes of different processes to one
+  // packed vector overwrite each other
+  logic job_busy_d[16];
+  for (genvar j = 0; j < 16; j++) begin : g_busy
+    assign job_busy[j] = job_busy_d[j];
+  end
+
   // tier and stripe models
   int adm_ready_pct = 80;
   int job_cmd[16];
@@ -795,7 +805,7 @@ module tb_en_host;
       tcpl_valid <= 1'b0;
       scpl_valid <= 1'b0;
       gcpl_valid <= 1'b0;
-      job_busy <= 16'd0;
+      for (int j = 0; j < 16; j++) job_busy_d[j] <= 1'b0;
       job_err <= 16'd0;
       for (int j = 0; j < 16; j++) job_live[j] = 0;
     end else begin
@@ -809,6 +819,7 @@ module tb_en_host;
 
       if (adm_valid && adm_ready) begin
         automatic int c = int'(adm_sgl[31:0]);
+        automatic int job = adm_job;
         adm_count++;
         if (adm_sgl != sgl_key(
                 c
@@ -822,11 +833,11 @@ module tb_en_host;
           job_live[adm_job] = 1;
           job_ended[adm_job] = 0;
           job_released[adm_job] = 0;
-          job_busy[adm_job] <= 1'b1;
+          job_busy_d[adm_job] <= 1'b1;
           if (cmds[c].end_kind != EndNone)
             fork
               begin
-                automatic int jj = adm_job;
+                automatic int jj = job;
                 automatic int cc = c;
                 repeat (cmds[cc].delay) @(posedge clk);
                 while (hold_ends) @(posedge clk);
@@ -840,6 +851,7 @@ module tb_en_host;
 
       if (gadm_valid && gadm_ready) begin
         automatic int c = int'(gadm_sgl[31:0]);
+        automatic int job = gadm_job;
         gadm_count++;
         if (gadm_sgl != sgl_key(
                 c
@@ -857,10 +869,10 @@ module tb_en_host;
           job_released[gadm_job] = 0;
           job_tcpl[gadm_job] = 0;
           read_idle[c] = 0;
-          job_busy[gadm_job] <= 1'b1;
+          job_busy_d[gadm_job] <= 1'b1;
           fork
             begin
-              automatic int jj = gadm_job;
+              automatic int jj = job;
               automatic int cc = c;
               repeat (cmds[cc].delay) @(posedge clk);
               while (hold_ends) @(posedge clk);
@@ -881,7 +893,7 @@ module tb_en_host;
             automatic int j2 = jj;
             automatic int c2 = cc;
             repeat (1 + cmds[c2].busy_tail) @(posedge clk);
-            job_busy[j2] <= 1'b0;
+            job_busy_d[j2] <= 1'b0;
             read_idle[c2] = 1;
           end
         join_none
@@ -907,7 +919,7 @@ module tb_en_host;
       if (tcpl_valid && tcpl_ready) begin
         job_tcpl[tcpl_job]  = 1;
         job_ended[tcpl_job] = 1;
-        job_busy[tcpl_job] <= 1'b0;
+        job_busy_d[tcpl_job] <= 1'b0;
         tcpl_valid <= 1'b0;
       end
       if (!tcpl_valid || tcpl_ready) begin
@@ -929,7 +941,7 @@ module tb_en_host;
           begin
             automatic int j2 = jj;
             repeat (1 + cmds[cc].busy_tail) @(posedge clk);
-            job_busy[j2] <= 1'b0;
+            job_busy_d[j2] <= 1'b0;
           end
         join_none
       end
@@ -1666,6 +1678,8 @@ module tb_en_host;
             repeat ($urandom_range(0, 5)) @(negedge clk);
           end
         end
+        @(negedge clk);
+        s_axil_arvalid = 1'b0;
       end
       begin
         while (taken < addrs.size()) begin
