@@ -478,6 +478,9 @@ invalid     every malformed entry, including GET, MIGRATE and SCRUB checks
 read        GET, MIGRATE and SCRUB beside PUTs on two queues, ``gadm`` fields,
             ``gcpl`` ends held by ``job_busy``, CQ fields, ``jrel`` with rel
 reads       200 reads back to back with random ``rready``, local and forwarded
+msi_busy    an MSI on every entry of two queues while two other queues keep the
+            fetch reading the context memory, so that MSI context reads wait
+            behind fetch reads, with every entry covered by an MSI
 =========== =====================================================================
 
 The testbench ``dv/unit/en_host/tb_en_host_cpl.sv`` drives en_host_cpl alone, as the fetch side

@@ -1641,6 +1641,68 @@ module tb_en_host;
     reg_check(EN_R_STATUS, 32'h2);
   endtask
 
+  // cycles in which an msi waits for the context memory behind a fetch
+  int msi_load_waits = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_cpl.wr_state == 3'd5 && !dut.u_cpl.ctx_rd_grant) msi_load_waits++;
+  end
+
+  // msis on every entry of two queues while two others keep the fetch busy
+  // covers: REQ-HOST-010 REQ-HOST-014
+  task automatic case_msi_busy();
+    int c;
+    int msi_queues[2] = '{30, 33};
+    int busy_queues[2] = '{44, 45};
+    setup_queue(30, 6, 1, 1);
+    setup_queue(33, 6, 1, 1 | (4 << 8));
+    setup_queue(44, 7, 2);
+    setup_queue(45, 7, 3);
+    reg_write(EN_R_CTRL, 1);
+    for (int round = 0; round < 4; round++) begin
+      for (int n = 0; n < 20; n++) begin
+        foreach (msi_queues[i]) begin
+          c = new_cmd(msi_queues[i], EndTier, $urandom_range(2, 40));
+          put_cmd(c);
+        end
+      end
+      for (int n = 0; n < 30; n++) begin
+        foreach (busy_queues[i]) begin
+          c = new_cmd(busy_queues[i], $urandom_range(0, 1), $urandom_range(2, 60));
+          put_cmd(c);
+        end
+      end
+      foreach (msi_queues[i]) ring_doorbell(msi_queues[i]);
+      foreach (busy_queues[i]) ring_doorbell(busy_queues[i]);
+      wait_done();
+      foreach (msi_queues[i]) begin
+        reg_write(qreg(msi_queues[i], EN_RQ_CQ_HEAD), q_cq_next[msi_queues[i]]);
+      end
+      foreach (busy_queues[i]) begin
+        reg_write(qreg(busy_queues[i], EN_RQ_CQ_HEAD), q_cq_next[busy_queues[i]]);
+      end
+    end
+    wait_cycles(200);
+    foreach (msi_queues[i]) begin
+      automatic int q = msi_queues[i];
+      if (q_msis[q] == 0 || q_since_msi[q] != 0) begin
+        $error("queue %0d: %0d msis, %0d entries uncovered", q, q_msis[q], q_since_msi[q]);
+        errors++;
+      end
+    end
+    foreach (busy_queues[i]) begin
+      if (q_msis[busy_queues[i]] != 0) begin
+        $error("queue %0d sent an msi with COAL.count 0", busy_queues[i]);
+        errors++;
+      end
+    end
+    if (msi_load_waits == 0) begin
+      $error("no msi met a fetch at the context memory");
+      errors++;
+    end
+    $display("msi_busy: %0d and %0d msis, %0d cycles of msi loads waiting", q_msis[30], q_msis[33],
+             msi_load_waits);
+  endtask
+
   // reads back to back with a random rready, each answered once and in order
   task automatic case_reads();
     bit [15:0] addrs[$];
@@ -1741,6 +1803,7 @@ module tb_en_host;
       "invalid": case_invalid();
       "read": case_read();
       "reads": case_reads();
+      "msi_busy": case_msi_busy();
       default: $fatal(1, "unknown case %s", name);
     endcase
     for (int q = 0; q < 64; q++) begin
