@@ -772,13 +772,6 @@ module tb_en_host;
     end
   end
 
-  // one variable per job, because Verilator lets nonblocking writes of different processes to one
-  // packed vector overwrite each other
-  logic job_busy_d[16];
-  for (genvar j = 0; j < 16; j++) begin : g_busy
-    assign job_busy[j] = job_busy_d[j];
-  end
-
   // tier and stripe models
   int adm_ready_pct = 80;
   int job_cmd[16];
@@ -792,6 +785,8 @@ module tb_en_host;
   int tcpl_q[$];
   int scpl_q[$];
   bit hold_ends;
+  int busy_left[16];
+  int busy_cmd[16];
 
   // read-path model
   int gadm_ready_pct = 70;
@@ -805,10 +800,23 @@ module tb_en_host;
       tcpl_valid <= 1'b0;
       scpl_valid <= 1'b0;
       gcpl_valid <= 1'b0;
-      for (int j = 0; j < 16; j++) job_busy_d[j] <= 1'b0;
+      job_busy <= 16'd0;
+      for (int j = 0; j < 16; j++) busy_left[j] = 0;
       job_err <= 16'd0;
       for (int j = 0; j < 16; j++) job_live[j] = 0;
     end else begin
+      // busy tails are counted here and not in forked branches, because Verilator lets
+      // nonblocking writes of different processes to one packed vector overwrite each other
+      for (int j = 0; j < 16; j++) begin
+        if (busy_left[j] > 0) begin
+          busy_left[j]--;
+          if (busy_left[j] == 0) begin
+            job_busy[j] <= 1'b0;
+            if (busy_cmd[j] >= 0) read_idle[busy_cmd[j]] = 1;
+          end
+        end
+      end
+
       if (job_start_valid) begin
         if (job_live[job_start_job] && !job_ended[job_start_job]) begin
           $error("job_start of job %0d already in flight", job_start_job);
@@ -833,7 +841,7 @@ module tb_en_host;
           job_live[adm_job] = 1;
           job_ended[adm_job] = 0;
           job_released[adm_job] = 0;
-          job_busy_d[adm_job] <= 1'b1;
+          job_busy[adm_job] <= 1'b1;
           if (cmds[c].end_kind != EndNone)
             fork
               begin
@@ -869,7 +877,7 @@ module tb_en_host;
           job_released[gadm_job] = 0;
           job_tcpl[gadm_job] = 0;
           read_idle[c] = 0;
-          job_busy_d[gadm_job] <= 1'b1;
+          job_busy[gadm_job] <= 1'b1;
           fork
             begin
               automatic int jj = job;
@@ -888,15 +896,8 @@ module tb_en_host;
         automatic int cc = job_cmd[jj];
         if (cmds[cc].read_rel) jrel_expected++;
         else job_ended[jj] = 1;
-        fork
-          begin
-            automatic int j2 = jj;
-            automatic int c2 = cc;
-            repeat (1 + cmds[c2].busy_tail) @(posedge clk);
-            job_busy_d[j2] <= 1'b0;
-            read_idle[c2] = 1;
-          end
-        join_none
+        busy_left[jj] = 1 + cmds[cc].busy_tail;
+        busy_cmd[jj]  = cc;
       end
       if (!gcpl_valid || gcpl_ready) begin
         if (gcpl_q.size() != 0 && $urandom_range(0, 3) != 0) begin
@@ -919,7 +920,7 @@ module tb_en_host;
       if (tcpl_valid && tcpl_ready) begin
         job_tcpl[tcpl_job]  = 1;
         job_ended[tcpl_job] = 1;
-        job_busy_d[tcpl_job] <= 1'b0;
+        job_busy[tcpl_job] <= 1'b0;
         tcpl_valid <= 1'b0;
       end
       if (!tcpl_valid || tcpl_ready) begin
@@ -937,13 +938,8 @@ module tb_en_host;
         job_tcpl[jj] = 0;
         jrel_expected++;
         if (cmds[cc].dma_err) job_err[jj] <= 1'b1;
-        fork
-          begin
-            automatic int j2 = jj;
-            repeat (1 + cmds[cc].busy_tail) @(posedge clk);
-            job_busy_d[j2] <= 1'b0;
-          end
-        join_none
+        busy_left[jj] = 1 + cmds[cc].busy_tail;
+        busy_cmd[jj]  = -1;
       end
       if (!scpl_valid || scpl_ready) begin
         if (scpl_q.size() != 0 && $urandom_range(0, 3) != 0) begin
