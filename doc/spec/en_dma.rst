@@ -376,6 +376,8 @@ sgl_small16  port 1 alone, eight lists of 512 entries of 16 bytes, at least 0.95
 sgl_small1   as sgl_small16 with entries of 1 byte
 ============ ============================================================================
 
+Under ``make coverage`` these tests take every line and every branch of ``rtl/en_dma``.
+
 The proof in ``formal/en_dma`` runs en_dma_tagq with 4 tags, 2 IDs and 1-bit data. One ID and
 one position in its push order are chosen freely in the reset cycle, and only the burst pushed
 there carries a one. Every retired burst must carry a one exactly when it is that burst and every

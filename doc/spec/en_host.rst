@@ -507,6 +507,10 @@ writer's queue and mark are those of its job. The context checker requires one r
 access before the clearing sweep has ended, no read of the word being written and a register read
 granted within eight cycles.
 
+Under ``make coverage`` the unit tests take every line and every branch of ``rtl/en_host`` but one.
+The queue page decode in en_host_regs checks that the queue number is below QUEUES, and with
+QUEUES = 64 and a six-bit queue field that check cannot fail, so its false arm is never taken.
+
 The proof in ``formal/en_host`` places en_host with QUEUES = 8 and SLOTS = 2 in an environment that
 accepts every command at once, returns arbitrary SQ entries and errors one cycle later, completes
 every admitted job in the next cycle through ``tcpl`` or ``scpl`` at random and answers forwarded
