@@ -3,25 +3,25 @@ set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Ports are timed against a virtual copy of the clock whose source latency stands for the clock
-# tree of the neighbouring unit, which launches every input and captures every output. Against the
-# ideal clock the port paths would see no tree while the registers behind them see all of it, and
-# hold repair would pad every input with buffers.
-set io_tree_latency 150
-create_clock -name io_clk -period $clk_period
-set_clock_latency -source $io_tree_latency [get_clocks io_clk]
-set_clock_uncertainty 50 [get_clocks io_clk]
-
-# the same tree on the unit's own clock until the tree is built and its delays are propagated
-set_clock_latency $io_tree_latency [get_clocks clk]
+# Ports are timed against the clock at one of the unit's own registers, which stands for the
+# register at the far end in the neighbouring unit, so that every port check sees this unit's
+# clock tree at each corner. A fixed virtual latency was longer than the tree at BC and shorter at WC.
+set io_reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if { ![get_property [get_cells -of_objects $pin] is_memory] } {
+    set io_reference $pin
+    break
+  }
+}
 
 # io budget: 40% of the cycle outside the unit, at least 20 ps of hold margin
 set io_inputs [all_inputs -no_clocks]
 set io_outputs [all_outputs]
-set_input_delay -clock io_clk -max [expr {0.4 * $clk_period}] $io_inputs
-set_input_delay -clock io_clk -min 20 $io_inputs
-set_output_delay -clock io_clk -max [expr {0.4 * $clk_period}] $io_outputs
-set_output_delay -clock io_clk -min 20 $io_outputs
+set io_max [expr {0.4 * $clk_period}]
+set_input_delay -clock clk -reference_pin $io_reference -max $io_max $io_inputs
+set_input_delay -clock clk -reference_pin $io_reference -min 20 $io_inputs
+set_output_delay -clock clk -reference_pin $io_reference -max $io_max $io_outputs
+set_output_delay -clock clk -reference_pin $io_reference -min 20 $io_outputs
 
 # The reset of every unit comes from the top's reset synchronizer, which releases it on a clock
 # edge, so only its assertion is asynchronous. Its release is not timed here because the net is
