@@ -46,8 +46,9 @@ export PLACE_DENSITY    ?= 0.60
 # slack at each corner and open nets, for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
 
-# second hold repair behind the clock tree
+# second hold repair behind the clock tree, and a third at the macro inputs on the global routes
 export POST_CTS_TCL = $(SYN_DIR)/cts_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_hold.tcl
 
 # repair hold to 20 ps beyond the check, because routing after the last repair takes a few ps back
 export HOLD_SLACK_MARGIN = 20

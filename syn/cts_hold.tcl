@@ -1,7 +1,6 @@
 # Repair hold once more behind the clock tree with room for more buffers. The stock repair stops
-# at 20 % of the instance count, short of what the units with wide registered ports need, because
-# their ports are timed against a fixed tree latency, longer than the real tree at the fast corner
-# and shorter at the slow one.
+# at 20 % of the instance count, short of what the units with wide registered ports and many macro
+# inputs need.
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 50 -verbose
 
 set result [catch { detailed_placement } message]
