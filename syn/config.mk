@@ -52,3 +52,9 @@ export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_hold.tcl
 
 # repair hold to 20 ps beyond the check, because routing after the last repair takes a few ps back
 export HOLD_SLACK_MARGIN = 20
+
+# en_rs takes its encode and decode data inputs into registers far from their pins, and routing
+# brought those paths in up to 23 ps faster at BC than the global route estimate
+ifeq ($(DESIGN_NAME),en_rs)
+export HOLD_SLACK_MARGIN = 40
+endif
