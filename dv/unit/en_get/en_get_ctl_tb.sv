@@ -97,6 +97,17 @@ module en_get_ctl_tb;
     $fclose(fd);
   endfunction
 
+  task automatic load_cols(string name, ref col_t columns[$]);
+    int fd;
+    col_t col;
+    fd = open_hex(name);
+    while ($fscanf(
+        fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
+    ) == 5)
+      columns.push_back(col);
+    close_hex(fd, name);
+  endtask
+
   task automatic load();
     int fd, n;
     longint a;
@@ -104,7 +115,6 @@ module en_get_ctl_tb;
     job_t j;
     cpl_t c;
     str_t s;
-    col_t col;
     cmd_t cmd;
     par_t p;
     int g[4];
@@ -175,12 +185,7 @@ module en_get_ctl_tb;
     fd = open_hex("str.hex");
     while ($fscanf(fd, "%h %h %h\n", s.last, s.bytes, s.data) == 3) strs.push_back(s);
     close_hex(fd, "str.hex");
-    fd = open_hex("col.hex");
-    while ($fscanf(
-        fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
-    ) == 5)
-      cols.push_back(col);
-    close_hex(fd, "col.hex");
+    load_cols("col.hex", cols);
     fd = open_hex("cmd.hex");
     while ($fscanf(
         fd, "%h %h %h %h\n", cmd.check, cmd.profile, cmd.erase, cmd.surv
@@ -217,12 +222,7 @@ module en_get_ctl_tb;
     ) == 9)
       alt_of[alt.number] = alt;
     close_hex(fd, "alt.hex");
-    fd = open_hex("altcol.hex");
-    while ($fscanf(
-        fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
-    ) == 5)
-      alt_cols.push_back(col);
-    close_hex(fd, "altcol.hex");
+    load_cols("altcol.hex", alt_cols);
     fd = open_hex("altsing.hex");
     while ($fscanf(fd, "%h %h\n", v0, v1) == 2) alt_singular[v0] = v1;
     close_hex(fd, "altsing.hex");
