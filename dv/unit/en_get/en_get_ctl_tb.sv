@@ -585,7 +585,10 @@ module en_get_ctl_tb;
       mdone_valid <= 1'b0;
       if (mdone_q.size() != 0 && mdone_due[0] <= cycles) begin
         int d[2];
-        d = mdone_q.pop_front();
+        // read before the pop, because the simulator used for coverage drops the second element
+        // of an array popped whole
+        d = mdone_q[0];
+        void'(mdone_q.pop_front());
         void'(mdone_due.pop_front());
         // a failed shard or record write marks the job in en_dma
         if (!line_of_job[d[0]].mdone_ok) job_err[d[0]] <= 1'b1;
@@ -735,13 +738,6 @@ module en_get_ctl_tb;
 
   always @(posedge clk) begin
     early_seen <= rst_n && u_dut.pha_early;
-    if (rst_n && u_dut.pha_early && !early_seen) begin
-      early_number = line_of_job[u_dut.pha_cmd_job].number;
-      early_starts++;
-    end
-  end
-
-  always @(posedge clk) begin
     if (!rst_n) begin
       enc_borrow    <= 1'b0;
       dec_cmd_ready <= 1'b0;
@@ -751,6 +747,11 @@ module en_get_ctl_tb;
       dec_solve_valid <= 1'b0;
       dec_singular <= 1'b0;
     end else begin
+      // an early start is noted ahead of the command handling below, in the same process
+      if (u_dut.pha_early && !early_seen) begin
+        early_number = line_of_job[u_dut.pha_cmd_job].number;
+        early_starts++;
+      end
       dec_solve_valid <= 1'b0;
       dec_singular    <= 1'b0;
       if (solve_wait > 0) begin

@@ -198,9 +198,10 @@ module en_rs_dec_tb;
   int   par_index;
   int   chk_index;
   int   barrier_count;
-  logic barrier_req;
+  // the two requests start low, so the helper loops never see a request before the first reset
+  logic barrier_req = 1'b0;
   logic barrier_done;
-  logic sweep_req;
+  logic sweep_req = 1'b0;
   logic sweep_go;
   logic sweep_busy;
 
