@@ -266,6 +266,8 @@ Requirements
 - REQ-RS-043: every ``dec_cmd`` gets exactly one ``dec_solve_valid`` pulse, after its handshake and
   before the next one. ``dec_singular`` is set exactly when the e-by-e matrix of a rebuild is
   singular, and then every ``dec_par`` word of the stripe is zero and the pattern is not cached.
+- REQ-RS-044: the inverse table gives the multiplicative inverse over GF(2^8) with the polynomial
+  0x11D of every nonzero input, and zero for zero.
 
 Verification
 ------------
@@ -302,6 +304,7 @@ en_rs_decode_slow            both roles, 60% input and 40% output rate
 en_rs_decode_reset           reset in mid-stripe of both roles, then the whole stream
 en_rs_decode_flush           a coefficient write swept from 4 cycles before to 23 after
                              a missing rebuild's command, then the pattern rebuilt again
+en_rs_ginv                   the inverse table alone, all 256 inputs against galois
 ============================ =========================================================
 
 The bound checker dv/checkers/en_rs_chk.sv holds the handshake assertions of all six streams, the
