@@ -521,9 +521,9 @@ module tb_en_tier;
     return 64'hA000_0000 + 64'(job) * 64'h140;
   endfunction
 
-  task automatic drive_madm(input int job, input int p, input longint unsigned len,
-                            input longint unsigned ctime, input longint unsigned clen,
-                            input int old_tier);
+  task automatic drive_madm_fields(input int job, input int p, input longint unsigned len,
+                                   input longint unsigned ctime, input longint unsigned clen,
+                                   input int old_tier);
     madm_valid <= 1'b1;
     madm_job <= 4'(job);
     madm_policy <= 6'(p);
@@ -532,6 +532,12 @@ module tb_en_tier;
     madm_clen <= 32'(clen);
     madm_tier <= 2'(old_tier);
     madm_rec <= aux_of(job);
+  endtask
+
+  task automatic drive_madm(input int job, input int p, input longint unsigned len,
+                            input longint unsigned ctime, input longint unsigned clen,
+                            input int old_tier);
+    drive_madm_fields(job, p, len, ctime, clen, old_tier);
     do @(posedge clk); while (!madm_ready);
     madm_valid <= 1'b0;
   endtask
@@ -1547,6 +1553,18 @@ module tb_en_tier;
     end
   end
 
+  task automatic drive_put_fields(int n, longint unsigned ctime);
+    adm_valid <= 1'b1;
+    adm_job <= 4'(n);
+    adm_queue <= 6'(n);
+    adm_len <= 32'd100000;
+    adm_ctime <= ctime;
+    adm_policy <= 6'd1;
+    adm_sgl <= 64'h7000_0000 + 64'(n) * 64'h100;
+    adm_sglcnt <= 16'(n + 1);
+    adm_rec <= 64'h9000_0000 + 64'(n) * 64'h140;
+  endtask
+
   task automatic case_mig_arb();
     longint unsigned now = 64'd5_000_000;
     longint unsigned old = now - 2_000_000;
@@ -1560,22 +1578,32 @@ module tb_en_tier;
     t  = tier_of(1, old);
     ep = model(1, now, old, 100000, -1);
     em = model_mig(1, now, old, 100000, 60000, (t + 1) % 4, -1);
-    fork
-      for (int n = 0; n < rounds; n++) begin
-        adm_valid <= 1'b1;
-        adm_job <= 4'(n);
-        adm_queue <= 6'(n);
-        adm_len <= 32'd100000;
-        adm_ctime <= old;
-        adm_policy <= 6'd1;
-        adm_sgl <= 64'h7000_0000 + 64'(n) * 64'h100;
-        adm_sglcnt <= 16'(n + 1);
-        adm_rec <= 64'h9000_0000 + 64'(n) * 64'h140;
-        do @(posedge clk); while (!adm_ready);
-        adm_valid <= 1'b0;
+    // both ports are driven from this one process, because in two forked branches the
+    // simulator used for coverage dropped the valid of one of them
+    begin
+      int puts = 0;
+      int migs = 0;
+      bit put_taken;
+      bit mig_taken;
+      drive_put_fields(0, old);
+      drive_madm_fields(8, 1, 100000, old, 60000, (t + 1) % 4);
+      while (puts < rounds || migs < rounds) begin
+        @(negedge clk);
+        put_taken = adm_valid && adm_ready;
+        mig_taken = madm_valid && madm_ready;
+        @(posedge clk);
+        if (put_taken) begin
+          puts++;
+          if (puts < rounds) drive_put_fields(puts, old);
+          else adm_valid <= 1'b0;
+        end
+        if (mig_taken) begin
+          migs++;
+          if (migs < rounds) drive_madm_fields(8 + migs, 1, 100000, old, 60000, (t + 1) % 4);
+          else madm_valid <= 1'b0;
+        end
       end
-      for (int n = 0; n < rounds; n++) drive_madm(8 + n, 1, 100000, old, 60000, (t + 1) % 4);
-    join
+    end
     while (wplans.size() < 2 * rounds || hlists.size() < 2 * rounds) @(posedge clk);
     drain_idle(20);
     for (int i = 1; i < arb_kinds.size(); i++)
