@@ -211,6 +211,8 @@ an error on one data command, an error on the last parity command, a go held unt
 drain, and an error on the record command. Half of the PUT record commands fail as well, and
 their errors arrive after the next plan. The testbench checks that a MIGRATE record command is
 accepted only after its go and with no write outstanding, that no other record is written, and
-every ``mdone``. The
+every ``mdone``. en_stripe_stall runs the MIGRATE cases with write client 1 taking no data for 200
+to 800 cycles at random times, so that a record finds the data queue of its writer nearly full
+and waits for room. The
 bound checkers dv/checkers/en_stripe_chk.sv and dv/checkers/en_stripe_wr_chk.sv hold the
 handshake, command shape, queue and placement assertions.

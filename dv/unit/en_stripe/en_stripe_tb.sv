@@ -336,6 +336,11 @@ module en_stripe_tb;
 
   done_t done_queue    [1:2] [$];
   int    open_cmds     [1:2];
+
+  // with +stall=N write client 1 pauses its data for 200 to 800 cycles, starting with a chance of
+  // N in 1000 each cycle, so that a record can find the data queue full
+  int    stall = 0;
+  int    pause_left    [1:2] = '{0, 0};
   bit    err_line  [longint];
 
   for (genvar c = 1; c <= 2; c++) begin : g_client
@@ -377,8 +382,10 @@ module en_stripe_tb;
             void'(cmd_queue[c].pop_front());
           end
         end
+        if (pause_left[c] > 0) pause_left[c]--;
+        else if (c == 1 && stall != 0 && $urandom % 1000 < stall) pause_left[c] = 200 + $urandom % 600;
         wr_cmd_ready[c] <= $urandom % 100 < rate;
-        wr_dat_ready[c] <= cmd_queue[c].size() > 0 && $urandom % 100 < rate;
+        wr_dat_ready[c] <= cmd_queue[c].size() > 0 && pause_left[c] == 0 && $urandom % 100 < rate;
       end
     end
 
@@ -493,6 +500,7 @@ module en_stripe_tb;
   initial begin
     if (!$value$plusargs("build=%s", build)) $fatal(1, "missing +build=");
     void'($value$plusargs("rate=%d", rate));
+    void'($value$plusargs("stall=%d", stall));
     $readmemh({build, "/st_count.hex"}, count_mem);
     n_regs    = count_mem[0];
     n_plans   = count_mem[1];
