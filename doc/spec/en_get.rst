@@ -428,6 +428,12 @@ Test                  Scenario
 get_ctl_mix           40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
 get_ctl_small         60 mixed requests with 4 KiB units and short objects
 get_ctl_scrub         24 SCRUBs
+get_ctl_rpt_err       24 SCRUBs, every other one with its report writes completing with err,
+                      so a SCRUB that wrote a report completes DMA_ERROR
+get_ctl_invalid       14 requests, each of the seven record and request faults twice
+get_ctl_empty_crc     16 GETs whose last data shard holds no bytes while the record gives it a
+                      CRC other than zero, so the verify pass fails the shard and its rebuilt
+                      CRC differs from the record (DATA_CORRUPT)
 get_ctl_slow          mixed requests, 40% ready, latency 150 cycles
 get_ctl_perf          six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
                       unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
@@ -435,6 +441,9 @@ get_ctl_early         24 GETs one at a time, each with a named data shard: kept 
                       failed shards found by the verify pass (restart), unrecoverable jobs
                       and verify read errors (early stripe dropped), 80% ready
 get_ctl_early_slow    as get_ctl_early with 50% ready and 150 cycles of latency
+get_ctl_early_skip    24 GETs one at a time as in get_ctl_early, about half of them with
+                      m + 1 named erasures, so no early stripe is sent and they complete
+                      UNRECOVERABLE
 get_ctl_singular      32 GETs as in get_ctl_early, where the en_rs model reports the early
                       stripe, the stripes on the final erasure set, or both, as singular
 get_ctl_singular_late as get_ctl_singular with the setup result 40 cycles after the command,

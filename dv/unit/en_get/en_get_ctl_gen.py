@@ -103,18 +103,24 @@ def main():
     alts, alt_cols = [], []
     alt_sing, cmd_sing = [], []
     buffer_index = 0
-    count = {"mix": 40, "small": 60, "scrub": 24, "perf": 6, "early": 24, "singular": 32}[mode]
-    early_mode = mode in ("early", "singular")
+    count = {"mix": 40, "small": 60, "scrub": 24, "rpterr": 24, "perf": 6, "early": 24,
+             "singular": 32, "earlyskip": 24, "invalid": 14, "emptycrc": 16}[mode]
+    early_mode = mode in ("early", "singular", "earlyskip")
 
     for number in range(count):
         job = number % 16
         kind = rng.choice(["clean", "clean", "degraded", "degraded", "degraded", "unrec",
                            "invalid", "scrub", "scrub", "dmarec", "dmaver", "corrupt",
                            "gend_corrupt", "gend_dma", "migrate", "migrate", "migrate"])
-        if mode == "scrub":
+        if mode in ("scrub", "rpterr"):
             kind = "scrub"
+        if mode == "invalid":
+            kind = "invalid"
+        if mode == "emptycrc":
+            kind = "clean"
         if early_mode:
-            kind = rng.choice(["keep", "redo", "redo", "unrec", "dmaver"])
+            kind = rng.choice(["keep", "redo", "redo", "unrec", "dmaver"] if mode != "earlyskip"
+                              else ["keep", "redo", "named_unrec", "named_unrec"])
         # the stand-in en_rs reports the early stripe, or the stripes on the final set, singular
         sing_early = sing_final = False
         if mode == "singular":
@@ -126,7 +132,7 @@ def main():
         profile = rng.choice([0, 1, 2, 3, 4, 5, 6, 7])
         if mode == "perf":
             kind, profile = "perf", 1
-        if early_mode:
+        if early_mode or mode == "emptycrc":
             profile = rng.choice([0, 1, 2, 5, 6, 7])
         k, m = PROFILES[profile]
         unit_code = rng.randrange(3) if mode != "small" else 0
@@ -140,6 +146,8 @@ def main():
             clen = rng.randrange(k * unit // 2, 3 * k * unit)
         elif mode == "small":
             clen = rng.randrange(1, 3 * k * unit)
+        elif mode == "emptycrc":
+            clen = rng.randrange(1, (k - 1) * unit)
         else:
             clen = rng.choice([rng.randrange(1, 64 * k + 2), rng.randrange(1, 2 * k * unit + 1),
                                k * unit, k * unit + 1, rng.randrange(1, 3 * k * unit)])
@@ -170,10 +178,19 @@ def main():
         rs_corrupt = 0
         err_rec = 0
         aux, auxlen = AUX_BASE + number * 0x1000, rng.randrange(0, 4)
+        # every other scrub of this mode writes its reports where the write completes with err
+        rpt_err = mode == "rpterr" and number % 2 == 1
+        if rpt_err:
+            aux = ERR_BASE + 0x0800_0000 + number * 0x1000
         status = ST_OK
 
+        # the last data shard holds no bytes, and its record crc is not the zero of an empty shard
+        if mode == "emptycrc":
+            struct.pack_into("<I", record, 224 + 4 * (k - 1), rng.randrange(1, 1 << 32))
+            failing |= 1 << (k - 1)
+
         if kind == "invalid":
-            fault = rng.randrange(7)
+            fault = number % 7 if mode == "invalid" else rng.randrange(7)
             if fault == 0:
                 record[0] = 2
             elif fault == 1:
@@ -232,6 +249,10 @@ def main():
             picks = rng.sample(others, lost - 1 if kind in ("keep", "dmaver") else m)
             for i in picks[:lost - 1]:
                 named |= 1 << i
+            # more than m named erasures, so the early start is skipped
+            if kind == "named_unrec":
+                for i in picks:
+                    named |= 1 << i
             if kind == "redo":
                 spare = [i for i in others if not named >> i & 1 and shards[i]]
                 failing |= 1 << rng.choice(spare)
@@ -330,7 +351,10 @@ def main():
                         rpts.append((aux + 16 * bad_count, entry))
                     bad_count += 1
             result = (failing << 32) | (int(bad_count > auxlen) << 16) | min(bad_count, 0xFFFF)
-            cpls.append((job, ST_OK, tier, profile, unit_code, pool, clen, length, result, 0))
+            if rpt_err and min(bad_count, auxlen) > 0:
+                cpls.append((job, ST_DMA, tier, profile, unit_code, pool, clen, length, None, 0))
+            else:
+                cpls.append((job, ST_OK, tier, profile, unit_code, pool, clen, length, result, 0))
             continue
         if mig and mig[0] != ST_OK:
             if mig[0] == ST_UNCHANGED:
@@ -380,6 +404,13 @@ def main():
         if sing_final:
             cpls.append((job, ST_SINGULAR, tier, profile, unit_code, pool, clen, length, erase, 0))
             continue
+        # every rebuilt data shard is checked against the crc in the record
+        for j in data_erased:
+            rebuilt = bytearray(shards[j])
+            if rs_corrupt and j == data_erased[0] and rebuilt:
+                rebuilt[0] ^= 0x5A
+            if crc32c.crc32c(bytes(rebuilt)) != struct.unpack_from("<I", record, 224 + 4 * j)[0]:
+                corrupt = True
         for x in range(0, clen, 32):
             piece = bytes(out[x:x + 32])
             (mobjs if mig else strs).append((x + 32 >= clen, len(piece), piece))

@@ -923,6 +923,7 @@ module en_get_ctl_tb;
   longint rpt_cmd_q[$];
   logic [127:0] rpt_dat_q[$];
   int rpt_done_due[$];
+  bit rpt_done_bad[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1019,12 +1020,14 @@ module en_get_ctl_tb;
         end
         rpt_index++;
         rpt_done_due.push_back(cycles + $urandom_range(5, 40));
+        rpt_done_bad.push_back(a >= ERR_BASE && a < ERR_BASE + 64'h1000_0000);
       end
       rpt_done_valid <= 1'b0;
       rpt_done_err   <= 1'b0;
       if (rpt_done_due.size() != 0 && rpt_done_due[0] <= cycles) begin
         void'(rpt_done_due.pop_front());
         rpt_done_valid <= 1'b1;
+        rpt_done_err   <= rpt_done_bad.pop_front();
       end
 
       if (gcpl_valid && gcpl_ready) begin
