@@ -147,8 +147,10 @@ zero beyond it. ``last`` marks the final word of the final column. Beats wait in
 The phase A walker runs ahead of phase B by as many stripes as en_rs accepts, so the next stripe
 fills the free bank while the current one drains, within a job and across jobs.
 
-The erasure and survivor sets are read from the slot when a job enters phase A (or starts
-again) and are held for the whole job.
+The erasure and survivor sets are read from the slot in the first cycle after a job enters phase
+A (or starts again), before the wait for ``dec_busy`` and ``enc_borrow``, and are held for the
+whole job. A verify result that rewrites them during that wait therefore leaves an early stripe
+on E0.
 
 In a check job every column word that holds unit bytes also enters the CRC32C register of its
 shard, through one en_crc32c_32p and 20 registers. When the job's last column has left, the
@@ -441,6 +443,9 @@ get_ctl_early         24 GETs one at a time, each with a named data shard: kept 
                       failed shards found by the verify pass (restart), unrecoverable jobs
                       and verify read errors (early stripe dropped), 80% ready
 get_ctl_early_slow    as get_ctl_early with 50% ready and 150 cycles of latency
+get_ctl_early_tiny    32 GETs one at a time as in get_ctl_early with objects of at most 64k + 1
+                      bytes, 100% ready and no added latency, so verify passes end while the
+                      early stripe waits for its bank
 get_ctl_early_skip    24 GETs one at a time as in get_ctl_early, about half of them with
                       m + 1 named erasures, so no early stripe is sent and they complete
                       UNRECOVERABLE

@@ -105,6 +105,9 @@ module en_get_ctl_pha (
   reg [15:0] walk_erase;
   reg [19:0] walk_surv;
   reg hold_abort;
+  // the job's fields are taken in the first cycle of W_BANK only, because the verify result of an
+  // early job rewrites its erasure and survivor sets while phase a may still wait for a bank
+  reg walk_load;
 
   wire [14:0] unit_bytes = {
     info_unit == EN_UNIT_16K, info_unit == EN_UNIT_8K, info_unit == EN_UNIT_4K, 12'd0
@@ -162,19 +165,23 @@ module en_get_ctl_pha (
       hdl_shard  <= 5'd0;
       early      <= 1'b0;
       hold_abort <= 1'b0;
+      walk_load  <= 1'b0;
     end else begin
-      rs_start <= 1'b0;
+      rs_start  <= 1'b0;
+      walk_load <= 1'b0;
       if (early && early_abort) hold_abort <= 1'b1;
       case (walk_state)
         W_IDLE: begin
           if (start_valid) begin
             slot       <= start_slot;
             rs_start   <= 1'b1;
+            walk_load  <= 1'b1;
             walk_state <= W_BANK;
           end else if (early_valid) begin
             slot       <= early_slot;
             rs_start   <= 1'b1;
             early      <= 1'b1;
+            walk_load  <= 1'b1;
             walk_state <= W_BANK;
           end
         end
@@ -198,6 +205,7 @@ module en_get_ctl_pha (
             walk_state <= W_IDLE;
           end else if (start_valid) begin
             early      <= 1'b0;
+            walk_load  <= start_redo;
             walk_state <= start_redo ? W_BANK : W_STRIPE;
           end
         end
@@ -209,7 +217,7 @@ module en_get_ctl_pha (
   end
 
   always @(posedge clk) begin
-    if (walk_state == W_BANK) begin
+    if (walk_load) begin
       walk_erase      <= info_erase;
       walk_surv       <= info_surv;
       walk_stripe_rem <= {1'b0, info_clen};

@@ -104,8 +104,8 @@ def main():
     alt_sing, cmd_sing = [], []
     buffer_index = 0
     count = {"mix": 40, "small": 60, "scrub": 24, "rpterr": 24, "perf": 6, "early": 24,
-             "singular": 32, "earlyskip": 24, "invalid": 14, "emptycrc": 16}[mode]
-    early_mode = mode in ("early", "singular", "earlyskip")
+             "singular": 32, "earlyskip": 24, "invalid": 14, "emptycrc": 16, "earlytiny": 32}[mode]
+    early_mode = mode in ("early", "singular", "earlyskip", "earlytiny")
 
     for number in range(count):
         job = number % 16
@@ -142,6 +142,8 @@ def main():
         if mode == "perf":
             # a 1 MiB object at 2:1 with its 16 block headers
             clen = 524288 + 16 * 8
+        elif mode == "earlytiny":
+            clen = rng.randrange(1, 64 * k + 2)
         elif early_mode:
             clen = rng.randrange(k * unit // 2, 3 * k * unit)
         elif mode == "small":
@@ -260,8 +262,9 @@ def main():
                 for i in picks[lost - 1:]:
                     if shards[i]:
                         failing |= 1 << i
-                if bin(named | failing).count("1") > m:
-                    status = ST_UNREC
+                # the status of the common erasure step above holds only while the picks have
+                # bytes to fail, which a small object may not give
+                status = ST_UNREC if bin(named | failing).count("1") > m else ST_OK
             if kind == "dmaver":
                 kind = "dmaver_early"
         if kind == "scrub":
