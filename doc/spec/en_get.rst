@@ -665,14 +665,17 @@ written. The expected status comes from the reference model's object decoder and
 The bound checker ``dv/checkers/en_get_out_chk.sv`` holds the handshake, one-engine, command
 shape, status code and queue room assertions.
 
-============== =========================================================================
-Test           Scenario
-============== =========================================================================
-get_out_clean  14 objects of 1 byte to 300,000 bytes, compressible, random and mixed
-get_out_small  40 objects of 1 to 3,000 bytes, 50 to 60% ready
-get_out_faults 30 objects with header, CRC, payload, length, extra block, short list and
-               list read faults
-get_out_stall  as get_out_faults with 25 to 35% ready and 150 cycles of latency
-get_out_rate   four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
-               512-byte input ring, fails below 24 bytes per cycle
-============== =========================================================================
+================= =========================================================================
+Test              Scenario
+================= =========================================================================
+get_out_clean     14 objects of 1 byte to 300,000 bytes, compressible, random and mixed
+get_out_small     40 objects of 1 to 3,000 bytes, 50 to 60% ready
+get_out_faults    30 objects with header, CRC, payload, length, extra block, short list and
+                  list read faults
+get_out_stall     as get_out_faults with 25 to 35% ready and 150 cycles of latency
+get_out_rate      four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
+                  512-byte input ring, fails below 24 bytes per cycle
+get_out_tails     8 objects with a few bytes past the last block or ending inside its header
+get_out_write_err 12 objects, every third one with its destination writes completing with
+                  err, so that job ends DMA_ERROR with its data written
+================= =========================================================================

@@ -123,8 +123,9 @@ def main():
         "faults": [100, 20000, 65536, 70000, 140000, 200000],
         "tails": [70000, 140000, 200000],
         "rate": [1 << 20] * 4,
+        "werr": [1, 33, 100, 4096, 65537, 200003],
     }[mix]
-    count = {"clean": 14, "small": 40, "faults": 30, "tails": 8, "rate": 4}[mix]
+    count = {"clean": 14, "small": 40, "faults": 30, "tails": 8, "rate": 4, "werr": 12}[mix]
     for number in range(count):
         length = rng.choice(sizes) if mix != "rate" else sizes[number]
         kind = "2to1" if mix == "rate" else rng.choice(("2to1", "random", "mixed"))
@@ -133,6 +134,8 @@ def main():
         fault = ""
         list_mode = "one" if mix == "rate" else rng.choice(("exact", "surplus", "exact", "one"))
         list_err = False
+        # every third job of this mix has its destination writes complete with err
+        write_err = mix == "werr" and number % 3 == 1
         if mix == "faults":
             fault = rng.choice(("crc", "zero", "slen", "payload", "cut", "extra", "block", "short",
                                 "listerr", ""))
@@ -149,7 +152,7 @@ def main():
         entries = make_list(rng, length, list_mode, DST_BASE + number * 0x100_0000)
         out, reason = decode_object(obj, length)
         held = sum(size for _, size in entries)
-        if list_err or held < length:
+        if list_err or held < length or write_err:
             status = ST_DMA
         elif reason:
             status = ST_CORRUPT
@@ -157,7 +160,7 @@ def main():
             status = ST_OK
             assert out == data
         jobs.append(dict(job=job, length=length, obj=obj, data=data, entries=entries,
-                         status=status, list_err=list_err,
+                         status=status, list_err=list_err, write_err=write_err,
                          sgl=LIST_BASE + number * 0x10_0000))
 
     with open(os.path.join(build, "vectors.txt"), "w") as out:
@@ -165,7 +168,8 @@ def main():
         for job in jobs:
             obj = job["obj"]
             out.write(f"J {job['job']} {job['length']} {len(obj)} {len(job['entries'])} "
-                      f"{job['sgl']:x} {job['status']} {int(job['list_err'])}\n")
+                      f"{job['sgl']:x} {job['status']} {int(job['list_err'])} "
+                      f"{int(job['write_err'])}\n")
             for address, size in job["entries"]:
                 out.write(f"L {address:x} {size}\n")
             expect, _ = pieces(job["entries"], job["length"])

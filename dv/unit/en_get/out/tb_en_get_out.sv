@@ -96,6 +96,7 @@ module tb_en_get_out;
     longint sgl;
     int status;
     bit list_err;
+    bit write_err;
     bit check_data;
     int first_entry;
     int first_piece;
@@ -148,8 +149,9 @@ module tb_en_get_out;
     for (int j = 0; j < njobs; j++) begin
       int count;
       int good;
-      n = $fscanf(fd, " %s %d %d %d %d %h %d %d", tag, jobs[j].job, jobs[j].len, jobs[j].clen,
-                  jobs[j].sglcnt, jobs[j].sgl, jobs[j].status, jobs[j].list_err);
+      n = $fscanf(fd, " %s %d %d %d %d %h %d %d %d", tag, jobs[j].job, jobs[j].len, jobs[j].clen,
+                  jobs[j].sglcnt, jobs[j].sgl, jobs[j].status, jobs[j].list_err,
+                  jobs[j].write_err);
       jobs[j].first_entry = list_addr.size();
       for (int e = 0; e < jobs[j].sglcnt; e++) begin
         longint a;
@@ -213,6 +215,8 @@ module tb_en_get_out;
   int job_sent;
   int str_job;
   int str_pos;
+  // jobs whose destination writes complete with err
+  bit write_fail[16];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,6 +227,7 @@ module tb_en_get_out;
       str_pos = 0;
     end else begin
       if (gjob_valid && gjob_ready) begin
+        write_fail[gjob_job] = jobs[job_sent].write_err;
         job_sent++;
       end
       if (!gjob_valid || gjob_ready) begin
@@ -525,7 +530,7 @@ module tb_en_get_out;
           if (wr_words == words) begin
             wr_words = 0;
             done_job.push_back(j);
-            done_err.push_back(job_err[j]);
+            done_err.push_back(job_err[j] || write_fail[j]);
             done_due.push_back(cycle + latency + $urandom_range(0, 20));
             void'(wr_addr.pop_front());
             void'(wr_len.pop_front());
