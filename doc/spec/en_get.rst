@@ -678,4 +678,6 @@ get_out_rate      four 1 MiB objects of 2:1 data, 16 output bytes per cycle per 
 get_out_tails     8 objects with a few bytes past the last block or ending inside its header
 get_out_write_err 12 objects, every third one with its destination writes completing with
                   err, so that job ends DMA_ERROR with its data written
+get_out_slow_out  as get_out_small with the write client 5% ready and every other port 100%,
+                  so a checked header waits for room in the order queue
 ================= =========================================================================
