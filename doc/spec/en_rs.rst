@@ -304,6 +304,9 @@ en_rs_decode_slow            both roles, 60% input and 40% output rate
 en_rs_decode_reset           reset in mid-stripe of both roles, then the whole stream
 en_rs_decode_flush           a coefficient write swept from 4 cycles before to 23 after
                              a missing rebuild's command, then the pattern rebuilt again
+en_rs_decode_swap            the stream of en_rs_decode, then 3-by-3 and 4-by-4 erased
+                             blocks with a zero pivot in column 1 or 2, so the inverter
+                             takes its pivot from a lower row
 en_rs_ginv                   the inverse table alone, all 256 inputs against galois
 ============================ =========================================================
 

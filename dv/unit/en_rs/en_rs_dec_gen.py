@@ -238,6 +238,23 @@ def sweep(st, offsets):
         st.rebuild(p, lost, "short", hold=2)
 
 
+def swap(st):
+    """Erased blocks whose elimination meets a zero pivot in column 1 or 2, so the inverter takes
+    the pivot from a lower row, each rebuilt once solved and once from the cache."""
+    p = 7
+    for lost, block in (([0, 1, 2], [[1, 1, 0], [1, 1, 1], [0, 1, 1]]),
+                        ([0, 1, 2, 3], [[1, 0, 0, 0], [0, 1, 1, 0], [0, 1, 1, 1], [0, 0, 1, 1]])):
+        rows = list(range(len(lost)))
+        matrix = st.matrices[p].copy()
+        matrix[np.ix_(rows, lost)] = block
+        assert np.linalg.det(GF(matrix[np.ix_(rows, lost)])) != 0
+        st.rewrite(p, matrix)
+        assert st.rebuild(p, lost, "short", barrier=True) == MISS
+        assert st.rebuild(p, lost, "full") == HIT
+    st.rewrite(p)
+    assert st.rebuild(p, [0, 1, 2], "short", barrier=True) == MISS
+
+
 def encoder_stream(stream, count):
     rng = random.Random(stream.rng.randrange(1 << 30))
     nrng = np.random.default_rng(rng.randrange(1 << 30))
@@ -369,6 +386,8 @@ def main():
         sweep(st, range(-4, 24))
     else:
         reset_at = stream(st, stripes)
+    if len(sys.argv) > 4 and sys.argv[4] == "swap":
+        swap(st)
 
     enc_in, enc_exp = encoder_stream(st, stripes)
 
