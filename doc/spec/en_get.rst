@@ -147,8 +147,10 @@ zero beyond it. ``last`` marks the final word of the final column. Beats wait in
 The phase A walker runs ahead of phase B by as many stripes as en_rs accepts, so the next stripe
 fills the free bank while the current one drains, within a job and across jobs.
 
-The erasure and survivor sets are read from the slot when a job enters phase A (or starts
-again) and are held for the whole job.
+The erasure and survivor sets are read from the slot in the first cycle after a job enters phase
+A (or starts again), before the wait for ``dec_busy`` and ``enc_borrow``, and are held for the
+whole job. A verify result that rewrites them during that wait therefore leaves an early stripe
+on E0.
 
 In a check job every column word that holds unit bytes also enters the CRC32C register of its
 shard, through one en_crc32c_32p and 20 registers. When the job's last column has left, the
@@ -428,6 +430,12 @@ Test                  Scenario
 get_ctl_mix           40 mixed requests, units of 4, 8 and 16 KiB, 80% ready
 get_ctl_small         60 mixed requests with 4 KiB units and short objects
 get_ctl_scrub         24 SCRUBs
+get_ctl_rpt_err       24 SCRUBs, every other one with its report writes completing with err,
+                      so a SCRUB that wrote a report completes DMA_ERROR
+get_ctl_invalid       14 requests, each of the seven record and request faults twice
+get_ctl_empty_crc     16 GETs whose last data shard holds no bytes while the record gives it a
+                      CRC other than zero, so the verify pass fails the shard and its rebuilt
+                      CRC differs from the record (DATA_CORRUPT)
 get_ctl_slow          mixed requests, 40% ready, latency 150 cycles
 get_ctl_perf          six back-to-back GETs of 524,416 compressed bytes, RS(8,3), 16 KiB
                       unit, data shards 2 and 5 erased, no stalls, latency 120 cycles
@@ -435,6 +443,12 @@ get_ctl_early         24 GETs one at a time, each with a named data shard: kept 
                       failed shards found by the verify pass (restart), unrecoverable jobs
                       and verify read errors (early stripe dropped), 80% ready
 get_ctl_early_slow    as get_ctl_early with 50% ready and 150 cycles of latency
+get_ctl_early_tiny    32 GETs one at a time as in get_ctl_early with objects of at most 64k + 1
+                      bytes, 100% ready and no added latency, so verify passes end while the
+                      early stripe waits for its bank
+get_ctl_early_skip    24 GETs one at a time as in get_ctl_early, about half of them with
+                      m + 1 named erasures, so no early stripe is sent and they complete
+                      UNRECOVERABLE
 get_ctl_singular      32 GETs as in get_ctl_early, where the en_rs model reports the early
                       stripe, the stripes on the final erasure set, or both, as singular
 get_ctl_singular_late as get_ctl_singular with the setup result 40 cycles after the command,
@@ -651,14 +665,19 @@ written. The expected status comes from the reference model's object decoder and
 The bound checker ``dv/checkers/en_get_out_chk.sv`` holds the handshake, one-engine, command
 shape, status code and queue room assertions.
 
-============== =========================================================================
-Test           Scenario
-============== =========================================================================
-get_out_clean  14 objects of 1 byte to 300,000 bytes, compressible, random and mixed
-get_out_small  40 objects of 1 to 3,000 bytes, 50 to 60% ready
-get_out_faults 30 objects with header, CRC, payload, length, extra block, short list and
-               list read faults
-get_out_stall  as get_out_faults with 25 to 35% ready and 150 cycles of latency
-get_out_rate   four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
-               512-byte input ring, fails below 24 bytes per cycle
-============== =========================================================================
+================= =========================================================================
+Test              Scenario
+================= =========================================================================
+get_out_clean     14 objects of 1 byte to 300,000 bytes, compressible, random and mixed
+get_out_small     40 objects of 1 to 3,000 bytes, 50 to 60% ready
+get_out_faults    30 objects with header, CRC, payload, length, extra block, short list and
+                  list read faults
+get_out_stall     as get_out_faults with 25 to 35% ready and 150 cycles of latency
+get_out_rate      four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
+                  512-byte input ring, fails below 24 bytes per cycle
+get_out_tails     8 objects with a few bytes past the last block or ending inside its header
+get_out_write_err 12 objects, every third one with its destination writes completing with
+                  err, so that job ends DMA_ERROR with its data written
+get_out_slow_out  as get_out_small with the write client 5% ready and every other port 100%,
+                  so a checked header waits for room in the order queue
+================= =========================================================================

@@ -97,6 +97,17 @@ module en_get_ctl_tb;
     $fclose(fd);
   endfunction
 
+  task automatic load_cols(string name, ref col_t columns[$]);
+    int fd;
+    col_t col;
+    fd = open_hex(name);
+    while ($fscanf(
+        fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
+    ) == 5)
+      columns.push_back(col);
+    close_hex(fd, name);
+  endtask
+
   task automatic load();
     int fd, n;
     longint a;
@@ -104,7 +115,6 @@ module en_get_ctl_tb;
     job_t j;
     cpl_t c;
     str_t s;
-    col_t col;
     cmd_t cmd;
     par_t p;
     int g[4];
@@ -175,12 +185,7 @@ module en_get_ctl_tb;
     fd = open_hex("str.hex");
     while ($fscanf(fd, "%h %h %h\n", s.last, s.bytes, s.data) == 3) strs.push_back(s);
     close_hex(fd, "str.hex");
-    fd = open_hex("col.hex");
-    while ($fscanf(
-        fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
-    ) == 5)
-      cols.push_back(col);
-    close_hex(fd, "col.hex");
+    load_cols("col.hex", cols);
     fd = open_hex("cmd.hex");
     while ($fscanf(
         fd, "%h %h %h %h\n", cmd.check, cmd.profile, cmd.erase, cmd.surv
@@ -217,12 +222,7 @@ module en_get_ctl_tb;
     ) == 9)
       alt_of[alt.number] = alt;
     close_hex(fd, "alt.hex");
-    fd = open_hex("altcol.hex");
-    while ($fscanf(
-        fd, "%h %h %h %h %h\n", col.last, col.col, col.word, col.words, col.data
-    ) == 5)
-      alt_cols.push_back(col);
-    close_hex(fd, "altcol.hex");
+    load_cols("altcol.hex", alt_cols);
     fd = open_hex("altsing.hex");
     while ($fscanf(fd, "%h %h\n", v0, v1) == 2) alt_singular[v0] = v1;
     close_hex(fd, "altsing.hex");
@@ -585,7 +585,10 @@ module en_get_ctl_tb;
       mdone_valid <= 1'b0;
       if (mdone_q.size() != 0 && mdone_due[0] <= cycles) begin
         int d[2];
-        d = mdone_q.pop_front();
+        // read before the pop, because the simulator used for coverage drops the second element
+        // of an array popped whole
+        d = mdone_q[0];
+        void'(mdone_q.pop_front());
         void'(mdone_due.pop_front());
         // a failed shard or record write marks the job in en_dma
         if (!line_of_job[d[0]].mdone_ok) job_err[d[0]] <= 1'b1;
@@ -735,13 +738,6 @@ module en_get_ctl_tb;
 
   always @(posedge clk) begin
     early_seen <= rst_n && u_dut.pha_early;
-    if (rst_n && u_dut.pha_early && !early_seen) begin
-      early_number = line_of_job[u_dut.pha_cmd_job].number;
-      early_starts++;
-    end
-  end
-
-  always @(posedge clk) begin
     if (!rst_n) begin
       enc_borrow    <= 1'b0;
       dec_cmd_ready <= 1'b0;
@@ -751,6 +747,11 @@ module en_get_ctl_tb;
       dec_solve_valid <= 1'b0;
       dec_singular <= 1'b0;
     end else begin
+      // an early start is noted ahead of the command handling below, in the same process
+      if (u_dut.pha_early && !early_seen) begin
+        early_number = line_of_job[u_dut.pha_cmd_job].number;
+        early_starts++;
+      end
       dec_solve_valid <= 1'b0;
       dec_singular    <= 1'b0;
       if (solve_wait > 0) begin
@@ -922,6 +923,7 @@ module en_get_ctl_tb;
   longint rpt_cmd_q[$];
   logic [127:0] rpt_dat_q[$];
   int rpt_done_due[$];
+  bit rpt_done_bad[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1018,12 +1020,14 @@ module en_get_ctl_tb;
         end
         rpt_index++;
         rpt_done_due.push_back(cycles + $urandom_range(5, 40));
+        rpt_done_bad.push_back(a >= ERR_BASE && a < ERR_BASE + 64'h1000_0000);
       end
       rpt_done_valid <= 1'b0;
       rpt_done_err   <= 1'b0;
       if (rpt_done_due.size() != 0 && rpt_done_due[0] <= cycles) begin
         void'(rpt_done_due.pop_front());
         rpt_done_valid <= 1'b1;
+        rpt_done_err   <= rpt_done_bad.pop_front();
       end
 
       if (gcpl_valid && gcpl_ready) begin
