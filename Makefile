@@ -77,7 +77,7 @@ gate:
 	test -s $(GATE_NETLIST) || $(MAKE) synth
 	rm -rf build/gate && mkdir -p build/gate/case
 	$(PYTHON) dv/model/get_case.py --case gate_put_get --out build/gate/case
-	{ echo +incdir+rtl/include; \
+	{ echo +incdir+rtl/include; echo +define+TB_NETLIST; \
 	  echo dv/tb/tb_axi_mem.sv; echo dv/tb/tb_top.sv; echo dv/tb/tb_reset_known.sv; \
 	  echo $(GATE_NETLIST); cat dv/macros.f; ls $(GATE_CELLS); } > build/gate/files.f
 	$(GATE_SIM) > build/gate/sim.log 2>&1; status=$$?; tail -n 5 build/gate/sim.log; \

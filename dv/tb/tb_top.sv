@@ -492,6 +492,8 @@ module tb_top;
   longint first_gstr = -1;
   longint first_dst = -1;
 
+  // left out at gate level, where the netlist has none of these internal names
+`ifndef TB_NETLIST
   always @(posedge clk) begin
     if (rst_n && first_doorbell >= 0) begin
       if (first_rec < 0 && u_dut.u_get.u_ctl.rec_check) first_rec = cycle;
@@ -503,6 +505,7 @@ module tb_top;
         first_dst = cycle;
     end
   end
+`endif
 
   function automatic logic [255:0] cq_entry(int q, int slot);
     logic [ 63:0] addr;
