@@ -46,6 +46,7 @@ clock: ['clk']
 hints: ['st']
 report_json: 'report.json'
 budget_wall_s: ${EQ_WALL:-1800}
+threads: ${EQ_THREADS:-2}
 JOB
 
 cd "$work"
