@@ -446,6 +446,8 @@ get_ctl_early_slow    as get_ctl_early with 50% ready and 150 cycles of latency
 get_ctl_early_tiny    32 GETs one at a time as in get_ctl_early with objects of at most 64k + 1
                       bytes, 100% ready and no added latency, so verify passes end while the
                       early stripe waits for its bank
+get_ctl_early_fast    24 such GETs of RS(2,2) with no read latency or jitter, so a verify
+                      result waits for the 23-cycle early pass of its own job
 get_ctl_early_skip    24 GETs one at a time as in get_ctl_early, about half of them with
                       m + 1 named erasures, so no early stripe is sent and they complete
                       UNRECOVERABLE

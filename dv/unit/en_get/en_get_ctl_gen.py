@@ -104,8 +104,9 @@ def main():
     alt_sing, cmd_sing = [], []
     buffer_index = 0
     count = {"mix": 40, "small": 60, "scrub": 24, "rpterr": 24, "perf": 6, "early": 24,
-             "singular": 32, "earlyskip": 24, "invalid": 14, "emptycrc": 16, "earlytiny": 32}[mode]
-    early_mode = mode in ("early", "singular", "earlyskip", "earlytiny")
+             "singular": 32, "earlyskip": 24, "invalid": 14, "emptycrc": 16, "earlytiny": 32,
+             "earlyfast": 24}[mode]
+    early_mode = mode in ("early", "singular", "earlyskip", "earlytiny", "earlyfast")
 
     for number in range(count):
         job = number % 16
@@ -134,6 +135,8 @@ def main():
             kind, profile = "perf", 1
         if early_mode or mode == "emptycrc":
             profile = rng.choice([0, 1, 2, 5, 6, 7])
+        if mode == "earlyfast":
+            profile = 7
         k, m = PROFILES[profile]
         unit_code = rng.randrange(3) if mode != "small" else 0
         if mode == "perf":
@@ -142,7 +145,7 @@ def main():
         if mode == "perf":
             # a 1 MiB object at 2:1 with its 16 block headers
             clen = 524288 + 16 * 8
-        elif mode == "earlytiny":
+        elif mode in ("earlytiny", "earlyfast"):
             clen = rng.randrange(1, 64 * k + 2)
         elif early_mode:
             clen = rng.randrange(k * unit // 2, 3 * k * unit)

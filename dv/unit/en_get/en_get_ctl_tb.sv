@@ -15,6 +15,9 @@ module en_get_ctl_tb;
   int cycles = 0;
   int rate = 80;
   int latency = 40;
+  // read data comes latency to latency + jitter cycles after its command, and with no jitter
+  // every beat is sent as soon as it is due
+  int jitter = 20;
   int perf = 0;
   int serial = 0;
   int early_min = 0;
@@ -681,15 +684,14 @@ module en_get_ctl_tb;
           for (int b = 0; b < beats; b++) begin
             beat_t t;
             t.addr = cmd_addr[c] + 64 * b;
-            t.due  = cycles + latency + $urandom_range(20);
+            t.due  = cycles + latency + $urandom_range(jitter);
             t.eop  = b == beats - 1;
             t.job  = cmd_job[c];
             beat_q[c].push_back(t);
           end
         end
-        if (beat_q[c].size() != 0 && beat_q[c][0].due <= cycles && credit_left[c] > 0 && chance(
-                90
-            )) begin
+        if (beat_q[c].size() != 0 && beat_q[c][0].due <= cycles && credit_left[c] > 0 &&
+            (jitter == 0 || chance(90))) begin
           beat_t t;
           t = beat_q[c].pop_front();
           credit_left[c]--;
@@ -1060,6 +1062,7 @@ module en_get_ctl_tb;
     if (!$value$plusargs("build=%s", build)) build = ".";
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("jitter=%d", jitter));
     void'($value$plusargs("perf=%d", perf));
     void'($value$plusargs("serial=%d", serial));
     void'($value$plusargs("early=%d", early_min));
