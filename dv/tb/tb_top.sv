@@ -23,6 +23,15 @@ module tb_top;
     forever #1 clk = ~clk;
   end
 
+`ifdef VERILATOR
+  // two-state start: a synchronizer that starts low gives the flops behind it no reset edge, so
+  // its output is held high until the input has fallen
+  initial begin
+    force u_dut.rst_sync_n = 1'b1;
+    #2 release u_dut.rst_sync_n;
+  end
+`endif
+
   always @(posedge clk) cycle <= cycle + 1;
 
   // register port
