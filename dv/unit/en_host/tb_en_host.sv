@@ -557,13 +557,17 @@ module tb_en_host;
 
   // forwarded register owners
   always @(posedge clk) begin
+    // taken before the fork, whose branch Verilator starts after the edge's nonblocking updates
+    automatic bit [15:0] taddr = treg_addr;
+    automatic bit twrite = treg_write;
+    automatic bit [15:0] caddr = creg_addr;
     treg_done <= 1'b0;
     creg_done <= 1'b0;
     if (treg_valid)
       fork
         begin
-          automatic bit [15:0] a = treg_addr;
-          automatic bit w = treg_write;
+          automatic bit [15:0] a = taddr;
+          automatic bit w = twrite;
           repeat ($urandom_range(1, 6)) @(posedge clk);
           treg_done  <= 1'b1;
           treg_rdata <= {16'h7000, a};
@@ -573,7 +577,7 @@ module tb_en_host;
     if (creg_valid)
       fork
         begin
-          automatic bit [15:0] a = creg_addr;
+          automatic bit [15:0] a = caddr;
           repeat ($urandom_range(1, 6)) @(posedge clk);
           creg_done  <= 1'b1;
           creg_rdata <= {16'h6000, a};
@@ -809,6 +813,7 @@ module tb_en_host;
 
       if (adm_valid && adm_ready) begin
         automatic int c = int'(adm_sgl[31:0]);
+        automatic int job = adm_job;
         adm_count++;
         if (adm_sgl != sgl_key(
                 c
@@ -826,7 +831,7 @@ module tb_en_host;
           if (cmds[c].end_kind != EndNone)
             fork
               begin
-                automatic int jj = adm_job;
+                automatic int jj = job;
                 automatic int cc = c;
                 repeat (cmds[cc].delay) @(posedge clk);
                 while (hold_ends) @(posedge clk);
@@ -840,6 +845,7 @@ module tb_en_host;
 
       if (gadm_valid && gadm_ready) begin
         automatic int c = int'(gadm_sgl[31:0]);
+        automatic int job = gadm_job;
         gadm_count++;
         if (gadm_sgl != sgl_key(
                 c
@@ -860,7 +866,7 @@ module tb_en_host;
           job_busy[gadm_job] <= 1'b1;
           fork
             begin
-              automatic int jj = gadm_job;
+              automatic int jj = job;
               automatic int cc = c;
               repeat (cmds[cc].delay) @(posedge clk);
               while (hold_ends) @(posedge clk);
