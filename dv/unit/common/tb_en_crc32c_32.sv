@@ -64,6 +64,7 @@ module tb_en_crc32c_32;
     errors   = 0;
     checked  = 0;
     check_s1 = 1'b0;
+    bytes    = '0;
     rst_n    = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
