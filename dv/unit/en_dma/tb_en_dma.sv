@@ -20,7 +20,7 @@ module tb_en_dma;
   localparam logic [Ports*4-1:0] SglIds = {4'd11, 4'd2};
 
   logic                     clk;
-  logic                     rst_n;
+  logic                     rst_n = 1'b1;
 
   logic [    RdClients-1:0] rd_cmd_valid;
   logic [    RdClients-1:0] rd_cmd_ready;
