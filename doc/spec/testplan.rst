@@ -326,19 +326,29 @@ cp_register_refused     a register write answered SLVERR
 Coverage
 --------
 
-``make coverage`` builds every testbench once under Verilator with line coverage, user coverage
-and assertions, and runs every unit and top-level test from that build with its own seed, a random
-initial state (``+verilator+rand+reset+2``) and the same plusargs as ``make test``. A failing test
-fails the run. The data is merged and reported per unit of ``rtl/``: Verilator's line points on an
-arm of an if or case statement are counted as branches, the others as lines. The run fails below
-90% of the lines or of the branches of the RTL, and writes every point never reached to
-``build/coverage/missed.txt``. Only files that are not shipped are left out, each with its reason:
+``make coverage`` (``scripts/coverage.py``) builds every testbench of ``dv/**/tests.txt`` once under
+Verilator with line coverage, user coverage and assertions, and runs every unit and top-level test
+from that build with its own seed, a random initial state (``+verilator+rand+reset+2``) and the
+same plusargs as ``make test``. All top-level tests run from one build of ``tb_top``, with their
+knobs as plusargs. A failing test, a testbench that does not build or a test without coverage data
+fails the run. The data of the passing tests is merged and reported per unit of ``rtl/``:
+Verilator's line points on an arm of an if or case statement are counted as branches, the others
+as lines. The run fails below 90% of the lines or of the branches of the RTL, and when a cover
+point is never hit unless ``COVER_KNOWN`` names it with its reason. It writes the report to
+``build/coverage/report.txt``, every point never reached with its source line to
+``build/coverage/missed.txt``, and the build and run times of each testbench to
+``build/coverage/times.txt``. ``scripts/coverage.py --report`` reports the data of an earlier run
+again, and test names given as arguments restrict a run to those tests.
+
+Only code that is not shipped or cannot run in simulation is left out, each with its reason:
 
 ================================== ================================================================
 Left out                           Reason
 ================================== ================================================================
 ``dv/``                            testbenches, checkers and the simulation models of the RAM
                                    macros, none of which is shipped
+``zero_matrix`` (en_crc32c_adv),   functions that only compute localparams, so they run during
+``fold_matrix`` (en_crc32c_fold)   elaboration and never in simulation
 ``dv/checkers/en_tier_pool_chk``   not built under Verilator, which refuses a constant assigned to
                                    an unpacked array; it still runs in the simulator
 ``dv/checkers/en_rst_sync_chk``    not built under Verilator, which checks its deferred assertion
@@ -346,6 +356,25 @@ Left out                           Reason
                                    the asynchronous reset reaches the output; it still runs in the
                                    simulator
 ================================== ================================================================
+
+Verilation, compilation and simulation share the ``-j`` job slots (``JOBS``, every core by
+default). The script holds GNU make's jobserver, so the compile of a testbench takes the slots that
+are free and no more. The top level and the smallest testbench are verilated first. Verilator's
+run-time library is compiled once, in the smallest testbench's folder, and linked into every
+testbench. The top level is compiled first, and the tests of a testbench start as soon as it is
+built, the longest first by the times of the previous run (``build/coverage/times.json``) or else
+by their ``BUDGET``.
+
+Generated code is compiled at ``-O1``, cold code at ``-O0`` and the run-time library at ``-O1``. A
+generated file that holds a function of over 40,000 lines is compiled at ``-O0`` as well. A
+testbench whose register tasks are all inlined into its initial block gives such a function
+(``tb_en_host`` and ``tb_en_tier``), on which gcc spent over six minutes at ``-O1`` and under a
+minute at ``-O0``.
+
+Under Verilator every variable starts at a random two-state value, so a reset that is low from the
+start gives the flops behind it no edge, and they hold their random value until the first clock
+edge. A testbench therefore drives its reset from high to low, and ``tb_top`` holds the output of
+the reset synchronizer high under Verilator until the reset input has fallen.
 
 ``make test`` runs every test in the simulator, where the checkers' sequence operators are checked
 in full, and ``make coverage`` runs them again under Verilator. No test of ``make test`` runs under
