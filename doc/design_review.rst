@@ -410,4 +410,60 @@ says otherwise.
      - low
      - The view is padded with zeros for that read.
      - make synth (no warning on the read), lzd_* tests.
-     - runs: lzd_*; make synth was not run again after the change
+     - runs: lzd_*, make synth (no warning on the read)
+
+Closure of coverage and layout
+------------------------------
+
+Running every test under Verilator for coverage, the unit tests written to reach the lines no test
+reached, and the layout of every unit found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 26 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - CL-1
+     - A GET starts phase A early on its named erasures, and its verify pass ends while phase A
+       still waits for a parity bank that en_rs has lent to the encoder. Phase A took the job's
+       erasure and survivor sets from the slot table in every cycle of that wait, so it read the
+       survivor set that the verify result had cleared, walked an empty set forever and stopped
+       the read path.
+     - high
+     - Phase A takes the job's sets in the first cycle of its bank wait only.
+     - get_ctl_early_tiny (stopped at 22 of 32 completions on the old design).
+     - runs: get_ctl_*, the read path's top-level tests, make pnr and make eqcheck of en_get
+   * - CL-2
+     - 29 unit tests of en_dma, en_host, en_get, en_rs, en_tier and the CRC failed under
+       Verilator only, so ``make coverage`` had no data of them. Forked drivers wrote bits of one
+       packed vector, which Verilator does not merge, forked branches read outputs that had moved
+       on, resets started low with no falling edge, and flags and inputs started undriven.
+       en_host_reads also left ARVALID high after its last read on about half of the seeds.
+     - medium
+     - Testbench fixes only: one driver per variable, copies taken before each fork, a falling
+       reset edge at time 0, inputs driven from time 0, and the read burst ended cleanly.
+     - Every unit test under ``make coverage`` and in the simulator.
+     - runs: make coverage, make test
+   * - CL-3
+     - In the second layout attempt en_dma missed hold at BC by 4.1 ps (a register into a read
+       buffer macro) and en_tier by 0.02 ps (an output port). The ports were timed
+       against a fixed virtual clock latency of 150 ps, longer than the real tree at BC, and the
+       last hold repair ran on global route estimates that overstate the wires into the macro pins
+       by up to 121 ps.
+     - high
+     - Ports timed against the clock at one of the unit's registers; a third hold repair on the
+       global routes with 50 ps more at the macro clock pins; en_rs repairs hold to 40 ps.
+     - make pnr and make pnr-report of all ten units.
+     - runs: every unit passes at WC and BC
+   * - CL-4
+     - The gate-level run did not compile, because the testbench's read path probes name signals
+       inside en_get that the synthesized netlist does not keep.
+     - medium
+     - The probes are left out when ``TB_NETLIST`` is defined, which ``make gate`` does.
+     - make gate, top_gate_put_get and top_perf_get at RTL.
+     - runs: make gate

@@ -306,37 +306,76 @@ Layout, equivalence and gate level
 
 ``make pnr`` synthesizes each unit and lays it out under the OpenROAD flow scripts from
 ``syn/config.mk`` and ``syn/constraints.sdc`` at 2,083 ps and the WC and BC corners. The ports of a
-unit are timed against a virtual clock with 150 ps of source latency, which stands for the clock
-tree of a neighbouring unit, with separate minimum and maximum delays. Cells keep 10 um off the
-memory macros, the macros are placed so that the router reaches the register file pins on the M3
-and M5 tracks, and hold is repaired a second time behind the clock tree with a cap of 50% on added
-buffers. ``scripts/pnr_report.py`` reads the flow's reports and fails on a missing report or a line
-it cannot parse. The second layout attempt ran on the design of the merged review fixes, before the
-last change of en_lzc's parser and the padding of en_lzd's parser view:
+unit are timed against the clock at one of its own registers (``-reference_pin`` on the clock pin
+of its first register that is not a memory macro), which stands for the register at the far end in
+the neighbouring unit. Every port check therefore follows the unit's built clock tree at each
+corner, with 40% of the cycle outside the unit for setup and 20 ps for hold on every port. Port
+paths get no clock reconvergence credit against that register, which cost about 18 ps at WC on
+en_merge's port-to-port paths and errs on the safe side. Cells keep 10 um off the memory macros,
+and the macros are placed so that the router reaches the register file pins on the M3 and M5
+tracks.
 
-================= ========= ====== ======== ====== ======== ======= ======== ======= === ========
-Unit              Cells     Macros Area     Util.  Setup WC Hold WC Setup BC Hold BC DRC Unrouted
-                                   (um2)    (%)    (ps)     (ps)    (ps)     (ps)
-================= ========= ====== ======== ====== ======== ======= ======== ======= === ========
-en_lzc (one)      735,188   56     85,752   44.6   38.7     29.9    592.4    8.4     0   0
-en_lzd (one)      422,261   8      41,185   44.4   164.0    49.4    625.4    2.6     0   0
-en_dma            538,959   46     60,725   48.2   176.8    65.7    677.9    -4.1    0   0
-en_tier           152,436   19     14,146   48.1   180.0    48.2    322.0    -0.0    0   0
-================= ========= ====== ======== ====== ======== ======= ======== ======= === ========
+Hold is repaired three times: by the flow after placement and after the clock tree, once more
+behind the tree with a cap of 50% on added buffers (``syn/cts_hold.tcl``), and a third time on the
+global routes (``syn/grt_hold.tcl``). The global route estimate overstates the long wires into the
+macro pins: once routed, those paths came out at BC up to 50 ps faster than estimated in en_tier
+and up to 121 ps in en_dma (99th percentile 40 to 45 ps), against at most 11 to 31 ps on paths
+between registers. The third repair therefore adds 50 ps of hold uncertainty on the macro clock
+pins, repairs, and removes it again before the constraints are written. Every unit repairs hold to
+20 ps beyond the check, and en_rs to 40 ps, because its input data paths moved by up to 23 ps in
+routing. ``scripts/pnr_report.py`` reads the flow's reports and fails on a missing report or a line
+it cannot parse.
 
-``make eqcheck`` proved the routed netlists of en_lzc, en_tier and en_dma of this attempt equal
-to their RTL. The check of en_lzd had given no answer when this state was recorded, so it counts as
-not passed. The two hold misses come from the port model: the ports are timed against a fixed
-150 ps of virtual clock latency, while en_tier's real tree measured 143 to 197 ps at WC and 77 to
-95 ps at BC, so hold repair pads port paths at the fast corner (en_dma took about 90,500 hold
-buffers, 8% of its area). Timing the ports against the unit's own clock tree has not been tried in
-a full layout.
+The table is the third layout attempt, on the current design, from ``make pnr`` and
+``make pnr-report``. Every unit routes every net with no DRC violation and has positive setup and
+hold slack at both corners. Cell counts include fill and tap cells, and en_rs has parity buffers of
+64 words instead of 256.
 
-In the first attempt, on the design before the review fixes, en_merge, en_split, en_stripe, en_rs
-and en_host passed at both corners with no DRC violation and every net routed, and ``make eqcheck``
-proved each of their routed netlists equal to its RTL, and en_dma's too. ``make gate`` ran the
-synthesized en_top of that design on top_gate_put_get from unknown state: the test passed and every
-valid and ready output of both ports was known on each cycle after reset. en_host, en_merge,
-en_split, en_stripe and en_rs have not been laid out again on the current design, en_get has not
-been laid out, and the equivalence check and the gate-level run have not been repeated on the
-current design.
+================= ========= ====== ======== ====== ======== ======= ======== ======= === ======== ====
+Unit              Cells     Macros Area     Util.  Setup WC Hold WC Setup BC Hold BC DRC Unrouted Time
+                                   (um2)    (%)    (ps)     (ps)    (ps)     (ps)                 (min)
+================= ========= ====== ======== ====== ======== ======= ======== ======= === ======== ====
+en_host           225,929   4      15,348   49.8   275.8    66.5    828.2    15.1    0   0        8
+en_dma            547,544   46     59,689   47.5   259.3    20.7    788.8    7.8     0   0        17
+en_tier           153,855   19     14,148   48.1   32.1     55.4    279.6    16.4    0   0        13
+en_split          71,320    0      4,789    56.3   117.2    70.2    279.2    18.6    0   0        7
+en_lzc (one)      717,957   56     84,942   44.2   112.8    36.0    653.0    11.9    0   0        32
+en_merge          25,887    0      1,615    55.8   23.1     72.2    196.6    18.1    0   0        4
+en_stripe         112,413   10     8,991    49.8   276.5    34.3    762.3    16.7    0   0        14
+en_rs             629,559   16     70,485   44.9   109.0    49.9    238.3    16.8    0   0        29
+en_get            469,970   24     49,500   45.9   29.2     24.6    618.0    13.2    0   0        11
+en_lzd (one)      420,094   8      40,772   43.9   226.5    63.0    731.9    14.4    0   0        17
+================= ========= ====== ======== ====== ======== ======= ======== ======= === ======== ====
+
+The times are wall minutes of ``make pnr`` for the unit, synthesis included, on 1 to 4 cores of a
+shared 8-core machine. No unit needed more than 4 GB. en_merge was laid out before the third hold
+repair was added, which does nothing in a unit without macros.
+
+``make eqcheck`` proved every routed netlist of the table equal to its RTL, in mode replace with
+the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
+
+========== ======= ========== ==========================
+Unit       Boxes   Check (s)  Registers (RTL / netlist)
+========== ======= ========== ==========================
+en_host    4       50         17,873 / 17,276
+en_dma     46      122        35,726 / 34,770
+en_tier    19      66         9,845 / 9,525
+en_split   0       14         6,444 / 6,444
+en_lzc     56      145        31,486 / 30,800
+en_merge   0       5          1,675 / 1,609
+en_stripe  10      39         7,676 / 7,455
+en_rs      16      102        20,060 / 20,049
+en_get     24      145        27,370 / 24,957
+en_lzd     8       291        13,916 / 13,764
+========== ======= ========== ==========================
+
+en_lzd was also proved in two steps through the netlist that synthesis handed to the layout
+(``EQ_STEPS``), 277 s and 17 s. Its check had given no answer within 1,800 s in the second layout
+attempt, probably because the RTL of that time read past the end of the parser view, which the
+padding of the view removed. That older netlist was not checked again.
+
+``make gate`` ran the synthesized en_top of ``make synth`` on top_gate_put_get from unknown
+register values with the kit's cell models: the test passed at cycle 2,819 with all 325 expected
+memory lines, and every control output of both ports was known on all 2,801 cycles after reset
+(48 s). The testbench leaves its probes of names inside en_get out of this run
+(``TB_NETLIST``), because the netlist does not keep them.
