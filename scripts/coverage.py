@@ -247,6 +247,11 @@ def compile_bench(bench, slots):
         code, wall, cpu = execute(["make", "-f", "cover.mk"], log, cwd=bench.folder,
                                   env=slots.make_env(), fds=(slots.read, slots.write))
     bench.times["compile"] = (wall, cpu)
+
+    # the objects take several gigabytes and every run verilates afresh
+    for name in os.listdir(bench.folder):
+        if name.endswith((".o", ".gch", ".a")):
+            os.remove(os.path.join(bench.folder, name))
     return code == 0 and os.path.exists(bench.binary)
 
 
@@ -281,8 +286,14 @@ def run(test, bench, timeout):
     with open(log_path, errors="replace") as log:
         if "TEST PASSED" not in log.read():
             return False, "no TEST PASSED line", wall, cpu
-    if not os.path.exists(data):
+    if not os.path.exists(data) or os.path.getsize(data) == 0:
         return False, "no coverage data", wall, cpu
+
+    # a passing test keeps its log and data only, because the cases of the top level take gigabytes
+    for name in os.listdir(folder):
+        if name not in ("sim.log", "coverage.dat"):
+            path = os.path.join(folder, name)
+            shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
     return True, "", wall, cpu
 
 

@@ -337,8 +337,10 @@ as lines. The run fails below 90% of the lines or of the branches of the RTL, an
 point is never hit unless ``COVER_KNOWN`` names it with its reason. It writes the report to
 ``build/coverage/report.txt``, every point never reached with its source line to
 ``build/coverage/missed.txt``, and the build and run times of each testbench to
-``build/coverage/times.txt``. ``scripts/coverage.py --report`` reports the data of an earlier run
-again, and test names given as arguments restrict a run to those tests.
+``build/coverage/times.txt``. The object files are removed once a testbench is linked, and a
+passing test keeps only its log and its data, because together they would take several gigabytes.
+``scripts/coverage.py --report`` reports the data of an earlier run again, and test names given
+as arguments restrict a run to those tests.
 
 Only code that is not shipped or cannot run in simulation is left out, each with its reason:
 
@@ -361,9 +363,10 @@ Verilation, compilation and simulation share the ``-j`` job slots (``JOBS``, eve
 default). The script holds GNU make's jobserver, so the compile of a testbench takes the slots that
 are free and no more. The top level and the smallest testbench are verilated first. Verilator's
 run-time library is compiled once, in the smallest testbench's folder, and linked into every
-testbench. The top level is compiled first, and the tests of a testbench start as soon as it is
-built, the longest first by the times of the previous run (``build/coverage/times.json``) or else
-by their ``BUDGET``.
+testbench. The top level is compiled first, with at most one other job beside it so that its
+compile takes the other slots. The tests of a testbench start as soon as it is built, the longest
+first by the times of the previous run (``build/coverage/times.json``) or else by their
+``BUDGET``.
 
 Generated code is compiled at ``-O1``, cold code at ``-O0`` and the run-time library at ``-O1``. A
 generated file that holds a function of over 40,000 lines is compiled at ``-O0`` as well. A
