@@ -26,9 +26,10 @@ Level                    Tests    Contents
 common library           13       RAM wrappers (flop and macro builds), FIFO, CRC32C against the
                                   crc32c package, all GF(2^8) products against galois, arbiters,
                                   one-hot select, packer, realigner, register slice
-en_host                  12       register map and context RAM, doorbells, WRR, CQ order and
-                                  phase, full rings and job table, drain, MSI and coalescing, ring
-                                  errors, INVALID, read-path routing
+en_host                  13       register map and context RAM, doorbells, WRR, CQ order and
+                                  phase, full rings and job table, drain, MSI and coalescing, MSI
+                                  context reads behind fetches, ring errors, INVALID, read-path
+                                  routing
 en_dma                   14       random clients against an AXI4 memory with reordering, errors,
                                   interleaving, deep and slow memories, throughput, 64 read slots,
                                   a client that holds its credit, both list walker ports under
@@ -46,15 +47,20 @@ en_lzd                   15       blocks from the lz4 library over the corpus an
                                   generator, every offset 1 to 64 at every lane, length edges,
                                   every malformed case followed by a good block, random
                                   corruption, backpressure, held output, resets, rate
-en_stripe, en_rs         12       layout, parity against galois, CRCs and record for RS(4,2) to
+en_stripe, en_rs         15       layout, parity against galois, CRCs and record for RS(4,2) to
                                   RS(16,4) and k = 1, DR-7 edges, coefficient writes while busy,
-                                  rebuild of 1 to 4 erasures and check against galois, singular
-                                  matrices of a non-Cauchy profile, inverse cache and profile
-                                  reload, bank borrowing by role, MIGRATE objects
-en_get                   15       control part against a memory model (record, verify, early
-                                  phase A and its restart, singular results, phases, scrub,
-                                  overlap of jobs), output part with stand-in engines (parsing,
-                                  order, faults, destination alignment, rate)
+                                  a stalled write client, rebuild of 1 to 4 erasures and check
+                                  against galois, row exchanges in the inverter, singular matrices
+                                  of a non-Cauchy profile, the inverse table over all 256 inputs,
+                                  inverse cache and profile reload, bank borrowing by role,
+                                  MIGRATE objects
+en_get                   23       control part against a memory model (record, verify, early
+                                  phase A, its restart and its bank wait, skipped early starts,
+                                  singular results, phases, scrub and its report write errors,
+                                  record and request faults, empty shards, overlap of jobs),
+                                  output part with stand-in engines (parsing, order, faults,
+                                  destination alignment and write errors, a slow destination,
+                                  rate)
 top level                64       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
                                   MIGRATE with errors, resets and the throughput runs,
                                   constrained-random traffic over all four calls, and the
@@ -174,16 +180,56 @@ Coverage
 ``make coverage`` builds each testbench once under Verilator with line and branch coverage and with
 its assertions, runs every unit and top-level test from that build with the seed, random initial
 state and plusargs that ``make test`` gives it, merges the data and reports lines and branches per
-unit of ``rtl/``. It fails below 90% of the lines or of the branches of the shipped RTL, and when a
-cover point of the test plan is never hit. The testbenches, checkers and RAM macro models are left
-out, and two checkers are not built under Verilator (the script gives the reasons). The cover
-points are cover properties of the top-level testbench on its ports and events, listed in the test
-plan.
+unit of ``rtl/``. It fails on a failing test, below 90% of the lines or of the branches of the
+shipped RTL, and when a cover point of the test plan is never hit. The test plan lists what is left
+out and why: the testbenches, checkers and RAM macro models, two functions that only compute
+localparams at elaboration, and two checkers that Verilator cannot build.
 
-``make coverage`` has not been run to its end on the current design. One attempt built the
-testbenches for over 30 minutes on a machine shared by eight runs and was stopped, so the coverage
-figures of the current design are not known, and the target of 90% is not shown. It is not in the
-CI command for the same reason.
+In the last run (``make coverage JOBS=5``, 202 tests, 1,105 s wall and 5,391 s of CPU on 8 shared
+cores) every test passed but top_latency_1000, which is a known issue and whose data is left out.
+All 18 cover points of the test plan were hit.
+
+========== ================ ================ ==============
+Unit       Lines            Branches         Target name
+========== ================ ================ ==============
+common     69/69 (100%)     138/138 (100%)   make coverage
+en_dma     86/86 (100%)     206/206 (100%)   make coverage
+en_get     191/197 (97.0%)  537/538 (99.8%)  make coverage
+en_host    161/161 (100%)   251/252 (99.6%)  make coverage
+en_lzc     238/238 (100%)   313/314 (99.7%)  make coverage
+en_lzd     137/137 (100%)   316/316 (100%)   make coverage
+en_merge   13/13 (100%)     52/52 (100%)     make coverage
+en_rs      340/341 (99.7%)  235/236 (99.6%)  make coverage
+en_split   12/12 (100%)     46/46 (100%)     make coverage
+en_stripe  48/48 (100%)     106/106 (100%)   make coverage
+en_tier    103/103 (100%)   204/204 (100%)   make coverage
+total      1,398/1,405      2,404/2,408      make coverage
+           (99.5%)          (99.8%)
+========== ================ ================ ==============
+
+Verilator counts a block of statements as one line point and each arm of an if or case statement
+as one branch point, so the totals are far below the line count of the sources. No unit is under
+90%. The 11 points never reached are these, and none of them is left out of the figures:
+
+=================================== ============================================================
+Point                               Reason it is not reached
+=================================== ============================================================
+en_get_ctl_fin.v:163, else arm      both decode queues hold two entries and there are two slots
+                                    with at most one entry each, so a queue is never full
+en_get_ctl_pha.v:214,               default arms of state machines that use all eight codes
+en_get_ctl_phb.v:221,
+en_get_ctl_ver.v:159
+en_get_ctl_fin.v:167,               default arms of state registers that are reset and loaded
+en_get_ctl_rec.v:157,               only with named states
+en_get_ctl_phb.v:444
+en_host_regs.v:263, false arm       with 64 queues a six-bit queue field is always below QUEUES
+en_lzc_parse.v:613, saturation      a 64 KiB block has at most 65,794 bytes of LZ4, far below the
+                                    saturation point of the 18-bit size estimate
+en_rs.v:564, empty take             the decoder's drain takes only banks of rebuild stripes, which
+                                    hold 1 to 4 rows, and check stripes free their bank without a
+                                    drain
+en_rs_ginv.v:266, default arm       the case lists all 256 input values
+=================================== ============================================================
 
 Synthesis
 ---------
@@ -200,25 +246,28 @@ its timing.
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         70,727    16,628    4      make synth
-en_dma     1         148,816   38,472    70     make synth
-en_tier    1         42,056    9,528     19     make synth
-en_split   1         23,529    6,388     0      make synth
-en_lzc     4         589,328   123,072   224    make synth
-en_merge   1         8,233     1,595     0      make synth
-en_stripe  1         33,903    7,446     8      make synth
-en_rs      1         124,524   20,077    16     make synth
-en_get     1         111,844   24,923    24     make synth
-en_lzd     2         222,974   27,530    16     make synth
-en_top     1         100       2         0      make synth
+en_host    1         70,859    16,628    4      make synth
+en_dma     1         147,933   38,472    70     make synth
+en_tier    1         42,159    9,528     19     make synth
+en_split   1         23,497    6,388     0      make synth
+en_lzc     4         589,196   123,072   224    make synth
+en_merge   1         8,244     1,595     0      make synth
+en_stripe  1         34,105    7,446     8      make synth
+en_rs      1         124,528   20,077    16     make synth
+en_get     1         111,950   24,924    24     make synth
+en_lzd     2         223,104   27,530    16     make synth
+en_top     1         98        2         0      make synth
 ========== ========= ========= ========= ====== ============
 
 The en_lzc and en_lzd rows count all their engines, and the en_top row holds the reset
-synchronizer and the glue between units. In all, en_top has 1,376,034 cells, 275,661 registers
-and 381 macros, and the estimate misses the clock by 34 ps. The latest path runs in the fourth
-en_lzc's parser, from ``parse_index_s8`` to ``parse_end_st_s9``. Two rounds of cuts took the miss
-from 84 ps to 54 ps and then to 34 ps, and a third change, which only removed an adder from that
-path, gave 68 ps with the latest path moved to the output stage of en_lzc, so it was not kept.
+synchronizer and the glue between units. In all, en_top has 1,375,673 cells, 275,662 registers
+and 381 macros, and the estimate misses the clock by 68 ps. The latest path runs in the fourth
+en_lzc's parser, from ``parse_eq_cur`` to ``parse_start``. Two rounds of cuts took the miss from
+84 ps to 54 ps and then to 34 ps, when the ports were still timed against a virtual clock, and a
+change that only removed an adder from the parser's path gave 68 ps and was not kept. With the
+ports timed against a register's clock, as the layout does, the same design gives 68 ps, and
+synthesis with the goal of speed 57 ps (a path in en_lzc's output stage), which was not kept
+either. The layout of one en_lzc meets setup with 112.8 ps to spare at WC.
 
 en_host keeps in flops only what its arbiter, enable, drain and completion logic read for every
 queue in every cycle, and holds the rest of the queue configuration in a context RAM:
@@ -377,5 +426,5 @@ padding of the view removed. That older netlist was not checked again.
 ``make gate`` ran the synthesized en_top of ``make synth`` on top_gate_put_get from unknown
 register values with the kit's cell models: the test passed at cycle 2,819 with all 325 expected
 memory lines, and every control output of both ports was known on all 2,801 cycles after reset
-(48 s). The testbench leaves its probes of names inside en_get out of this run
+(37 s). The testbench leaves its probes of names inside en_get out of this run
 (``TB_NETLIST``), because the netlist does not keep them.
