@@ -8,16 +8,8 @@ entries. A release has none of the first three kinds and no known data corruptio
 Features not built
 ------------------
 
-Every call of the interface document is built.
-
-The layout has not been completed for the current design, so the block is not released. en_dma
-misses hold at the fast corner by 4.1 ps (``u_rd_buf.w_data`` into a read buffer macro) and en_tier
-by less than 0.1 ps (``u_adm.wplan_policy`` to its output port), en_get has not been laid out, and
-en_host, en_merge, en_split, en_stripe and en_rs, laid out only before the last round of fixes,
-have not been laid out again. The equivalence check of en_lzd's routed netlist gave no answer in
-time. The hold misses come from timing the ports against a fixed 150 ps of virtual clock latency,
-which is longer than the real clock tree at BC. The equivalence check of the routed netlists and the gate-level run
-have not been repeated on the current design (see the verification document).
+Every call of the interface document is built, and every unit has been laid out on the current
+design (see the verification document).
 
 Failing tests
 -------------
@@ -33,18 +25,25 @@ These tests run in ``make test`` and are marked ``known=`` in their lists, so th
 Missed targets
 --------------
 
-None of the customer's targets is missed (see the README's results).
+None of the customer's targets is missed (see the README's results). The clock of 480 MHz is met
+by the layout of every unit at both corners, and only the synthesis estimate of the whole block
+misses it (see below).
 
 Checks not met
 --------------
 
-- Line and branch coverage (``make coverage``) has not been measured on the current design. Its
-  Verilator builds of the testbenches ran for over 30 minutes on a shared machine and the run was
-  stopped, so the 90% target and the test plan's cover points are not shown, and ``make coverage``
-  is not part of the CI command.
-- The full-size synthesis with the units kept apart (``make synth``) misses 2,083 ps by 34 ps by
-  its estimate of the layout. The latest path runs in en_lzc's parser from ``parse_index_s8`` to
-  ``parse_end_st_s9``. This is the best figure of two rounds of cuts (84, 54, then 34 ps).
+- The full-size synthesis with the units kept apart (``make synth``) misses 2,083 ps by 68 ps by
+  its estimate of the layout, on a path in en_lzc's parser from ``parse_eq_cur`` to
+  ``parse_start``. Two rounds of cuts took the miss from 84 to 34 ps while the ports were timed
+  against a virtual clock. A change that removed an adder from the parser's path (68 ps),
+  synthesis at high effort (111 ps, on the older port model) and synthesis for speed (57 ps) were
+  not kept. The layout of one en_lzc meets setup with 112.8 ps to spare at WC, so the estimate is
+  the only figure that misses the clock.
+- The CI run (``.ci/run`` on a clean clone with an empty HOME) took 33 minutes 33 seconds on this
+  8-core machine, over the aim of 30 minutes, and 13,500 s of CPU. make test took 14 minutes,
+  make coverage 11, make formal 5 and make mutants 3. On two cores the run would take at least
+  1 hour 53 minutes if that work divided evenly, which leaves little margin to the 2-hour limit of
+  a CI run. It has not been run on two cores.
 
 Weaknesses
 ----------
@@ -61,6 +60,15 @@ Timing and layout
 - The layout of en_rs uses parity buffers of 64 words instead of 256 (``WORD_W = 7``). The RAM
   wrapper maps every array over 4,096 bits to a full 256-word macro, so the reduced depth saves no
   area in that layout.
+- The 50 ps of extra hold margin at the macro inputs in layout is a measured figure, not a bound.
+  The largest shift from the global route estimate to the routed wire was 121 ps, on a pin that had
+  slack to spare. en_rs alone repairs hold to 40 ps, and en_dma's smallest hold slack at BC is
+  7.8 ps, on a path between registers where routing took 12 ps of the 20 ps margin.
+- The layout times a unit's ports against the clock at one of its own registers. Port paths get no
+  clock reconvergence credit against that register, which costs up to about 18 ps at WC, and the
+  ports of neighbouring units are not timed together, because the block is not laid out whole.
+- The equivalence checker proves each routed netlist in mode replace with its registers free and
+  the macros compared at their pins. Its control rule is only a guard, so glitches are not checked.
 
 Design
 ~~~~~~
@@ -130,3 +138,10 @@ Verification
   that the model saw written, and the random and larger GET tests take several minutes each.
 - ``make test`` runs in the simulator and ``make coverage`` under Verilator, so they share no
   simulation run.
+- Under Verilator a testbench process that forks sees the clock edge's updates already made, and
+  writes from several processes to bits of one packed vector are lost. The testbenches copy values
+  before each fork and drive each variable from one process, so the coverage runs match the
+  simulator's, but a new testbench must keep to these rules or fail under ``make coverage`` only.
+- Under Verilator, ``tb_top`` holds the output of the reset synchronizer high until the reset input
+  has fallen, because a two-state start gives the flops behind it no reset edge. The coverage runs
+  therefore do not see the synchronizer's first cycles, which the simulator runs do.

@@ -166,13 +166,10 @@ M43 and M44 for M16 and M21, whose lines moved to en_tier_pool_regs.v when en_ti
 The lines of M09 and M31 were moved with their statements, because the nearest line of the same
 text had become another statement.
 
-In the last run of every row (``make mutants``, 13 minutes 43 seconds on 8 shared cores), 33 were
-killed, two are proved equivalent by eqy (``scripts/mutants.py prove``, recorded in
-``dv/mutants/equivalent.txt``; M31 was proved again on the current tag queue) and two are waived
-(M26 and M44). M01 survived that run and is now killed by ``a_reset_ready`` of the tag queue
-checker, which requires the queue to refuse a push while it is in reset. That row and the rows of
-en_dma were run again after the checker was added, and the en_lzc rows ran before the last change
-of en_lzc's parser.
+In the last run of every row (``make mutants`` in the CI run of this state, about 3 minutes on 8
+cores), 34 were killed, two are proved equivalent by eqy (``scripts/mutants.py prove``, recorded in
+``dv/mutants/equivalent.txt``) and two are waived (M26 and M44). M01 is killed by ``a_reset_ready``
+of the tag queue checker, which requires the queue to refuse a push while it is in reset.
 
 Coverage
 --------
@@ -342,13 +339,14 @@ en_rs parity banks             1    the odd word of a pair can arrive cycles aft
 What was run for this state
 ---------------------------
 
-The whole of ``make test`` passed (189 tests, one known issue) on the design before the last change
-of en_lzc's parser, the padding of en_lzd's parser view, the inductive en_tier proof's checker
-assertions and the tag queue checker. After those changes the en_lzc, en_dma and en_tier unit tests
-and the top-level tests top_rs42_u4k, top_sizes, top_rs83_u16k, top_back_to_back, top_random_reset,
-top_reset_mid, top_migrate_degraded, top_no_buffer, top_size_reset and top_err_source_slverr were
-run again and passed. ``make lint``, ``make formal``, ``make mutants`` and ``make synth`` ran as
-stated above. ``make coverage`` did not complete.
+The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on a clean
+clone of this state with an empty HOME and passed in 33 minutes 33 seconds on 8 cores: lint, 201
+tests of ``make test`` passed with top_latency_1000 failing as a known issue (829 s), elaboration,
+202 tests under coverage with the figures above (689 s), 11 of 11 proof and cover runs, and every
+mutant row as stated above. ``make synth``, ``make gate``, ``make pnr``, ``make pnr-report`` and
+``make eqcheck`` ran on the same RTL, outside CI, as stated in this document. ``make perf`` was not
+run on its own, because ``make test`` runs the same throughput tests and gave the README's figures.
+No run was made on a two-core machine.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
