@@ -1,3 +1,4 @@
++incdir+rtl/include
 rtl/common/en_fifo.v
 rtl/common/en_ram_1r1w.v
 rtl/en_tier/en_tier_adm.v
