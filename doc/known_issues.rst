@@ -39,11 +39,12 @@ Checks not met
   synthesis at high effort (111 ps, on the older port model) and synthesis for speed (57 ps) were
   not kept. The layout of one en_lzc meets setup with 112.8 ps to spare at WC, so the estimate is
   the only figure that misses the clock.
-- The CI run (``.ci/run`` on a clean clone with an empty HOME) took 33 minutes 33 seconds on this
-  8-core machine, over the aim of 30 minutes, and 13,500 s of CPU. make test took 14 minutes,
-  make coverage 11, make formal 5 and make mutants 3. On two cores the run would take at least
-  1 hour 53 minutes if that work divided evenly, which leaves little margin to the 2-hour limit of
-  a CI run. It has not been run on two cores.
+- Two CI runs (``.ci/run`` on a clean clone with an empty HOME) of this state took 33 minutes
+  33 seconds and 42 minutes 43 seconds on this 8-core machine, over the aim of 30 minutes, with
+  13,500 s and 15,450 s of CPU. In the first, make test took 14 minutes, make coverage 11, make
+  formal 5 and make mutants 3. On two cores the run would take 1 hour 53 minutes to 2 hours
+  9 minutes if that work divided evenly, so it may not finish within the 2-hour limit of a CI run.
+  It has not been run on two cores.
 
 Weaknesses
 ----------

@@ -343,7 +343,9 @@ The CI command (``make lint test elab coverage formal mutants``) ran through ``.
 clone of this state with an empty HOME and passed in 33 minutes 33 seconds on 8 cores: lint, 201
 tests of ``make test`` passed with top_latency_1000 failing as a known issue (829 s), elaboration,
 202 tests under coverage with the figures above (689 s), 11 of 11 proof and cover runs, and every
-mutant row as stated above. ``make synth``, ``make gate``, ``make pnr``, ``make pnr-report`` and
+mutant row as stated above. A second run, after the file lists of en_merge, en_split and en_tier
+gained the include folder, passed the same way in 42 minutes 43 seconds (``make test`` 1,214 s,
+``make coverage`` 767 s). ``make synth``, ``make gate``, ``make pnr``, ``make pnr-report`` and
 ``make eqcheck`` ran on the same RTL, outside CI, as stated in this document. ``make perf`` was not
 run on its own, because ``make test`` runs the same throughput tests and gave the README's figures.
 No run was made on a two-core machine.
