@@ -1640,7 +1640,8 @@ module tb_en_host;
   // cycles in which an msi waits for the context memory behind a fetch
   int msi_load_waits = 0;
   always @(posedge clk) begin
-    if (rst_n && dut.u_cpl.wr_state == 3'd5 && !dut.u_cpl.ctx_rd_grant) msi_load_waits++;
+    if (rst_n && dut.u_cpl.wr_state == dut.u_cpl.WR_MSI_LOAD && !dut.u_cpl.ctx_rd_grant)
+      msi_load_waits++;
   end
 
   // msis on every entry of two queues while two others keep the fetch busy
