@@ -1,8 +1,8 @@
 # Repair hold at the memory macro inputs once more on the global routes, 50 ps beyond the margin
 # of the other ends. Routing brought 99% of the long wires into the macro pins in up to 45 ps
-# faster at BC than the global route estimate, against at most 11 to 31 ps between cells. The extra margin is
-# set as hold uncertainty on the macro clock pins, on top of the clock's own 50 ps, and taken off
-# again before the constraints are written.
+# faster at BC than the global route estimate, against at most 11 to 31 ps between cells. The
+# extra margin is set as hold uncertainty on the macro clock pins, on top of the clock's own
+# 50 ps, and taken off again before the constraints are written.
 set macro_clock_pins {}
 foreach inst [get_cells *] {
   if { [get_property $inst is_memory] } {
