@@ -124,11 +124,13 @@ localparam integer EN_REC_CLEN     = 128;
 localparam integer EN_REC_CTIME    = 192;
 localparam integer EN_REC_HANDLE   = 512;
 localparam integer EN_REC_CRC      = 1792;
+localparam integer EN_REC_FORMAT   = 256;
 localparam [7:0]   EN_REC_VER_1    = 8'h01;
 
 // block header fields (bit offsets in the 64-bit header)
 localparam integer EN_BHDR_SLEN    = 0;
 localparam integer EN_BHDR_SLEN_W  = 17;
+localparam integer EN_BHDR_ARC     = 30;
 localparam integer EN_BHDR_RAW     = 31;
 localparam integer EN_BHDR_CRC     = 32;
 
@@ -251,6 +253,36 @@ localparam [2:0]   EN_LZD_OFFSET_FAR   = 3'd2;
 localparam [2:0]   EN_LZD_INPUT_SHORT  = 3'd3;
 localparam [2:0]   EN_LZD_OUTPUT_LONG  = 3'd4;
 localparam [2:0]   EN_LZD_OUTPUT_SHORT = 3'd5;
+
+// archive format
+localparam integer EN_TIER_FMT_BIT    = 12;
+localparam integer EN_ARC_STREAMS     = 12;
+localparam integer EN_ARC_LIT_STREAMS = 8;
+localparam integer EN_ARC_SEQ_STREAMS = 4;
+localparam integer EN_ARC_MAXLEN      = 11;
+localparam integer EN_ARC_DESC_BYTES  = 296;
+localparam integer EN_ARC_MARGIN      = 512;
+localparam integer EN_ARC_D_FORM      = 0;
+localparam integer EN_ARC_D_SRCLEN    = 1;
+localparam integer EN_ARC_D_CRC       = 4;
+localparam integer EN_ARC_D_LIT       = 8;
+localparam integer EN_ARC_D_SEQ       = 11;
+localparam integer EN_ARC_D_ZERO      = 14;
+localparam integer EN_ARC_D_SLEN      = 16;
+localparam integer EN_ARC_D_LITCODE   = 40;
+localparam integer EN_ARC_D_SEQCODE   = 168;
+localparam integer EN_HFD_REJ_W       = 4;
+localparam [3:0]   EN_HFD_REJ_NONE       = 4'd0;
+localparam [3:0]   EN_HFD_REJ_RESERVED   = 4'd1;
+localparam [3:0]   EN_HFD_REJ_SOURCE     = 4'd2;
+localparam [3:0]   EN_HFD_REJ_LENGTHS    = 4'd3;
+localparam [3:0]   EN_HFD_REJ_OVERSUB    = 4'd4;
+localparam [3:0]   EN_HFD_REJ_INCOMPLETE = 4'd5;
+localparam [3:0]   EN_HFD_REJ_STORED     = 4'd6;
+localparam [3:0]   EN_HFD_REJ_SHORT      = 4'd7;
+localparam [3:0]   EN_HFD_REJ_LEFTOVER   = 4'd8;
+localparam [3:0]   EN_HFD_REJ_PARSE      = 4'd9;
+localparam [3:0]   EN_HFD_REJ_CRC        = 4'd10;
 
 // rebuild and check
 localparam [8:0]   EN_GF_POLY     = 9'h11D;
