@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/en_hfc/en_hfc_class.v
+rtl/en_hfc/en_hfc_hist.v
+rtl/en_hfc/en_hfc_build_code.v
+rtl/en_hfc/en_hfc_build.v
+rtl/en_hfc/en_hfc_code.v
+

@@ -1,0 +1,346 @@
+module en_hfc_build_code (
+    input clk,
+    input rst_n,
+
+    input clear,
+
+    // class counts in symbol order
+    input        load,
+    input [16:0] load_count,
+
+    input      start,
+    output     ready,
+
+    // symbol walk, symbol x at the head after x steps
+    input             step,
+    input             restart,
+    output reg [ 3:0] head_len,
+    output     [10:0] head_code
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "en_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer SYMS = 256;
+  localparam integer NODES = SYMS - 1;
+  localparam integer W_W = 17;
+  localparam integer DEPTH_MAX = 24;
+  localparam integer MAXLEN = EN_ARC_MAXLEN;
+  localparam integer LIMIT_LOW = MAXLEN + 1;
+  localparam [4:0] MAXLEN_5 = MAXLEN[4:0];
+
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_PREP = 3'd1;
+  localparam [2:0] S_MERGE = 3'd2;
+  localparam [2:0] S_DEPTH = 3'd3;
+  localparam [2:0] S_LIMIT = 3'd4;
+  localparam [2:0] S_CUM = 3'd5;
+  localparam [2:0] S_READY = 3'd6;
+
+  reg  [    2:0] state;
+  reg  [    8:0] m;
+
+  // symbol arrays
+  reg  [W_W-1:0] count     [0:SYMS-1];
+  reg  [    7:0] rank      [0:SYMS-1];
+  reg  [SYMS-1:0] used;
+
+  // node arrays
+  reg  [W_W-1:0] node_w    [0:NODES-1];
+  reg  [    7:0] parent    [0:NODES-1];
+  reg  [    1:0] kids      [0:NODES-1];
+  reg  [    4:0] depth     [0:NODES-1];
+
+  // length histogram and code tables
+  reg  [    8:0] bits      [0:DEPTH_MAX+1];
+  reg  [    8:0] below     [1:MAXLEN-1];
+  reg  [   11:0] first     [1:MAXLEN];
+  reg  [   11:0] next_code [1:MAXLEN];
+
+  assign ready   = (state == S_READY);
+
+  // rank by broadcast: the new symbol is higher than every loaded one
+  wire             load_used = (load_count != {W_W{1'b0}});
+  wire [ SYMS-1:0] lower;
+  wire [ SYMS-1:0] bump;
+  genvar gy;
+  generate
+    for (gy = 0; gy < SYMS; gy = gy + 1) begin : g_cmp
+      assign lower[gy] = used[gy] && (count[gy] < load_count);
+      assign bump[gy]  = used[gy] && load_used && !lower[gy];
+    end
+  endgenerate
+
+  // popcount tree
+  genvar gl;
+  genvar gn;
+  generate
+    for (gl = 0; gl <= 8; gl = gl + 1) begin : g_level
+      for (gn = 0; gn < (SYMS >> gl); gn = gn + 1) begin : g_node
+        wire [gl:0] sum;
+        if (gl == 0) begin : g_leaf
+          assign sum = lower[gn];
+        end else begin : g_add
+          assign sum = {1'b0, g_level[gl-1].g_node[2*gn].sum} + {1'b0, g_level[gl-1].g_node[2*gn+1].sum};
+        end
+      end
+    end
+  endgenerate
+  // position 0 holds no loaded symbol during a load, so the count stays below 256
+  // verilator lint_off UNUSEDSIGNAL
+  wire [8:0] lower_count = g_level[8].g_node[0].sum;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // merge registers
+  reg  [    8:0] leaf_head;
+  reg  [    7:0] node_head;
+  reg  [    7:0] node_tail;
+  reg  [W_W-1:0] leaf_w0;
+  reg  [W_W-1:0] leaf_w1;
+  reg  [W_W-1:0] node_w0;
+  reg  [W_W-1:0] node_w1;
+
+  // weights of the leaves two and three places on in sorted order
+  wire [    8:0] cam_index = (state == S_PREP) ? 9'd0 : leaf_head + 9'd2;
+  reg  [W_W-1:0] cam_w2;
+  reg  [W_W-1:0] cam_w3;
+  integer y;
+  always @* begin
+    cam_w2 = {W_W{1'b0}};
+    cam_w3 = {W_W{1'b0}};
+    for (y = 0; y < SYMS; y = y + 1) begin
+      if (used[y] && {1'b0, rank[y]} == cam_index) cam_w2 = cam_w2 | count[y];
+      if (used[y] && {1'b0, rank[y]} == cam_index + 9'd1) cam_w3 = cam_w3 | count[y];
+    end
+  end
+
+  // two picks per join, the leaf first on equal weights
+  wire [    8:0] node_end = {1'b0, node_tail};
+  wire [    8:0] node_at0 = {1'b0, node_head};
+  wire           leaf_ok0 = leaf_head < m;
+  wire           leaf_ok1 = leaf_head + 9'd1 < m;
+  wire           node_ok0 = node_at0 < node_end;
+  wire           node_ok1 = node_at0 + 9'd1 < node_end;
+  wire           first_leaf = leaf_ok0 && (!node_ok0 || leaf_w0 <= node_w0);
+  wire           second_leaf = first_leaf ? (leaf_ok1 && (!node_ok0 || leaf_w1 <= node_w0))
+      : (leaf_ok0 && (!node_ok1 || leaf_w0 <= node_w1));
+  wire [W_W-1:0] first_w = first_leaf ? leaf_w0 : node_w0;
+  wire [W_W-1:0] second_w = first_leaf ? (second_leaf ? leaf_w1 : node_w0)
+      : (second_leaf ? leaf_w0 : node_w1);
+  wire [W_W-1:0] join_w = first_w + second_w;
+  wire [    1:0] leaves_taken = {1'b0, first_leaf} + {1'b0, second_leaf};
+  wire [    1:0] nodes_taken = 2'd2 - leaves_taken;
+  wire           merge_end = (node_tail + 8'd2 == m[7:0]);
+
+  // node weights at the next heads, the node made in this cycle by bypass
+  reg  [W_W-1:0] node_ahead [0:3];
+  integer a;
+  always @* begin
+    for (a = 0; a < 4; a = a + 1)
+    node_ahead[a] = (node_at0 + a[8:0] == node_end) ? join_w : node_w[node_head+a[7:0]];
+  end
+
+  // depth pass, from the root down
+  reg  [    7:0] node_at;
+  wire [    7:0] root = m[7:0] - 8'd2;
+  wire [    4:0] node_depth = (node_at == root) ? 5'd0 : depth[parent[node_at]] + 5'd1;
+  wire [    4:0] leaf_depth = node_depth + 5'd1;
+
+  // limit loop
+  reg  [    4:0] level;
+  reg  [    4:0] donor;
+  wire [4:0] level_less1 = level - 5'd1;
+  integer d;
+  always @* begin
+    donor = 5'd0;
+    for (d = 1; d < DEPTH_MAX; d = d + 1) if (d[4:0] < level_less1 && bits[d] != 9'd0) donor = d[4:0];
+  end
+
+  // passes of the loop taken at once: all those with the donor just below the level, or the
+  // climb of the donor up to there, each pass moving it one level
+  wire [8:0] pairs = {1'b0, bits[level][8:1]};
+  wire [8:0] batch = (pairs < bits[donor]) ? pairs : bits[donor];
+  wire [4:0] gap_up = level - 5'd2 - donor;
+  wire [4:0] climb = (pairs < {4'd0, gap_up}) ? pairs[4:0] : gap_up;
+  wire [4:0] climb_top = donor + climb;
+
+  // code length of the head symbol
+  wire [8:0] from_top = m - 9'd1 - {1'b0, rank[0]};
+  integer l;
+  always @* begin
+    head_len = used[0] ? 4'd1 : 4'd0;
+    for (l = 1; l < MAXLEN; l = l + 1) if (used[0] && below[l] <= from_top) head_len = head_len + 4'd1;
+  end
+  assign head_code = (head_len == 4'd0) ? 11'd0 : next_code[head_len][10:0];
+
+  reg [4:0] cum_level;
+  reg [8:0] cum_total;
+  reg [11:0] cum_code;
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state     <= S_IDLE;
+      m         <= 9'd0;
+      used      <= {SYMS{1'b0}};
+      leaf_head <= 9'd0;
+      node_head <= 8'd0;
+      node_tail <= 8'd0;
+      leaf_w0   <= {W_W{1'b0}};
+      leaf_w1   <= {W_W{1'b0}};
+      node_w0   <= {W_W{1'b0}};
+      node_w1   <= {W_W{1'b0}};
+      node_at   <= 8'd0;
+      level     <= 5'd0;
+      cum_level <= 5'd0;
+      cum_total <= 9'd0;
+      cum_code  <= 12'd0;
+      for (y = 0; y < SYMS; y = y + 1) begin
+        count[y] <= {W_W{1'b0}};
+        rank[y]  <= 8'd0;
+      end
+      for (y = 0; y < NODES; y = y + 1) begin
+        node_w[y] <= {W_W{1'b0}};
+        parent[y] <= 8'd0;
+        kids[y]   <= 2'd0;
+        depth[y]  <= 5'd0;
+      end
+      for (d = 0; d <= DEPTH_MAX + 1; d = d + 1) bits[d] <= 9'd0;
+      for (l = 1; l < MAXLEN; l = l + 1) below[l] <= 9'd0;
+      for (l = 1; l <= MAXLEN; l = l + 1) begin
+        first[l]     <= 12'd0;
+        next_code[l] <= 12'd0;
+      end
+    end else if (clear) begin
+      state     <= S_IDLE;
+      m         <= 9'd0;
+      used      <= {SYMS{1'b0}};
+      leaf_head <= 9'd0;
+      node_head <= 8'd0;
+      node_tail <= 8'd0;
+      for (d = 0; d <= DEPTH_MAX + 1; d = d + 1) bits[d] <= 9'd0;
+    end else begin
+      case (state)
+        S_IDLE: begin
+          if (load) begin
+            for (y = 0; y < SYMS - 1; y = y + 1) begin
+              count[y] <= count[y+1];
+              rank[y]  <= rank[y+1] + {7'd0, bump[y+1]};
+              used[y]  <= used[y+1];
+            end
+            count[SYMS-1] <= load_count;
+            rank[SYMS-1]  <= lower_count[7:0];
+            used[SYMS-1]  <= load_used;
+            m             <= m + {8'd0, load_used};
+          end
+          if (start) begin
+            if (m < 9'd2) begin
+              bits[1]   <= {8'd0, m[0]};
+              state     <= S_CUM;
+              cum_level <= 5'd1;
+              cum_total <= 9'd0;
+              cum_code  <= 12'd0;
+            end else begin
+              state <= S_PREP;
+            end
+          end
+        end
+
+        S_PREP: begin
+          leaf_w0 <= cam_w2;
+          leaf_w1 <= cam_w3;
+          state   <= S_MERGE;
+        end
+
+        // two-queue merge, one join per cycle
+        S_MERGE: begin
+          leaf_head         <= leaf_head + {7'd0, leaves_taken};
+          node_head         <= node_head + {6'd0, nodes_taken};
+          node_tail         <= node_tail + 8'd1;
+          node_w[node_tail] <= join_w;
+          kids[node_tail]   <= leaves_taken;
+          if (nodes_taken != 2'd0) parent[node_head] <= node_tail;
+          if (nodes_taken == 2'd2) parent[node_head+8'd1] <= node_tail;
+          case (leaves_taken)
+            2'd0: ;
+            2'd1: begin
+              leaf_w0 <= leaf_w1;
+              leaf_w1 <= cam_w2;
+            end
+            default: begin
+              leaf_w0 <= cam_w2;
+              leaf_w1 <= cam_w3;
+            end
+          endcase
+          node_w0 <= node_ahead[nodes_taken];
+          node_w1 <= node_ahead[nodes_taken+2'd1];
+          if (merge_end) begin
+            state   <= S_DEPTH;
+            node_at <= m[7:0] - 8'd2;
+          end
+        end
+
+        S_DEPTH: begin
+          depth[node_at]     <= node_depth;
+          bits[leaf_depth]   <= bits[leaf_depth] + {7'd0, kids[node_at]};
+          node_at            <= node_at - 8'd1;
+          if (node_at == 8'd0) begin
+            state <= S_LIMIT;
+            level <= DEPTH_MAX[4:0];
+          end
+        end
+
+        // move pairs of deep leaves up until no length exceeds the limit
+        S_LIMIT: begin
+          if (bits[level] == 9'd0) begin
+            if (level == LIMIT_LOW[4:0]) begin
+              state     <= S_CUM;
+              cum_level <= 5'd1;
+              cum_total <= 9'd0;
+              cum_code  <= 12'd0;
+            end else level <= level - 5'd1;
+          end else if (gap_up == 5'd0) begin
+            for (e = 0; e <= DEPTH_MAX; e = e + 1)
+            bits[e] <= bits[e]
+                - ((e[4:0] == level) ? {batch[7:0], 1'b0} : 9'd0)
+                + ((e[4:0] == level_less1) ? {batch[7:0], 1'b0} + batch : 9'd0)
+                - ((e[4:0] == donor) ? batch : 9'd0);
+          end else begin
+            for (e = 0; e <= DEPTH_MAX; e = e + 1)
+            bits[e] <= bits[e]
+                - ((e[4:0] == level) ? {3'd0, climb, 1'b0} : 9'd0)
+                + ((e[4:0] == level_less1) ? {4'd0, climb} : 9'd0)
+                - ((e[4:0] == donor) ? 9'd1 : 9'd0)
+                + ((e[4:0] > donor && e[4:0] < climb_top) ? 9'd1 : 9'd0)
+                + ((e[4:0] == climb_top) ? 9'd2 : 9'd0);
+          end
+        end
+
+        S_CUM: begin
+          if (cum_level < MAXLEN_5) below[cum_level] <= cum_total + bits[cum_level];
+          first[cum_level]     <= cum_code;
+          next_code[cum_level] <= cum_code;
+          cum_total            <= cum_total + bits[cum_level];
+          cum_code             <= (cum_code + {3'd0, bits[cum_level]}) << 1;
+          cum_level            <= cum_level + 5'd1;
+          if (cum_level == MAXLEN_5) state <= S_READY;
+        end
+
+        S_READY: begin
+          if (step) begin
+            for (y = 0; y < SYMS; y = y + 1) begin
+              rank[y]  <= rank[(y+1)%SYMS];
+              used[y]  <= used[(y+1)%SYMS];
+            end
+            if (head_len != 4'd0) next_code[head_len] <= next_code[head_len] + 12'd1;
+          end
+          if (restart) for (l = 1; l <= MAXLEN; l = l + 1) next_code[l] <= first[l];
+        end
+
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,327 @@
+module en_hfc_class #(
+    parameter integer LANES = 16,
+    parameter integer CNT_W = $clog2(LANES + 1)
+) (
+    input clk,
+    input rst_n,
+
+    // block start
+    input        st_valid,
+    output       st_ready,
+    input        st_raw,
+    input [16:0] st_len,
+
+    // source form
+    input                    in_valid,
+    output                   in_ready,
+    input  [LANES*8-1:0]     in_data,
+    input  [    CNT_W-1:0]   in_bytes,
+
+    // classified bytes
+    output reg               out_valid,
+    input                    out_ready,
+    output reg [LANES*8-1:0] out_data,
+    output reg [  CNT_W-1:0] out_bytes,
+    output reg [  LANES-1:0] out_seq,
+    output reg               out_last,
+    output reg               out_parse
+);
+
+  localparam integer HOPS = 3;
+  localparam integer POS_W = 18;
+  localparam integer LEN_W = 17;
+  localparam integer LANE_W = $clog2(LANES);
+  localparam integer IDX_W = LANE_W + 1;
+  localparam integer NEXT_W = 10;
+
+  // parse element expected next
+  localparam K_TOKEN = 1'b0;
+  localparam K_LITEXT = 1'b1;
+
+  localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
+  localparam [POS_W-1:0] LANES_POS = LANES[POS_W-1:0];
+  localparam [IDX_W-1:0] LANES_IDX = LANES[IDX_W-1:0];
+  localparam [16:0] LANES_LEFT = LANES[16:0];
+
+  // block state
+  reg              active;
+  reg              raw;
+  reg  [     16:0] left;
+
+  // word under classification, with per-lane decode of every possible token
+  reg                word_valid;
+  reg  [LANES*8-1:0] word_data;
+  reg  [  CNT_W-1:0] word_bytes;
+  reg                word_last;
+  reg  [  LANES-1:0] word_seq;
+  reg  [ NEXT_W-1:0] tok_next   [0:LANES-1];
+  reg  [  IDX_W-1:0] tok_end    [0:LANES-1];
+  reg                tok_litext [0:LANES-1];
+  reg                tok_match  [0:LANES-1];
+  reg  [  IDX_W-1:0] run_end    [0:LANES];
+
+  // parse cursor, position relative to the word
+  reg              kind;
+  reg  [POS_W-1:0] pos;
+  reg  [      1:0] gap;
+  reg              match_ext;
+  reg  [LEN_W-1:0] lit_len;
+
+  wire [POS_W-1:0] limit = {{(POS_W - CNT_W) {1'b0}}, word_bytes};
+
+  // lane decode of the incoming word
+  reg  [ NEXT_W-1:0] in_next   [0:LANES-1];
+  reg  [  IDX_W-1:0] in_end    [0:LANES-1];
+  reg                in_litext [0:LANES-1];
+  reg                in_match  [0:LANES-1];
+  reg  [  IDX_W-1:0] in_run    [0:LANES];
+  reg  [        7:0] in_byte;
+  reg  [        7:0] in_follow;
+  integer lane;
+
+  always @* begin
+    in_run[LANES] = LANES_IDX;
+    for (lane = LANES - 1; lane >= 0; lane = lane - 1)
+    in_run[lane] = (in_data[lane*8+:8] != 8'hff) ? lane[IDX_W-1:0] : in_run[lane+1];
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      in_byte         = in_data[lane*8+:8];
+      in_follow       = (lane + 1 < LANES) ? in_data[((lane+1)%LANES)*8+:8] : 8'hff;
+      in_match[lane]  = (in_byte[3:0] == 4'hf);
+      in_litext[lane] = 1'b0;
+      in_end[lane]    = lane[IDX_W-1:0];
+      if (in_byte[7:4] != 4'hf) begin
+        in_next[lane] = lane[NEXT_W-1:0] + {{(NEXT_W - 4) {1'b0}}, in_byte[7:4]} + 1'b1;
+      end else if (lane + 1 < in_bytes && in_follow != 8'hff) begin
+        in_next[lane] = lane[NEXT_W-1:0] + {{(NEXT_W - 8) {1'b0}}, in_follow} + 10'd17;
+        in_end[lane]  = lane[IDX_W-1:0] + 1'b1;
+      end else begin
+        in_next[lane]   = lane[NEXT_W-1:0] + 1'b1;
+        in_litext[lane] = 1'b1;
+      end
+    end
+  end
+
+  // hop chain
+  reg             hop_kind     [0:HOPS];
+  reg [POS_W-1:0] hop_pos      [0:HOPS];
+  reg [      1:0] hop_gap      [0:HOPS];
+  reg             hop_match_ext[0:HOPS];
+  reg [LEN_W-1:0] hop_lit_len  [0:HOPS];
+  reg [LANES-1:0] hop_mark;
+  reg [POS_W-1:0] hop_at;
+  reg [POS_W-1:0] mark_to;
+  reg [IDX_W-1:0] run;
+  reg [POS_W-1:0] token_at;
+  reg             token_ok;
+  reg [LEN_W+1:0] lit_sum;
+  integer h;
+
+  always @* begin
+    hop_kind[0]      = kind;
+    hop_pos[0]       = pos;
+    hop_gap[0]       = gap;
+    hop_match_ext[0] = match_ext;
+    hop_lit_len[0]   = lit_len;
+    hop_mark         = {LANES{1'b0}};
+    hop_at           = {POS_W{1'b0}};
+    mark_to          = {POS_W{1'b0}};
+    run              = {IDX_W{1'b0}};
+    token_at         = {POS_W{1'b0}};
+    token_ok         = 1'b0;
+    lit_sum          = {(LEN_W + 2) {1'b0}};
+    for (h = 0; h < HOPS; h = h + 1) begin
+      hop_kind[h+1]      = hop_kind[h];
+      hop_pos[h+1]       = hop_pos[h];
+      hop_gap[h+1]       = hop_gap[h];
+      hop_match_ext[h+1] = hop_match_ext[h];
+      hop_lit_len[h+1]   = hop_lit_len[h];
+      hop_at             = hop_pos[h] + {{(POS_W - 2) {1'b0}}, hop_gap[h]};
+      token_ok           = 1'b0;
+      mark_to            = hop_pos[h];
+      if (hop_kind[h] == K_TOKEN && hop_at < limit) begin
+        token_at = hop_at;
+        token_ok = 1'b1;
+
+        // match length bytes, then the token after them
+        if (hop_match_ext[h]) begin
+          run = run_end[hop_at[IDX_W-1:0]];
+          if ({{(POS_W - IDX_W) {1'b0}}, run} >= limit) begin
+            token_ok           = 1'b0;
+            mark_to            = limit;
+            hop_pos[h+1]       = limit;
+            hop_gap[h+1]       = 2'd0;
+          end else begin
+            token_at = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1;
+            mark_to  = token_at;
+            if (token_at >= limit) begin
+              token_ok           = 1'b0;
+              hop_pos[h+1]       = token_at;
+              hop_gap[h+1]       = 2'd0;
+              hop_match_ext[h+1] = 1'b0;
+            end
+          end
+        end
+
+        if (token_ok) begin
+          mark_to            = {{(POS_W - IDX_W) {1'b0}}, tok_end[token_at[LANE_W-1:0]]} + 1'b1;
+          hop_pos[h+1]       = {{(POS_W - NEXT_W) {1'b0}}, tok_next[token_at[LANE_W-1:0]]};
+          hop_gap[h+1]       = 2'd2;
+          hop_match_ext[h+1] = tok_match[token_at[LANE_W-1:0]];
+          if (tok_litext[token_at[LANE_W-1:0]]) begin
+            hop_kind[h+1]    = K_LITEXT;
+            hop_lit_len[h+1] = 17'd15;
+          end
+        end
+      end
+
+      // literal length bytes, whole runs of 255 in one hop but only first in the cycle
+      if (hop_kind[h] == K_LITEXT && h == 0 && hop_pos[h] < limit) begin
+        run = run_end[hop_pos[h][IDX_W-1:0]];
+        if ({{(POS_W - IDX_W) {1'b0}}, run} < limit) begin
+          lit_sum = {2'b00, hop_lit_len[h]}
+              + ({{(LEN_W + 2 - IDX_W) {1'b0}}, run - hop_pos[h][IDX_W-1:0]} * 8'd255)
+              + {{(LEN_W - 6) {1'b0}}, word_data[run[LANE_W-1:0]*8+:8]};
+          hop_lit_len[h+1] = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
+          hop_kind[h+1]    = K_TOKEN;
+          hop_gap[h+1]     = 2'd2;
+          hop_pos[h+1]     = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1 + {1'b0, hop_lit_len[h+1]};
+          mark_to          = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1;
+        end else begin
+          lit_sum = {2'b00, hop_lit_len[h]}
+              + ({{(LEN_W + 2 - IDX_W) {1'b0}}, limit[IDX_W-1:0] - hop_pos[h][IDX_W-1:0]} * 8'd255);
+          hop_lit_len[h+1] = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
+          hop_pos[h+1]     = limit;
+          mark_to          = limit;
+        end
+      end
+
+      for (lane = 0; lane < LANES; lane = lane + 1)
+      if (lane >= hop_pos[h] && lane < mark_to) hop_mark[lane] = 1'b1;
+    end
+  end
+
+  // word done when the cursor left it
+  wire end_kind = hop_kind[HOPS];
+  wire [POS_W-1:0] end_pos = hop_pos[HOPS];
+  wire [1:0] end_gap = hop_gap[HOPS];
+  wire [POS_W-1:0] end_at = end_pos + {{(POS_W - 2) {1'b0}}, end_gap};
+  wire word_done = raw || (end_kind == K_TOKEN ? end_at >= limit : end_pos >= limit);
+
+  // offset bytes that run into the next word
+  reg [LANES-1:0] tail_mark;
+  always @* begin
+    tail_mark = {LANES{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1)
+    if (end_kind == K_TOKEN && lane >= end_pos && lane < limit) tail_mark[lane] = 1'b1;
+  end
+
+  wire [LANES-1:0] all_mark = raw ? {LANES{1'b0}} : (word_seq | hop_mark | tail_mark);
+  wire parse_ok = raw || (end_kind == K_TOKEN && end_gap == 2'd2 && end_pos == limit);
+
+  wire out_free = !out_valid || out_ready;
+  wire word_take = word_valid && word_done && out_free;
+  wire word_load = in_valid && in_ready;
+
+  assign in_ready = active && (!word_valid || word_take);
+  assign st_ready = !active && !word_valid;
+
+  // block and input word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active     <= 1'b0;
+      raw        <= 1'b0;
+      left       <= 17'd0;
+      word_valid <= 1'b0;
+      word_data  <= {LANES * 8{1'b0}};
+      word_bytes <= {CNT_W{1'b0}};
+      word_last  <= 1'b0;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        tok_next[lane]   <= {NEXT_W{1'b0}};
+        tok_end[lane]    <= {IDX_W{1'b0}};
+        tok_litext[lane] <= 1'b0;
+        tok_match[lane]  <= 1'b0;
+      end
+      for (lane = 0; lane <= LANES; lane = lane + 1) run_end[lane] <= {IDX_W{1'b0}};
+    end else begin
+      if (st_valid && st_ready) begin
+        active <= 1'b1;
+        raw    <= st_raw;
+        left   <= st_len;
+      end
+      if (word_take) word_valid <= 1'b0;
+      if (word_load) begin
+        word_valid <= 1'b1;
+        word_data  <= in_data;
+        word_bytes <= in_bytes;
+        word_last  <= (left <= LANES_LEFT);
+        left       <= left - {{(17 - CNT_W) {1'b0}}, in_bytes};
+        if (left <= LANES_LEFT) active <= 1'b0;
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          tok_next[lane]   <= in_next[lane];
+          tok_end[lane]    <= in_end[lane];
+          tok_litext[lane] <= in_litext[lane];
+          tok_match[lane]  <= in_match[lane];
+        end
+        for (lane = 0; lane <= LANES; lane = lane + 1) run_end[lane] <= in_run[lane];
+      end
+    end
+  end
+
+  // cursor
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind      <= K_TOKEN;
+      pos       <= {POS_W{1'b0}};
+      gap       <= 2'd0;
+      match_ext <= 1'b0;
+      lit_len   <= {LEN_W{1'b0}};
+      word_seq  <= {LANES{1'b0}};
+    end else if (st_valid && st_ready) begin
+      kind      <= K_TOKEN;
+      pos       <= {POS_W{1'b0}};
+      gap       <= 2'd0;
+      match_ext <= 1'b0;
+      lit_len   <= {LEN_W{1'b0}};
+      word_seq  <= {LANES{1'b0}};
+    end else if (word_valid && !raw && (!word_done || word_take)) begin
+      kind      <= end_kind;
+      gap       <= end_gap;
+      match_ext <= hop_match_ext[HOPS];
+      lit_len   <= hop_lit_len[HOPS];
+      word_seq  <= word_seq | hop_mark;
+      pos       <= end_pos;
+      if (word_take) begin
+        word_seq <= {LANES{1'b0}};
+        if (end_pos >= LANES_POS) begin
+          pos <= end_pos - LANES_POS;
+        end else begin
+          pos <= {POS_W{1'b0}};
+          gap <= end_at[1:0];
+        end
+      end
+    end
+  end
+
+  // output word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_data  <= {LANES * 8{1'b0}};
+      out_bytes <= {CNT_W{1'b0}};
+      out_seq   <= {LANES{1'b0}};
+      out_last  <= 1'b0;
+      out_parse <= 1'b0;
+    end else begin
+      if (out_ready) out_valid <= 1'b0;
+      if (word_take) begin
+        out_valid <= 1'b1;
+        out_data  <= word_data;
+        out_bytes <= word_bytes;
+        out_seq   <= all_mark;
+        out_last  <= word_last;
+        out_parse <= word_last && parse_ok;
+      end
+    end
+  end
+
+endmodule
