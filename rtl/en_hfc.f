@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/en_pipe.v
 rtl/en_hfc/en_hfc_class.v
 rtl/en_hfc/en_hfc_hist.v
 rtl/en_hfc/en_hfc_build_code.v

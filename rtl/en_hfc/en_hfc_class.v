@@ -32,7 +32,9 @@ module en_hfc_class #(
   localparam integer LEN_W = 17;
   localparam integer LANE_W = $clog2(LANES);
   localparam integer IDX_W = LANE_W + 1;
+  localparam integer NEAR_W = LANE_W + 2;
   localparam integer NEXT_W = 10;
+  localparam integer WORD_W = LANES * 8 + CNT_W + 1;
 
   // parse element expected next
   localparam K_TOKEN = 1'b0;
@@ -42,19 +44,53 @@ module en_hfc_class #(
   localparam [POS_W-1:0] LANES_POS = LANES[POS_W-1:0];
   localparam [IDX_W-1:0] LANES_IDX = LANES[IDX_W-1:0];
   localparam [16:0] LANES_LEFT = LANES[16:0];
+  localparam [NEAR_W-1:0] FAR = {NEAR_W{1'b1}};
+
+  // positions inside the hop chain are kept short and saturate at FAR
+  function [NEAR_W-1:0] near;
+    input [POS_W-1:0] value;
+    begin
+      near = (value >= {{(POS_W - NEAR_W) {1'b0}}, FAR}) ? FAR : value[NEAR_W-1:0];
+    end
+  endfunction
 
   // block state
   reg              active;
   reg              raw;
   reg  [     16:0] left;
 
-  // word under classification, with per-lane decode of every possible token
+  // input register, so that in_ready does not wait on the parse
+  wire                pipe_valid;
+  wire                pipe_ready;
+  wire [ WORD_W-1:0]  pipe_word;
+  wire [LANES*8-1:0]  pipe_data = pipe_word[WORD_W-1:CNT_W+1];
+  wire [  CNT_W-1:0]  pipe_bytes = pipe_word[CNT_W:1];
+  wire                pipe_last = pipe_word[0];
+  wire                pipe_in_ready;
+
+  en_pipe #(
+      .WIDTH(WORD_W)
+  ) u_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid && active),
+      .in_ready (pipe_in_ready),
+      .in_data  ({in_data, in_bytes, left <= LANES_LEFT}),
+      .out_valid(pipe_valid),
+      .out_ready(pipe_ready),
+      .out_data (pipe_word)
+  );
+
+  assign in_ready = active && pipe_in_ready;
+
+  // word under classification, with a decode of a token at every lane
   reg                word_valid;
   reg  [LANES*8-1:0] word_data;
   reg  [  CNT_W-1:0] word_bytes;
   reg                word_last;
   reg  [  LANES-1:0] word_seq;
   reg  [ NEXT_W-1:0] tok_next   [0:LANES-1];
+  reg  [ NEAR_W-1:0] tok_near   [0:LANES-1];
   reg  [  IDX_W-1:0] tok_end    [0:LANES-1];
   reg                tok_litext [0:LANES-1];
   reg                tok_match  [0:LANES-1];
@@ -63,13 +99,15 @@ module en_hfc_class #(
   // parse cursor, position relative to the word
   reg              kind;
   reg  [POS_W-1:0] pos;
+  reg  [NEAR_W-1:0] pos_near;
   reg  [      1:0] gap;
   reg              match_ext;
   reg  [LEN_W-1:0] lit_len;
 
   wire [POS_W-1:0] limit = {{(POS_W - CNT_W) {1'b0}}, word_bytes};
+  wire [NEAR_W:0] limit_near = {{(NEAR_W + 1 - CNT_W) {1'b0}}, word_bytes};
 
-  // lane decode of the incoming word
+  // lane decode of the next word
   reg  [ NEXT_W-1:0] in_next   [0:LANES-1];
   reg  [  IDX_W-1:0] in_end    [0:LANES-1];
   reg                in_litext [0:LANES-1];
@@ -82,16 +120,16 @@ module en_hfc_class #(
   always @* begin
     in_run[LANES] = LANES_IDX;
     for (lane = LANES - 1; lane >= 0; lane = lane - 1)
-    in_run[lane] = (in_data[lane*8+:8] != 8'hff) ? lane[IDX_W-1:0] : in_run[lane+1];
+    in_run[lane] = (pipe_data[lane*8+:8] != 8'hff) ? lane[IDX_W-1:0] : in_run[lane+1];
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      in_byte         = in_data[lane*8+:8];
-      in_follow       = (lane + 1 < LANES) ? in_data[((lane+1)%LANES)*8+:8] : 8'hff;
+      in_byte         = pipe_data[lane*8+:8];
+      in_follow       = (lane + 1 < LANES) ? pipe_data[((lane+1)%LANES)*8+:8] : 8'hff;
       in_match[lane]  = (in_byte[3:0] == 4'hf);
       in_litext[lane] = 1'b0;
       in_end[lane]    = lane[IDX_W-1:0];
       if (in_byte[7:4] != 4'hf) begin
         in_next[lane] = lane[NEXT_W-1:0] + {{(NEXT_W - 4) {1'b0}}, in_byte[7:4]} + 1'b1;
-      end else if (lane + 1 < in_bytes && in_follow != 8'hff) begin
+      end else if (lane + 1 < pipe_bytes && in_follow != 8'hff) begin
         in_next[lane] = lane[NEXT_W-1:0] + {{(NEXT_W - 8) {1'b0}}, in_follow} + 10'd17;
         in_end[lane]  = lane[IDX_W-1:0] + 1'b1;
       end else begin
@@ -102,60 +140,67 @@ module en_hfc_class #(
   end
 
   // hop chain
-  reg             hop_kind     [0:HOPS];
-  reg [POS_W-1:0] hop_pos      [0:HOPS];
-  reg [      1:0] hop_gap      [0:HOPS];
-  reg             hop_match_ext[0:HOPS];
-  reg [LEN_W-1:0] hop_lit_len  [0:HOPS];
-  reg [LANES-1:0] hop_mark;
-  reg [POS_W-1:0] hop_at;
-  reg [POS_W-1:0] mark_to;
-  reg [IDX_W-1:0] run;
-  reg [POS_W-1:0] token_at;
-  reg             token_ok;
-  reg [LEN_W+1:0] lit_sum;
+  reg              hop_kind     [0:HOPS];
+  reg [ NEAR_W-1:0] hop_near     [0:HOPS];
+  reg [ POS_W-1:0] hop_pos      [0:HOPS];
+  reg [       1:0] hop_gap      [0:HOPS];
+  reg              hop_match_ext[0:HOPS];
+  reg [ LEN_W-1:0] hop_lit_len  [0:HOPS];
+  reg [ LANES-1:0] hop_mark;
+  reg [  NEAR_W:0] hop_at;
+  reg [  NEAR_W:0] mark_to;
+  reg [   IDX_W:0] token_at;
+  reg [ IDX_W-1:0] run;
+  reg              token_ok;
+  reg              stop;
+  reg [ LEN_W+1:0] lit_sum;
   integer h;
 
   always @* begin
     hop_kind[0]      = kind;
+    hop_near[0]      = pos_near;
     hop_pos[0]       = pos;
     hop_gap[0]       = gap;
     hop_match_ext[0] = match_ext;
     hop_lit_len[0]   = lit_len;
     hop_mark         = {LANES{1'b0}};
-    hop_at           = {POS_W{1'b0}};
-    mark_to          = {POS_W{1'b0}};
+    hop_at           = {(NEAR_W + 1) {1'b0}};
+    mark_to          = {(NEAR_W + 1) {1'b0}};
+    token_at         = {(IDX_W + 1) {1'b0}};
     run              = {IDX_W{1'b0}};
-    token_at         = {POS_W{1'b0}};
     token_ok         = 1'b0;
+    stop             = 1'b0;
     lit_sum          = {(LEN_W + 2) {1'b0}};
     for (h = 0; h < HOPS; h = h + 1) begin
       hop_kind[h+1]      = hop_kind[h];
+      hop_near[h+1]      = hop_near[h];
       hop_pos[h+1]       = hop_pos[h];
       hop_gap[h+1]       = hop_gap[h];
       hop_match_ext[h+1] = hop_match_ext[h];
       hop_lit_len[h+1]   = hop_lit_len[h];
-      hop_at             = hop_pos[h] + {{(POS_W - 2) {1'b0}}, hop_gap[h]};
+      hop_at             = {1'b0, hop_near[h]} + {{(NEAR_W - 1) {1'b0}}, hop_gap[h]};
+      mark_to            = {1'b0, hop_near[h]};
       token_ok           = 1'b0;
-      mark_to            = hop_pos[h];
-      if (hop_kind[h] == K_TOKEN && hop_at < limit) begin
-        token_at = hop_at;
+      if (hop_kind[h] == K_TOKEN && !stop && hop_at < limit_near) begin
+        token_at = hop_at[IDX_W:0];
         token_ok = 1'b1;
 
         // match length bytes, then the token after them
         if (hop_match_ext[h]) begin
           run = run_end[hop_at[IDX_W-1:0]];
-          if ({{(POS_W - IDX_W) {1'b0}}, run} >= limit) begin
-            token_ok           = 1'b0;
-            mark_to            = limit;
-            hop_pos[h+1]       = limit;
-            hop_gap[h+1]       = 2'd0;
+          if ({1'b0, run} >= limit_near[IDX_W:0]) begin
+            token_ok     = 1'b0;
+            mark_to      = limit_near;
+            hop_near[h+1] = limit_near[NEAR_W-1:0];
+            hop_pos[h+1] = limit;
+            hop_gap[h+1] = 2'd0;
           end else begin
-            token_at = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1;
-            mark_to  = token_at;
-            if (token_at >= limit) begin
+            token_at = {1'b0, run} + 1'b1;
+            mark_to  = {{(NEAR_W - IDX_W) {1'b0}}, token_at};
+            if (token_at >= limit_near[IDX_W:0]) begin
               token_ok           = 1'b0;
-              hop_pos[h+1]       = token_at;
+              hop_near[h+1]      = {{(NEAR_W - IDX_W - 1) {1'b0}}, token_at};
+              hop_pos[h+1]       = {{(POS_W - IDX_W - 1) {1'b0}}, token_at};
               hop_gap[h+1]       = 2'd0;
               hop_match_ext[h+1] = 1'b0;
             end
@@ -163,7 +208,8 @@ module en_hfc_class #(
         end
 
         if (token_ok) begin
-          mark_to            = {{(POS_W - IDX_W) {1'b0}}, tok_end[token_at[LANE_W-1:0]]} + 1'b1;
+          mark_to            = {{(NEAR_W - IDX_W) {1'b0}}, tok_end[token_at[LANE_W-1:0]]} + 1'b1;
+          hop_near[h+1]      = tok_near[token_at[LANE_W-1:0]];
           hop_pos[h+1]       = {{(POS_W - NEXT_W) {1'b0}}, tok_next[token_at[LANE_W-1:0]]};
           hop_gap[h+1]       = 2'd2;
           hop_match_ext[h+1] = tok_match[token_at[LANE_W-1:0]];
@@ -174,45 +220,52 @@ module en_hfc_class #(
         end
       end
 
-      // literal length bytes, whole runs of 255 in one hop but only first in the cycle
-      if (hop_kind[h] == K_LITEXT && h == 0 && hop_pos[h] < limit) begin
-        run = run_end[hop_pos[h][IDX_W-1:0]];
-        if ({{(POS_W - IDX_W) {1'b0}}, run} < limit) begin
+      // literal length bytes, whole runs of 255 in one hop, only first in the cycle and last
+      // because the 17-bit sums would not fit in front of further hops
+      if (hop_kind[h] == K_LITEXT && h == 0 && hop_near[h] < limit_near[NEAR_W-1:0]) begin
+        stop = 1'b1;
+        run  = run_end[hop_near[h][IDX_W-1:0]];
+        if ({1'b0, run} < limit_near[IDX_W:0]) begin
           lit_sum = {2'b00, hop_lit_len[h]}
-              + ({{(LEN_W + 2 - IDX_W) {1'b0}}, run - hop_pos[h][IDX_W-1:0]} * 8'd255)
+              + ({{(LEN_W + 2 - IDX_W) {1'b0}}, run - hop_near[h][IDX_W-1:0]} * 8'd255)
               + {{(LEN_W - 6) {1'b0}}, word_data[run[LANE_W-1:0]*8+:8]};
           hop_lit_len[h+1] = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
           hop_kind[h+1]    = K_TOKEN;
           hop_gap[h+1]     = 2'd2;
           hop_pos[h+1]     = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1 + {1'b0, hop_lit_len[h+1]};
-          mark_to          = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1;
+          hop_near[h+1]    = near(hop_pos[h+1]);
+          mark_to          = {{(NEAR_W - IDX_W) {1'b0}}, run} + 1'b1;
         end else begin
           lit_sum = {2'b00, hop_lit_len[h]}
-              + ({{(LEN_W + 2 - IDX_W) {1'b0}}, limit[IDX_W-1:0] - hop_pos[h][IDX_W-1:0]} * 8'd255);
+              + ({{(LEN_W + 2 - IDX_W) {1'b0}}, limit[IDX_W-1:0] - hop_near[h][IDX_W-1:0]} * 8'd255);
           hop_lit_len[h+1] = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
           hop_pos[h+1]     = limit;
-          mark_to          = limit;
+          hop_near[h+1]    = limit_near[NEAR_W-1:0];
+          mark_to          = limit_near;
         end
       end
 
       for (lane = 0; lane < LANES; lane = lane + 1)
-      if (lane >= hop_pos[h] && lane < mark_to) hop_mark[lane] = 1'b1;
+      if (lane >= hop_near[h] && lane < mark_to) hop_mark[lane] = 1'b1;
     end
   end
 
   // word done when the cursor left it
   wire end_kind = hop_kind[HOPS];
   wire [POS_W-1:0] end_pos = hop_pos[HOPS];
+  wire [NEAR_W-1:0] end_near = hop_near[HOPS];
   wire [1:0] end_gap = hop_gap[HOPS];
-  wire [POS_W-1:0] end_at = end_pos + {{(POS_W - 2) {1'b0}}, end_gap};
-  wire word_done = raw || (end_kind == K_TOKEN ? end_at >= limit : end_pos >= limit);
+  wire [NEAR_W:0] end_at = {1'b0, end_near} + {{(NEAR_W - 1) {1'b0}}, end_gap};
+  wire word_done = raw
+      || (end_kind == K_TOKEN ? end_at >= limit_near : {1'b0, end_near} >= limit_near);
+  wire [POS_W-1:0] carry_pos = end_pos - LANES_POS;
 
   // offset bytes that run into the next word
   reg [LANES-1:0] tail_mark;
   always @* begin
     tail_mark = {LANES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1)
-    if (end_kind == K_TOKEN && lane >= end_pos && lane < limit) tail_mark[lane] = 1'b1;
+    if (end_kind == K_TOKEN && lane >= end_near && lane < limit_near) tail_mark[lane] = 1'b1;
   end
 
   wire [LANES-1:0] all_mark = raw ? {LANES{1'b0}} : (word_seq | hop_mark | tail_mark);
@@ -220,12 +273,11 @@ module en_hfc_class #(
 
   wire out_free = !out_valid || out_ready;
   wire word_take = word_valid && word_done && out_free;
-  wire word_load = in_valid && in_ready;
 
-  assign in_ready = active && (!word_valid || word_take);
-  assign st_ready = !active && !word_valid;
+  assign pipe_ready = !word_valid || word_take;
+  assign st_ready = !active && !pipe_valid && !word_valid;
 
-  // block and input word
+  // block and word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active     <= 1'b0;
@@ -237,6 +289,7 @@ module en_hfc_class #(
       word_last  <= 1'b0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         tok_next[lane]   <= {NEXT_W{1'b0}};
+        tok_near[lane]   <= {NEAR_W{1'b0}};
         tok_end[lane]    <= {IDX_W{1'b0}};
         tok_litext[lane] <= 1'b0;
         tok_match[lane]  <= 1'b0;
@@ -248,16 +301,19 @@ module en_hfc_class #(
         raw    <= st_raw;
         left   <= st_len;
       end
-      if (word_take) word_valid <= 1'b0;
-      if (word_load) begin
-        word_valid <= 1'b1;
-        word_data  <= in_data;
-        word_bytes <= in_bytes;
-        word_last  <= (left <= LANES_LEFT);
-        left       <= left - {{(17 - CNT_W) {1'b0}}, in_bytes};
+      if (in_valid && in_ready) begin
+        left <= left - {{(17 - CNT_W) {1'b0}}, in_bytes};
         if (left <= LANES_LEFT) active <= 1'b0;
+      end
+      if (word_take) word_valid <= 1'b0;
+      if (pipe_valid && pipe_ready) begin
+        word_valid <= 1'b1;
+        word_data  <= pipe_data;
+        word_bytes <= pipe_bytes;
+        word_last  <= pipe_last;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           tok_next[lane]   <= in_next[lane];
+          tok_near[lane]   <= near({{(POS_W - NEXT_W) {1'b0}}, in_next[lane]});
           tok_end[lane]    <= in_end[lane];
           tok_litext[lane] <= in_litext[lane];
           tok_match[lane]  <= in_match[lane];
@@ -272,6 +328,7 @@ module en_hfc_class #(
     if (!rst_n) begin
       kind      <= K_TOKEN;
       pos       <= {POS_W{1'b0}};
+      pos_near  <= {NEAR_W{1'b0}};
       gap       <= 2'd0;
       match_ext <= 1'b0;
       lit_len   <= {LEN_W{1'b0}};
@@ -279,6 +336,7 @@ module en_hfc_class #(
     end else if (st_valid && st_ready) begin
       kind      <= K_TOKEN;
       pos       <= {POS_W{1'b0}};
+      pos_near  <= {NEAR_W{1'b0}};
       gap       <= 2'd0;
       match_ext <= 1'b0;
       lit_len   <= {LEN_W{1'b0}};
@@ -290,13 +348,16 @@ module en_hfc_class #(
       lit_len   <= hop_lit_len[HOPS];
       word_seq  <= word_seq | hop_mark;
       pos       <= end_pos;
+      pos_near  <= end_near;
       if (word_take) begin
         word_seq <= {LANES{1'b0}};
         if (end_pos >= LANES_POS) begin
-          pos <= end_pos - LANES_POS;
+          pos      <= carry_pos;
+          pos_near <= near(carry_pos);
         end else begin
-          pos <= {POS_W{1'b0}};
-          gap <= end_at[1:0];
+          pos      <= {POS_W{1'b0}};
+          pos_near <= {NEAR_W{1'b0}};
+          gap      <= end_at[1:0];
         end
       end
     end
