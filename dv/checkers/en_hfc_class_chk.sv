@@ -18,8 +18,7 @@ module en_hfc_class_chk #(
     input logic [  CNT_W-1:0] out_bytes,
     input logic [  LANES-1:0] out_seq,
     input logic               out_last,
-    input logic               out_parse,
-    input logic               raw
+    input logic               out_parse
 );
 
   default clocking cb @(posedge clk);
@@ -45,31 +44,44 @@ module en_hfc_class_chk #(
   assert property (out_valid |-> out_bytes >= 1 && int'(out_bytes) <= LANES
       && (out_last || int'(out_bytes) == LANES));
 
-  // classes only on valid bytes, none in a raw block
+  // classes only on valid bytes
   a_seq_in_word :
   assert property (out_valid |-> (out_seq >> out_bytes) == '0);
-  a_raw_literal :
-  assert property (out_valid && raw |-> out_seq == '0 && (!out_last || out_parse));
   a_parse_last :
   assert property (out_valid && out_parse |-> out_last);
 
-  // bytes of each block
+  // bytes of each block, a block starting while the last one still drains
   int left;
+  bit raw_now;
+  int lens[$];
+  bit raws[$];
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) left = 0;
-    else begin
+    if (!rst_n) begin
+      left    = 0;
+      raw_now = 1'b0;
+      lens.delete();
+      raws.delete();
+    end else begin
       if (st_valid && st_ready) begin
-        a_st_idle :
-        assert (left == 0)
-        else $error("en_hfc_class: block started with %0d bytes of the last one left", left);
-        left = st_len;
+        lens.push_back(int'(st_len));
+        raws.push_back(st_raw);
       end
       if (out_valid && out_ready) begin
+        if (left == 0 && lens.size() != 0) begin
+          left    = lens.pop_front();
+          raw_now = raws.pop_front();
+        end
+        a_raw_literal :
+        assert (!raw_now || (out_seq == '0 && (!out_last || out_parse)))
+        else $error("en_hfc_class: sequence bytes or no parse in a raw block");
         a_out_count :
         assert (int'(out_bytes) <= left && out_last == (int'(out_bytes) == left))
         else $error("en_hfc_class: %0d bytes out, %0d left, last %0d", out_bytes, left, out_last);
         left -= out_bytes;
       end
+      a_one_ahead :
+      assert (lens.size() <= 2)
+      else $error("en_hfc_class: %0d blocks started ahead of their bytes", lens.size());
     end
   end
 
