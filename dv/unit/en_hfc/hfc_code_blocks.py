@@ -1,0 +1,287 @@
+#!/usr/bin/env python3
+"""Write the blocks of one en_hfc_code test case and the results the reference model expects."""
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from enmodel import gen, lzc  # noqa: E402
+
+LIT_STREAMS = 8
+SEQ_STREAMS = 4
+MAXLEN = 11
+DEPTH_MAX = 24
+DESC_BYTES = 296
+MARGIN = 512
+
+
+def classify(form, raw):
+    """Class of every byte (True for a sequence byte) and whether the form parses."""
+    n = len(form)
+    if raw:
+        return [False] * n, True
+    seq = [False] * n
+    p = 0
+    while True:
+        if p >= n:
+            return seq, False
+        token = form[p]
+        seq[p] = True
+        p += 1
+        literals = token >> 4
+        if literals == 15:
+            while True:
+                if p >= n:
+                    return seq, False
+                seq[p] = True
+                literals += form[p]
+                p += 1
+                if form[p - 1] != 255:
+                    break
+        p += literals
+        if p == n:
+            return seq, True
+        if p > n:
+            return seq, False
+        for _ in range(2):
+            if p >= n:
+                return seq, False
+            seq[p] = True
+            p += 1
+        if token & 15 == 15:
+            while True:
+                if p >= n:
+                    return seq, False
+                seq[p] = True
+                p += 1
+                if form[p - 1] != 255:
+                    break
+
+
+def histograms(form, seq):
+    counts = [[0] * 256 for _ in range(LIT_STREAMS + SEQ_STREAMS)]
+    lit = 0
+    sq = 0
+    for byte, is_seq in zip(form, seq):
+        if is_seq:
+            counts[LIT_STREAMS + sq % SEQ_STREAMS][byte] += 1
+            sq += 1
+        else:
+            counts[lit % LIT_STREAMS][byte] += 1
+            lit += 1
+    return counts, lit, sq
+
+
+def build_code(count):
+    """Code lengths of one class, steps 1 to 5 of the code construction."""
+    used = [x for x in range(256) if count[x]]
+    lengths = [0] * 256
+    if not used:
+        return lengths
+    if len(used) == 1:
+        lengths[used[0]] = 1
+        return lengths
+    order = sorted(used, key=lambda x: (count[x], -x))
+    m = len(order)
+    leaves = [count[x] for x in order]
+    nodes = []
+    parent = []
+    kids = []
+    i = j = 0
+    for _ in range(m - 1):
+        picks = []
+        kids.append(0)
+        for _ in range(2):
+            if i < m and (j >= len(nodes) or leaves[i] <= nodes[j]):
+                picks.append(leaves[i])
+                kids[-1] += 1
+                i += 1
+            else:
+                picks.append(nodes[j])
+                parent.append(len(nodes))
+                j += 1
+        nodes.append(picks[0] + picks[1])
+    depth = [0] * len(nodes)
+    bits = [0] * (DEPTH_MAX + 2)
+    for k in range(len(nodes) - 1, -1, -1):
+        depth[k] = 0 if k == len(nodes) - 1 else depth[parent[k]] + 1
+        bits[depth[k] + 1] += kids[k]
+    for d in range(DEPTH_MAX, MAXLEN, -1):
+        while bits[d] > 0:
+            j = d - 2
+            while bits[j] == 0:
+                j -= 1
+            bits[d] -= 2
+            bits[d - 1] += 1
+            bits[j + 1] += 2
+            bits[j] -= 1
+    at = m - 1
+    for length in range(1, MAXLEN + 1):
+        for _ in range(bits[length]):
+            lengths[order[at]] = length
+            at -= 1
+    assert at == -1
+    return lengths
+
+
+def canonical(lengths):
+    codes = [0] * 256
+    code = 0
+    last = 0
+    first = True
+    for length, x in sorted((lengths[x], x) for x in range(256) if lengths[x]):
+        if not first:
+            code = (code + 1) << (length - last)
+        first = False
+        codes[x] = code
+        last = length
+    return codes
+
+
+def expect(form, raw):
+    seq, parse = classify(form, raw)
+    if not parse:
+        return {"parse": 0, "keep": 0, "lit": None, "seq": None, "plen": 0, "slen": [0] * 12,
+                "tables": []}
+    counts, lit, sq = histograms(form, seq)
+    classes = [[sum(counts[s][x] for s in range(LIT_STREAMS)) for x in range(256)],
+               [sum(counts[s][x] for s in range(LIT_STREAMS, LIT_STREAMS + SEQ_STREAMS))
+                for x in range(256)]]
+    tables = []
+    lengths = []
+    for cls in range(2):
+        length = build_code(classes[cls])
+        kraft = sum(1 << (MAXLEN - v) for v in length if v)
+        assert sum(1 for v in length if v) < 2 or kraft == 2048
+        lengths.append(length)
+        tables.append(list(zip(length, canonical(length))))
+    slen = []
+    for s in range(LIT_STREAMS + SEQ_STREAMS):
+        length = lengths[0] if s < LIT_STREAMS else lengths[1]
+        bits = sum(counts[s][x] * length[x] for x in range(256))
+        slen.append((bits + 7) // 8)
+    plen = DESC_BYTES + sum(slen)
+    keep = plen + MARGIN <= len(form)
+    return {"parse": 1, "keep": int(keep), "lit": lit, "seq": sq, "plen": plen, "slen": slen,
+            "tables": tables if keep else []}
+
+
+# sources
+def lz4_sequences(rnd, count, literal_choices, match_choices):
+    """An LZ4 payload of random sequences, parseable by construction."""
+    out = bytearray()
+    for index in range(count + 1):
+        literals = rnd.choice(literal_choices)
+        match = rnd.choice(match_choices)
+        token = (min(literals, 15) << 4) | min(match, 15)
+        at = len(out)
+        out.append(token)
+        if literals >= 15:
+            rest = literals - 15
+            while rest >= 255:
+                out.append(255)
+                rest -= 255
+            out.append(rest)
+        out += bytes(rnd.getrandbits(8) for _ in range(literals))
+        if index == count:
+            out[at] &= 0xf0
+            break
+        out += bytes([rnd.getrandbits(8), rnd.getrandbits(8)])
+        if match >= 15:
+            rest = match - 15
+            while rest >= 255:
+                out.append(255)
+                rest -= 255
+            out.append(rest)
+    return bytes(out)
+
+
+def text(rnd, size):
+    words = ["object", "store", "tier", "block", "archive", "shard", "pool", "read", "write",
+             "the", "a", "of", "and", "to", "in", "is", "for", "on", "with", "data"]
+    out = []
+    total = 0
+    while total < size:
+        word = rnd.choice(words)
+        out.append(word)
+        total += len(word) + 1
+    return " ".join(out).encode()[:size]
+
+
+def deep_code(rnd):
+    """A raw block with all 256 symbols whose unlimited code runs deeper than 11."""
+    counts = [max(1, int(24000 * 0.55 ** i)) for i in range(256)]
+    symbols = list(range(256))
+    rnd.shuffle(symbols)
+    data = bytearray()
+    for symbol, count in zip(symbols, counts):
+        data += bytes([symbol]) * count
+    data = list(data)
+    rnd.shuffle(data)
+    return bytes(data)
+
+
+def case_blocks(case, seed):
+    rnd = random.Random(seed)
+    blocks = []
+    if case in ("mix", "rate"):
+        for index in range(3 if case == "mix" else 4):
+            blocks.append((0, lzc.compress(gen.gen_2to1(65536, seed * 10 + index))))
+    if case == "mix":
+        blocks.append((1, text(rnd, 20000)))
+        blocks.append((1, bytes(rnd.getrandbits(8) for _ in range(3000))))
+        blocks.append((1, bytes(10000)))
+        blocks.append((1, deep_code(rnd)))
+        blocks.append((0, lzc.compress(text(rnd, 50000))))
+        good = lzc.compress(gen.gen_2to1(8000, seed))
+        blocks.append((0, good[:-1]))
+        blocks.append((0, good + b"\x00"))
+        blocks.append((0, bytes([0x50, 1, 2])))
+        blocks.append((0, bytes([0x00])))
+        blocks.append((1, bytes([0x41])))
+        blocks.append((0, bytes([0x0f, 0x00, 0x00, 0xff, 0xff])))
+        blocks.append((0, lz4_sequences(rnd, 400, [0, 0, 1, 2, 14, 15, 16, 300, 600],
+                                        [4, 5, 14, 15, 16, 300, 700])))
+        blocks.append((0, lz4_sequences(rnd, 6000, [0], [4, 20])))
+        blocks.append((0, lz4_sequences(rnd, 100, [15, 270, 510, 1000], [15, 270, 600])))
+        blocks.append((0, lz4_sequences(rnd, 0, [65000], [4])))
+    return blocks
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, choices=["mix", "rate"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    blocks = case_blocks(args.case, args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "blocks.txt"), "w") as bfile, \
+            open(os.path.join(args.out, "expect.txt"), "w") as efile, \
+            open(os.path.join(args.out, "classes.txt"), "w") as cfile:
+        bfile.write(f"{len(blocks)}\n")
+        for raw, form in blocks:
+            assert 1 <= len(form) <= 65536
+            bfile.write(f"{raw} {len(form)}\n")
+            for at in range(0, len(form), 32):
+                word = form[at:at + 32]
+                bfile.write(word[::-1].hex().rjust(64, "0") + "\n")
+            seq, _ = classify(form, raw)
+            for at in range(0, len(form), 32):
+                mask = sum(1 << i for i, is_seq in enumerate(seq[at:at + 32]) if is_seq)
+                cfile.write(f"{mask:08x}\n")
+            result = expect(form, raw)
+            lit = result["lit"] if result["lit"] is not None else 0
+            sq = result["seq"] if result["seq"] is not None else 0
+            efile.write(f"{result['parse']} {result['keep']} {lit} {sq} {result['plen']} "
+                        + " ".join(str(v) for v in result["slen"]) + "\n")
+            for table in result["tables"]:
+                for length, code in table:
+                    efile.write(f"{length} {code}\n")
+            print(f"block {len(form)} raw {raw} parse {result['parse']} keep {result['keep']} "
+                  f"plen {result['plen']}")
+
+
+if __name__ == "__main__":
+    main()
