@@ -222,9 +222,50 @@ def deep_code(rnd):
     return bytes(data)
 
 
+def from_counts(rnd, counts):
+    """A raw block holding symbol x counts[x] times, in random order."""
+    data = bytearray()
+    for symbol, count in enumerate(counts):
+        data += bytes([symbol]) * count
+    data = list(data)
+    rnd.shuffle(data)
+    return bytes(data)
+
+
+def code_blocks(rnd):
+    """Raw blocks whose histograms stress the sort ties, the merge and the length limit."""
+    blocks = []
+    fib = [1, 1]
+    while len(fib) < 22:
+        fib.append(fib[-1] + fib[-2])
+    for shift in (0, 7, 100):
+        counts = [0] * 256
+        for index, count in enumerate(fib):
+            counts[(index * 37 + shift) % 256] = count
+        blocks.append(counts)
+    blocks.append([100] * 256)
+    blocks.append([1] * 256)
+    for used in (2, 3, 5, 100, 255):
+        counts = [0] * 256
+        for symbol in rnd.sample(range(256), used):
+            counts[symbol] = 40
+        blocks.append(counts)
+    for _ in range(6):
+        ratio = rnd.uniform(0.5, 0.8)
+        counts = [max(1, int(30000 * ratio ** i)) for i in range(256)]
+        rnd.shuffle(counts)
+        blocks.append(counts)
+    for _ in range(6):
+        counts = [rnd.choice([0, 0, 1, 2, 3, 50, 51, rnd.randrange(1, 400)]) for _ in range(256)]
+        blocks.append(counts)
+    return [(1, from_counts(rnd, counts)) for counts in blocks if 1 <= sum(counts) <= 65536]
+
+
 def case_blocks(case, seed):
     rnd = random.Random(seed)
     blocks = []
+    if case == "codes":
+        blocks = code_blocks(rnd)
     if case in ("mix", "rate"):
         for index in range(3 if case == "mix" else 4):
             blocks.append((0, lzc.compress(gen.gen_2to1(65536, seed * 10 + index))))
@@ -251,7 +292,7 @@ def case_blocks(case, seed):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", required=True, choices=["mix", "rate"])
+    parser.add_argument("--case", required=True, choices=["mix", "rate", "codes"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
