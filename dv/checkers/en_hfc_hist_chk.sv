@@ -14,7 +14,7 @@ module en_hfc_hist_chk #(
     input logic [       16:0] seq_total,
     input logic               rot,
     input logic [      179:0] head,
-    input logic               c_valid
+    input logic               slot_valid
 );
 
   localparam int LIT_MAX = 8192;
@@ -31,7 +31,7 @@ module en_hfc_hist_chk #(
   assert property (int'(lit_total) + int'(seq_total) <= 65536);
   // no read out while counts still move
   a_rot_quiet :
-  assert property (rot |-> !c_valid && !in_valid && !clear);
+  assert property (rot |-> !slot_valid && !in_valid && !clear);
 
   for (genvar s = 0; s < 12; s++) begin : g_stream
     a_count_max :

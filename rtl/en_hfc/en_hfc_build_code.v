@@ -22,9 +22,9 @@ module en_hfc_build_code (
   `include "en_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer SYMS = 256;
-  localparam integer NODES = SYMS - 1;
-  localparam integer W_W = 17;
+  localparam integer SYMBOLS = 256;
+  localparam integer NODES = SYMBOLS - 1;
+  localparam integer WEIGHT_W = 17;
   localparam integer DEPTH_MAX = 24;
   localparam integer MAXLEN = EN_ARC_MAXLEN;
   localparam integer LIMIT_LOW = MAXLEN + 1;
@@ -35,21 +35,21 @@ module en_hfc_build_code (
   localparam [2:0] S_MERGE = 3'd2;
   localparam [2:0] S_DEPTH = 3'd3;
   localparam [2:0] S_LIMIT = 3'd4;
-  localparam [2:0] S_CUM = 3'd5;
+  localparam [2:0] S_TABLE = 3'd5;
   localparam [2:0] S_READY = 3'd6;
 
   reg  [    2:0] state;
   reg  [    8:0] m;
 
   // symbol arrays
-  reg  [W_W-1:0] count     [0:SYMS-1];
-  reg  [    7:0] rank      [0:SYMS-1];
-  reg  [SYMS-1:0] used;
+  reg  [WEIGHT_W-1:0] count     [0:SYMBOLS-1];
+  reg  [    7:0] rank      [0:SYMBOLS-1];
+  reg  [SYMBOLS-1:0] used;
 
   // node arrays
-  reg  [W_W-1:0] node_w    [0:NODES-1];
+  reg  [WEIGHT_W-1:0] node_w    [0:NODES-1];
   reg  [    7:0] parent    [0:NODES-1];
-  reg  [    1:0] kids      [0:NODES-1];
+  reg  [    1:0] leaf_children      [0:NODES-1];
   reg  [    4:0] depth     [0:NODES-1];
 
   // length histogram and code tables
@@ -60,13 +60,13 @@ module en_hfc_build_code (
 
   assign ready   = (state == S_READY);
 
-  // rank by broadcast: the new symbol is higher than every loaded one
-  wire             load_used = (load_count != {W_W{1'b0}});
-  wire [ SYMS-1:0] lower;
-  wire [ SYMS-1:0] bump;
+  // rank by broadcast, the new symbol being higher than every loaded one
+  wire             load_used = (load_count != {WEIGHT_W{1'b0}});
+  wire [ SYMBOLS-1:0] lower;
+  wire [ SYMBOLS-1:0] bump;
   genvar gy;
   generate
-    for (gy = 0; gy < SYMS; gy = gy + 1) begin : g_cmp
+    for (gy = 0; gy < SYMBOLS; gy = gy + 1) begin : g_cmp
       assign lower[gy] = used[gy] && (count[gy] < load_count);
       assign bump[gy]  = used[gy] && load_used && !lower[gy];
     end
@@ -77,7 +77,7 @@ module en_hfc_build_code (
   genvar gn;
   generate
     for (gl = 0; gl <= 8; gl = gl + 1) begin : g_level
-      for (gn = 0; gn < (SYMS >> gl); gn = gn + 1) begin : g_node
+      for (gn = 0; gn < (SYMBOLS >> gl); gn = gn + 1) begin : g_node
         wire [gl:0] sum;
         if (gl == 0) begin : g_leaf
           assign sum = lower[gn];
@@ -96,20 +96,20 @@ module en_hfc_build_code (
   reg  [    8:0] leaf_head;
   reg  [    7:0] node_head;
   reg  [    7:0] node_tail;
-  reg  [W_W-1:0] leaf_w0;
-  reg  [W_W-1:0] leaf_w1;
-  reg  [W_W-1:0] node_w0;
-  reg  [W_W-1:0] node_w1;
+  reg  [WEIGHT_W-1:0] leaf_w0;
+  reg  [WEIGHT_W-1:0] leaf_w1;
+  reg  [WEIGHT_W-1:0] node_w0;
+  reg  [WEIGHT_W-1:0] node_w1;
 
   // weights of the leaves two and three places on in sorted order
   wire [    8:0] cam_index = (state == S_PREP) ? 9'd0 : leaf_head + 9'd2;
-  reg  [W_W-1:0] cam_w2;
-  reg  [W_W-1:0] cam_w3;
+  reg  [WEIGHT_W-1:0] cam_w2;
+  reg  [WEIGHT_W-1:0] cam_w3;
   integer y;
   always @* begin
-    cam_w2 = {W_W{1'b0}};
-    cam_w3 = {W_W{1'b0}};
-    for (y = 0; y < SYMS; y = y + 1) begin
+    cam_w2 = {WEIGHT_W{1'b0}};
+    cam_w3 = {WEIGHT_W{1'b0}};
+    for (y = 0; y < SYMBOLS; y = y + 1) begin
       if (used[y] && {1'b0, rank[y]} == cam_index) cam_w2 = cam_w2 | count[y];
       if (used[y] && {1'b0, rank[y]} == cam_index + 9'd1) cam_w3 = cam_w3 | count[y];
     end
@@ -125,16 +125,16 @@ module en_hfc_build_code (
   wire           first_leaf = leaf_ok0 && (!node_ok0 || leaf_w0 <= node_w0);
   wire           second_leaf = first_leaf ? (leaf_ok1 && (!node_ok0 || leaf_w1 <= node_w0))
       : (leaf_ok0 && (!node_ok1 || leaf_w0 <= node_w1));
-  wire [W_W-1:0] first_w = first_leaf ? leaf_w0 : node_w0;
-  wire [W_W-1:0] second_w = first_leaf ? (second_leaf ? leaf_w1 : node_w0)
+  wire [WEIGHT_W-1:0] first_w = first_leaf ? leaf_w0 : node_w0;
+  wire [WEIGHT_W-1:0] second_w = first_leaf ? (second_leaf ? leaf_w1 : node_w0)
       : (second_leaf ? leaf_w0 : node_w1);
-  wire [W_W-1:0] join_w = first_w + second_w;
+  wire [WEIGHT_W-1:0] join_w = first_w + second_w;
   wire [    1:0] leaves_taken = {1'b0, first_leaf} + {1'b0, second_leaf};
   wire [    1:0] nodes_taken = 2'd2 - leaves_taken;
   wire           merge_end = (node_tail + 8'd2 == m[7:0]);
 
   // node weights at the next heads, the node made in this cycle by bypass
-  reg  [W_W-1:0] node_ahead [0:3];
+  reg  [WEIGHT_W-1:0] node_ahead [0:3];
   integer a;
   always @* begin
     for (a = 0; a < 4; a = a + 1)
@@ -169,41 +169,42 @@ module en_hfc_build_code (
   wire [8:0] from_top = m - 9'd1 - {1'b0, rank[0]};
   integer l;
   always @* begin
-    head_len = used[0] ? 4'd1 : 4'd0;
-    for (l = 1; l < MAXLEN; l = l + 1) if (used[0] && below[l] <= from_top) head_len = head_len + 4'd1;
+    head_len = 4'd1;
+    for (l = 1; l < MAXLEN; l = l + 1) if (below[l] <= from_top) head_len = l[3:0] + 4'd1;
+    if (!used[0]) head_len = 4'd0;
   end
   assign head_code = (head_len == 4'd0) ? 11'd0 : next_code[head_len][10:0];
 
-  reg [4:0] cum_level;
-  reg [8:0] cum_total;
-  reg [11:0] cum_code;
+  reg [4:0] table_level;
+  reg [8:0] table_total;
+  reg [11:0] table_code;
   integer e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state     <= S_IDLE;
       m         <= 9'd0;
-      used      <= {SYMS{1'b0}};
+      used      <= {SYMBOLS{1'b0}};
       leaf_head <= 9'd0;
       node_head <= 8'd0;
       node_tail <= 8'd0;
-      leaf_w0   <= {W_W{1'b0}};
-      leaf_w1   <= {W_W{1'b0}};
-      node_w0   <= {W_W{1'b0}};
-      node_w1   <= {W_W{1'b0}};
+      leaf_w0   <= {WEIGHT_W{1'b0}};
+      leaf_w1   <= {WEIGHT_W{1'b0}};
+      node_w0   <= {WEIGHT_W{1'b0}};
+      node_w1   <= {WEIGHT_W{1'b0}};
       node_at   <= 8'd0;
       level     <= 5'd0;
-      cum_level <= 5'd0;
-      cum_total <= 9'd0;
-      cum_code  <= 12'd0;
-      for (y = 0; y < SYMS; y = y + 1) begin
-        count[y] <= {W_W{1'b0}};
+      table_level <= 5'd0;
+      table_total <= 9'd0;
+      table_code  <= 12'd0;
+      for (y = 0; y < SYMBOLS; y = y + 1) begin
+        count[y] <= {WEIGHT_W{1'b0}};
         rank[y]  <= 8'd0;
       end
       for (y = 0; y < NODES; y = y + 1) begin
-        node_w[y] <= {W_W{1'b0}};
+        node_w[y] <= {WEIGHT_W{1'b0}};
         parent[y] <= 8'd0;
-        kids[y]   <= 2'd0;
+        leaf_children[y]   <= 2'd0;
         depth[y]  <= 5'd0;
       end
       for (d = 0; d <= DEPTH_MAX + 1; d = d + 1) bits[d] <= 9'd0;
@@ -215,7 +216,7 @@ module en_hfc_build_code (
     end else if (clear) begin
       state     <= S_IDLE;
       m         <= 9'd0;
-      used      <= {SYMS{1'b0}};
+      used      <= {SYMBOLS{1'b0}};
       leaf_head <= 9'd0;
       node_head <= 8'd0;
       node_tail <= 8'd0;
@@ -224,23 +225,23 @@ module en_hfc_build_code (
       case (state)
         S_IDLE: begin
           if (load) begin
-            for (y = 0; y < SYMS - 1; y = y + 1) begin
+            for (y = 0; y < SYMBOLS - 1; y = y + 1) begin
               count[y] <= count[y+1];
               rank[y]  <= rank[y+1] + {7'd0, bump[y+1]};
               used[y]  <= used[y+1];
             end
-            count[SYMS-1] <= load_count;
-            rank[SYMS-1]  <= lower_count[7:0];
-            used[SYMS-1]  <= load_used;
+            count[SYMBOLS-1] <= load_count;
+            rank[SYMBOLS-1]  <= lower_count[7:0];
+            used[SYMBOLS-1]  <= load_used;
             m             <= m + {8'd0, load_used};
           end
           if (start) begin
             if (m < 9'd2) begin
               bits[1]   <= {8'd0, m[0]};
-              state     <= S_CUM;
-              cum_level <= 5'd1;
-              cum_total <= 9'd0;
-              cum_code  <= 12'd0;
+              state     <= S_TABLE;
+              table_level <= 5'd1;
+              table_total <= 9'd0;
+              table_code  <= 12'd0;
             end else begin
               state <= S_PREP;
             end
@@ -259,7 +260,7 @@ module en_hfc_build_code (
           node_head         <= node_head + {6'd0, nodes_taken};
           node_tail         <= node_tail + 8'd1;
           node_w[node_tail] <= join_w;
-          kids[node_tail]   <= leaves_taken;
+          leaf_children[node_tail]   <= leaves_taken;
           if (nodes_taken != 2'd0) parent[node_head] <= node_tail;
           if (nodes_taken == 2'd2) parent[node_head+8'd1] <= node_tail;
           case (leaves_taken)
@@ -283,7 +284,7 @@ module en_hfc_build_code (
 
         S_DEPTH: begin
           depth[node_at]     <= node_depth;
-          bits[leaf_depth]   <= bits[leaf_depth] + {7'd0, kids[node_at]};
+          bits[leaf_depth]   <= bits[leaf_depth] + {7'd0, leaf_children[node_at]};
           node_at            <= node_at - 8'd1;
           if (node_at == 8'd0) begin
             state <= S_LIMIT;
@@ -295,10 +296,10 @@ module en_hfc_build_code (
         S_LIMIT: begin
           if (bits[level] == 9'd0) begin
             if (level == LIMIT_LOW[4:0]) begin
-              state     <= S_CUM;
-              cum_level <= 5'd1;
-              cum_total <= 9'd0;
-              cum_code  <= 12'd0;
+              state     <= S_TABLE;
+              table_level <= 5'd1;
+              table_total <= 9'd0;
+              table_code  <= 12'd0;
             end else level <= level - 5'd1;
           end else if (gap_up == 5'd0) begin
             for (e = 0; e <= DEPTH_MAX; e = e + 1)
@@ -317,21 +318,21 @@ module en_hfc_build_code (
           end
         end
 
-        S_CUM: begin
-          if (cum_level < MAXLEN_5) below[cum_level] <= cum_total + bits[cum_level];
-          first[cum_level]     <= cum_code;
-          next_code[cum_level] <= cum_code;
-          cum_total            <= cum_total + bits[cum_level];
-          cum_code             <= (cum_code + {3'd0, bits[cum_level]}) << 1;
-          cum_level            <= cum_level + 5'd1;
-          if (cum_level == MAXLEN_5) state <= S_READY;
+        S_TABLE: begin
+          if (table_level < MAXLEN_5) below[table_level] <= table_total + bits[table_level];
+          first[table_level]     <= table_code;
+          next_code[table_level] <= table_code;
+          table_total            <= table_total + bits[table_level];
+          table_code             <= (table_code + {3'd0, bits[table_level]}) << 1;
+          table_level            <= table_level + 5'd1;
+          if (table_level == MAXLEN_5) state <= S_READY;
         end
 
         S_READY: begin
           if (step) begin
-            for (y = 0; y < SYMS; y = y + 1) begin
-              rank[y]  <= rank[(y+1)%SYMS];
-              used[y]  <= used[(y+1)%SYMS];
+            for (y = 0; y < SYMBOLS; y = y + 1) begin
+              rank[y]  <= rank[(y+1)%SYMBOLS];
+              used[y]  <= used[(y+1)%SYMBOLS];
             end
             if (head_len != 4'd0) next_code[head_len] <= next_code[head_len] + 12'd1;
           end

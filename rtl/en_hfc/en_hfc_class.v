@@ -89,11 +89,11 @@ module en_hfc_class #(
   reg  [  CNT_W-1:0] word_bytes;
   reg                word_last;
   reg  [  LANES-1:0] word_seq;
-  reg  [ NEXT_W-1:0] tok_next   [0:LANES-1];
-  reg  [ NEAR_W-1:0] tok_near   [0:LANES-1];
-  reg  [  IDX_W-1:0] tok_end    [0:LANES-1];
-  reg                tok_litext [0:LANES-1];
-  reg                tok_match  [0:LANES-1];
+  reg  [ NEXT_W-1:0] token_next   [0:LANES-1];
+  reg  [ NEAR_W-1:0] token_near   [0:LANES-1];
+  reg  [  IDX_W-1:0] token_end    [0:LANES-1];
+  reg                token_litext [0:LANES-1];
+  reg                token_match  [0:LANES-1];
   reg  [  IDX_W-1:0] run_end    [0:LANES];
 
   // parse cursor, position relative to the word
@@ -208,20 +208,20 @@ module en_hfc_class #(
         end
 
         if (token_ok) begin
-          mark_to            = {{(NEAR_W - IDX_W) {1'b0}}, tok_end[token_at[LANE_W-1:0]]} + 1'b1;
-          hop_near[h+1]      = tok_near[token_at[LANE_W-1:0]];
-          hop_pos[h+1]       = {{(POS_W - NEXT_W) {1'b0}}, tok_next[token_at[LANE_W-1:0]]};
+          mark_to            = {{(NEAR_W - IDX_W) {1'b0}}, token_end[token_at[LANE_W-1:0]]} + 1'b1;
+          hop_near[h+1]      = token_near[token_at[LANE_W-1:0]];
+          hop_pos[h+1]       = {{(POS_W - NEXT_W) {1'b0}}, token_next[token_at[LANE_W-1:0]]};
           hop_gap[h+1]       = 2'd2;
-          hop_match_ext[h+1] = tok_match[token_at[LANE_W-1:0]];
-          if (tok_litext[token_at[LANE_W-1:0]]) begin
+          hop_match_ext[h+1] = token_match[token_at[LANE_W-1:0]];
+          if (token_litext[token_at[LANE_W-1:0]]) begin
             hop_kind[h+1]    = K_LITEXT;
             hop_lit_len[h+1] = 17'd15;
           end
         end
       end
 
-      // literal length bytes, whole runs of 255 in one hop, only first in the cycle and last
-      // because the 17-bit sums would not fit in front of further hops
+      // literal length bytes, a whole run of 255 per hop. This hop only opens a cycle and ends
+      // its chain, because its 17-bit sums leave no time for further hops.
       if (hop_kind[h] == K_LITEXT && h == 0 && hop_near[h] < limit_near[NEAR_W-1:0]) begin
         stop = 1'b1;
         run  = run_end[hop_near[h][IDX_W-1:0]];
@@ -288,11 +288,11 @@ module en_hfc_class #(
       word_bytes <= {CNT_W{1'b0}};
       word_last  <= 1'b0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        tok_next[lane]   <= {NEXT_W{1'b0}};
-        tok_near[lane]   <= {NEAR_W{1'b0}};
-        tok_end[lane]    <= {IDX_W{1'b0}};
-        tok_litext[lane] <= 1'b0;
-        tok_match[lane]  <= 1'b0;
+        token_next[lane]   <= {NEXT_W{1'b0}};
+        token_near[lane]   <= {NEAR_W{1'b0}};
+        token_end[lane]    <= {IDX_W{1'b0}};
+        token_litext[lane] <= 1'b0;
+        token_match[lane]  <= 1'b0;
       end
       for (lane = 0; lane <= LANES; lane = lane + 1) run_end[lane] <= {IDX_W{1'b0}};
     end else begin
@@ -312,11 +312,11 @@ module en_hfc_class #(
         word_bytes <= pipe_bytes;
         word_last  <= pipe_last;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          tok_next[lane]   <= in_next[lane];
-          tok_near[lane]   <= near({{(POS_W - NEXT_W) {1'b0}}, in_next[lane]});
-          tok_end[lane]    <= in_end[lane];
-          tok_litext[lane] <= in_litext[lane];
-          tok_match[lane]  <= in_match[lane];
+          token_next[lane]   <= in_next[lane];
+          token_near[lane]   <= near({{(POS_W - NEXT_W) {1'b0}}, in_next[lane]});
+          token_end[lane]    <= in_end[lane];
+          token_litext[lane] <= in_litext[lane];
+          token_match[lane]  <= in_match[lane];
         end
         for (lane = 0; lane <= LANES; lane = lane + 1) run_end[lane] <= in_run[lane];
       end

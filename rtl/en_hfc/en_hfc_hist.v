@@ -37,28 +37,28 @@ module en_hfc_hist #(
   localparam integer RANK_W = $clog2(LANES);
 
   // input register
-  reg               a_valid;
-  reg [LANES*8-1:0] a_data;
-  reg [  LANES-1:0] a_lit;
-  reg [  LANES-1:0] a_seq;
-  reg               a_last;
+  reg               step_valid;
+  reg [LANES*8-1:0] step_data;
+  reg [  LANES-1:0] step_lit;
+  reg [  LANES-1:0] step_seq;
+  reg               step_last;
   integer lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_valid <= 1'b0;
-      a_data  <= {LANES * 8{1'b0}};
-      a_lit   <= {LANES{1'b0}};
-      a_seq   <= {LANES{1'b0}};
-      a_last  <= 1'b0;
+      step_valid <= 1'b0;
+      step_data  <= {LANES * 8{1'b0}};
+      step_lit   <= {LANES{1'b0}};
+      step_seq   <= {LANES{1'b0}};
+      step_last  <= 1'b0;
     end else begin
-      a_valid <= in_valid;
+      step_valid <= in_valid;
       if (in_valid) begin
-        a_data <= in_data;
-        a_last <= in_last;
+        step_data <= in_data;
+        step_last <= in_last;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          a_lit[lane] <= (lane < in_bytes) && !in_seq[lane];
-          a_seq[lane] <= (lane < in_bytes) && in_seq[lane];
+          step_lit[lane] <= (lane < in_bytes) && !in_seq[lane];
+          step_seq[lane] <= (lane < in_bytes) && in_seq[lane];
         end
       end
     end
@@ -82,53 +82,53 @@ module en_hfc_hist #(
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (r = 0; r < LANES; r = r + 1) begin
-        if (a_lit[lane] && lit_rank == r[RANK_W:0]) lit_pack[r] = lit_pack[r] | a_data[lane*8+:8];
-        if (a_seq[lane] && seq_rank == r[RANK_W:0]) seq_pack[r] = seq_pack[r] | a_data[lane*8+:8];
+        if (step_lit[lane] && lit_rank == r[RANK_W:0]) lit_pack[r] = lit_pack[r] | step_data[lane*8+:8];
+        if (step_seq[lane] && seq_rank == r[RANK_W:0]) seq_pack[r] = seq_pack[r] | step_data[lane*8+:8];
       end
-      lit_rank = lit_rank + a_lit[lane];
-      seq_rank = seq_rank + a_seq[lane];
+      lit_rank = lit_rank + step_lit[lane];
+      seq_rank = seq_rank + step_seq[lane];
     end
     lit_count = lit_rank;
     seq_count = seq_rank;
   end
 
-  reg               b_valid;
-  reg [LANES*8-1:0] b_lit;
-  reg [LANES*8-1:0] b_seq;
-  reg [ RANK_W:0]   b_lit_count;
-  reg [ RANK_W:0]   b_seq_count;
-  reg [      2:0]   b_lit_base;
-  reg [      1:0]   b_seq_base;
-  reg               b_last;
+  reg               pack_valid;
+  reg [LANES*8-1:0] pack_lit;
+  reg [LANES*8-1:0] pack_seq;
+  reg [ RANK_W:0]   pack_lit_count;
+  reg [ RANK_W:0]   pack_seq_count;
+  reg [      2:0]   pack_lit_base;
+  reg [      1:0]   pack_seq_base;
+  reg               pack_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid     <= 1'b0;
-      b_lit       <= {LANES * 8{1'b0}};
-      b_seq       <= {LANES * 8{1'b0}};
-      b_lit_count <= {(RANK_W + 1) {1'b0}};
-      b_seq_count <= {(RANK_W + 1) {1'b0}};
-      b_lit_base  <= 3'd0;
-      b_seq_base  <= 2'd0;
-      b_last      <= 1'b0;
+      pack_valid     <= 1'b0;
+      pack_lit       <= {LANES * 8{1'b0}};
+      pack_seq       <= {LANES * 8{1'b0}};
+      pack_lit_count <= {(RANK_W + 1) {1'b0}};
+      pack_seq_count <= {(RANK_W + 1) {1'b0}};
+      pack_lit_base  <= 3'd0;
+      pack_seq_base  <= 2'd0;
+      pack_last      <= 1'b0;
       lit_total   <= 17'd0;
       seq_total   <= 17'd0;
     end else if (clear) begin
-      b_valid   <= 1'b0;
+      pack_valid   <= 1'b0;
       lit_total <= 17'd0;
       seq_total <= 17'd0;
     end else begin
-      b_valid <= a_valid;
-      if (a_valid) begin
+      pack_valid <= step_valid;
+      if (step_valid) begin
         for (r = 0; r < LANES; r = r + 1) begin
-          b_lit[r*8+:8] <= lit_pack[r];
-          b_seq[r*8+:8] <= seq_pack[r];
+          pack_lit[r*8+:8] <= lit_pack[r];
+          pack_seq[r*8+:8] <= seq_pack[r];
         end
-        b_lit_count <= lit_count;
-        b_seq_count <= seq_count;
-        b_lit_base  <= lit_total[2:0];
-        b_seq_base  <= seq_total[1:0];
-        b_last      <= a_last;
+        pack_lit_count <= lit_count;
+        pack_seq_count <= seq_count;
+        pack_lit_base  <= lit_total[2:0];
+        pack_seq_base  <= seq_total[1:0];
+        pack_last      <= step_last;
         lit_total   <= lit_total + {{(16 - RANK_W) {1'b0}}, lit_count};
         seq_total   <= seq_total + {{(16 - RANK_W) {1'b0}}, seq_count};
       end
@@ -138,10 +138,10 @@ module en_hfc_hist #(
   // stream slots, literal rank 8k + ((s - base) mod 8) feeds stream s in slot k
   localparam integer SLOT_COUNT = LIT_STREAMS * LIT_SLOTS + SEQ_STREAMS * SEQ_SLOTS;
 
-  reg           c_valid;
-  reg           c_last;
-  reg [    7:0] c_sym   [0:SLOT_COUNT-1];
-  reg           c_use   [0:SLOT_COUNT-1];
+  reg           slot_valid;
+  reg           slot_last;
+  reg [    7:0] slot_sym   [0:SLOT_COUNT-1];
+  reg           slot_use   [0:SLOT_COUNT-1];
 
   // rank feeding each slot
   reg     [RANK_W:0] lit_pick [0:LIT_STREAMS*LIT_SLOTS-1];
@@ -153,45 +153,45 @@ module en_hfc_hist #(
   always @* begin
     for (s = 0; s < LIT_STREAMS; s = s + 1)
     for (k = 0; k < LIT_SLOTS; k = k + 1) begin
-      lit_offset = s[2:0] - b_lit_base;
+      lit_offset = s[2:0] - pack_lit_base;
       lit_pick[s*LIT_SLOTS+k] = {k[RANK_W-3:0], lit_offset};
     end
     for (s = 0; s < SEQ_STREAMS; s = s + 1)
     for (k = 0; k < SEQ_SLOTS; k = k + 1) begin
-      seq_offset = s[1:0] - b_seq_base;
+      seq_offset = s[1:0] - pack_seq_base;
       seq_pick[s*SEQ_SLOTS+k] = {k[RANK_W-2:0], seq_offset};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c_valid <= 1'b0;
-      c_last  <= 1'b0;
+      slot_valid <= 1'b0;
+      slot_last  <= 1'b0;
       for (s = 0; s < SLOT_COUNT; s = s + 1) begin
-        c_sym[s] <= 8'd0;
-        c_use[s] <= 1'b0;
+        slot_sym[s] <= 8'd0;
+        slot_use[s] <= 1'b0;
       end
     end else if (clear) begin
-      c_valid <= 1'b0;
-      c_last  <= 1'b0;
-      for (s = 0; s < SLOT_COUNT; s = s + 1) c_use[s] <= 1'b0;
+      slot_valid <= 1'b0;
+      slot_last  <= 1'b0;
+      for (s = 0; s < SLOT_COUNT; s = s + 1) slot_use[s] <= 1'b0;
     end else begin
-      c_valid <= b_valid;
-      c_last  <= b_valid && b_last;
+      slot_valid <= pack_valid;
+      slot_last  <= pack_valid && pack_last;
       for (s = 0; s < LIT_STREAMS * LIT_SLOTS; s = s + 1) begin
-        c_sym[s] <= b_lit[lit_pick[s][RANK_W-1:0]*8+:8];
-        c_use[s] <= b_valid && (lit_pick[s] < b_lit_count);
+        slot_sym[s] <= pack_lit[lit_pick[s][RANK_W-1:0]*8+:8];
+        slot_use[s] <= pack_valid && (lit_pick[s] < pack_lit_count);
       end
       for (s = 0; s < SEQ_STREAMS * SEQ_SLOTS; s = s + 1) begin
-        c_sym[LIT_STREAMS*LIT_SLOTS+s] <= b_seq[seq_pick[s][RANK_W-1:0]*8+:8];
-        c_use[LIT_STREAMS*LIT_SLOTS+s] <= b_valid && (seq_pick[s] < b_seq_count);
+        slot_sym[LIT_STREAMS*LIT_SLOTS+s] <= pack_seq[seq_pick[s][RANK_W-1:0]*8+:8];
+        slot_use[LIT_STREAMS*LIT_SLOTS+s] <= pack_valid && (seq_pick[s] < pack_seq_count);
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) done <= 1'b0;
-    else done <= c_last && !clear;
+    else done <= slot_last && !clear;
   end
 
   // counters
@@ -210,13 +210,13 @@ module en_hfc_hist #(
         always @* begin
           hits = 3'd0;
           for (slot = 0; slot < SLOTS; slot = slot + 1)
-          hits = hits + {2'd0, c_use[FIRST+slot] && c_sym[FIRST+slot] == gx};
+          hits = hits + {2'd0, slot_use[FIRST+slot] && slot_sym[FIRST+slot] == gx};
         end
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) value <= {WIDTH{1'b0}};
           else if (clear) value <= {WIDTH{1'b0}};
           else if (rot) value <= g_sym[(gx+1)%256].value;
-          else if (c_valid) value <= value + {{(WIDTH - 3) {1'b0}}, hits};
+          else if (slot_valid) value <= value + {{(WIDTH - 3) {1'b0}}, hits};
         end
       end
       wire [HEAD_W-1:0] head_value;
