@@ -83,18 +83,45 @@ module en_hfc_class #(
 
   assign in_ready = active && pipe_in_ready;
 
-  // word under classification, with a decode of a token at every lane
-  reg                word_valid;
-  reg  [LANES*8-1:0] word_data;
-  reg  [  CNT_W-1:0] word_bytes;
-  reg                word_last;
+  // two word slots, with a decode of a token at every lane. A slot is filled while the other
+  // is parsed, so that the load enables never wait on the hop chain.
+  reg  [        1:0] slot_full;
+  reg                slot_cur;
+  reg                slot_fill;
+  reg  [LANES*8-1:0] slot_data        [0:1];
+  reg  [  CNT_W-1:0] slot_bytes       [0:1];
+  reg                slot_last        [0:1];
+  reg  [ NEXT_W-1:0] slot_next        [0:2*LANES-1];
+  reg  [ NEAR_W-1:0] slot_near        [0:2*LANES-1];
+  reg  [  IDX_W-1:0] slot_end         [0:2*LANES-1];
+  reg                slot_litext      [0:2*LANES-1];
+  reg                slot_match       [0:2*LANES-1];
+  reg  [  IDX_W-1:0] slot_run         [0:2*LANES+1];
+
+  // word under classification
+  wire               word_valid = slot_full[slot_cur];
+  wire [LANES*8-1:0] word_data = slot_data[slot_cur];
+  wire [  CNT_W-1:0] word_bytes = slot_bytes[slot_cur];
+  wire               word_last = slot_last[slot_cur];
   reg  [  LANES-1:0] word_seq;
   reg  [ NEXT_W-1:0] token_next   [0:LANES-1];
   reg  [ NEAR_W-1:0] token_near   [0:LANES-1];
   reg  [  IDX_W-1:0] token_end    [0:LANES-1];
   reg                token_litext [0:LANES-1];
   reg                token_match  [0:LANES-1];
-  reg  [  IDX_W-1:0] run_end    [0:LANES];
+  reg  [  IDX_W-1:0] run_end      [0:LANES];
+  integer view;
+
+  always @* begin
+    for (view = 0; view < LANES; view = view + 1) begin
+      token_next[view]   = slot_next[slot_cur*LANES+view];
+      token_near[view]   = slot_near[slot_cur*LANES+view];
+      token_end[view]    = slot_end[slot_cur*LANES+view];
+      token_litext[view] = slot_litext[slot_cur*LANES+view];
+      token_match[view]  = slot_match[slot_cur*LANES+view];
+    end
+    for (view = 0; view <= LANES; view = view + 1) run_end[view] = slot_run[slot_cur*(LANES+1)+view];
+  end
 
   // parse cursor, position relative to the word
   reg              kind;
@@ -274,27 +301,31 @@ module en_hfc_class #(
   wire out_free = !out_valid || out_ready;
   wire word_take = word_valid && word_done && out_free;
 
-  assign pipe_ready = !word_valid || word_take;
-  assign st_ready = !active && !pipe_valid && !word_valid;
+  assign pipe_ready = !slot_full[slot_fill];
+  assign st_ready = !active && !pipe_valid && slot_full == 2'b00;
 
-  // block and word
+  // block and word slots
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active     <= 1'b0;
-      raw        <= 1'b0;
-      left       <= 17'd0;
-      word_valid <= 1'b0;
-      word_data  <= {LANES * 8{1'b0}};
-      word_bytes <= {CNT_W{1'b0}};
-      word_last  <= 1'b0;
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        token_next[lane]   <= {NEXT_W{1'b0}};
-        token_near[lane]   <= {NEAR_W{1'b0}};
-        token_end[lane]    <= {IDX_W{1'b0}};
-        token_litext[lane] <= 1'b0;
-        token_match[lane]  <= 1'b0;
+      active    <= 1'b0;
+      raw       <= 1'b0;
+      left      <= 17'd0;
+      slot_full <= 2'b00;
+      slot_cur  <= 1'b0;
+      slot_fill <= 1'b0;
+      for (view = 0; view < 2; view = view + 1) begin
+        slot_data[view]  <= {LANES * 8{1'b0}};
+        slot_bytes[view] <= {CNT_W{1'b0}};
+        slot_last[view]  <= 1'b0;
       end
-      for (lane = 0; lane <= LANES; lane = lane + 1) run_end[lane] <= {IDX_W{1'b0}};
+      for (lane = 0; lane < 2 * LANES; lane = lane + 1) begin
+        slot_next[lane]   <= {NEXT_W{1'b0}};
+        slot_near[lane]   <= {NEAR_W{1'b0}};
+        slot_end[lane]    <= {IDX_W{1'b0}};
+        slot_litext[lane] <= 1'b0;
+        slot_match[lane]  <= 1'b0;
+      end
+      for (lane = 0; lane < 2 * LANES + 2; lane = lane + 1) slot_run[lane] <= {IDX_W{1'b0}};
     end else begin
       if (st_valid && st_ready) begin
         active <= 1'b1;
@@ -305,20 +336,25 @@ module en_hfc_class #(
         left <= left - {{(17 - CNT_W) {1'b0}}, in_bytes};
         if (left <= LANES_LEFT) active <= 1'b0;
       end
-      if (word_take) word_valid <= 1'b0;
+      if (word_take) begin
+        slot_full[slot_cur] <= 1'b0;
+        slot_cur            <= !slot_cur;
+      end
       if (pipe_valid && pipe_ready) begin
-        word_valid <= 1'b1;
-        word_data  <= pipe_data;
-        word_bytes <= pipe_bytes;
-        word_last  <= pipe_last;
+        slot_full[slot_fill]  <= 1'b1;
+        slot_fill             <= !slot_fill;
+        slot_data[slot_fill]  <= pipe_data;
+        slot_bytes[slot_fill] <= pipe_bytes;
+        slot_last[slot_fill]  <= pipe_last;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          token_next[lane]   <= in_next[lane];
-          token_near[lane]   <= near({{(POS_W - NEXT_W) {1'b0}}, in_next[lane]});
-          token_end[lane]    <= in_end[lane];
-          token_litext[lane] <= in_litext[lane];
-          token_match[lane]  <= in_match[lane];
+          slot_next[slot_fill*LANES+lane]   <= in_next[lane];
+          slot_near[slot_fill*LANES+lane]   <= near({{(POS_W - NEXT_W) {1'b0}}, in_next[lane]});
+          slot_end[slot_fill*LANES+lane]    <= in_end[lane];
+          slot_litext[slot_fill*LANES+lane] <= in_litext[lane];
+          slot_match[slot_fill*LANES+lane]  <= in_match[lane];
         end
-        for (lane = 0; lane <= LANES; lane = lane + 1) run_end[lane] <= in_run[lane];
+        for (lane = 0; lane <= LANES; lane = lane + 1)
+        slot_run[slot_fill*(LANES+1)+lane] <= in_run[lane];
       end
     end
   end
@@ -373,9 +409,10 @@ module en_hfc_class #(
       out_last  <= 1'b0;
       out_parse <= 1'b0;
     end else begin
-      if (out_ready) out_valid <= 1'b0;
-      if (word_take) begin
-        out_valid <= 1'b1;
+      // the fields load whenever the register is free and only valid waits on the parse, to keep
+      // the hop chain off a wide enable
+      if (out_free) begin
+        out_valid <= word_take;
         out_data  <= word_data;
         out_bytes <= word_bytes;
         out_seq   <= all_mark;

@@ -120,12 +120,19 @@ module en_hfc_code (
   wire [ 16:0] lit_total;
   wire [ 16:0] seq_total;
 
+  // the clear reaches every counter, so it leaves a register, a cycle ahead of the first step
+  reg hist_clear;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hist_clear <= 1'b0;
+    else hist_clear <= blk_take;
+  end
+
   en_hfc_hist #(
       .LANES(LANES)
   ) u_hist (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (blk_take),
+      .clear    (hist_clear),
       .in_valid (cls_valid),
       .in_data  (cls_data),
       .in_bytes (cls_bytes),
