@@ -14,7 +14,7 @@ import galois  # noqa: E402
 import lz4.block  # noqa: E402
 import numpy as np  # noqa: E402
 
-from enmodel import block, gen, lz4fmt, lzc, readpath, stripe, tier  # noqa: E402
+from enmodel import archive, block, gen, lz4fmt, lzc, readpath, stripe, tier  # noqa: E402
 from enmodel.case import Case  # noqa: E402
 from enmodel.check import check_object, check_stripes, galois_table  # noqa: E402
 from enmodel.device import Device  # noqa: E402
@@ -487,6 +487,310 @@ def device_migrate():
     obj = block.compress_object(data)
     check_stripes(obj, shards, record.crcs[:6], 4, 2, 4096, stripe.cauchy(4, 2))
     assert case.dev.mem.read(targets[1], 320) == bytes([0xA5]) * 320
+
+
+def lz4_library(data):
+    return lz4.block.compress(data, store_size=False)
+
+
+def archive_objects():
+    parts = gen.corpus_parts() + [("2to1 object", gen.gen_2to1(300001, 61))]
+    for name, data in parts:
+        yield name, block.compress_object(data)
+        yield name + " lz4", block.compress_object(data, lz4_library)
+
+
+@test
+def arc_round_trip():
+    # covers: REQ-ARC-001 REQ-ARC-002 REQ-ARC-020 REQ-ARC-040 REQ-ARC-041 REQ-ARC-050
+    # covers: REQ-ARC-060
+    coded_blocks = 0
+    for name, obj in archive_objects():
+        coded = archive.encode_object(obj)
+        out, blocks = archive.decode_object(coded)
+        assert out == obj, name
+        assert not any(b["bad"] for b in blocks), name
+        sources = block.parse_object(obj)
+        offset = 0
+        for source in sources:
+            slen, is_archive, raw, crc = archive.header_fields(coded[offset:offset + 8])
+            assert crc == source["crc"] and not (is_archive and raw), name
+            if is_archive:
+                coded_blocks += 1
+                assert slen <= source["slen"] - archive.MARGIN, name
+                assert slen == archive.DESC_BYTES + sum(
+                    struct.unpack_from("<12H", coded, offset + 8 + archive.D_SLEN))
+            else:
+                assert slen == source["slen"] and raw == source["raw"], name
+            offset += 8 + slen
+        assert offset == len(coded)
+    assert coded_blocks > 40
+
+
+@test
+def arc_classes():
+    # covers: REQ-ARC-010
+    assert archive.classify(b"\x30abc", False) == [1, 0, 0, 0]
+    assert archive.classify(b"abc", True) == [0, 0, 0]
+    payload = bytes([0xF0, 3]) + bytes(18) + b"\x01\x00" + bytes([0x0F, 1, 0, 255, 7]) + b"\x10z"
+    assert archive.classify(payload, False) == [1] * 2 + [0] * 18 + [1] * 7 + [1, 0]
+    assert archive.classify(b"\x00", False) == [1]
+    for bad in (b"\x40abc", b"\x10a\x01", b"\x10a\x01\x00", b"\xf0\xff", b"\x1fa\x01\x00\xff"):
+        assert archive.classify(bad, False) is None, bad
+    for data in (gen.gen_2to1(65536, 62), gen.gen_logs(20000, 63)):
+        payload = lzc.compress(data)
+        classes = archive.classify(payload, False)
+        literals = sum(1 for c in classes if c == 0)
+        matched = len(data) - literals
+        assert matched > 0 and literals + sum(classes) == len(payload)
+        sequences = lzc.parse(data, lzc.chain_offsets(data))
+        assert literals == len(data) - sum(match for _, _, _, match in sequences)
+
+
+@test
+def arc_code_rules():
+    # covers: REQ-ARC-030
+    assert archive.build_code([0] * 256) == [0] * 256
+    one = [0] * 256
+    one[200] = 70
+    lengths = archive.build_code(one)
+    assert lengths[200] == 1 and sum(lengths) == 1
+    assert archive.canonical(lengths)[200] == 0
+
+    hist = [0] * 256
+    hist[97] = hist[98] = 1
+    hist[99] = 2
+    lengths = archive.build_code(hist)
+    assert (lengths[99], lengths[97], lengths[98]) == (1, 2, 2)
+    codes = archive.canonical(lengths)
+    assert (codes[99], codes[97], codes[98]) == (0b0, 0b10, 0b11)
+
+    # ties between leaves of equal count go to the larger symbol first
+    hist = [0] * 256
+    hist[1] = hist[2] = hist[3] = 1
+    lengths = archive.build_code(hist)
+    assert (lengths[1], lengths[2], lengths[3]) == (1, 2, 2)
+    assert archive.canonical(lengths)[1:4] == [0b0, 0b10, 0b11]
+
+
+@test
+def arc_length_limit():
+    # covers: REQ-ARC-030 REQ-ARC-031
+    hist = [1] * 256
+    fib = [1, 1]
+    while len(fib) < 21:
+        fib.append(fib[-1] + fib[-2])
+    for i, count in enumerate(fib):
+        hist[255 - i] = count
+    assert sum(hist) <= 65536
+
+    lengths = archive.build_code(hist)
+    assert all(1 <= length <= 11 for length in lengths)
+    assert max(lengths) == 11 and archive.kraft(lengths) == 2048
+    codes = archive.canonical(lengths)
+    words = sorted(format(codes[s], f"0{lengths[s]}b") for s in range(256))
+    assert all(not b.startswith(a) for a, b in zip(words, words[1:]))
+
+    data = bytes(s for s in range(256) for _ in range(hist[s]))
+    header = block.pack_header(len(data), True, 0)
+    out, bad, kinds = archive.decode_block(*split(archive.encode_block(header, data)))
+    assert not bad and out == header + data
+
+
+@test
+def arc_complete_codes():
+    # covers: REQ-ARC-031
+    rng = gen.Rng(64)
+    built = 0
+    for _, obj in archive_objects():
+        for source in block.parse_object(obj):
+            classes = archive.classify(source["payload"], source["raw"])
+            if classes is None:
+                continue
+            for part in archive.split_classes(source["payload"], classes):
+                lengths = archive.build_code(archive.histogram(part))
+                used = sum(1 for length in lengths if length)
+                assert max(lengths) <= 11
+                if used >= 2:
+                    assert archive.kraft(lengths) == 2048
+                    built += 1
+    for _ in range(300):
+        hist = [0] * 256
+        for _ in range(rng.between(2, 256)):
+            hist[rng.below(256)] += rng.between(1, 1 << rng.between(0, 10))
+        lengths = archive.build_code(hist)
+        if sum(1 for h in hist if h) >= 2:
+            assert archive.kraft(lengths) == 2048 and max(lengths) <= 11
+            built += 1
+    assert built > 300
+
+
+def split(coded):
+    return coded[:8], coded[8:]
+
+
+@test
+def arc_choice_of_form():
+    # covers: REQ-ARC-040 REQ-ARC-041
+    noise = gen.Rng(65).bytes(65536)
+    kept = block.encode_block(noise, lzc.compress)
+    assert block.unpack_header(kept)["raw"]
+    assert archive.encode_block(*split(kept)) == kept
+
+    # raw source form, literals only
+    skewed = bytes(gen.Rng(66).below(16) * 7 for _ in range(40000))
+    header = block.pack_header(len(skewed), True, block.crc32c(skewed))
+    coded = archive.encode_block(header, skewed)
+    slen, is_archive, raw, crc = archive.header_fields(coded)
+    assert is_archive and not raw and coded[8] == 1 and slen <= len(skewed) - 512
+    out, bad, _ = archive.decode_block(*split(coded))
+    assert not bad and out == header + skewed
+
+    # a form that saves less than the margin stays
+    for length in (600, 900):
+        data = gen.gen_logs(length, 67)
+        source = block.encode_block(data, lzc.compress)
+        payload_length = len(source) - 8
+        shrunk = len(archive.archive_payload(source[8:], block.unpack_header(source)["raw"],
+                                             archive.classify(source[8:], False)))
+        assert shrunk > payload_length - 512
+        assert archive.encode_block(*split(source)) == source
+
+    # last block of one byte
+    obj = block.compress_object(gen.gen_logs(65537, 68))
+    coded = archive.encode_object(obj)
+    assert coded.endswith(obj[-9:]) and coded[-9:-1] == obj[-9:-1]
+    assert archive.decode_object(coded)[0] == obj
+
+    # lz4 block that does not parse
+    good = block.encode_block(gen.gen_2to1(65536, 69), lzc.compress)
+    broken = block.pack_header(1000, False, 0) + good[8:1008]
+    assert archive.classify(broken[8:], False) is None
+    assert archive.encode_block(*split(broken)) == broken
+
+    # archive blocks stay
+    coded = archive.encode_block(*split(good))
+    assert archive.header_fields(coded)[1] and archive.encode_block(*split(coded)) == coded
+
+
+@test
+def arc_objects_and_aborts():
+    # covers: REQ-ARC-060 REQ-ARC-061 REQ-ARC-062
+    obj = block.compress_object(gen.gen_2to1(200000, 70))
+    coded = archive.encode_object(obj)
+    first = archive.header_fields(coded)[0] + 8
+    for cut in (3, 8, 5000, len(obj) - 100):
+        part = archive.encode_object(obj[:cut])
+        whole = archive.encode_object(obj[:block.unpack_header(obj)["slen"] + 8])
+        if cut <= block.unpack_header(obj)["slen"] + 8:
+            assert part == obj[:cut]
+        else:
+            assert part.startswith(whole)
+        assert archive.decode_object(part)[0] == obj[:cut]
+    tail = obj[first:]
+    for bad in (block.pack_header(0, False, 0), struct.pack("<Q", 65537),
+                struct.pack("<Q", 100 | 3 << 30)):
+        mixed = obj[:block.unpack_header(obj)["slen"] + 8] + bad + tail
+        out = archive.encode_object(mixed)
+        assert out == coded[:first] + bad + tail
+        assert archive.decode_object(out)[0] == mixed
+        assert archive.decode_object(out)[1][-1]["whole"] is False
+
+
+def craft(data, edit):
+    """Archive block of data with its descriptor or streams changed by edit."""
+    source = block.encode_block(data, lzc.compress)
+    payload = bytearray(archive.encode_block(*split(source))[8:])
+    header = source[:8]
+    result = edit(payload, archive.classify(source[8:], False))
+    if result is not None:
+        payload = result
+    crc = block.unpack_header(header)["crc"]
+    return archive.make_header(len(payload), True, False, crc), bytes(payload), source
+
+
+def stream_offset(payload, index):
+    sizes = struct.unpack_from("<12H", payload, archive.D_SLEN)
+    return archive.DESC_BYTES + sum(sizes[:index]), sizes[index]
+
+
+@test
+def arc_rejections():
+    # covers: REQ-ARC-051 REQ-ARC-052 REQ-ARC-053
+    data = gen.gen_2to1(65536, 71)
+
+    def reserved(p, c):
+        p[0] |= 2
+
+    def source_count(p, c):
+        p[archive.D_LIT] ^= 1
+
+    def too_long(p, c):
+        p[archive.D_LITCODE + 10] = 0xCC
+
+    def oversubscribed(p, c):
+        spot = next(i for i in range(128) if p[archive.D_SEQCODE + i] & 15 >= 2)
+        p[archive.D_SEQCODE + spot] -= 1
+
+    def incomplete(p, c):
+        spot = next(i for i in range(128) if 1 <= p[archive.D_LITCODE + i] & 15 <= 10)
+        p[archive.D_LITCODE + spot] += 1
+
+    def stored(p, c):
+        return p[:-1]
+
+    def short(p, c):
+        sizes = list(struct.unpack_from("<12H", p, archive.D_SLEN))
+        sizes[0] -= 1
+        sizes[1] += 1
+        struct.pack_into("<12H", p, archive.D_SLEN, *sizes)
+
+    def leftover(p, c):
+        sizes = list(struct.unpack_from("<12H", p, archive.D_SLEN))
+        sizes[11] += 1
+        struct.pack_into("<12H", p, archive.D_SLEN, *sizes)
+        return p + b"\x00"
+
+    def bad_parse(p, c):
+        payload = block.encode_block(data, lzc.compress)[8:]
+        classes = list(c)
+        spot = classes.index(0, 30000)
+        classes[spot] = 1
+        return bytearray(archive.archive_payload(payload, False, classes))
+
+    def bad_crc(p, c):
+        p[archive.D_CRC] ^= 0x40
+
+    edits = [reserved, source_count, too_long, oversubscribed, incomplete, stored, short,
+             leftover, bad_parse, bad_crc]
+    for kind, edit in enumerate(edits, 1):
+        header, payload, source = craft(data, edit)
+        out, bad, kinds = archive.decode_block(header, payload)
+        assert bad and kind in kinds, (kind, kinds)
+        if kind <= 6:
+            assert min(kinds) == kind, (kind, kinds)
+            assert out == header + payload
+        else:
+            assert not kinds & {1, 2, 3, 4, 5, 6}, (kind, kinds)
+            n = len(source) - 8
+            assert out == archive.make_header(n, False, False, archive.header_fields(header)[3]) \
+                + bytes(n)
+
+    # a padding bit of one
+    header, payload, source = craft(data, lambda p, c: None)
+    for index in range(12):
+        start, size = stream_offset(payload, index)
+        altered = bytearray(payload)
+        altered[start + size - 1] |= 1
+        if altered == bytearray(payload):
+            continue
+        out, bad, kinds = archive.decode_block(header, bytes(altered))
+        assert bad and kinds & {7, 8, 9, 10}
+    assert archive.decode_block(*split(source)) == (source, False, set())
+
+    # a short descriptor is kind 6 alone
+    out, bad, kinds = archive.decode_block(archive.make_header(100, True, False, 5), bytes(100))
+    assert bad and kinds == {6}
 
 
 GOLDEN = {}
