@@ -118,7 +118,7 @@ def histogram(data):
     return counts
 
 
-def build_code(hist):
+def build_code(hist, stats=None):
     lengths = [0] * 256
     used = [s for s in range(256) if hist[s]]
     m = len(used)
@@ -160,15 +160,20 @@ def build_code(hist):
         bits[depth[node]] += 1
 
     # limit
+    steps = 0
     for d in range(MAXDEPTH, MAXLEN, -1):
         while bits[d] > 0:
             j = d - 2
             while bits[j] == 0:
                 j -= 1
+            steps += d - 1 - j
             bits[d] -= 2
             bits[d - 1] += 1
             bits[j + 1] += 2
             bits[j] -= 1
+
+    if stats is not None:
+        stats.update(symbols=m, depth=top, limit_steps=steps)
 
     # assign
     position = m - 1
