@@ -793,6 +793,151 @@ def arc_rejections():
     assert bad and kinds == {6}
 
 
+def archive_case():
+    case = Case("selftest")
+    case.profile(0, 4, 2)
+    case.profile(1, 8, 3)
+    case.pool(0, 24)
+    case.pool(1, 24)
+    never = (1 << 63) - 1
+    tiers = [(0, 0, 0, 0), (1, 1, 2, 1), (0, 0, 0, 1), (0, 0, 0, 0)]
+    case.policy(0, tiers, thresholds=(0, never, never, never))
+    case.queue(0)
+    case.start()
+    return case, never
+
+
+def shards_of(case, address):
+    record = readpath.Record.unpack(case.dev.mem.read(address, 320))
+    return record, [case.dev.mem.read(h, n) for h, n in zip(record.handles, record.lengths())]
+
+
+@test
+def arc_tier_register():
+    # covers: REQ-ARC-070
+    entry = tier.TierEntry.decode(0x1000 | 0x213)
+    assert (entry.pool, entry.profile, entry.unit, entry.format) == (3, 1, 2, 1)
+    assert entry.encode() == 0x1213 and tier.TierEntry().format == 0
+    device = Device()
+    device.write_reg(0x2024, 0x1000)
+    assert device.policies[0].tiers[1].format == 1 and device.policies[0].tiers[0].format == 0
+
+
+@test
+def arc_device_put_get():
+    # covers: REQ-ARC-070 REQ-ARC-071
+    case, _ = archive_case()
+    data = gen.gen_2to1(300000, 80)
+    records = [case.record(), case.record()]
+    case.put(0, data, record=records[0])
+    case.put(0, data, record=records[1])
+    case.get(0, records[1], len(data))
+    case.get(0, records[1], len(data), erase=0b11)
+    case.doorbell(0, upto=1)
+    case.reg(0x2000 + 8, 0)
+    case.reg(0x2000 + 12, 0)
+    case.doorbell(0)
+    first, done = case.dev.completions[:2]
+    assert first.status == 0 and first.placement.format == 0
+    assert done.status == 0 and done.placement.format == 1 and done.placement.tier == 1
+    expected = archive.encode_object(block.compress_object(data))
+    assert done.obj == expected and done.clen == len(expected)
+    assert struct.unpack_from("<I", done.entry, 12)[0] == len(expected)
+    record, shards = shards_of(case, done.record)
+    assert record.format == 1 and record.clen == len(expected)
+    check_stripes(expected, shards, record.crcs[:11], 8, 3, 16384, stripe.cauchy(8, 3))
+    check_object(done.obj, data)
+    for got in case.dev.completions[2:]:
+        assert got.status == 0 and got.source == data
+        assert struct.unpack_from("<I", got.entry, 12)[0] == len(expected)
+
+
+@test
+def arc_device_corrupt():
+    # covers: REQ-ARC-051 REQ-ARC-052
+    case, _ = archive_case()
+    data = gen.gen_2to1(150000, 81)
+    obj = archive.encode_object(block.compress_object(data))
+    second = 8 + archive.header_fields(obj)[0]
+    altered = bytearray(obj)
+    altered[second + 8 + archive.D_CRC] ^= 1
+    broken = case.store(data, 0, 0, tier=2, obj=bytes(altered), fmt=1)
+    good = case.store(data, 0, 0, tier=2, fmt=1)
+    case.get(0, broken, len(data))
+    case.get(0, good, len(data), erase=0b100001)
+    aux = case.migrate(0, broken, len(data))
+    case.doorbell(0)
+    first, second_get, moved = case.dev.completions
+    assert first.status == tier.ST_DATA_CORRUPT and "kinds [10]" in first.note
+    assert second_get.status == 0 and second_get.source == data
+    assert moved.status == tier.ST_DATA_CORRUPT
+    assert case.dev.mem.read(aux, 320) == bytes([0xA5]) * 320
+
+
+@test
+def arc_device_migrate():
+    # covers: REQ-ARC-070 REQ-ARC-071 REQ-ARC-072
+    case, never = archive_case()
+    data = gen.gen_logs(200000, 82)
+    start = case.record()
+    case.put(0, data, record=start)
+    coded = case.migrate(0, start, len(data))
+    back = case.migrate(0, coded, len(data))
+    same = case.migrate(0, coded, len(data))
+    other = case.migrate(0, coded, len(data))
+    last = case.migrate(0, other, len(data))
+    case.get(0, last, len(data))
+
+    def tier_two(on):
+        value = 0 if on else never
+        case.reg(0x2000 + 16, value & 0xFFFFFFFF)
+        case.reg(0x2000 + 20, value >> 32)
+
+    case.doorbell(0, upto=1)
+    put = case.dev.completions[0]
+    original, original_shards = shards_of(case, start)
+    assert original.format == 0 and original.tier == 0
+
+    # to the archive tier of the same profile, then back
+    tier_two(True)
+    case.doorbell(0, upto=2)
+    done = case.dev.completions[1]
+    record, shards = shards_of(case, coded)
+    stored = archive.encode_object(put.obj)
+    assert done.status == 0 and record.format == 1 and record.tier == 2
+    assert record.clen == len(stored) < put.clen
+    assert struct.unpack_from("<I", done.entry, 12)[0] == len(stored)
+    check_stripes(stored, shards, record.crcs[:6], 4, 2, 4096, stripe.cauchy(4, 2))
+
+    tier_two(False)
+    case.doorbell(0, upto=3)
+    done = case.dev.completions[2]
+    record, shards = shards_of(case, back)
+    assert done.status == 0 and record.format == 0 and record.tier == 0
+    assert shards == original_shards and record.crcs == original.crcs
+    assert struct.unpack_from("<I", done.entry, 12)[0] == put.clen
+
+    # between the two archive tiers
+    tier_two(True)
+    case.doorbell(0, upto=4)
+    assert case.dev.completions[3].status == tier.ST_UNCHANGED
+    assert case.dev.mem.read(same, 320) == bytes([0xA5]) * 320
+    case.reg(0x2000 + 8, 0)
+    case.reg(0x2000 + 12, 0)
+    tier_two(False)
+    case.doorbell(0, upto=5)
+    done = case.dev.completions[4]
+    record, shards = shards_of(case, other)
+    assert done.status == 0 and record.format == 1 and record.tier == 1
+    check_stripes(stored, shards, record.crcs[:11], 8, 3, 16384, stripe.cauchy(8, 3))
+    tier_two(True)
+    case.doorbell(0)
+    done = case.dev.completions[5]
+    record, shards = shards_of(case, last)
+    assert done.status == 0 and record.tier == 2 and record.format == 1
+    check_stripes(stored, shards, record.crcs[:6], 4, 2, 4096, stripe.cauchy(4, 2))
+    assert case.dev.completions[6].source == data
+
 GOLDEN = {}
 
 

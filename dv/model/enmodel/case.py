@@ -3,6 +3,7 @@
 import os
 import struct
 
+from . import archive
 from .block import compress_object
 from .device import CQE_BYTES, REC_BYTES, SQE_BYTES, Command, Device
 from .memory import Memory
@@ -105,15 +106,15 @@ class Case:
         return handles
 
     def policy(self, index, tiers, thresholds=(0, NEVER, NEVER, NEVER), small=0, repl=0):
-        """tiers: one (pool, profile, unit) or four of them."""
+        """tiers: one (pool, profile, unit) or four of them, each with an optional format."""
         if isinstance(tiers[0], int):
             tiers = [tiers] * 4
         page = 0x2000 + 0x40 * index
         for number, threshold in enumerate(thresholds):
             self.reg(page + 8 * number, threshold & 0xFFFFFFFF)
             self.reg(page + 8 * number + 4, threshold >> 32)
-        for number, (pool, profile, unit) in enumerate(tiers):
-            self.reg(page + 0x20 + 4 * number, TierEntry(pool, profile, unit).encode())
+        for number, entry in enumerate(tiers):
+            self.reg(page + 0x20 + 4 * number, TierEntry(*entry).encode())
         self.reg(page + 0x30, small)
         self.reg(page + 0x34, repl)
         self.reg(page + 0x38, 1)
@@ -242,13 +243,15 @@ class Case:
         return aux
 
     def store(self, data, profile, unit, policy=0, tier=0, pool=0, ctime=None, obj=None,
-              keep=True):
+              keep=True, fmt=0):
         """Places an object in memory as a PUT would, without a command, and returns its record.
         Its buffers lie in a region of their own, away from every pool, and with keep they must
         read unchanged at the end."""
         coef = self.dev.profiles[profile]
         if obj is None:
             obj = compress_object(data)
+            if fmt:
+                obj = archive.encode_object(obj)
         shards, crcs = encode(obj, coef.k, coef.m, UNIT_BYTES[unit], coef.matrix())
         handles = []
         for shard in shards:
@@ -258,7 +261,7 @@ class Case:
                 self.dev.expect_keep(handles[-1], len(shard))
         record = Record(1, profile, coef.k, coef.m, tier, pool, unit, policy, len(data), len(obj),
                         CLOCK - 1_000_000 if ctime is None else ctime,
-                        handles + [0] * (20 - len(handles)), crcs + [0] * (20 - len(crcs)))
+                        handles + [0] * (20 - len(handles)), crcs + [0] * (20 - len(crcs)), fmt)
         address = self.alloc(RECORD_REGION, 512, 64)
         self.poke(address, record.pack())
         self.dev.expect_keep(address, REC_BYTES)

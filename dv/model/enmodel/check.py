@@ -5,6 +5,7 @@ import galois
 import lz4.block
 import numpy as np
 
+from . import archive
 from .block import BLOCK_BYTES, parse_object
 
 _tables = {}
@@ -23,7 +24,11 @@ def galois_table():
 
 def check_object(obj, data):
     """Every block of a compressed object decodes to its source block and carries its CRC32C."""
-    blocks = parse_object(obj)
+    decoded, coded = archive.decode_object(obj)
+    for index, block in enumerate(coded):
+        if block["bad"] or not block["whole"]:
+            raise AssertionError(f"block {index}: archive block rejected or cut short")
+    blocks = parse_object(decoded)
     expected_count = (len(data) + BLOCK_BYTES - 1) // BLOCK_BYTES
     if len(blocks) != expected_count:
         raise AssertionError(f"{len(blocks)} blocks, expected {expected_count}")

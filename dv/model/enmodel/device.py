@@ -3,7 +3,7 @@
 import struct
 from dataclasses import dataclass, field
 
-from . import readpath
+from . import archive, readpath
 from . import tier as tiers
 from .block import compress_object
 from .memory import Memory
@@ -125,6 +125,7 @@ def pack_record(policy, placement, length, clen, ctime, handles, crcs):
     struct.pack_into("<BBBBBBBB", record, 0, 1, placement.profile, placement.k, placement.m,
                      placement.tier, placement.pool, placement.unit, policy)
     struct.pack_into("<QQQ", record, 8, length, clen, ctime)
+    record[32] = placement.format
     for index, handle in enumerate(handles):
         struct.pack_into("<Q", record, 64 + 8 * index, handle)
     for index, crc in enumerate(crcs):
@@ -467,6 +468,8 @@ class Device:
             stage = "shard"
             done.source = data
             obj = compress_object(data)
+            if placement.format:
+                obj = archive.encode_object(obj)
             profile = self.profiles[placement.profile]
             shards, crcs = encode(obj, placement.k, placement.m, unit, profile.matrix())
             done.clen, done.crcs, done.obj = len(obj), crcs, obj
@@ -526,6 +529,8 @@ class Device:
                                        record.pool, record.k, record.m)
         if done.placement is not None:
             done.clen, done.length = record.clen, record.length
+        if outcome.status == tiers.ST_OK:
+            done.clen = outcome.clen
 
     def _read_cq(self, queue, done, command):
         """Entry and byte mask of a GET, SCRUB or MIGRATE completion."""

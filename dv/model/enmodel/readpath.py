@@ -7,11 +7,12 @@ import galois
 import lz4.block
 import numpy as np
 
+from . import archive
 from . import tier as tiers
 from .block import BLOCK_BYTES, HEADER_BYTES, crc32c, unpack_header
 from .check import galois_table
 from .lz4fmt import ERR_OK, decode_block
-from .stripe import UNIT_BYTES, encode, shard_lengths
+from .stripe import UNIT_BYTES, encode, max_clen, shard_lengths
 
 REC_BYTES = 320
 SGLE_BYTES = 16
@@ -38,6 +39,7 @@ class Record:
     ctime: int
     handles: list
     crcs: list
+    format: int = 0
 
     @classmethod
     def unpack(cls, raw):
@@ -45,13 +47,14 @@ class Record:
         length, clen, ctime = struct.unpack_from("<QQQ", raw, 8)
         handles = list(struct.unpack_from(f"<{SHARDS}Q", raw, 64))
         crcs = list(struct.unpack_from(f"<{SHARDS}I", raw, 224))
-        return cls(*fields, length, clen, ctime, handles, crcs)
+        return cls(*fields, length, clen, ctime, handles, crcs, raw[32])
 
     def pack(self):
         raw = bytearray(REC_BYTES)
         struct.pack_into("<8B", raw, 0, self.version, self.profile, self.k, self.m, self.tier,
                          self.pool, self.unit, self.policy)
         struct.pack_into("<QQQ", raw, 8, self.length, self.clen, self.ctime)
+        raw[32] = self.format
         struct.pack_into(f"<{SHARDS}Q", raw, 64, *self.handles)
         struct.pack_into(f"<{SHARDS}I", raw, 224, *self.crcs)
         return bytes(raw)
@@ -85,6 +88,7 @@ class Outcome:
     placement: object = None
     handles: list = None
     crcs: list = None
+    clen: int = 0
 
 
 def popcount(value):
@@ -217,6 +221,16 @@ def decode_object(obj, length):
     return bytes(out), ""
 
 
+def decode_stored(obj, length):
+    """decode_object after the archive decoder, whose rejected blocks make the object corrupt."""
+    obj, blocks = archive.decode_object(obj)
+    bad = [index for index, block in enumerate(blocks) if block["bad"]]
+    if bad:
+        kinds = sorted(blocks[bad[0]]["kinds"])
+        return b"", f"block {bad[0]}: archive block rejected, kinds {kinds}"
+    return decode_object(obj, length)
+
+
 # destination list
 def read_list(mem, sgl, count):
     """Entries up to the first that cannot be read, and whether one could not."""
@@ -289,7 +303,7 @@ def get(dev, command):
 
     data, rebuilt = rebuild(record, coef, erased, shards)
     bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
-    out, reason = decode_object(destripe(record, data), record.length)
+    out, reason = decode_stored(destripe(record, data), record.length)
     if any(dev.mem.error(address, count, "w") for address, _, count in parts):
         return unknown(tiers.ST_DMA_ERROR, "destination write")
     if bad:
@@ -402,24 +416,38 @@ def migrate(dev, command):
         data, rebuilt = rebuild(record, coef, erased, shards)
         bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
     obj = destripe(record, data)
+    rejected = []
+    if placement.format:
+        obj = archive.encode_object(obj)
+    else:
+        obj, blocks = archive.decode_object(obj)
+        rejected = [index for index, block in enumerate(blocks) if block["bad"]]
+    pool_size = dev.pools[placement.pool].bufsize
+    if not lost and not bad and len(obj) > max_clen(pool_size, placement.k,
+                                                    UNIT_BYTES[placement.unit]):
+        raise ValueError(f"decoded object of {len(obj)} bytes overflows the new buffers")
     new_shards, crcs = encode(obj, placement.k, placement.m, UNIT_BYTES[placement.unit],
                               dev.profiles[placement.profile].matrix())
     new_record = Record(1, placement.profile, placement.k, placement.m, placement.tier,
                         placement.pool, placement.unit, record.policy, record.length,
-                        record.clen, record.ctime,
-                        handles + [0] * (SHARDS - len(handles)), crcs + [0] * (SHARDS - len(crcs)))
+                        len(obj), record.ctime,
+                        handles + [0] * (SHARDS - len(handles)), crcs + [0] * (SHARDS - len(crcs)),
+                        placement.format)
     write_error = any(shard and dev.mem.error(handle, len(shard), "w")
                       for handle, shard in zip(handles, new_shards))
     # a singular MIGRATE writes no record, so only its shard writes can fail
     if not lost:
         write_error = write_error or dev.mem.error(command.aux, REC_BYTES, "w")
-    if write_error or lost or bad:
+    if write_error or lost or bad or rejected:
         if write_error:
             outcome.status, outcome.note = tiers.ST_DMA_ERROR, "shard or record write"
         elif lost:
             outcome.status, outcome.note = tiers.ST_SINGULAR, "singular decode matrix"
-        else:
+        elif bad:
             outcome.status, outcome.note = tiers.ST_DATA_CORRUPT, f"rebuilt shard {bad[0]}"
+        else:
+            outcome.status = tiers.ST_DATA_CORRUPT
+            outcome.note = f"archive block {rejected[0]} rejected"
         for handle, shard in zip(handles, new_shards):
             dev.expect_unknown(handle, len(shard))
         pool.give_back(handles)
@@ -429,5 +457,6 @@ def migrate(dev, command):
         dev.expect_write(handle, shard)
     dev.expect_write(command.aux, new_record.pack())
     outcome.crcs = crcs
+    outcome.clen = len(obj)
     outcome.result = placement.k | placement.m << 8 | erased << 32
     return outcome

@@ -9,6 +9,7 @@ from .stripe import UNIT_BYTES, max_clen
 MASK64 = (1 << 64) - 1
 STORE_DEPTH = 64
 REFILL_ENTRIES = 8
+FORMAT_BIT = 12
 
 ST_OK = 0
 ST_INVALID = 1
@@ -63,13 +64,14 @@ class TierEntry:
     pool: int = 0
     profile: int = 0
     unit: int = 0
+    format: int = 0
 
     @classmethod
     def decode(cls, word):
-        return cls(word & 0xF, (word >> 4) & 0x7, (word >> 8) & 0x3)
+        return cls(word & 0xF, (word >> 4) & 0x7, (word >> 8) & 0x3, (word >> FORMAT_BIT) & 1)
 
     def encode(self):
-        return self.pool | (self.profile << 4) | (self.unit << 8)
+        return self.pool | (self.profile << 4) | (self.unit << 8) | (self.format << FORMAT_BIT)
 
 
 @dataclass
@@ -133,6 +135,7 @@ class Placement:
     k: int = 0
     m: int = 0
     margin: int = 0
+    format: int = 0
 
 
 def place(policy, profiles, pools, length, clock, ctime):
@@ -144,7 +147,7 @@ def place(policy, profiles, pools, length, clock, ctime):
     profile_index = policy.repl if small else entry.profile
     profile = profiles[profile_index]
     result = Placement(ST_OK, tier, profile_index, entry.unit, entry.pool, profile.k, profile.m,
-                       threshold_margin(object_age, policy.thresholds))
+                       threshold_margin(object_age, policy.thresholds), entry.format)
 
     # checks in order of priority
     pool = pools[entry.pool]
