@@ -6,165 +6,27 @@ import random
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
-from enmodel import gen, lzc  # noqa: E402
-
-LIT_STREAMS = 8
-SEQ_STREAMS = 4
-MAXLEN = 11
-DEPTH_MAX = 24
-DESC_BYTES = 296
-MARGIN = 512
-
-
-def classify(form, raw):
-    """Class of every byte (True for a sequence byte) and whether the form parses."""
-    n = len(form)
-    if raw:
-        return [False] * n, True
-    seq = [False] * n
-    p = 0
-    while True:
-        if p >= n:
-            return seq, False
-        token = form[p]
-        seq[p] = True
-        p += 1
-        literals = token >> 4
-        if literals == 15:
-            while True:
-                if p >= n:
-                    return seq, False
-                seq[p] = True
-                literals += form[p]
-                p += 1
-                if form[p - 1] != 255:
-                    break
-        p += literals
-        if p == n:
-            return seq, True
-        if p > n:
-            return seq, False
-        for _ in range(2):
-            if p >= n:
-                return seq, False
-            seq[p] = True
-            p += 1
-        if token & 15 == 15:
-            while True:
-                if p >= n:
-                    return seq, False
-                seq[p] = True
-                p += 1
-                if form[p - 1] != 255:
-                    break
-
-
-def histograms(form, seq):
-    counts = [[0] * 256 for _ in range(LIT_STREAMS + SEQ_STREAMS)]
-    lit = 0
-    sq = 0
-    for byte, is_seq in zip(form, seq):
-        if is_seq:
-            counts[LIT_STREAMS + sq % SEQ_STREAMS][byte] += 1
-            sq += 1
-        else:
-            counts[lit % LIT_STREAMS][byte] += 1
-            lit += 1
-    return counts, lit, sq
-
-
-def build_code(count):
-    """Code lengths of one class, steps 1 to 5 of the code construction."""
-    used = [x for x in range(256) if count[x]]
-    lengths = [0] * 256
-    if not used:
-        return lengths
-    if len(used) == 1:
-        lengths[used[0]] = 1
-        return lengths
-    order = sorted(used, key=lambda x: (count[x], -x))
-    m = len(order)
-    leaves = [count[x] for x in order]
-    nodes = []
-    parent = []
-    kids = []
-    i = j = 0
-    for _ in range(m - 1):
-        picks = []
-        kids.append(0)
-        for _ in range(2):
-            if i < m and (j >= len(nodes) or leaves[i] <= nodes[j]):
-                picks.append(leaves[i])
-                kids[-1] += 1
-                i += 1
-            else:
-                picks.append(nodes[j])
-                parent.append(len(nodes))
-                j += 1
-        nodes.append(picks[0] + picks[1])
-    depth = [0] * len(nodes)
-    bits = [0] * (DEPTH_MAX + 2)
-    for k in range(len(nodes) - 1, -1, -1):
-        depth[k] = 0 if k == len(nodes) - 1 else depth[parent[k]] + 1
-        bits[depth[k] + 1] += kids[k]
-    for d in range(DEPTH_MAX, MAXLEN, -1):
-        while bits[d] > 0:
-            j = d - 2
-            while bits[j] == 0:
-                j -= 1
-            bits[d] -= 2
-            bits[d - 1] += 1
-            bits[j + 1] += 2
-            bits[j] -= 1
-    at = m - 1
-    for length in range(1, MAXLEN + 1):
-        for _ in range(bits[length]):
-            lengths[order[at]] = length
-            at -= 1
-    assert at == -1
-    return lengths
-
-
-def canonical(lengths):
-    codes = [0] * 256
-    code = 0
-    last = 0
-    first = True
-    for length, x in sorted((lengths[x], x) for x in range(256) if lengths[x]):
-        if not first:
-            code = (code + 1) << (length - last)
-        first = False
-        codes[x] = code
-        last = length
-    return codes
+from enmodel import archive, gen, lzc  # noqa: E402
 
 
 def expect(form, raw):
-    seq, parse = classify(form, raw)
-    if not parse:
-        return {"parse": 0, "keep": 0, "lit": None, "seq": None, "plen": 0, "slen": [0] * 12,
-                "tables": []}
-    counts, lit, sq = histograms(form, seq)
-    classes = [[sum(counts[s][x] for s in range(LIT_STREAMS)) for x in range(256)],
-               [sum(counts[s][x] for s in range(LIT_STREAMS, LIT_STREAMS + SEQ_STREAMS))
-                for x in range(256)]]
+    """The result of en_hfc_code for one block, and its code tables when it is kept."""
+    classes = archive.classify(form, raw)
+    if classes is None:
+        return {"parse": 0, "keep": 0, "lit": 0, "seq": 0, "plen": 0, "slen": [0] * 12,
+                "tables": [], "classes": None}
+    literals, sequence = archive.split_classes(form, classes)
+    coded = archive.archive_payload(form, raw, classes)
+    plen = len(coded)
+    keep = plen + archive.MARGIN <= len(form)
     tables = []
-    lengths = []
-    for cls in range(2):
-        length = build_code(classes[cls])
-        kraft = sum(1 << (MAXLEN - v) for v in length if v)
-        assert sum(1 for v in length if v) < 2 or kraft == 2048
-        lengths.append(length)
-        tables.append(list(zip(length, canonical(length))))
-    slen = []
-    for s in range(LIT_STREAMS + SEQ_STREAMS):
-        length = lengths[0] if s < LIT_STREAMS else lengths[1]
-        bits = sum(counts[s][x] * length[x] for x in range(256))
-        slen.append((bits + 7) // 8)
-    plen = DESC_BYTES + sum(slen)
-    keep = plen + MARGIN <= len(form)
-    return {"parse": 1, "keep": int(keep), "lit": lit, "seq": sq, "plen": plen, "slen": slen,
-            "tables": tables if keep else []}
+    if keep:
+        for data in (literals, sequence):
+            lengths = archive.build_code(archive.histogram(data))
+            tables.append(list(zip(lengths, archive.canonical(lengths))))
+    return {"parse": 1, "keep": int(keep), "lit": len(literals), "seq": len(sequence),
+            "plen": plen, "slen": list(archive.stream_bytes(coded)), "tables": tables,
+            "classes": classes}
 
 
 # sources
@@ -308,14 +170,14 @@ def main():
             for at in range(0, len(form), 32):
                 word = form[at:at + 32]
                 bfile.write(word[::-1].hex().rjust(64, "0") + "\n")
-            seq, _ = classify(form, raw)
-            for at in range(0, len(form), 32):
-                mask = sum(1 << i for i, is_seq in enumerate(seq[at:at + 32]) if is_seq)
-                cfile.write(f"{mask:08x}\n")
             result = expect(form, raw)
-            lit = result["lit"] if result["lit"] is not None else 0
-            sq = result["seq"] if result["seq"] is not None else 0
-            efile.write(f"{result['parse']} {result['keep']} {lit} {sq} {result['plen']} "
+            classes = result["classes"] or [archive.LITERAL] * len(form)
+            for at in range(0, len(form), 32):
+                mask = sum(1 << i for i, cls in enumerate(classes[at:at + 32])
+                           if cls == archive.SEQUENCE)
+                cfile.write(f"{mask:08x}\n")
+            efile.write(f"{result['parse']} {result['keep']} {result['lit']} {result['seq']} "
+                        f"{result['plen']} "
                         + " ".join(str(v) for v in result["slen"]) + "\n")
             for table in result["tables"]:
                 for length, code in table:
