@@ -115,14 +115,15 @@ LZ4 text                           50,877   3,288         1,051
 one 65,000-byte literal run        65,256   4,088         1,051
 sequences of 3 or 4 bytes          20,985   2,631         1,051
 raw text                           19,999   1,258         579
-raw, 256 symbols, 11-bit limit     53,564   3,356         1,426 (longest length limit)
+raw, 256 symbols, 11-bit limit     53,564   3,356         1,242
 raw zeros                          10,000   633           527 (one symbol and an empty class)
 1-byte block                       1        9             527
 block that does not parse          4,219    275           1
 ================================== ======== ============= =========================================
 
-The build of two classes of 256 symbols each takes 1,051 cycles plus the cycles of the length
-limit. The load, the merge, the depth pass and the walk take about 256 cycles each. A class of
+The build of two classes of 256 symbols each takes 1,038 cycles plus the cycles of the length
+limit, which are 13 when no length exceeds 11. The longest build seen in the unit cases is 1,271
+cycles. The load, the merge, the depth pass and the walk take about 256 cycles each. A class of
 fewer symbols merges and assigns depths in fewer cycles, but the build waits for the slower class.
 
 Requirements
@@ -243,9 +244,11 @@ The build goes through these phases:
    its number of leaf children.
 3. Depths. A backward pass from the root gives each node its depth, and bits[d] gathers the leaf
    children of the nodes at depth d - 1.
-4. Limit. The loop of step 4 runs on bits[]. Several of its passes are taken in one cycle: all
-   passes whose donor lies two levels below, or the climb of the donor up to there, one level per
-   pass. The result is that of the passes one at a time.
+4. Limit. The loop of step 4 runs on bits[]. Several of its passes are taken in one cycle, either
+   all passes whose donor lies two levels below the level, or the climb of the donor up to there,
+   one level per pass, with the up to two passes that follow the climb. The result is that of the
+   passes one at a time. The longest limit seen in a search over deep histograms takes about 230
+   cycles.
 5. Codes. The count of lengths up to each length and the first codeword of each length are built
    in 11 cycles.
 6. Walk. The symbol arrays and the histograms rotate once more. The length of each symbol follows

@@ -158,12 +158,14 @@ module en_hfc_build_code (
   end
 
   // passes of the loop taken at once: all those with the donor just below the level, or the
-  // climb of the donor up to there, each pass moving it one level
+  // climb of the donor up to there, one level per pass, and the two passes that follow it
   wire [8:0] pairs = {1'b0, bits[level][8:1]};
   wire [8:0] batch = (pairs < bits[donor]) ? pairs : bits[donor];
   wire [4:0] gap_up = level - 5'd2 - donor;
   wire [4:0] climb = (pairs < {4'd0, gap_up}) ? pairs[4:0] : gap_up;
   wire [4:0] climb_top = donor + climb;
+  wire [8:0] pairs_left = pairs - {4'd0, climb};
+  wire [1:0] after = (climb != gap_up) ? 2'd0 : (pairs_left > 9'd2) ? 2'd2 : pairs_left[1:0];
 
   // code length of the head symbol
   wire [8:0] from_top = m - 9'd1 - {1'b0, rank[0]};
@@ -310,11 +312,11 @@ module en_hfc_build_code (
           end else begin
             for (e = 0; e <= DEPTH_MAX; e = e + 1)
             bits[e] <= bits[e]
-                - ((e[4:0] == level) ? {3'd0, climb, 1'b0} : 9'd0)
-                + ((e[4:0] == level_less1) ? {4'd0, climb} : 9'd0)
+                - ((e[4:0] == level) ? {3'd0, climb, 1'b0} + {6'd0, after, 1'b0} : 9'd0)
+                + ((e[4:0] == level_less1) ? {4'd0, climb} + {7'd0, after} + {6'd0, after, 1'b0} : 9'd0)
                 - ((e[4:0] == donor) ? 9'd1 : 9'd0)
                 + ((e[4:0] > donor && e[4:0] < climb_top) ? 9'd1 : 9'd0)
-                + ((e[4:0] == climb_top) ? 9'd2 : 9'd0);
+                + ((e[4:0] == climb_top) ? 9'd2 - {7'd0, after} : 9'd0);
           end
         end
 

@@ -117,6 +117,9 @@ def code_blocks(rnd):
         counts = [max(1, int(30000 * ratio ** i)) for i in range(256)]
         rnd.shuffle(counts)
         blocks.append(counts)
+    # the longest length limit found by a search over such shapes
+    counts = [max(1, int(27016 * 0.5787 ** i)) for i in range(11)] + [1] * 245
+    blocks.append(counts)
     for _ in range(6):
         counts = [rnd.choice([0, 0, 1, 2, 3, 50, 51, rnd.randrange(1, 400)]) for _ in range(256)]
         blocks.append(counts)
