@@ -37,8 +37,9 @@ module en_hfc_class #(
   localparam integer WORD_W = LANES * 8 + CNT_W + 1;
 
   // parse element expected next
-  localparam K_TOKEN = 1'b0;
-  localparam K_LITEXT = 1'b1;
+  localparam [1:0] K_TOKEN = 2'd0;
+  localparam [1:0] K_LITEXT = 2'd1;
+  localparam [1:0] K_SKIP = 2'd2;
 
   localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
   localparam [POS_W-1:0] LANES_POS = LANES[POS_W-1:0];
@@ -97,6 +98,8 @@ module en_hfc_class #(
   reg                slot_litext      [0:2*LANES-1];
   reg                slot_match       [0:2*LANES-1];
   reg  [  IDX_W-1:0] slot_run         [0:2*LANES+1];
+  reg  [ NEXT_W-1:0] slot_ext_next    [0:2*LANES-1];
+  reg  [ NEAR_W-1:0] slot_ext_near    [0:2*LANES-1];
 
   // word under classification
   wire               word_valid = slot_full[slot_cur];
@@ -110,6 +113,8 @@ module en_hfc_class #(
   reg                token_litext [0:LANES-1];
   reg                token_match  [0:LANES-1];
   reg  [  IDX_W-1:0] run_end      [0:LANES];
+  reg  [ NEXT_W-1:0] ext_next     [0:LANES-1];
+  reg  [ NEAR_W-1:0] ext_near     [0:LANES-1];
   integer view;
 
   always @* begin
@@ -119,12 +124,14 @@ module en_hfc_class #(
       token_end[view]    = slot_end[slot_cur*LANES+view];
       token_litext[view] = slot_litext[slot_cur*LANES+view];
       token_match[view]  = slot_match[slot_cur*LANES+view];
+      ext_next[view]     = slot_ext_next[slot_cur*LANES+view];
+      ext_near[view]     = slot_ext_near[slot_cur*LANES+view];
     end
     for (view = 0; view <= LANES; view = view + 1) run_end[view] = slot_run[slot_cur*(LANES+1)+view];
   end
 
   // parse cursor, position relative to the word
-  reg              kind;
+  reg  [      1:0] kind;
   reg  [POS_W-1:0] pos;
   reg  [NEAR_W-1:0] pos_near;
   reg  [      1:0] gap;
@@ -140,6 +147,7 @@ module en_hfc_class #(
   reg                in_litext [0:LANES-1];
   reg                in_match  [0:LANES-1];
   reg  [  IDX_W-1:0] in_run    [0:LANES];
+  reg  [ NEXT_W-1:0] in_ext    [0:LANES-1];
   reg  [        7:0] in_byte;
   reg  [        7:0] in_follow;
   integer lane;
@@ -152,6 +160,7 @@ module en_hfc_class #(
       in_byte         = pipe_data[lane*8+:8];
       in_follow       = (lane + 1 < LANES) ? pipe_data[((lane+1)%LANES)*8+:8] : 8'hff;
       in_match[lane]  = (in_byte[3:0] == 4'hf);
+      in_ext[lane]    = lane[NEXT_W-1:0] + {{(NEXT_W - 8) {1'b0}}, in_byte} + 10'd16;
       in_litext[lane] = 1'b0;
       in_end[lane]    = lane[IDX_W-1:0];
       if (in_byte[7:4] != 4'hf) begin
@@ -167,7 +176,7 @@ module en_hfc_class #(
   end
 
   // hop chain
-  reg              hop_kind     [0:HOPS];
+  reg [       1:0] hop_kind     [0:HOPS];
   reg [ NEAR_W-1:0] hop_near     [0:HOPS];
   reg [ POS_W-1:0] hop_pos      [0:HOPS];
   reg [       1:0] hop_gap      [0:HOPS];
@@ -247,22 +256,29 @@ module en_hfc_class #(
         end
       end
 
-      // literal length bytes, a whole run of 255 per hop. This hop only opens a cycle and ends
-      // its chain, because its 17-bit sums leave no time for further hops.
+      // literal length bytes. The one byte after a token at the step's end goes on the chain,
+      // while a run of 255 takes this cycle and the literals the next, to keep the 17-bit sums
+      // off the chain.
       if (hop_kind[h] == K_LITEXT && h == 0 && hop_near[h] < limit_near[NEAR_W-1:0]) begin
-        stop = 1'b1;
-        run  = run_end[hop_near[h][IDX_W-1:0]];
-        if ({1'b0, run} < limit_near[IDX_W:0]) begin
+        run = run_end[hop_near[h][IDX_W-1:0]];
+        if (hop_lit_len[h] == 17'd15 && run == hop_near[h][IDX_W-1:0]) begin
+          hop_kind[h+1] = K_TOKEN;
+          hop_gap[h+1]  = 2'd2;
+          hop_pos[h+1]  = {{(POS_W - NEXT_W) {1'b0}}, ext_next[hop_near[h][LANE_W-1:0]]};
+          hop_near[h+1] = ext_near[hop_near[h][LANE_W-1:0]];
+          mark_to       = {1'b0, hop_near[h]} + 1'b1;
+        end else if ({1'b0, run} < limit_near[IDX_W:0]) begin
+          stop = 1'b1;
           lit_sum = {2'b00, hop_lit_len[h]}
               + ({{(LEN_W + 2 - IDX_W) {1'b0}}, run - hop_near[h][IDX_W-1:0]} * 8'd255)
               + {{(LEN_W - 6) {1'b0}}, word_data[run[LANE_W-1:0]*8+:8]};
           hop_lit_len[h+1] = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
-          hop_kind[h+1]    = K_TOKEN;
-          hop_gap[h+1]     = 2'd2;
-          hop_pos[h+1]     = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1 + {1'b0, hop_lit_len[h+1]};
-          hop_near[h+1]    = near(hop_pos[h+1]);
+          hop_kind[h+1]    = K_SKIP;
+          hop_pos[h+1]     = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1;
+          hop_near[h+1]    = {{(NEAR_W - IDX_W) {1'b0}}, run} + 1'b1;
           mark_to          = {{(NEAR_W - IDX_W) {1'b0}}, run} + 1'b1;
         end else begin
+          stop = 1'b1;
           lit_sum = {2'b00, hop_lit_len[h]}
               + ({{(LEN_W + 2 - IDX_W) {1'b0}}, limit[IDX_W-1:0] - hop_near[h][IDX_W-1:0]} * 8'd255);
           hop_lit_len[h+1] = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
@@ -272,19 +288,28 @@ module en_hfc_class #(
         end
       end
 
+      // literals after a run of length bytes, alone in their cycle
+      if (hop_kind[h] == K_SKIP && h == 0) begin
+        stop          = 1'b1;
+        hop_kind[h+1] = K_TOKEN;
+        hop_gap[h+1]  = 2'd2;
+        hop_pos[h+1]  = hop_pos[h] + {1'b0, hop_lit_len[h]};
+        hop_near[h+1] = near(hop_pos[h+1]);
+      end
+
       for (lane = 0; lane < LANES; lane = lane + 1)
       if (lane >= hop_near[h] && lane < mark_to) hop_mark[lane] = 1'b1;
     end
   end
 
   // word done when the cursor left it
-  wire end_kind = hop_kind[HOPS];
+  wire [1:0] end_kind = hop_kind[HOPS];
   wire [POS_W-1:0] end_pos = hop_pos[HOPS];
   wire [NEAR_W-1:0] end_near = hop_near[HOPS];
   wire [1:0] end_gap = hop_gap[HOPS];
   wire [NEAR_W:0] end_at = {1'b0, end_near} + {{(NEAR_W - 1) {1'b0}}, end_gap};
-  wire word_done = raw
-      || (end_kind == K_TOKEN ? end_at >= limit_near : {1'b0, end_near} >= limit_near);
+  wire word_done = raw || (end_kind == K_TOKEN && end_at >= limit_near)
+      || (end_kind == K_LITEXT && {1'b0, end_near} >= limit_near);
   wire [POS_W-1:0] carry_pos = end_pos - LANES_POS;
 
   // offset bytes that run into the next word
@@ -324,6 +349,8 @@ module en_hfc_class #(
         slot_end[lane]    <= {IDX_W{1'b0}};
         slot_litext[lane] <= 1'b0;
         slot_match[lane]  <= 1'b0;
+        slot_ext_next[lane] <= {NEXT_W{1'b0}};
+        slot_ext_near[lane] <= {NEAR_W{1'b0}};
       end
       for (lane = 0; lane < 2 * LANES + 2; lane = lane + 1) slot_run[lane] <= {IDX_W{1'b0}};
     end else begin
@@ -352,6 +379,8 @@ module en_hfc_class #(
           slot_end[slot_fill*LANES+lane]    <= in_end[lane];
           slot_litext[slot_fill*LANES+lane] <= in_litext[lane];
           slot_match[slot_fill*LANES+lane]  <= in_match[lane];
+          slot_ext_next[slot_fill*LANES+lane] <= in_ext[lane];
+          slot_ext_near[slot_fill*LANES+lane] <= near({{(POS_W - NEXT_W) {1'b0}}, in_ext[lane]});
         end
         for (lane = 0; lane <= LANES; lane = lane + 1)
         slot_run[slot_fill*(LANES+1)+lane] <= in_run[lane];
