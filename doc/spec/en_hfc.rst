@@ -80,7 +80,8 @@ stream histograms and builds the canonical codes of both classes. The payload ar
 as 32-byte words, which are split into two 16-byte steps for en_hfc_class, so a word is taken at
 most every second cycle. The classified bytes go straight into en_hfc_hist, which never stalls.
 When the histograms hold the whole block, en_hfc_build reads them, writes the code tables when the
-block is kept and returns ``res``.
+block is kept and returns ``res``. The histograms are cleared from a register one cycle after the
+``blk`` transfer, ahead of the block's first classified step.
 
 One block is filled at a time. ``blk_ready`` is low from a block's ``blk`` transfer until the build
 of that block has read the histograms for the last time, which happens before its table writes. The
@@ -159,26 +160,26 @@ out          out   valid/ready, data, bytes, seq[LANES-1:0] (1 for a sequence by
 CNT_W is $clog2(LANES + 1). ``st`` is taken when the previous block's last step has left the
 input stages, and the output of that step may still wait on ``out_ready``.
 
-The input passes through a skid register (en_pipe), so ``in_ready`` is a register output. When a
-step is loaded into the parse register, every lane is decoded as if a token stood there: the
-position after its literals, whether literal length bytes follow and whether match length bytes
-follow. A token with a high nibble of 15 is decoded with its next byte when that byte is in the
-step and is not 255. Each lane also gets the first lane at or after it that is not 255, which
-closes a run of length bytes.
+The input passes through a skid register (en_pipe), so ``in_ready`` is a register output. A step
+is then loaded into one of two slots, while the parse works on the other. On loading, every lane
+gets two decode entries, each giving the cursor after an element that starts at the lane. The
+first is for a token at the lane, decoded with its literal length byte when that byte is in the
+step and is not 255. The second is for a run of match length bytes from the lane, up to and
+including the token after it. A lane also keeps the first lane at or after it that is not 255 and
+the cursor after a single literal length byte at the lane.
 
-The parse cursor holds the position of the next element relative to the step, its kind and the
-literal length so far. In one cycle the cursor makes up to three hops. A hop starts at the end of
-a literal run and covers the two offset bytes, any match length bytes and the next token with its
-literal length byte, so one sequence takes one hop. Literal length runs that go past one byte or
-past the step are taken by a separate hop at the start of the next cycle, which ends the cycle's
-hops. Positions inside the hop chain are kept to LANE_W + 2 bits and saturate, so that no hop
-holds a wide adder. A step leaves when the cursor has passed its last byte, so a step with more
-than three sequences takes a second cycle. Offset bytes that run into the next step are marked
-when the step leaves.
+The parse cursor holds the position of the next token relative to the step, the number of offset
+bytes in front of it, whether match length bytes come first, and the literal length so far. In one
+cycle the cursor makes up to three hops, each a lookup of one decode entry at the cursor, so one
+sequence takes one hop. A literal length byte that opens a step is taken at the start of the
+chain. A run of literal length bytes that holds a 255 takes a cycle of its own, and its literals
+one more. Positions inside the hop chain are kept to LANE_W + 2 bits and saturate. A step leaves
+when the cursor has passed its last byte, so a step with more than three sequences takes a second
+cycle. The output fields load whenever the output register is free, and only ``out_valid`` waits
+on the parse.
 
-The parse succeeds when the block's last step leaves with the cursor exactly at its end after a
-literal run. With LANES = 16 the hop chain meets the 2.083 ns clock by the synthesis estimate at
-the slow corner.
+The parse succeeds when the block's last step leaves with its literal run ending exactly at the
+step's end, that is with the cursor two offset bytes past it.
 
 - REQ-HFC-110: ``out_seq`` marks exactly the sequence bytes of the parse in the archive format,
   for LANES = 8 and 16, a raw block has no sequence byte, and ``out_parse`` is valid with
