@@ -128,7 +128,7 @@ module en_hfc_build (
   reg [       3:0] walk_seq_len;
   reg              product_valid;
   reg [BITS_W-1:0] product   [0:STREAMS-1];
-  reg [BITS_W-1:0] stream_bits[0:STREAMS-1];
+  reg [BITS_W-1:0] stream_bits[0:15];
   reg [      17:0] plen_sum;
   wire [BITS_W-1:0] bits_now = stream_bits[cycle[3:0]];
   wire [SLEN_W-1:0] bytes_now = bits_now[BITS_W-1:3] + {15'd0, bits_now[2:0] != 3'd0};
@@ -157,10 +157,8 @@ module en_hfc_build (
       res_seq         <= 17'd0;
       res_plen        <= 17'd0;
       res_slen        <= 192'd0;
-      for (s = 0; s < STREAMS; s = s + 1) begin
-        product[s]     <= {BITS_W{1'b0}};
-        stream_bits[s] <= {BITS_W{1'b0}};
-      end
+      for (s = 0; s < STREAMS; s = s + 1) product[s] <= {BITS_W{1'b0}};
+      for (s = 0; s < 16; s = s + 1) stream_bits[s] <= {BITS_W{1'b0}};
     end else begin
       hist_done <= 1'b0;
       load      <= (state == S_LOAD) && cycle < 9'd256;

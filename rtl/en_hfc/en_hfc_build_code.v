@@ -23,12 +23,13 @@ module en_hfc_build_code (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer SYMBOLS = 256;
-  localparam integer NODES = SYMBOLS - 1;
   localparam integer WEIGHT_W = 17;
   localparam integer DEPTH_MAX = 24;
   localparam integer MAXLEN = EN_ARC_MAXLEN;
   localparam integer LIMIT_LOW = MAXLEN + 1;
-  localparam [4:0] MAXLEN_5 = MAXLEN[4:0];
+  localparam [3:0] MAXLEN_4 = MAXLEN[3:0];
+  localparam integer LEVELS = 32;
+  localparam integer TABLE = 16;
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_PREP = 3'd1;
@@ -47,16 +48,16 @@ module en_hfc_build_code (
   reg  [SYMBOLS-1:0] used;
 
   // node arrays
-  reg  [WEIGHT_W-1:0] node_w    [0:NODES-1];
-  reg  [    7:0] parent    [0:NODES-1];
-  reg  [    1:0] leaf_children      [0:NODES-1];
-  reg  [    4:0] depth     [0:NODES-1];
+  reg  [WEIGHT_W-1:0] node_w    [0:SYMBOLS-1];
+  reg  [    7:0] parent    [0:SYMBOLS-1];
+  reg  [    1:0] leaf_children [0:SYMBOLS-1];
+  reg  [    4:0] depth     [0:SYMBOLS-1];
 
   // length histogram and code tables
-  reg  [    8:0] bits      [0:DEPTH_MAX+1];
-  reg  [    8:0] below     [1:MAXLEN-1];
-  reg  [   11:0] first     [1:MAXLEN];
-  reg  [   11:0] next_code [1:MAXLEN];
+  reg  [    8:0] bits      [0:LEVELS-1];
+  reg  [    8:0] below     [0:TABLE-1];
+  reg  [   11:0] first     [0:TABLE-1];
+  reg  [   11:0] next_code [0:TABLE-1];
 
   assign ready   = (state == S_READY);
 
@@ -177,7 +178,7 @@ module en_hfc_build_code (
   end
   assign head_code = (head_len == 4'd0) ? 11'd0 : next_code[head_len][10:0];
 
-  reg [4:0] table_level;
+  reg [3:0] table_level;
   reg [8:0] table_total;
   reg [11:0] table_code;
   integer e;
@@ -196,22 +197,22 @@ module en_hfc_build_code (
       node_w1   <= {WEIGHT_W{1'b0}};
       node_at   <= 8'd0;
       level     <= 5'd0;
-      table_level <= 5'd0;
+      table_level <= 4'd0;
       table_total <= 9'd0;
       table_code  <= 12'd0;
       for (y = 0; y < SYMBOLS; y = y + 1) begin
         count[y] <= {WEIGHT_W{1'b0}};
         rank[y]  <= 8'd0;
       end
-      for (y = 0; y < NODES; y = y + 1) begin
+      for (y = 0; y < SYMBOLS; y = y + 1) begin
         node_w[y] <= {WEIGHT_W{1'b0}};
         parent[y] <= 8'd0;
         leaf_children[y]   <= 2'd0;
         depth[y]  <= 5'd0;
       end
-      for (d = 0; d <= DEPTH_MAX + 1; d = d + 1) bits[d] <= 9'd0;
-      for (l = 1; l < MAXLEN; l = l + 1) below[l] <= 9'd0;
-      for (l = 1; l <= MAXLEN; l = l + 1) begin
+      for (d = 0; d < LEVELS; d = d + 1) bits[d] <= 9'd0;
+      for (l = 0; l < TABLE; l = l + 1) begin
+        below[l]     <= 9'd0;
         first[l]     <= 12'd0;
         next_code[l] <= 12'd0;
       end
@@ -222,7 +223,7 @@ module en_hfc_build_code (
       leaf_head <= 9'd0;
       node_head <= 8'd0;
       node_tail <= 8'd0;
-      for (d = 0; d <= DEPTH_MAX + 1; d = d + 1) bits[d] <= 9'd0;
+      for (d = 0; d < LEVELS; d = d + 1) bits[d] <= 9'd0;
     end else begin
       case (state)
         S_IDLE: begin
@@ -241,7 +242,7 @@ module en_hfc_build_code (
             if (m < 9'd2) begin
               bits[1]   <= {8'd0, m[0]};
               state     <= S_TABLE;
-              table_level <= 5'd1;
+              table_level <= 4'd1;
               table_total <= 9'd0;
               table_code  <= 12'd0;
             end else begin
@@ -299,7 +300,7 @@ module en_hfc_build_code (
           if (bits[level] == 9'd0) begin
             if (level == LIMIT_LOW[4:0]) begin
               state     <= S_TABLE;
-              table_level <= 5'd1;
+              table_level <= 4'd1;
               table_total <= 9'd0;
               table_code  <= 12'd0;
             end else level <= level - 5'd1;
@@ -321,13 +322,13 @@ module en_hfc_build_code (
         end
 
         S_TABLE: begin
-          if (table_level < MAXLEN_5) below[table_level] <= table_total + bits[table_level];
+          if (table_level < MAXLEN_4) below[table_level] <= table_total + bits[{1'b0, table_level}];
           first[table_level]     <= table_code;
           next_code[table_level] <= table_code;
-          table_total            <= table_total + bits[table_level];
-          table_code             <= (table_code + {3'd0, bits[table_level]}) << 1;
-          table_level            <= table_level + 5'd1;
-          if (table_level == MAXLEN_5) state <= S_READY;
+          table_total            <= table_total + bits[{1'b0, table_level}];
+          table_code             <= (table_code + {3'd0, bits[{1'b0, table_level}]}) << 1;
+          table_level            <= table_level + 4'd1;
+          if (table_level == MAXLEN_4) state <= S_READY;
         end
 
         S_READY: begin
