@@ -116,9 +116,10 @@ Block                              Bytes    Fill cycles   Build cycles
 ================================== ======== ============= =========================================
 2:1 generator, compressed          32,936   2,121         1,051
 2:1 generator, compressed          33,392   2,145         1,051
-LZ4 text                           50,877   3,288         1,051
-one 65,000-byte literal run        65,256   4,088         1,051
+LZ4 text                           50,877   3,391         1,051
+one 65,000-byte literal run        65,256   4,089         1,051
 sequences of 3 or 4 bytes          20,985   2,631         1,051
+runs of 255 in both lengths        39,940   2,632         1,051
 raw text                           19,999   1,258         579
 raw, 256 symbols, 11-bit limit     53,564   3,356         1,242
 raw zeros                          10,000   633           527 (one symbol and an empty class)
