@@ -219,10 +219,16 @@ MIGRATE to an archive tier        passes       codes           1
 SCRUB                             not used     not used        read, not checked
 ================================= ============ =============== ===================
 
+A MIGRATE is admitted with its stored clen in place of the worst-case size W of a PUT. Decoding
+can lengthen an object of the archive format up to W, so a MIGRATE whose record holds 1 in byte 32
+is admitted with W = len + 8 per block instead, whatever its new tier.
+
 - REQ-ARC-070: TIER0 to TIER3 bit 12 reads back as written and resets to 0, and an object's blocks
   are coded exactly when the tier entry chosen at its admission has the bit set.
 - REQ-ARC-071: record byte 32 holds the format bit of the tier entry the record was written for.
 - REQ-ARC-072: the CQ entry of a MIGRATE that completes OK carries the clen of the new placement.
+- REQ-ARC-073: a MIGRATE whose record holds 1 in byte 32 is admitted with W = len + 8 per block in
+  place of its stored clen.
 
 Budget
 ------
