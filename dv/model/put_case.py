@@ -26,9 +26,11 @@ def verify(case):
         unit = UNIT_BYTES[p.unit]
         check_object(done.obj, done.source)
 
-        # a read-path case may rewrite the object after its PUT
+        # a read-path case may rewrite the object or damage its shards after its PUT
         stored = mem.read(done.record + 224, 4 * (p.k + p.m))
         if stored != b"".join(crc.to_bytes(4, "little") for crc in done.crcs):
+            continue
+        if done.record in getattr(case, "corrupted", ()):
             continue
         lengths = shard_lengths(done.clen, p.k, unit)
         lengths += [lengths[0]] * p.m

@@ -716,7 +716,7 @@ def stream_offset(payload, index):
 
 @test
 def arc_rejections():
-    # covers: REQ-ARC-051 REQ-ARC-052 REQ-ARC-053
+    # covers: REQ-ARC-051 REQ-ARC-052
     data = gen.gen_2to1(65536, 71)
 
     def reserved(p, c):

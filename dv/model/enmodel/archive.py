@@ -286,6 +286,8 @@ def encode_object(obj):
 def descriptor_kinds(slen, payload):
     """Kinds 1 to 6 from the descriptor and the stored length."""
     kinds = set()
+
+    # A descriptor cut short by the stored length is not read, so only kind 6 is reported.
     if slen < DESC_BYTES:
         return {REJ_STORED}
     d = payload

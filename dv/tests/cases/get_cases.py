@@ -8,13 +8,13 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 sys.path.insert(0, HERE)
 
-from enmodel import gen  # noqa: E402
-from enmodel.block import HEADER_BYTES, crc32c, parse_object  # noqa: E402
+from enmodel import archive, gen  # noqa: E402
+from enmodel.block import HEADER_BYTES, compress_object, crc32c, parse_object  # noqa: E402
 from enmodel.case import Case  # noqa: E402
 from enmodel.lz4fmt import offset_positions  # noqa: E402
 from enmodel.readpath import Record  # noqa: E402
 from enmodel.stripe import UNIT_BYTES, gf_inv, replication, shard_lengths  # noqa: E402
-from put_cases import mixed, search_length  # noqa: E402
+from put_cases import KINDS, mixed, search_length  # noqa: E402
 
 GET_QUEUE = 1
 
@@ -739,6 +739,307 @@ def gate_put_get():
     return case
 
 
+# archive tiers
+ARCHIVE = 1
+
+
+def arc_setup(name, text, codes, pools, policies):
+    """Profiles, pools of (buffers, bufsize), policies of (tiers, thresholds), queues 0 and 1."""
+    case = Case(name, text)
+    for index, (k, m) in enumerate(codes):
+        case.profile(index, k, m)
+    for index, (buffers, bufsize) in enumerate(pools):
+        case.pool(index, buffers, bufsize)
+    for index, (tiers, thresholds) in enumerate(policies):
+        case.policy(index, tiers, thresholds=thresholds)
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+    return case
+
+
+def threshold(case, policy, number, value):
+    page = 0x2000 + 0x40 * policy + 8 * number
+    case.reg(page, value & 0xFFFFFFFF)
+    case.reg(page + 4, value >> 32)
+
+
+def shorter_stream(payload):
+    """Moves the last byte of stream 0 to stream 1, so stream 0 runs short."""
+    sizes = list(struct.unpack_from("<12H", payload, archive.D_SLEN))
+    sizes[0] -= 1
+    sizes[1] += 1
+    struct.pack_into("<12H", payload, archive.D_SLEN, *sizes)
+
+
+def reject(obj, edit):
+    """obj with its first archive block's payload changed by edit, the header kept."""
+    offset = 0
+    for header, payload, _ in archive.frame(obj):
+        if archive.header_fields(header)[1]:
+            changed = bytearray(payload)
+            edit(changed)
+            start = offset + HEADER_BYTES
+            return obj[:start] + bytes(changed) + obj[start + len(payload):]
+        offset += len(header) + len(payload)
+    raise ValueError("no archive block")
+
+
+def arc_get():
+    case = arc_setup("arc_get", "archive PUTs read back clean, degraded, with CRC failures and "
+                     "with rejected blocks", [(8, 3), (4, 2)], [(200, 1 << 20)],
+                     [([(0, 0, 2, ARCHIVE)] * 4, (0, NEVER, NEVER, NEVER)),
+                      ([(0, 1, 0, ARCHIVE)] * 4, (0, NEVER, NEVER, NEVER))])
+    kinds = [("2to1", 200000), ("logs", 150000), ("json", 100001), ("sorted", 70000),
+             ("column", 65537), ("random", 70000), ("zeros", 100000), ("logs", 1),
+             ("logs", 700), ("2to1", 65536)]
+    seed = 5200
+    objects = []
+    for index, (kind, length) in enumerate(kinds):
+        objects.append((KINDS[kind](length, seed + index), index % 2))
+    records = put_then_get(case, objects)
+
+    # clean, two data shards named, data shards failing their CRC, rejected blocks
+    plans = []
+    for index, (data, policy) in enumerate(objects):
+        plans.append((index, 0, None))
+        lost = [0, 2] if policy == 0 else [1, 3]
+        plans.append((index, shards_of(lost), None))
+    for index in (0, 1, 3):
+        plans.append((index, 0, "crc"))
+    for index, kind in ((2, "descriptor"), (4, "checksum"), (1, "source"), (0, "short")):
+        plans.append((index, 0, kind))
+    # stored copies of an object, each with one archive block that the decoder rejects
+    edits = {
+        "descriptor": lambda p: p.__setitem__(archive.D_ZERO, 1),
+        "checksum": lambda p: p.__setitem__(archive.D_CRC, p[archive.D_CRC] ^ 0x20),
+        "source": lambda p: p.__setitem__(archive.D_LIT, p[archive.D_LIT] ^ 1),
+        "short": shorter_stream,
+    }
+    for index, erase, damage in plans:
+        data, policy = objects[index]
+        record = records[index]
+        if damage in edits:
+            obj = reject(archive.encode_object(compress_object(data)), edits[damage])
+            record = case.store(data, policy, (2, 0)[policy], obj=obj, fmt=ARCHIVE)
+        case.get(GET_QUEUE, record, len(data), case.destination(len(data), [(7, 40000)]),
+                 erase=erase)
+    case.doorbell(0)
+    case.wait_cq(0)
+
+    # shards failing their CRC are rewritten once the PUTs are out
+    case.corrupted = set()
+    for index, erase, damage in plans:
+        if damage == "crc":
+            case.corrupted.add(records[index])
+            stored = record_of(case, records[index])
+            for shard in (1, stored.k - 1):
+                if stored.lengths()[shard]:
+                    corrupt_shard(case, stored, shard, 100 + shard, after_image=True)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+def arc_migrate():
+    case = arc_setup("arc_migrate", "MIGRATEs from LZ4 to archive and back, and between two "
+                     "archive tiers", [(8, 3), (4, 2)],
+                     [(48, 1 << 20), (24, 1 << 20), (24, 1 << 20)],
+                     [([(0, 0, 2), (1, 1, 0, ARCHIVE), (2, 0, 2, ARCHIVE), (0, 0, 2)],
+                       (0, NEVER, NEVER, NEVER))])
+    first = (gen.gen_logs(300000, 5300), "logs")
+    second = (gen.gen_2to1(200000, 5301), "2to1")
+    starts = []
+    for data, _ in (first, second):
+        record = case.record()
+        case.put(0, data, record=record)
+        case.originals[record] = data
+        starts.append(record)
+
+    # to the archive tier, back to LZ4, and on to the other archive tier
+    coded = [case.migrate(GET_QUEUE, starts[0], len(first[0])),
+             case.migrate(GET_QUEUE, starts[1], len(second[0]), erase=shards_of([2]))]
+    back = case.migrate(GET_QUEUE, coded[0], len(first[0]))
+    onward = case.migrate(GET_QUEUE, coded[1], len(second[0]), erase=shards_of([0, 4]))
+    for target, (data, _) in zip(coded + [back, onward], (first, second, first, second)):
+        case.originals[target] = data
+    for target, data in ((back, first[0]), (onward, second[0]), (coded[0], first[0])):
+        case.get(GET_QUEUE, target, len(data), case.destination(len(data), [(9, 70000)]),
+                 erase=shards_of([1]))
+
+    case.doorbell(0)
+    case.wait_cq(0)
+    threshold(case, 0, 1, 0)
+    case.doorbell(GET_QUEUE, 2)
+    case.wait_cq(GET_QUEUE)
+    threshold(case, 0, 1, NEVER)
+    case.doorbell(GET_QUEUE, 3)
+    case.wait_cq(GET_QUEUE)
+    threshold(case, 0, 1, 0)
+    threshold(case, 0, 2, 0)
+    case.doorbell(GET_QUEUE, 4)
+    case.wait_cq(GET_QUEUE)
+    case.doorbell(GET_QUEUE)
+
+    # the round trip gives back the shards of the PUT
+    original, returned = record_of(case, starts[0]), record_of(case, back)
+    assert returned.format == 0 and returned.clen == original.clen
+    assert returned.crcs == original.crcs
+    for old, new, length in zip(original.handles, returned.handles, original.lengths()):
+        assert case.dev.mem.read(old, length) == case.dev.mem.read(new, length)
+    assert record_of(case, coded[0]).format == ARCHIVE
+    assert record_of(case, onward).tier == 2 and record_of(case, onward).format == ARCHIVE
+    return case
+
+
+def arc_scrub():
+    case = arc_setup("arc_scrub", "SCRUB of archive objects, clean and with failing units",
+                     [(4, 2), (8, 3)], [(40, 1 << 20)],
+                     [([(0, 1, 1, ARCHIVE)] * 4, (0, NEVER, NEVER, NEVER))])
+    unit = UNIT_BYTES[0]
+    scrubs = []
+    for index in range(3):
+        data = gen.gen_logs(150000 + 1000 * index, 5400 + index)
+        record = case.store(data, 0, 0, fmt=ARCHIVE)
+        scrubs.append((record, len(data)))
+    corrupt_shard(case, record_of(case, scrubs[1][0]), 1, unit + 40)
+    corrupt_shard(case, record_of(case, scrubs[2][0]), 5, 2 * unit + 8)
+    data = gen.gen_json(200000, 5410)
+    record = case.record()
+    case.put(0, data, record=record)
+    case.originals[record] = data
+    for stored, length in scrubs:
+        case.scrub(GET_QUEUE, stored, length, 4)
+    case.scrub(GET_QUEUE, record, len(data), 4)
+    case.doorbell(0)
+    case.wait_cq(0)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+def arc_dma():
+    case = arc_setup("arc_dma", "SLVERR and DECERR inside a block of an archive PUT, GET and "
+                     "MIGRATE in each direction", [(4, 2)],
+                     [(32, 1 << 20), (16, 1 << 20), (16, 1 << 20), (16, 1 << 20)],
+                     [([(0, 0, 0), (1, 0, 0, ARCHIVE), (1, 0, 0, ARCHIVE), (1, 0, 0, ARCHIVE)],
+                       (0, PASSED, NEVER, NEVER)),
+                      ([(0, 0, 0, ARCHIVE), (2, 0, 0), (2, 0, 0), (2, 0, 0)],
+                       (0, PASSED, NEVER, NEVER)),
+                      ([(3, 0, 0, ARCHIVE)] * 4, (0, NEVER, NEVER, NEVER))])
+
+    # a PUT whose source read fails inside its second block, then a PUT that completes
+    source = gen.gen_logs(200000, 5500)
+    case.put(0, source, policy=2)
+    address = case.dev.mem.read_u64(case.dev.mem.read_u64(case.dev.queues[0].sq + 24))
+    case.error(address + 100000, address + 100064, "r", 2)
+    data = gen.gen_logs(120000, 5501)
+    record = case.record()
+    case.put(0, data, policy=2, record=record)
+    case.originals[record] = data
+
+    # GETs of an archive object: a shard read and a destination write fail inside a block
+    data = gen.gen_logs(180000, 5502)
+    stored = case.store(data, 0, 0, policy=1, fmt=ARCHIVE)
+    handle = record_of(case, stored).handles[1]
+    case.error(handle + 6000, handle + 6064, "r", 3)
+    case.get(GET_QUEUE, stored, len(data))
+    other = gen.gen_logs(180000, 5503)
+    readable = case.store(other, 0, 0, policy=1, fmt=ARCHIVE)
+    sgl, count = case.destination(len(other), [(3, 90000)])
+    first = case.dev.mem.read_u64(sgl)
+    case.error(first + 40000, first + 40064, "w", 2)
+    case.get(GET_QUEUE, readable, len(other), (sgl, count))
+
+    # a new shard write fails inside a block, in each direction, then the same MIGRATE again
+    plans = [(gen.gen_logs(160000, 5504), 0, 0, 1), (gen.gen_logs(160000, 5505), 1, ARCHIVE, 2)]
+    for data, policy, fmt, pool in plans:
+        record = case.store(data, 0, 0, policy=policy, fmt=fmt)
+        retry = case.store(data, 0, 0, policy=policy, fmt=fmt)
+        ring = case.dev.pools[pool].ring
+        handle = case.dev.mem.read_u64(ring + 8 * 2)
+        case.error(handle + 8000, handle + 8064, "w", 2 if fmt else 3)
+        case.migrate(GET_QUEUE, record, len(data))
+        target = case.migrate(GET_QUEUE, retry, len(data))
+        case.originals[target] = data
+        case.get(GET_QUEUE, target, len(data))
+    case.doorbell(0)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+def arc_drain():
+    case = arc_setup("arc_drain", "MIGRATEs into an archive tier that end in their verify pass, "
+                     "then PUTs, with the queue drained", [(4, 2), (8, 3)],
+                     [(16, 1 << 20), (40, 1 << 20), (60, 1 << 20)],
+                     [([(0, 0, 0), (1, 1, 2, ARCHIVE), (1, 1, 2, ARCHIVE), (1, 1, 2, ARCHIVE)],
+                       (0, PASSED, NEVER, NEVER)),
+                      ([(2, 1, 2, ARCHIVE)] * 4, (0, NEVER, NEVER, NEVER))])
+    page = 0x1000
+    seed = 5600
+    for round_number, failure in enumerate(("crc", "slverr")):
+        data = gen.gen_logs(90000, seed)
+        record = case.store(data, 0, 0)
+        stored = record_of(case, record)
+        if failure == "crc":
+            for shard in (0, 2, 5):
+                corrupt_shard(case, stored, shard, 300 + shard)
+        else:
+            case.error(stored.handles[3] + 4096, stored.handles[3] + 4160, "r", 2)
+        case.migrate(0, record, len(data))
+        for index in range(2):
+            put = gen.gen_2to1(300000, seed + 1 + index)
+            target = case.record()
+            case.put(0, put, policy=1, record=target)
+            case.originals[target] = put
+        seed += 10
+
+    # each MIGRATE ends first, and the queue is drained with both PUTs still running
+    for round_number in range(2):
+        case.doorbell(0, 3 * (round_number + 1))
+        case.wait(page + 0x24, 0xFFFF, 3 * round_number + 1)
+        case.reg(page + 0x14, 1 | (1 << 8) | 2)
+        case.wait(page + 0x38, 0x4, 0x4)
+        case.check(page + 0x24, 0xFFFF, 3 * round_number + 3)
+        case.reg(page + 0x14, 1 | (1 << 8))
+    return case
+
+
+def arc_stripe_edges():
+    case = arc_setup("arc_stripe_edges", "archive objects that end on a stripe boundary and one "
+                     "byte past it", [(4, 2), (8, 3)], [(80, 1 << 20)],
+                     [([(0, 0, 0, ARCHIVE)] * 4, (0, NEVER, NEVER, NEVER)),
+                      ([(0, 1, 2, ARCHIVE)] * 4, (0, NEVER, NEVER, NEVER))])
+    objects = []
+    seed = 5700
+    for policy, k, unit in ((0, 4, 4096), (1, 8, 16384)):
+        stripe = k * unit
+        for target in (3 * stripe, 3 * stripe + 1) if k == 4 else (stripe, stripe + 1):
+            objects.append((search_length(target, seed, kind="logs", coded=True), policy))
+            seed += 1
+    records = put_then_get(case, objects)
+    for (data, _), record in zip(objects, records):
+        case.get(GET_QUEUE, record, len(data), case.destination(len(data), [(5, 30000)]),
+                 erase=shards_of([0]))
+    case.doorbell(0)
+    case.wait_cq(0)
+    case.doorbell(GET_QUEUE)
+    return case
+
+
+def arc_perf_get():
+    case = Case("arc_perf_get", "16 degraded GETs of the 1 MiB perf objects stored in the archive "
+                "format, data shards 0 and 5 lost")
+    case.profile(0, 8, 3)
+    case.queue(GET_QUEUE, size=5)
+    case.start()
+    for index in range(16):
+        data = gen.gen_2to1(1 << 20, 5000 + index)
+        record = case.store(data, 0, 2, keep=False, fmt=ARCHIVE)
+        case.get(GET_QUEUE, record, len(data), case.destination(len(data), fill=False),
+                 erase=shards_of([0, 5]))
+    case.doorbell(GET_QUEUE)
+    return case
+
+
 CASES = {
     "gate_put_get": gate_put_get,
     "get_clean": get_clean,
@@ -758,6 +1059,13 @@ CASES = {
     "migrate_unrecover": migrate_unrecover,
     "migrate_corrupt": migrate_corrupt,
     "get_singular": get_singular,
+    "arc_get": arc_get,
+    "arc_migrate": arc_migrate,
+    "arc_scrub": arc_scrub,
+    "arc_dma": arc_dma,
+    "arc_drain": arc_drain,
+    "arc_stripe_edges": arc_stripe_edges,
+    "arc_perf_get": arc_perf_get,
 }
 
 LARGE = {"perf_get"}

@@ -5,7 +5,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from enmodel import gen  # noqa: E402
+from enmodel import archive, gen  # noqa: E402
 from enmodel.block import compress_object, encode_block, split_blocks  # noqa: E402
 from enmodel.case import CLOCK, Case  # noqa: E402
 from enmodel.lzc import compress  # noqa: E402
@@ -44,8 +44,14 @@ def clen_of(source):
     return len(compress_object(source))
 
 
-def search_length(target, seed, kind="2to1", steps=200):
-    """Generated data whose compressed object is exactly target bytes, found with the model."""
+def search_length(target, seed, kind="2to1", steps=200, coded=False):
+    """Generated data whose compressed object is exactly target bytes, found with the model.
+    With coded, the object is that of an archive tier."""
+
+    def stored(block):
+        lz4_form = encode_block(block, compress)
+        return archive.encode_block(lz4_form[:8], lz4_form[8:]) if coded else lz4_form
+
     for attempt in range(8):
         longest = 2 * target + 4 * 65536
         source = data(kind, longest, seed + 1000 * attempt)
@@ -55,8 +61,8 @@ def search_length(target, seed, kind="2to1", steps=200):
             blocks = split_blocks(source[:length])
             full = len(blocks) - 1
             if full not in prefix:
-                prefix[full] = sum(len(encode_block(b, compress)) for b in blocks[:full])
-            return prefix[full] + len(encode_block(blocks[-1], compress))
+                prefix[full] = sum(len(stored(b)) for b in blocks[:full])
+            return prefix[full] + len(stored(blocks[-1]))
 
         length = max(1, target)
         seen = set()
@@ -409,6 +415,20 @@ def perf():
     return case
 
 
+def arc_perf():
+    case = Case("arc_perf", "16 back-to-back 1 MiB objects of 2:1 data into archive tiers, RS(8,3) "
+                "at 16 KiB")
+    case.profile(0, 8, 3)
+    case.pool(0, 176, 147456)
+    case.policy(0, (0, 0, 2, 1))
+    case.queue(0, size=5)
+    case.start()
+    for index in range(16):
+        case.put(0, gen.gen_2to1(1 << 20, 5000 + index))
+    case.doorbell(0)
+    return case
+
+
 def size_reset():
     case = Case("size_reset", "a SIZE write clears the ring indices and sets the phase to 1")
     basic(case, 4, 2, 0, size=2)
@@ -586,6 +606,7 @@ CASES = {
     "err_cq": error_case("err_cq", "SLVERR on a CQ write stops the queue", err_cq),
     "err_sq": error_case("err_sq", "DECERR on an SQ fetch stops the queue", err_sq),
     "perf": perf,
+    "arc_perf": arc_perf,
     "size_reset": size_reset,
     "prod_refill": prod_refill,
     "profile_busy": profile_busy,

@@ -8,7 +8,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 sys.path.insert(0, HERE)
 
-from enmodel import gen  # noqa: E402
+from enmodel import archive, gen  # noqa: E402
 from enmodel.block import compress_object  # noqa: E402
 from enmodel.case import CLOCK, Case  # noqa: E402
 from enmodel.device import SQE_BYTES  # noqa: E402
@@ -46,10 +46,11 @@ def line_in(rng, address, length):
 class Mix:
     """Profiles, pools and policies of a random case, and the objects it has stored."""
 
-    def __init__(self, case, rng, readable=None):
+    def __init__(self, case, rng, readable=None, archive=False):
         self.case = case
         self.rng = rng
         self.readable = readable
+        self.archive = archive
         self.thresholds = {}
         self.tiers = {}
         self.spare_pool = FIRST_SPARE_POOL
@@ -80,7 +81,12 @@ class Mix:
             self.case.pool(3 + queue, 120, (1 << 20) >> queue)
 
     def entry(self, pool):
-        return (pool, self.rng.randrange(REPL_PROFILE), self.rng.randint(0, 2))
+        entry = (pool, self.rng.randrange(REPL_PROFILE), self.rng.randint(0, 2))
+        return entry + (self.rng.randint(0, 1),) if self.archive else entry + (0,)
+
+    def clen(self, data, fmt):
+        obj = compress_object(data)
+        return len(archive.encode_object(obj) if fmt else obj)
 
     def policy(self, queue, pool=None, small=None):
         """Tiers 0 and 1 in the PUT pool of queue, tiers 2 and 3 in its MIGRATE pool, unless a
@@ -134,10 +140,10 @@ class Mix:
     def store(self, length=None, policy=0, tier=0, now_tier=None, failed=0):
         """An object placed in memory, with failed shards failing their CRC."""
         data = self.data(length or self.length())
-        pool, profile, unit = self.tiers[policy][tier]
+        pool, profile, unit, fmt = self.tiers[policy][tier]
         ctime = self.ctime(policy, tier if now_tier is None else now_tier)
         record = self.case.store(data, profile, unit, policy=policy, tier=tier, pool=pool,
-                                 ctime=ctime)
+                                 ctime=ctime, fmt=fmt)
         self.degrade(record, failed)
         return record, len(data)
 
@@ -229,8 +235,8 @@ class Mix:
             low, high = line_in(self.rng, *entry_of(case, sgl))
             case.error(low, high, "r", self.rng.choice([2, 3]))
         elif error == "shard":
-            pool, profile, unit = self.tiers[policy][0]
-            self.shard_error(pool, profile, unit, len(compress_object(data)))
+            pool, profile, unit, fmt = self.tiers[policy][0]
+            self.shard_error(pool, profile, unit, self.clen(data, fmt))
         return record
 
     def shard_error(self, pool, profile, unit, clen):
@@ -262,10 +268,12 @@ def settle(case, queues):
     case.wait(0x00C, 0x1F, 0)
 
 
-def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1, readable=None):
+def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1, readable=None,
+               archive=False):
     rng = random.Random(seed)
-    case = Case(f"random_{seed}", "random PUT, GET, SCRUB and MIGRATE traffic with AXI errors")
-    mix = Mix(case, rng, readable)
+    text = "random PUT, GET, SCRUB and MIGRATE traffic with AXI errors"
+    case = Case(f"random_{seed}", text + (", archive tiers among them" if archive else ""))
+    mix = Mix(case, rng, readable, archive)
     mix.profiles()
     mix.pools()
     policies = {queue: [mix.policy(queue) for _ in range(3)] for queue in ALLOC_QUEUES}
@@ -302,11 +310,11 @@ def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1, readable=
             failing.append(("put", queue, policy, kind))
         elif kind == "migrate_write":
             policy = mix.policy(queue, pool=mix.spare(), small=0)
-            pool, profile, unit = mix.tiers[policy][0]
+            pool, profile, unit, fmt = mix.tiers[policy][0]
             data = mix.data(rng.randint(1000, 120000))
             record = case.store(data, profile, unit, policy=policy, tier=0, pool=pool,
-                                ctime=mix.ctime(policy, 2))
-            mix.shard_error(pool, profile, unit, len(compress_object(data)))
+                                ctime=mix.ctime(policy, 2), fmt=fmt)
+            mix.shard_error(pool, profile, unit, mix.clen(data, fmt))
             failing.append(("migrate", queue, record, len(data)))
         elif kind in ("dest", "list"):
             record, length = mix.store(length=rng.randint(1, 150000))
@@ -418,10 +426,10 @@ def issue(mix, job):
     return kind, queue, job[2], job[3]
 
 
-def two_tier(put_pool, migrate_pool, profiles=(0, 1)):
+def two_tier(put_pool, migrate_pool, profiles=(0, 1), formats=(0, 0)):
     """Tiers 0 and 1 in put_pool at 16 KiB, tiers 2 and 3 in migrate_pool at 4 KiB."""
-    return [(put_pool, profiles[0], 2), (put_pool, profiles[0], 2),
-            (migrate_pool, profiles[1], 0), (migrate_pool, profiles[1], 0)]
+    return [(put_pool, profiles[0], 2, formats[0]), (put_pool, profiles[0], 2, formats[0]),
+            (migrate_pool, profiles[1], 0, formats[1]), (migrate_pool, profiles[1], 0, formats[1])]
 
 
 THRESHOLDS = (0, 2 * SECOND, 10 * SECOND, 50 * SECOND)
@@ -432,24 +440,26 @@ def moved_ctime():
 
 
 # reset with every call kind in flight
-def random_reset():
-    case = Case("random_reset", "reset with a PUT, GET, SCRUB and MIGRATE in flight")
+def random_reset(formats=(0, 0)):
+    name = "random_arc_reset" if any(formats) else "random_reset"
+    text = "reset with a PUT, GET, SCRUB and MIGRATE in flight"
+    case = Case(name, text + (", archive tiers" if any(formats) else ""))
     case.profile(0, 8, 3)
     case.profile(1, 4, 2)
     case.pool(0, 64)
     case.pool(1, 32)
-    case.policy(0, two_tier(0, 1), thresholds=THRESHOLDS)
+    case.policy(0, two_tier(0, 1, formats=formats), thresholds=THRESHOLDS)
     for queue in range(4):
         case.queue(queue)
     case.start()
     rng = random.Random(4400)
 
     # long reads beside a short PUT, so the first completion leaves the others running
-    degraded = case.store(gen.gen_2to1(400000, 4401), 0, 2)
+    degraded = case.store(gen.gen_2to1(400000, 4401), 0, 2, fmt=formats[0])
     address = record_of(case, degraded).handles[1] + 777
     case.poke(address, bytes([case.dev.mem.read(address, 1)[0] ^ 0x11]))
-    scrubbed = case.store(gen.gen_2to1(400000, 4402), 0, 2)
-    moving = case.store(gen.gen_2to1(400000, 4403), 0, 2, ctime=moved_ctime())
+    scrubbed = case.store(gen.gen_2to1(400000, 4402), 0, 2, fmt=formats[0])
+    moving = case.store(gen.gen_2to1(400000, 4403), 0, 2, ctime=moved_ctime(), fmt=formats[0])
     short = mixed(3000, 4404)
     first = case.record()
     case.put(0, short, record=first, ctime=CLOCK - SECOND)
@@ -568,6 +578,12 @@ CASES = {
     "random_3": lambda: settled(lambda readable: random_mix(303, puts=8, reads=12, migrates=4,
                                                             errors=2, readable=readable)),
     "random_reset": random_reset,
+    "random_arc_1": lambda: settled(lambda readable: random_mix(406, readable=readable,
+                                                                archive=True)),
+    "random_arc_2": lambda: settled(lambda readable: random_mix(505, puts=10, reads=10,
+                                                                migrates=6, errors=1,
+                                                                readable=readable, archive=True)),
+    "random_arc_reset": lambda: random_reset((1, 0)),
     "disable_get": disable_get,
     "msi_calls": msi_calls,
 }
