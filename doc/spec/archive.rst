@@ -234,7 +234,7 @@ per cycle, with two block buffers and two output buffers. Code construction of o
 as 256 + 2(m - 1) + s + m cycles (insertion sort, merges, depth pass, the s single steps of the
 limit including the search for j, assignment). Both classes are built in parallel, and the 512
 table writes with their canonical codewords follow on the one table port, so a block of 256
-symbols in each class needs 1,545 cycles. The histograms are taken to be busy until construction
+symbols in each class needs 1,545 cycles and the steps of its limit. The histograms are taken to be busy until construction
 ends. en_hfd fills its block buffer at 32 bytes per cycle, builds the tables in 8 cycles and runs
 its 12 decoders at one symbol per cycle each. Its output feeds the two decompressors in turn, which
 give 15 output bytes per cycle each.
@@ -242,7 +242,7 @@ give 15 output bytes per cycle each.
 =========================================== ========= ==========
 Figure                                      Model     Target
 =========================================== ========= ==========
-en_hfc construction, cycles per block       1,545     1,500
+en_hfc construction, cycles per block       1,546     1,500
 en_hfc fill and construction, worst block   3,719     4,059
 en_hfc steady state, source B/cycle         7.999     8
 en_hfc PUT of 1 MiB, input B/cycle          14.6      14
@@ -251,7 +251,7 @@ archive degraded GET, output B/cycle        15.6      12
 =========================================== ========= ==========
 
 Fill and construction must end before the previous block's encoding does, and the shortest
-encoding is 4,059 cycles. Construction comes out 45 cycles over its target of about 1,500 cycles in
+encoding is 4,059 cycles. Construction comes out 46 cycles over its target of about 1,500 cycles in
 this estimate, and it is still hidden behind the encoding. The encoder sets the steady state of en_hfc, and it loses one cycle per block on the last, partial
 group of 8 bytes. The PUT and GET figures expose the first block's fill and construction, and the
 last block's decompression. The rebuild of erased shards is not included in the GET figure.
