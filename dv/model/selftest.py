@@ -584,7 +584,9 @@ def arc_length_limit():
         hist[255 - i] = count
     assert sum(hist) <= 65536
 
-    lengths = archive.build_code(hist)
+    stats = {}
+    lengths = archive.build_code(hist, stats)
+    assert stats["depth"] > 11 and stats["symbols"] == 256
     assert all(1 <= length <= 11 for length in lengths)
     assert max(lengths) == 11 and archive.kraft(lengths) == 2048
     codes = archive.canonical(lengths)
