@@ -599,9 +599,22 @@ def arc_length_limit():
     assert not bad and out == header + data
 
 
+def huffman_cost(hist):
+    """Coded bits of an unlimited Huffman code, from a heap."""
+    import heapq
+    weights = [count for count in hist if count]
+    heapq.heapify(weights)
+    cost = 0
+    while len(weights) > 1:
+        joined = heapq.heappop(weights) + heapq.heappop(weights)
+        cost += joined
+        heapq.heappush(weights, joined)
+    return cost
+
+
 @test
 def arc_complete_codes():
-    # covers: REQ-ARC-031
+    # covers: REQ-ARC-030 REQ-ARC-031
     rng = gen.Rng(64)
     built = 0
     for _, obj in archive_objects():
@@ -610,12 +623,18 @@ def arc_complete_codes():
             if classes is None:
                 continue
             for part in archive.split_classes(source["payload"], classes):
-                lengths = archive.build_code(archive.histogram(part))
+                hist = archive.histogram(part)
+                stats = {}
+                lengths = archive.build_code(hist, stats)
                 used = sum(1 for length in lengths if length)
                 assert max(lengths) <= 11
                 if used >= 2:
                     assert archive.kraft(lengths) == 2048
                     built += 1
+
+                # below the limit the code costs exactly as much as a heap-built Huffman code
+                if used >= 2 and stats["depth"] <= 11:
+                    assert sum(h * n for h, n in zip(hist, lengths)) == huffman_cost(hist)
     for _ in range(300):
         hist = [0] * 256
         for _ in range(rng.between(2, 256)):
