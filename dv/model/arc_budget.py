@@ -8,7 +8,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from enmodel import archive  # noqa: E402
-from enmodel.block import HEADER_BYTES, compress_object, parse_object  # noqa: E402
+from enmodel.block import compress_object, parse_object  # noqa: E402
 from enmodel.gen import gen_2to1  # noqa: E402
 
 OBJECT_BYTES = 1 << 20
@@ -23,42 +23,6 @@ TABLE_WORDS = 8
 PUT_TARGET = 14.0
 SOURCE_TARGET = 8.0
 GET_TARGET = 12.0
-
-
-def construction(payload, raw):
-    """Cycles of code construction for one block, both classes in parallel."""
-    classes = archive.classify(payload, raw)
-    per_class = []
-    for part in archive.split_classes(payload, classes):
-        stats = {"symbols": 0, "limit_steps": 0}
-        archive.build_code(archive.histogram(part), stats)
-        m = stats["symbols"]
-
-        # insertion sort, merges, depth pass, limit, assign
-        per_class.append(256 + 2 * max(m - 1, 0) + stats["limit_steps"] + m)
-
-    # Codewords are made while the tables are written, and both classes share the one
-    # table port, so the classes follow each other there.
-    return max(per_class) + archive.MAXLEN + 2 * 256
-
-
-def block_figures(header, payload):
-    source = len(payload)
-    coded = archive.encode_block(header, payload)
-    plen = len(coded) - HEADER_BYTES
-    literals, sequence = archive.split_classes(payload, archive.classify(payload, False))
-    return {
-        "source": source,
-        "plen": plen,
-        "literal_share": len(literals) / source,
-        "fill": math.ceil(source / FILL_BYTES),
-        "build": construction(payload, False),
-        "encode": math.ceil(source / ENCODE_BYTES),
-        "drain": math.ceil(len(coded) / DRAIN_BYTES),
-        "hfd_fill": math.ceil(len(coded) / HFD_FILL_BYTES),
-        "decode": max(math.ceil(len(literals) / archive.LIT_STREAMS),
-                      math.ceil(len(sequence) / archive.SEQ_STREAMS)),
-    }
 
 
 def put_cycles(blocks):
@@ -94,8 +58,9 @@ def get_cycles(blocks):
 
 def main():
     obj = compress_object(gen_2to1(OBJECT_BYTES, 1))
-    blocks = [block_figures(archive.make_header(b["slen"], False, b["raw"], b["crc"]),
-                            b["payload"]) for b in parse_object(obj)]
+    blocks = [archive.stage_cycles(archive.make_header(b["slen"], False, b["raw"], b["crc"]),
+                                   b["payload"], FILL_BYTES, ENCODE_BYTES, DRAIN_BYTES,
+                                   HFD_FILL_BYTES) for b in parse_object(obj)]
 
     print(f"{'block':>5} {'source':>6} {'archive':>7} {'lit':>5} {'fill':>5} {'build':>5} "
           f"{'encode':>6} {'drain':>5} {'steady':>6} {'decode':>6} {'hfd B/c':>7}")

@@ -482,3 +482,41 @@ def decode_object(obj):
 def stream_bytes(payload):
     return struct.unpack_from("<12H", payload, D_SLEN)
 
+
+def construction_cycles(payload, classes):
+    """Code construction of one block, both classes in parallel."""
+    per_class = []
+    for part in split_classes(payload, classes):
+        stats = {"symbols": 0, "limit_steps": 0}
+        build_code(histogram(part), stats)
+        m = stats["symbols"]
+
+        # insertion sort, merges, depth pass, limit, assign
+        per_class.append(256 + 2 * max(m - 1, 0) + stats["limit_steps"] + m)
+
+    # Codewords are made while the tables are written, and both classes share the one
+    # table port, so the classes follow each other there.
+    return max(per_class) + MAXLEN + 2 * 256
+
+
+def stage_cycles(header, payload, fill_bytes=16, encode_bytes=8, drain_bytes=32,
+                 hfd_fill_bytes=32):
+    """Cycles of each coder stage for one block, or None for a block that cannot be coded."""
+    _, archive, raw, _ = header_fields(header)
+    classes = None if archive else classify(payload, raw)
+    if classes is None:
+        return None
+    coded = encode_block(header, payload)
+    literals = classes.count(LITERAL)
+    sequence = len(classes) - literals
+    return {
+        "source": len(payload),
+        "plen": len(coded) - HEADER_BYTES,
+        "literal_share": literals / len(payload),
+        "fill": -(-len(payload) // fill_bytes),
+        "build": construction_cycles(payload, classes),
+        "encode": -(-len(payload) // encode_bytes),
+        "drain": -(-len(coded) // drain_bytes),
+        "hfd_fill": -(-len(coded) // hfd_fill_bytes),
+        "decode": max(-(-literals // LIT_STREAMS), -(-sequence // SEQ_STREAMS)),
+    }
