@@ -584,7 +584,9 @@ def arc_length_limit():
         hist[255 - i] = count
     assert sum(hist) <= 65536
 
-    lengths = archive.build_code(hist)
+    stats = {}
+    lengths = archive.build_code(hist, stats)
+    assert stats["depth"] > 11 and stats["symbols"] == 256
     assert all(1 <= length <= 11 for length in lengths)
     assert max(lengths) == 11 and archive.kraft(lengths) == 2048
     codes = archive.canonical(lengths)
@@ -597,9 +599,22 @@ def arc_length_limit():
     assert not bad and out == header + data
 
 
+def huffman_cost(hist):
+    """Coded bits of an unlimited Huffman code, from a heap."""
+    import heapq
+    weights = [count for count in hist if count]
+    heapq.heapify(weights)
+    cost = 0
+    while len(weights) > 1:
+        joined = heapq.heappop(weights) + heapq.heappop(weights)
+        cost += joined
+        heapq.heappush(weights, joined)
+    return cost
+
+
 @test
 def arc_complete_codes():
-    # covers: REQ-ARC-031
+    # covers: REQ-ARC-030 REQ-ARC-031
     rng = gen.Rng(64)
     built = 0
     for _, obj in archive_objects():
@@ -608,12 +623,18 @@ def arc_complete_codes():
             if classes is None:
                 continue
             for part in archive.split_classes(source["payload"], classes):
-                lengths = archive.build_code(archive.histogram(part))
+                hist = archive.histogram(part)
+                stats = {}
+                lengths = archive.build_code(hist, stats)
                 used = sum(1 for length in lengths if length)
                 assert max(lengths) <= 11
                 if used >= 2:
                     assert archive.kraft(lengths) == 2048
                     built += 1
+
+                # below the limit the code costs exactly as much as a heap-built Huffman code
+                if used >= 2 and stats["depth"] <= 11:
+                    assert sum(h * n for h, n in zip(hist, lengths)) == huffman_cost(hist)
     for _ in range(300):
         hist = [0] * 256
         for _ in range(rng.between(2, 256)):
@@ -716,7 +737,7 @@ def stream_offset(payload, index):
 
 @test
 def arc_rejections():
-    # covers: REQ-ARC-051 REQ-ARC-052 REQ-ARC-053
+    # covers: REQ-ARC-051 REQ-ARC-052
     data = gen.gen_2to1(65536, 71)
 
     def reserved(p, c):
