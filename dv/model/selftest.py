@@ -959,6 +959,35 @@ def arc_device_migrate():
     check_stripes(stored, shards, record.crcs[:6], 4, 2, 4096, stripe.cauchy(4, 2))
     assert case.dev.completions[6].source == data
 
+
+@test
+def arc_migrate_worst_case():
+    # covers: REQ-ARC-073
+    case = Case("selftest")
+    case.profile(0, 4, 2)
+    case.pool(0, 24, bufsize=32768)
+    case.pool(1, 24)
+    never = (1 << 63) - 1
+    case.policy(0, [(0, 0, 0, 0), (1, 0, 0, 1), (0, 0, 0, 0), (0, 0, 0, 0)],
+                thresholds=(0, 0, never, never))
+    case.queue(0)
+    case.start()
+    data = gen.gen_logs(200000, 83)
+    start = case.record()
+    case.put(0, data, record=start)
+    moved = case.migrate(0, start, len(data))
+    case.doorbell(0, upto=1)
+    record, _ = shards_of(case, start)
+    assert record.format == 1 and record.pool == 1
+    assert record.clen <= stripe.max_clen(32768, 4, 4096) < block.worst_case_clen(len(data))
+
+    # back to the LZ4 tier, whose buffers hold the stored clen but not the worst case
+    case.reg(0x2000 + 8, never & 0xFFFFFFFF)
+    case.reg(0x2000 + 12, never >> 32)
+    case.doorbell(0)
+    assert case.dev.completions[1].status == tier.ST_TOO_LARGE
+    assert case.dev.mem.read(moved, 320) == bytes([0xA5]) * 320
+
 GOLDEN = {}
 
 

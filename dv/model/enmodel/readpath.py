@@ -9,7 +9,7 @@ import numpy as np
 
 from . import archive
 from . import tier as tiers
-from .block import BLOCK_BYTES, HEADER_BYTES, crc32c, unpack_header
+from .block import BLOCK_BYTES, HEADER_BYTES, crc32c, unpack_header, worst_case_clen
 from .check import galois_table
 from .lz4fmt import ERR_OK, decode_block
 from .stripe import UNIT_BYTES, encode, max_clen, shard_lengths
@@ -394,8 +394,10 @@ def migrate(dev, command):
         outcome.status, outcome.note = tiers.ST_UNRECOVERABLE, f"{popcount(erased)} erasures"
         return outcome
 
+    # decoding can lengthen an archive object up to the worst case of a PUT
     policy = dev.policies[record.policy & 0x3F]
-    placement = tiers.place_migrate(policy, dev.profiles, dev.pools, record.length, record.clen,
+    size = worst_case_clen(record.length) if record.format & 1 else record.clen
+    placement = tiers.place_migrate(policy, dev.profiles, dev.pools, record.length, size,
                                     dev.clock, record.ctime, record.tier)
     outcome.placement = placement
     if placement.status != tiers.ST_OK:
