@@ -147,6 +147,7 @@ def case_blocks(case, seed):
         blocks.append((0, bytes([0x00])))
         blocks.append((1, bytes([0x41])))
         blocks.append((0, bytes([0x0f, 0x00, 0x00, 0xff, 0xff])))
+        blocks.append((0, bytes([0xf0]) + bytes([0xff]) * 600 + bytes(40)))
         blocks.append((0, lz4_sequences(rnd, 400, [0, 0, 1, 2, 14, 15, 16, 300, 600],
                                         [4, 5, 14, 15, 16, 300, 700])))
         blocks.append((0, lz4_sequences(rnd, 6000, [0], [4, 20])))
