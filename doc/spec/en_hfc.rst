@@ -89,8 +89,9 @@ next block's fill can therefore run while the previous block writes its tables a
 ``res_ready``, and its build starts once that ``res`` is taken.
 
 en_hfc_code meets the 2.083 ns clock in synthesis at the slow corner by the estimate of the layout,
-with 4 ps to spare, in about 429,000 cells of which 79,600 are registers. The 12 histograms take
-44,000 of the registers. The latest path runs through the rank count of the load.
+with no time to spare, in about 429,000 cells of which 79,800 are registers. The 12 histograms
+take 44,000 of the registers. The latest paths are the depth pass's update of bits[] and the rank
+count of the load, each within a few picoseconds of the clock.
 
 Decisions where the archive format leaves the interface open:
 
@@ -114,17 +115,17 @@ high. Figures are from the unit testbench.
 ================================== ======== ============= =========================================
 Block                              Bytes    Fill cycles   Build cycles
 ================================== ======== ============= =========================================
-2:1 generator, compressed          32,936   2,121         1,051
-2:1 generator, compressed          33,392   2,145         1,051
-LZ4 text                           50,877   3,391         1,051
+2:1 generator, compressed          32,936   2,088         1,051
+2:1 generator, compressed          33,392   2,107         1,051
+LZ4 text                           50,877   3,388         1,051
 one 65,000-byte literal run        65,256   4,089         1,051
-sequences of 3 or 4 bytes          20,985   2,631         1,051
+sequences of 3 or 4 bytes          20,985   2,251         1,051
 runs of 255 in both lengths        39,940   2,632         1,051
 raw text                           19,999   1,258         579
 raw, 256 symbols, 11-bit limit     53,564   3,356         1,242
 raw zeros                          10,000   633           527 (one symbol and an empty class)
 1-byte block                       1        9             527
-block that does not parse          4,219    275           1
+block that does not parse          4,219    272           1
 ================================== ======== ============= =========================================
 
 The build of two classes of 256 symbols each takes 1,038 cycles plus the cycles of the length
@@ -143,7 +144,7 @@ Requirements
 - REQ-HFC-103: ``keep`` is set exactly when the block parses and ``plen`` + 512 is at most the
   block length. A kept block gets 512 table writes, class 0 symbols 0 to 255 then class 1, each in
   a cycle after ``tab_free`` was high, all before its ``res``. Any other block gets none.
-- REQ-HFC-104: the fill of 2:1 blocks runs at 15.5 bytes per cycle or more, and the build of any
+- REQ-HFC-104: the fill of 2:1 blocks runs at 15.75 bytes per cycle or more, and the build of any
   block releases the histograms within 1,500 cycles of its start.
 
 en_hfc_class
@@ -175,11 +176,11 @@ the cursor after a single literal length byte at the lane.
 
 The parse cursor holds the position of the next token relative to the step, the number of offset
 bytes in front of it, whether match length bytes come first, and the literal length so far. In one
-cycle the cursor makes up to three hops, each a lookup of one decode entry at the cursor, so one
+cycle the cursor makes up to four hops, each a lookup of one decode entry at the cursor, so one
 sequence takes one hop. A literal length byte that opens a step is taken at the start of the
 chain. A run of literal length bytes that holds a 255 takes a cycle of its own, and its literals
 one more. Positions inside the hop chain are kept to LANE_W + 2 bits and saturate. A step leaves
-when the cursor has passed its last byte, so a step with more than three sequences takes a second
+when the cursor has passed its last byte, so a step with more than four sequences takes a second
 cycle. The output fields load whenever the output register is free, and only ``out_valid`` waits
 on the parse.
 

@@ -27,7 +27,7 @@ module en_hfc_class #(
     output reg               out_parse
 );
 
-  localparam integer HOPS = 3;
+  localparam integer HOPS = 4;
   localparam integer POS_W = 18;
   localparam integer LEN_W = 17;
   localparam integer LANE_W = $clog2(LANES);
