@@ -73,11 +73,11 @@ module en_hfc_build_code (
     end
   endgenerate
 
-  // popcount tree
+  // popcount tree, to groups of 16
   genvar gl;
   genvar gn;
   generate
-    for (gl = 0; gl <= 8; gl = gl + 1) begin : g_level
+    for (gl = 0; gl <= 4; gl = gl + 1) begin : g_level
       for (gn = 0; gn < (SYMBOLS >> gl); gn = gn + 1) begin : g_node
         wire [gl:0] sum;
         if (gl == 0) begin : g_leaf
@@ -88,10 +88,24 @@ module en_hfc_build_code (
       end
     end
   endgenerate
-  // position 0 holds no loaded symbol during a load, so the count stays below 256
-  // verilator lint_off UNUSEDSIGNAL
-  wire [8:0] lower_count = g_level[8].g_node[0].sum;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [79:0] group_sums;
+  genvar gg;
+  generate
+    for (gg = 0; gg < 16; gg = gg + 1) begin : g_group
+      assign group_sums[5*gg+:5] = g_level[4].g_node[gg].sum;
+    end
+  endgenerate
+
+  // the count is finished a cycle later and added where the new symbol has moved to. Position 0
+  // holds no loaded symbol during a load, so the count stays below 256.
+  reg  [4:0] late_group[0:15];
+  reg        late;
+  reg  [8:0] late_sum;
+  integer g;
+  always @* begin
+    late_sum = 9'd0;
+    for (g = 0; g < 16; g = g + 1) late_sum = late_sum + {4'd0, late_group[g]};
+  end
 
   // merge registers
   reg  [    8:0] leaf_head;
@@ -148,6 +162,10 @@ module en_hfc_build_code (
   wire [    4:0] node_depth = (node_at == root) ? 5'd0 : depth[parent[node_at]] + 5'd1;
   wire [    4:0] leaf_depth = node_depth + 5'd1;
 
+  reg            hold_valid;
+  reg  [    4:0] hold_depth;
+  reg  [    1:0] hold_children;
+
   // limit loop
   reg  [    4:0] level;
   reg  [    4:0] donor;
@@ -197,6 +215,11 @@ module en_hfc_build_code (
       node_w1   <= {WEIGHT_W{1'b0}};
       node_at   <= 8'd0;
       level     <= 5'd0;
+      late      <= 1'b0;
+      hold_valid    <= 1'b0;
+      hold_depth    <= 5'd0;
+      hold_children <= 2'd0;
+      for (g = 0; g < 16; g = g + 1) late_group[g] <= 5'd0;
       table_level <= 4'd0;
       table_total <= 9'd0;
       table_code  <= 12'd0;
@@ -223,20 +246,27 @@ module en_hfc_build_code (
       leaf_head <= 9'd0;
       node_head <= 8'd0;
       node_tail <= 8'd0;
+      late      <= 1'b0;
+      hold_valid <= 1'b0;
       for (d = 0; d < LEVELS; d = d + 1) bits[d] <= 9'd0;
     end else begin
       case (state)
         S_IDLE: begin
+          late <= load;
+          for (g = 0; g < 16; g = g + 1) late_group[g] <= group_sums[5*g+:5];
           if (load) begin
             for (y = 0; y < SYMBOLS - 1; y = y + 1) begin
               count[y] <= count[y+1];
               rank[y]  <= rank[y+1] + {7'd0, bump[y+1]};
               used[y]  <= used[y+1];
             end
+            if (late) rank[SYMBOLS-2] <= rank[SYMBOLS-1] + {7'd0, bump[SYMBOLS-1]} + late_sum[7:0];
             count[SYMBOLS-1] <= load_count;
-            rank[SYMBOLS-1]  <= lower_count[7:0];
+            rank[SYMBOLS-1]  <= 8'd0;
             used[SYMBOLS-1]  <= load_used;
-            m             <= m + {8'd0, load_used};
+            m                <= m + {8'd0, load_used};
+          end else if (late) begin
+            rank[SYMBOLS-1] <= rank[SYMBOLS-1] + late_sum[7:0];
           end
           if (start) begin
             if (m < 9'd2) begin
@@ -285,10 +315,14 @@ module en_hfc_build_code (
           end
         end
 
+        // the count of a node's leaves lands a cycle later, off the path through the two lookups
         S_DEPTH: begin
-          depth[node_at]     <= node_depth;
-          bits[leaf_depth]   <= bits[leaf_depth] + {7'd0, leaf_children[node_at]};
-          node_at            <= node_at - 8'd1;
+          depth[node_at] <= node_depth;
+          hold_depth     <= leaf_depth;
+          hold_children  <= leaf_children[node_at];
+          hold_valid     <= 1'b1;
+          if (hold_valid) bits[hold_depth] <= bits[hold_depth] + {7'd0, hold_children};
+          node_at        <= node_at - 8'd1;
           if (node_at == 8'd0) begin
             state <= S_LIMIT;
             level <= DEPTH_MAX[4:0];
@@ -297,7 +331,10 @@ module en_hfc_build_code (
 
         // move pairs of deep leaves up until no length exceeds the limit
         S_LIMIT: begin
-          if (bits[level] == 9'd0) begin
+          if (hold_valid) begin
+            bits[hold_depth] <= bits[hold_depth] + {7'd0, hold_children};
+            hold_valid       <= 1'b0;
+          end else if (bits[level] == 9'd0) begin
             if (level == LIMIT_LOW[4:0]) begin
               state     <= S_TABLE;
               table_level <= 4'd1;
