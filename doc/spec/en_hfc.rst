@@ -115,22 +115,21 @@ high. Figures are from the unit testbench.
 ================================== ======== ============= =========================================
 Block                              Bytes    Fill cycles   Build cycles
 ================================== ======== ============= =========================================
-2:1 generator, compressed          32,936   2,088         1,051
-2:1 generator, compressed          33,392   2,107         1,051
-LZ4 text                           50,877   3,388         1,051
-one 65,000-byte literal run        65,256   4,089         1,051
-sequences of 3 or 4 bytes          20,985   2,251         1,051
-runs of 255 in both lengths        39,940   2,632         1,051
-raw text                           19,999   1,258         579
-raw, 256 symbols, 11-bit limit     53,564   3,356         1,242
+2:1 generator, compressed          32,936   2,088         1,052
+2:1 generator, compressed          33,392   2,107         1,052
+LZ4 text                           50,877   3,388         1,052
+one 65,000-byte literal run        65,256   4,089         1,052
+sequences of 3 or 4 bytes          20,985   2,251         1,052
+runs of 255 in both lengths        39,940   2,632         1,052
+raw text                           19,999   1,258         580
+raw, 256 symbols, 11-bit limit     53,564   3,356         1,243
 raw zeros                          10,000   633           527 (one symbol and an empty class)
 1-byte block                       1        9             527
 block that does not parse          4,219    272           1
 ================================== ======== ============= =========================================
 
-The build of two classes of 256 symbols each takes 1,038 cycles plus the cycles of the length
-limit, which are 13 when no length exceeds 11. The longest build seen in the unit cases is 1,271
-cycles. The load, the merge, the depth pass and the walk take about 256 cycles each. A class of
+The build of two classes of 256 symbols each takes 1,052 cycles when no length exceeds 11, and the
+passes of the length limit add to that. The longest build seen in the unit cases is 1,272 cycles. The load, the merge, the depth pass and the walk take about 256 cycles each. A class of
 fewer symbols merges and assigns depths in fewer cycles, but the build waits for the slower class.
 
 Requirements
