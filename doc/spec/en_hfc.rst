@@ -89,9 +89,8 @@ next block's fill can therefore run while the previous block writes its tables a
 ``res_ready``, and its build starts once that ``res`` is taken.
 
 en_hfc_code meets the 2.083 ns clock in synthesis at the slow corner by the estimate of the layout,
-with no time to spare, in about 429,000 cells of which 79,800 are registers. The 12 histograms
-take 44,000 of the registers. The latest paths are the depth pass's update of bits[] and the rank
-count of the load, each within a few picoseconds of the clock.
+with 76 ps to spare, in about 422,000 cells of which 80,000 are registers. The 12 histograms take
+44,000 of the registers. The latest path is the classifier's hop chain.
 
 Decisions where the archive format leaves the interface open:
 
