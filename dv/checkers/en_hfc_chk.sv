@@ -1,0 +1,202 @@
+module en_hfc_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         pin_valid,
+    input logic         pin_ready,
+    input logic         pin_mig,
+    input logic         pin_fmt,
+    input logic         pout_valid,
+    input logic         pout_ready,
+    input logic [  3:0] pout_job,
+    input logic         pout_mig,
+    input logic         pout_fmt,
+    input logic         obj_valid,
+    input logic         obj_ready,
+    input logic [255:0] obj_data,
+    input logic [  5:0] obj_bytes,
+    input logic         obj_last,
+    input logic [  3:0] obj_job,
+    input logic         mobj_valid,
+    input logic         mobj_ready,
+    input logic [255:0] mobj_data,
+    input logic [  5:0] mobj_bytes,
+    input logic         mobj_last,
+    input logic [  3:0] mobj_job,
+    input logic         sobj_valid,
+    input logic         sobj_ready,
+    input logic [255:0] sobj_data,
+    input logic [  5:0] sobj_bytes,
+    input logic         sobj_last,
+    input logic [  3:0] sobj_job,
+    input logic [ 31:0] sobj_clen,
+    input logic         smobj_valid,
+    input logic         smobj_ready,
+    input logic [255:0] smobj_data,
+    input logic [  5:0] smobj_bytes,
+    input logic         smobj_last,
+    input logic [  3:0] smobj_job,
+    input logic [ 31:0] smobj_clen,
+    input logic [  1:0] bb_busy,
+    input logic         blk_take,
+    input logic         buf_pick,
+    input logic         enc_start_valid,
+    input logic         enc_start_ready,
+    input logic         seqq_buf,
+    input logic [  1:0] bb_res,
+    input logic         drain_free_bb,
+    input logic         drain_free_ob,
+    input logic         dr_buf,
+    input logic [  1:0] ob_busy,
+    input logic [  1:0] ob_full
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // handshakes
+  a_pout_hold :
+  assert property (pout_valid && !pout_ready |=> pout_valid && $stable({pout_job, pout_mig, pout_fmt}));
+  a_sobj_hold :
+  assert property (sobj_valid && !sobj_ready |=> sobj_valid && $stable(
+      {sobj_data, sobj_bytes, sobj_last, sobj_job, sobj_clen}
+  ));
+  a_smobj_hold :
+  assert property (smobj_valid && !smobj_ready |=> smobj_valid && $stable(
+      {smobj_data, smobj_bytes, smobj_last, smobj_job, smobj_clen}
+  ));
+  a_obj_hold :
+  assume property (obj_valid && !obj_ready |=> obj_valid && $stable(
+      {obj_data, obj_bytes, obj_last, obj_job}
+  ));
+  a_mobj_hold :
+  assume property (mobj_valid && !mobj_ready |=> mobj_valid && $stable(
+      {mobj_data, mobj_bytes, mobj_last, mobj_job}
+  ));
+
+  // one object at a time, words of 1 to 32 bytes
+  a_one_output :
+  assert property (!(sobj_valid && smobj_valid));
+  a_sobj_bytes :
+  assert property (sobj_valid |-> sobj_bytes >= 6'd1 && sobj_bytes <= 6'd32);
+  a_smobj_bytes :
+  assert property (smobj_valid |-> smobj_bytes >= 6'd1 && smobj_bytes <= 6'd32);
+  a_one_input :
+  assert property (!(obj_ready && mobj_ready));
+
+  // block and output buffers
+  a_blk_free :
+  assert property (blk_take |-> !bb_busy[buf_pick]);
+  a_enc_ready :
+  assert property (enc_start_valid && enc_start_ready |-> bb_busy[seqq_buf] && bb_res[seqq_buf]);
+  a_free_bb :
+  assert property (drain_free_bb |-> bb_busy[dr_buf]);
+  a_free_ob :
+  assert property (drain_free_ob |-> ob_busy[dr_buf] && ob_full[dr_buf]);
+
+  // plan order, jobs and clen
+  typedef struct {
+    bit       mig;
+    bit       fmt;
+    bit [3:0] job;
+    int       in_bytes;
+  } plan_t;
+
+  plan_t     plans    [$];
+  int        in_plan;
+  int        in_count;
+  int        out_count;
+  int        plans_sent;
+  int        plans_taken;
+  bit        order_ok;
+  bit        clen_ok;
+  bit        count_ok;
+  string     why;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plans.delete();
+      in_plan     = 0;
+      in_count    = 0;
+      out_count   = 0;
+      plans_sent  = 0;
+      plans_taken = 0;
+      order_ok    = 1'b1;
+      clen_ok     = 1'b1;
+      count_ok    = 1'b1;
+    end else begin
+      order_ok = 1'b1;
+      clen_ok  = 1'b1;
+      why      = "";
+
+      if (pin_valid && pin_ready) begin
+        automatic plan_t p;
+        p.mig      = pin_mig;
+        p.fmt      = pin_fmt;
+        p.job      = 4'd0;
+        p.in_bytes = -1;
+        plans.push_back(p);
+        plans_taken++;
+      end
+      if (pout_valid && pout_ready) plans_sent++;
+      count_ok = (plans_sent <= plans_taken);
+
+      // inputs taken only from the source of the oldest plan still open
+      if (obj_valid && obj_ready || mobj_valid && mobj_ready) begin
+        automatic bit m = mobj_valid && mobj_ready;
+        if (plans.size() <= in_plan || plans[in_plan].mig != m) begin
+          order_ok = 1'b0;
+          why = "object taken from the wrong source";
+        end else begin
+          if (in_count == 0) plans[in_plan].job = m ? mobj_job : obj_job;
+          in_count += m ? mobj_bytes : obj_bytes;
+          if (m ? mobj_last : obj_last) begin
+            plans[in_plan].in_bytes = in_count;
+            in_plan++;
+            in_count = 0;
+          end
+        end
+      end
+
+      // outputs in plan order, clen equal to the bytes emitted
+      if (sobj_valid && sobj_ready || smobj_valid && smobj_ready) begin
+        automatic bit m = smobj_valid && smobj_ready;
+        automatic logic [3:0] job = m ? smobj_job : sobj_job;
+        out_count += m ? smobj_bytes : sobj_bytes;
+        if (plans.size() == 0 || (in_plan == 0 && in_count == 0)) begin
+          order_ok = 1'b0;
+          why = "object emitted before its first word was taken";
+        end else if (plans[0].mig != m || plans[0].job != job) begin
+          order_ok = 1'b0;
+          $sformat(why, "object out of plan order (port %0d job %0d, expected port %0d job %0d)",
+                   m, job, plans[0].mig, plans[0].job);
+        end else if (m ? smobj_last : sobj_last) begin
+          if ((m ? smobj_clen : sobj_clen) != out_count) begin
+            clen_ok = 1'b0;
+            $sformat(why, "clen %0d, %0d bytes emitted", m ? smobj_clen : sobj_clen, out_count);
+          end else if (!plans[0].fmt && out_count != plans[0].in_bytes) begin
+            clen_ok = 1'b0;
+            $sformat(why, "pass-through object of %0d bytes left with %0d", plans[0].in_bytes,
+                     out_count);
+          end
+          void'(plans.pop_front());
+          if (in_plan > 0) in_plan--;
+          out_count = 0;
+        end
+      end
+    end
+  end
+
+  a_order :
+  assert property (order_ok)
+  else $error("en_hfc: %s", why);
+  a_clen :
+  assert property (clen_ok)
+  else $error("en_hfc: %s", why);
+  a_plan_count :
+  assert property (count_ok);
+
+endmodule
+
+bind en_hfc en_hfc_chk u_en_hfc_chk (.*);

@@ -1,0 +1,5 @@
++incdir+rtl/include
+-f rtl/common.f
+
+rtl/en_hfc/en_hfc_enc.v
+rtl/en_hfc/en_hfc.v
