@@ -55,8 +55,9 @@ module en_hfc_enc (
   localparam integer FILL_W = 8;
   localparam integer HEAD_BYTES = EN_HDR_BYTES + EN_ARC_DESC_BYTES;
   localparam integer HEAD_WORDS = (HEAD_BYTES + 31) / 32;
-  localparam integer HEAD_W = HEAD_WORDS * WORD_W;
+  localparam integer HEAD_W = 16 * WORD_W;
   localparam integer TAB_ENTRIES = 1024;
+  localparam integer BANK_LENS = TAB_ENTRIES * 2;
   localparam [FILL_W-1:0] FILL_NEAR = 8'd234;
   localparam [3:0] STEP_LAST = 4'd11;
   localparam [LEN_W-1:0] LANES_LEFT = 17'd8;
@@ -70,8 +71,8 @@ module en_hfc_enc (
   integer l;
 
   // table banks
-  reg  [          3:0] tab_len_mem       [0:TAB_ENTRIES-1];
-  reg  [   MAXLEN-1:0] tab_code_mem      [0:TAB_ENTRIES-1];
+  reg  [ TAB_ENTRIES*4-1:0] tab_len_mem;
+  reg  [TAB_ENTRIES*MAXLEN-1:0] tab_code_mem;
   reg  [          1:0] bank_loaded;
   reg                  bank_wr;
   reg                  bank_rd;
@@ -79,10 +80,14 @@ module en_hfc_enc (
   assign tab_free = !bank_loaded[bank_wr];
 
   // codes are kept left-aligned in 11 bits so that the packers need no second shift
+  wire [9:0] tab_index = {bank_wr, tab_cls, tab_sym};
+
   always @(posedge clk) begin
-    if (tab_valid) begin
-      tab_len_mem[{bank_wr, tab_cls, tab_sym}]  <= tab_len;
-      tab_code_mem[{bank_wr, tab_cls, tab_sym}] <= tab_code << (4'd11 - tab_len);
+    for (i = 0; i < TAB_ENTRIES; i = i + 1) begin
+      if (tab_valid && (tab_index == i[9:0])) begin
+        tab_len_mem[4*i+:4]            <= tab_len;
+        tab_code_mem[MAXLEN*i+:MAXLEN] <= tab_code << (4'd11 - tab_len);
+      end
     end
   end
 
@@ -147,14 +152,13 @@ module en_hfc_enc (
     head_vec[128+:24] = {7'd0, enc_lit};
     head_vec[152+:24] = {7'd0, enc_seq};
     head_vec[192+:192] = enc_slen;
-    for (i = 0; i < 256; i = i + 1) begin
-      head_vec[384+4*i+:4] = tab_len_mem[{bank_rd, 1'b0, i[7:0]}];
-      head_vec[1408+4*i+:4] = tab_len_mem[{bank_rd, 1'b1, i[7:0]}];
-    end
+    head_vec[384+:BANK_LENS] = bank_rd ? tab_len_mem[BANK_LENS+:BANK_LENS] :
+                                         tab_len_mem[0+:BANK_LENS];
   end
 
   // streams start on word boundaries right after the head region
-  wire [15:0] region_slen = enc_slen[16*enc_step[3:0]+:16];
+  wire [255:0] region_slens = {64'd0, enc_slen};
+  wire [15:0] region_slen = region_slens[16*enc_step+:16];
   wire [ADDR_W-1:0] region_words = region_slen[15:5] + {10'd0, (region_slen[4:0] != 5'd0)};
   wire head_write = (enc_state == ST_HEAD) && (enc_step < HEAD_WORDS[3:0]);
   wire head_done = (enc_state == ST_HEAD) && (enc_step == STEP_LAST);
@@ -209,10 +213,14 @@ module en_hfc_enc (
   wire             cls_st_ready;
   reg  [LEN_W-1:0] feed_left;
   reg  [      1:0] feed_lane;
+  wire             feed_ready;
+  wire             cls_in_valid;
   wire             cls_in_ready;
+  wire [LANES*8-1:0] cls_in_data;
+  wire [CNT_W-1:0] cls_in_bytes;
   wire [CNT_W-1:0] feed_bytes = (feed_left >= LANES_LEFT) ? LANES[CNT_W-1:0] : feed_left[CNT_W-1:0];
   wire             feed_valid = rx_out_valid && (feed_left != {LEN_W{1'b0}}) && !cls_st_valid;
-  wire             feed_take = feed_valid && cls_in_ready;
+  wire             feed_take = feed_valid && feed_ready;
   wire             feed_end = (feed_lane == 2'd3) || (feed_left <= LANES_LEFT);
 
   assign rx_out_ready = feed_take && feed_end;
@@ -229,6 +237,20 @@ module en_hfc_enc (
   wire             cls_out_parse;
   // verilator lint_on UNUSEDSIGNAL
 
+  // the slice keeps the classifier's ready out of the feed counters
+  en_pipe #(
+      .WIDTH(LANES * 8 + CNT_W)
+  ) u_feed_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (feed_valid),
+      .in_ready (feed_ready),
+      .in_data  ({rx_out_data[64*feed_lane+:64], feed_bytes}),
+      .out_valid(cls_in_valid),
+      .out_ready(cls_in_ready),
+      .out_data ({cls_in_data, cls_in_bytes})
+  );
+
   en_hfc_class #(
       .LANES(LANES)
   ) u_class (
@@ -238,10 +260,10 @@ module en_hfc_enc (
       .st_ready (cls_st_ready),
       .st_raw   (enc_raw),
       .st_len   (enc_len),
-      .in_valid (feed_valid),
+      .in_valid (cls_in_valid),
       .in_ready (cls_in_ready),
-      .in_data  (rx_out_data[64*feed_lane+:64]),
-      .in_bytes (feed_bytes),
+      .in_data  (cls_in_data),
+      .in_bytes (cls_in_bytes),
       .out_valid(cls_out_valid),
       .out_ready(adv),
       .out_data (cls_out_data),
@@ -345,6 +367,13 @@ module en_hfc_enc (
   end
 
   wire cls_take = cls_out_valid && adv;
+  reg [LANES*10-1:0] lane_index;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_index[10*l+:10] = {bank_rd, cls_out_seq[l], cls_out_data[8*l+:8]};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,8 +401,8 @@ module en_hfc_enc (
       s1_lit <= lane_lit;
       s1_seq <= lane_seq;
       for (l = 0; l < LANES; l = l + 1) begin
-        s1_code[MAXLEN*l+:MAXLEN] <= tab_code_mem[{bank_rd, cls_out_seq[l], cls_out_data[8*l+:8]}];
-        s1_len[4*l+:4]            <= tab_len_mem[{bank_rd, cls_out_seq[l], cls_out_data[8*l+:8]}];
+        s1_code[MAXLEN*l+:MAXLEN] <= tab_code_mem[MAXLEN*lane_index[10*l+:10]+:MAXLEN];
+        s1_len[4*l+:4]            <= tab_len_mem[4*lane_index[10*l+:10]+:4];
         s1_lit_stream[3*l+:3]     <= lit_ptr + lane_lit_rank[3*l+:3];
         s1_seq_stream[2*l+:2]     <= seq_ptr + lane_seq_rank[3*l+:2];
         s1_seq_second[l]          <= lane_seq_rank[3*l+2];
