@@ -40,7 +40,8 @@ Structure
 Module           Contents
 ================ ==============================================================================
 en_hfc           plan queue, object choice, pass-through, block framing, block and output
-                 buffers, drain, clen
+                 buffers, sequencing of blocks
+en_hfc_drain     drain of pass segments and blocks in order, output queue, clen
 en_hfc_code      fill side: classification at 16 bytes per cycle, the 12 stream histograms,
                  code construction of both classes, stream lengths and the choice of form
 en_hfc_class     LZ4 byte classifier of LANES bytes per step (16 in en_hfc_code, 8 in the
@@ -106,7 +107,7 @@ is drained from its block buffer unchanged. Blocks are started on the encoder in
 each needs an idle encoder, a loaded table bank and a free output buffer. The encoder writes the
 header, the descriptor and the 12 streams into the output buffer, and the drain reads them out.
 
-The drain follows a ticket queue of eight entries that is written in object byte order. A ticket
+The drain (en_hfc_drain) follows a ticket queue of eight entries that is written in object byte order. A ticket
 is either a pass segment, which moves pass-queue words until the word that ends the segment, or a
 block, which takes the next drain command. Drain commands are written in fill order by the
 sequencer and tell whether the block comes from a block buffer (unchanged) or from an output
@@ -296,16 +297,19 @@ Requirements of en_hfc and en_hfc_enc
 Checkers
 --------
 
-=============== =================================================================================
-Checker         Assertions
-=============== =================================================================================
-en_hfc_chk      stable ``pout``, ``sobj`` and ``smobj`` while stalled (and the same of ``obj`` and
-                ``mobj`` as assumptions), at most one output and one input active, 1 to 32 bytes
-                per word, objects read from the plan's source and emitted in plan order with their
-                job, clen equal to the bytes emitted, fmt = 0 objects as long as their input, no
-                more plans out than in, block and output buffers taken only when free and freed
-                only when held
-en_hfc_enc_chk  table writes and bank loads only into the idle bank, start only when idle and
-                held while not taken, reads and writes only while busy, block buffer read once in
-                order, every head and stream word written once, counts complete at done
-=============== =================================================================================
+================ ================================================================================
+Checker          Assertions
+================ ================================================================================
+en_hfc_chk       stable ``pout``, ``sobj`` and ``smobj`` while stalled (and the same of ``obj`` and
+                 ``mobj`` as assumptions), at most one output and one input active, 1 to 32 bytes
+                 per word, objects read from the plan's source and emitted in plan order with their
+                 job, clen equal to the bytes emitted, fmt = 0 objects as long as their input, no
+                 more plans out than in, block and output buffers taken only when free and freed
+                 only when held
+en_hfc_enc_chk   table writes and bank loads only into the idle bank, start only when idle and held
+                 while not taken, reads and writes only while busy, block buffer read once in
+                 order, every head and stream word written once, counts complete at done
+en_hfc_drain_chk stable outputs while stalled, one command per block ticket and none per pass
+                 ticket, one buffer read at a time, output buffer read only when full and below
+                 word 2046, 1 to 32 bytes per word, clen equal to the bytes of the object
+================ ================================================================================

@@ -85,7 +85,6 @@ module en_hfc (
 
   localparam integer JOB_W = EN_JOB_W;
   localparam integer LEN_W = EN_BHDR_SLEN_W;
-  localparam integer CLEN_W = EN_LEN_W;
   localparam integer WORD_W = 256;
   localparam integer WIN_W = 2 * WORD_W;
   localparam integer BYTES_W = 6;
@@ -94,7 +93,6 @@ module en_hfc (
   localparam integer BUF_WORDS = 2048;
   localparam integer HDR_W = 8 * EN_HDR_BYTES;
   localparam integer SLENS_W = 16 * EN_ARC_STREAMS;
-  localparam integer HEAD_BYTES = EN_HDR_BYTES + EN_ARC_DESC_BYTES;
   localparam [LEN_W-1:0] BLOCK_MAX = 17'd65536;
   localparam [BYTES_W-1:0] WORD_FULL = 6'd32;
   localparam [BYTES_W-1:0] HDR_BYTES = EN_HDR_BYTES[BYTES_W-1:0];
@@ -104,18 +102,12 @@ module en_hfc (
   localparam integer FILL_Q_W = WORD_W + BYTES_W + 3;
   localparam integer TICKET_W = 2 + JOB_W;
   localparam integer CMD_W = 3 + HDR_W + LEN_W + LEN_W;
-  localparam integer OUT_W = WORD_W + BYTES_W + 2 + JOB_W + CLEN_W;
 
   localparam [2:0] FR_HDR = 3'd0;
   localparam [2:0] FR_CODE = 3'd1;
   localparam [2:0] FR_PASS = 3'd2;
   localparam [2:0] FR_REST = 3'd3;
   localparam [2:0] FR_PAD = 3'd4;
-
-  localparam [1:0] DR_IDLE = 2'd0;
-  localparam [1:0] DR_PASS = 2'd1;
-  localparam [1:0] DR_RAW = 2'd2;
-  localparam [1:0] DR_CODED = 2'd3;
 
   // plan queue
   wire              plan_in_ready;
@@ -133,7 +125,6 @@ module en_hfc (
   wire [       1:0] resq_count;
   wire [       1:0] seqq_count;
   wire [       2:0] cmd_count;
-  wire              outq_in_ready;
   // verilator lint_on UNUSEDSIGNAL
   wire              plan_take = pin_valid && pin_ready;
 
@@ -685,7 +676,6 @@ module en_hfc (
   // records
   wire drain_free_bb;
   wire drain_free_ob;
-  reg  dr_buf;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -783,10 +773,11 @@ module en_hfc (
   );
 
   // block and output buffers
-  reg  [1:0] dr_state;
-  reg        dr_hdr;
-  wire       dr_read;
-  reg  [ADDR_W-1:0] dr_addr;
+  wire                dr_rd_block;
+  wire                dr_rd_out;
+  wire                dr_buf;
+  wire [  ADDR_W-1:0] dr_addr;
+  wire                dr_busy;
   wire [2*WORD_W-1:0] bb_rdata;
   wire [2*WORD_W-1:0] ob_rdata;
 
@@ -795,9 +786,9 @@ module en_hfc (
     for (b = 0; b < 2; b = b + 1) begin : g_buf
       wire bb_fill_wr = fr_to_fill && (fr_buf == b);
       wire bb_enc_rd = enc_src_rd && (enc_buf == b);
-      wire bb_dr_rd = dr_read && (dr_state == DR_RAW) && (dr_buf == b);
+      wire bb_dr_rd = dr_rd_block && (dr_buf == b);
       wire ob_enc_wr = enc_dst_wr && (enc_ob == b);
-      wire ob_dr_rd = dr_read && (dr_state == DR_CODED) && (dr_buf == b);
+      wire ob_dr_rd = dr_rd_out && (dr_buf == b);
 
       en_ram_sp #(
           .WIDTH(WORD_W),
@@ -830,202 +821,56 @@ module en_hfc (
   end
 
   // drain
-  wire [       2:0] outq_count;
-  reg               dr_mig;
-  reg  [ JOB_W-1:0] dr_job;
-  reg               dr_obj_last;
-  reg  [ LEN_W-1:0] dr_left;
-  reg  [ LEN_W-1:0] dr_seg_left;
-  reg  [       3:0] dr_seg;
-  reg  [HDR_W-1:0]  dr_hdr_word;
-  reg               dr_rd_s1;
-  reg               dr_rd_coded_s1;
-  reg               dr_rd_buf_s1;
-  reg  [BYTES_W-1:0] dr_rd_bytes_s1;
-  reg               dr_rd_last_s1;
-
-  wire ticket_block = ticket_out_data[TICKET_W-1];
-  wire outq_room = ({1'b0, outq_count} + {3'd0, dr_rd_s1}) < 4'd4;
-  wire [BYTES_W-1:0] dr_seg_cap = (dr_seg_left >= {11'd0, WORD_FULL}) ? WORD_FULL :
-                                  dr_seg_left[BYTES_W-1:0];
-  wire dr_seg_empty = (dr_seg_left == {LEN_W{1'b0}});
-  wire dr_final = (dr_left == {11'd0, dr_seg_cap});
-  wire [15:0] dr_next_slen = ob_slen[dr_buf][16*dr_seg[3:0]+:16];
-
-  wire raw_hdr_go = (dr_state == DR_RAW) && dr_hdr && outq_room && !dr_rd_s1;
-  wire raw_hdr_only = (dr_left == {LEN_W{1'b0}});
-
-  assign dr_read = ((dr_state == DR_RAW) && !dr_hdr && !dr_seg_empty && outq_room) ||
-                   ((dr_state == DR_CODED) && ob_full[dr_buf] && !dr_seg_empty && outq_room);
-  assign ticket_out_ready = (dr_state == DR_IDLE) && ticket_out_valid && (!ticket_block || cmd_valid);
-  assign cmd_pop = ticket_out_ready && ticket_block;
-  assign pass_out_ready = (dr_state == DR_PASS) && outq_room && !dr_rd_s1;
-  assign drain_free_bb = (dr_read && (dr_state == DR_RAW) && dr_final) || (raw_hdr_go && raw_hdr_only);
-  assign drain_free_ob = dr_read && (dr_state == DR_CODED) && dr_final;
-
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dr_state       <= DR_IDLE;
-      dr_hdr         <= 1'b0;
-      dr_rd_s1       <= 1'b0;
-      dr_buf         <= 1'b0;
-      dr_seg         <= 4'd0;
-      dr_seg_left    <= {LEN_W{1'b0}};
-      dr_left        <= {LEN_W{1'b0}};
-      dr_addr        <= {ADDR_W{1'b0}};
-    end else begin
-      dr_rd_s1 <= dr_read;
-      case (dr_state)
-        DR_IDLE: begin
-          if (ticket_out_valid && ticket_out_ready) begin
-            dr_addr <= {ADDR_W{1'b0}};
-            dr_seg  <= 4'd0;
-            if (!ticket_block) begin
-              dr_state <= DR_PASS;
-            end else if (cmd_coded) begin
-              dr_state    <= DR_CODED;
-              dr_buf      <= cmd_idx;
-              dr_left     <= cmd_plen + EN_HDR_BYTES[LEN_W-1:0];
-              dr_seg_left <= HEAD_BYTES[LEN_W-1:0];
-            end else begin
-              dr_state    <= DR_RAW;
-              dr_buf      <= cmd_idx;
-              dr_hdr      <= 1'b1;
-              dr_left     <= cmd_got;
-              dr_seg_left <= cmd_got;
-            end
-          end
-        end
-        DR_PASS: begin
-          if (pass_out_valid && pass_out_ready && pass_out_data[1]) begin
-            dr_state <= DR_IDLE;
-          end
-        end
-        DR_RAW: begin
-          if (raw_hdr_go) begin
-            dr_hdr <= 1'b0;
-            if (raw_hdr_only) begin
-              dr_state <= DR_IDLE;
-            end
-          end else if (dr_read) begin
-            dr_addr     <= dr_addr + 1'b1;
-            dr_left     <= dr_left - {11'd0, dr_seg_cap};
-            dr_seg_left <= dr_seg_left - {11'd0, dr_seg_cap};
-            if (dr_final) begin
-              dr_state <= DR_IDLE;
-            end
-          end
-        end
-        DR_CODED: begin
-          if (dr_read) begin
-            dr_addr     <= dr_addr + 1'b1;
-            dr_left     <= dr_left - {11'd0, dr_seg_cap};
-            dr_seg_left <= dr_seg_left - {11'd0, dr_seg_cap};
-            if (dr_final) begin
-              dr_state <= DR_IDLE;
-            end
-          end else if (dr_seg_empty) begin
-            dr_seg      <= dr_seg + 4'd1;
-            dr_seg_left <= {1'b0, dr_next_slen};
-          end
-        end
-        default: dr_state <= DR_IDLE;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if ((dr_state == DR_IDLE) && ticket_out_valid && ticket_out_ready) begin
-      dr_mig      <= ticket_out_data[JOB_W];
-      dr_job      <= ticket_out_data[JOB_W-1:0];
-      dr_obj_last <= cmd_obj_last;
-      dr_hdr_word <= cmd_hdr;
-    end
-    if (dr_read) begin
-      dr_rd_coded_s1 <= (dr_state == DR_CODED);
-      dr_rd_buf_s1   <= dr_buf;
-      dr_rd_bytes_s1 <= dr_seg_cap;
-      dr_rd_last_s1  <= dr_final && dr_obj_last;
-    end
-  end
-
-  // output words and clen
-  reg               out_push;
-  reg  [WORD_W-1:0] out_data;
-  reg  [BYTES_W-1:0] out_bytes;
-  reg               out_last;
-  reg  [CLEN_W-1:0] clen_count;
-
-  always @(*) begin
-    out_push  = 1'b0;
-    out_data  = {WORD_W{1'b0}};
-    out_bytes = {BYTES_W{1'b0}};
-    out_last  = 1'b0;
-    if (dr_rd_s1) begin
-      out_push  = 1'b1;
-      out_data  = dr_rd_coded_s1 ? ob_rdata[WORD_W*dr_rd_buf_s1+:WORD_W] :
-                                   bb_rdata[WORD_W*dr_rd_buf_s1+:WORD_W];
-      out_bytes = dr_rd_bytes_s1;
-      out_last  = dr_rd_last_s1;
-    end else if (raw_hdr_go) begin
-      out_push  = 1'b1;
-      out_data  = {{(WORD_W - HDR_W) {1'b0}}, dr_hdr_word};
-      out_bytes = HDR_BYTES;
-      out_last  = raw_hdr_only && dr_obj_last;
-    end else if (pass_out_valid && pass_out_ready) begin
-      out_push  = 1'b1;
-      out_data  = pass_out_data[PASS_W-1-:WORD_W];
-      out_bytes = pass_out_data[2+:BYTES_W];
-      out_last  = pass_out_data[0];
-    end
-  end
-
-  wire [CLEN_W-1:0] clen_next = clen_count + {{(CLEN_W - BYTES_W) {1'b0}}, out_bytes};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clen_count <= {CLEN_W{1'b0}};
-    end else if (out_push) begin
-      clen_count <= out_last ? {CLEN_W{1'b0}} : clen_next;
-    end
-  end
-
-  wire             outq_valid;
-  wire             outq_ready;
-  wire [OUT_W-1:0] outq_data;
-  wire             outq_mig = outq_data[OUT_W-1];
-
-  en_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(4)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (outq_in_ready),
-      .in_data  ({dr_mig, out_data, out_bytes, out_last, dr_job, clen_next}),
-      .out_valid(outq_valid),
-      .out_ready(outq_ready),
-      .out_data (outq_data),
-      .count    (outq_count)
+  en_hfc_drain u_drain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ticket_valid (ticket_out_valid),
+      .ticket_ready (ticket_out_ready),
+      .ticket_block (ticket_out_data[TICKET_W-1]),
+      .ticket_mig   (ticket_out_data[JOB_W]),
+      .ticket_job   (ticket_out_data[JOB_W-1:0]),
+      .cmd_valid    (cmd_valid),
+      .cmd_ready    (cmd_pop),
+      .cmd_coded    (cmd_coded),
+      .cmd_buf      (cmd_idx),
+      .cmd_obj_last (cmd_obj_last),
+      .cmd_hdr      (cmd_hdr),
+      .cmd_got      (cmd_got),
+      .cmd_plen     (cmd_plen),
+      .pass_valid   (pass_out_valid),
+      .pass_ready   (pass_out_ready),
+      .pass_data    (pass_out_data[PASS_W-1-:WORD_W]),
+      .pass_bytes   (pass_out_data[2+:BYTES_W]),
+      .pass_seg_end (pass_out_data[1]),
+      .pass_obj_last(pass_out_data[0]),
+      .rd_block     (dr_rd_block),
+      .rd_out       (dr_rd_out),
+      .rd_buf       (dr_buf),
+      .rd_addr      (dr_addr),
+      .block_rdata  (bb_rdata),
+      .out_rdata    (ob_rdata),
+      .out_full     (ob_full),
+      .out_slen     ({ob_slen[1], ob_slen[0]}),
+      .free_block   (drain_free_bb),
+      .free_out     (drain_free_ob),
+      .sobj_valid   (sobj_valid),
+      .sobj_ready   (sobj_ready),
+      .sobj_data    (sobj_data),
+      .sobj_bytes   (sobj_bytes),
+      .sobj_last    (sobj_last),
+      .sobj_job     (sobj_job),
+      .sobj_clen    (sobj_clen),
+      .smobj_valid  (smobj_valid),
+      .smobj_ready  (smobj_ready),
+      .smobj_data   (smobj_data),
+      .smobj_bytes  (smobj_bytes),
+      .smobj_last   (smobj_last),
+      .smobj_job    (smobj_job),
+      .smobj_clen   (smobj_clen),
+      .busy         (dr_busy)
   );
 
-  assign outq_ready  = outq_valid && (outq_mig ? smobj_ready : sobj_ready);
-  assign sobj_valid  = outq_valid && !outq_mig;
-  assign smobj_valid = outq_valid && outq_mig;
-  assign sobj_data   = outq_data[OUT_W-2-:WORD_W];
-  assign smobj_data  = sobj_data;
-  assign sobj_bytes  = outq_data[CLEN_W+JOB_W+1+:BYTES_W];
-  assign smobj_bytes = sobj_bytes;
-  assign sobj_last   = outq_data[CLEN_W+JOB_W];
-  assign smobj_last  = sobj_last;
-  assign sobj_job    = outq_data[CLEN_W+:JOB_W];
-  assign smobj_job   = sobj_job;
-  assign sobj_clen   = outq_data[CLEN_W-1:0];
-  assign smobj_clen  = sobj_clen;
-
-  assign busy = {dr_state != DR_IDLE, enc_busy, |(bb_filled & ~bb_res & bb_busy),
+  assign busy = {dr_busy, enc_busy, |(bb_filled & ~bb_res & bb_busy),
                  (fr_state == FR_CODE) || (fr_state == FR_PAD) || fill_valid};
 
 endmodule
