@@ -676,6 +676,7 @@ module en_hfc (
   // records
   wire drain_free_bb;
   wire drain_free_ob;
+  wire dr_buf;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -775,7 +776,6 @@ module en_hfc (
   // block and output buffers
   wire                dr_rd_block;
   wire                dr_rd_out;
-  wire                dr_buf;
   wire [  ADDR_W-1:0] dr_addr;
   wire                dr_busy;
   wire [2*WORD_W-1:0] bb_rdata;
