@@ -86,7 +86,8 @@ module en_hfc (
   localparam integer JOB_W = EN_JOB_W;
   localparam integer LEN_W = EN_BHDR_SLEN_W;
   localparam integer WORD_W = 256;
-  localparam integer WIN_W = 2 * WORD_W;
+  localparam integer WIN_W = 3 * WORD_W;
+  localparam [6:0] WIN_ROOM = 7'd64;
   localparam integer BYTES_W = 6;
   localparam integer COUNT_W = 7;
   localparam integer ADDR_W = 11;
@@ -171,10 +172,11 @@ module en_hfc (
   wire [BYTES_W-1:0] src_bytes = cur_mig ? mobj_bytes : obj_bytes;
   wire               src_last = cur_mig ? mobj_last : obj_last;
   wire [  JOB_W-1:0] src_job = cur_mig ? mobj_job : obj_job;
-  wire               src_take;
+  wire               src_room;
+  wire               src_take = src_valid && src_room;
 
-  assign obj_ready  = src_take && !cur_mig;
-  assign mobj_ready = src_take && cur_mig;
+  assign obj_ready  = src_room && !cur_mig;
+  assign mobj_ready = src_room && cur_mig;
 
   // queues between framing and output
   wire               pass_in_valid;
@@ -346,11 +348,13 @@ module en_hfc (
   wire [   WORD_W-1:0] src_mask = ~({WORD_W{1'b1}} << {src_bytes, 3'b000});
   wire [   WORD_W-1:0] chunk_mask = ~({WORD_W{1'b1}} << {fr_k, 3'b000});
   wire [   WORD_W-1:0] chunk_data = win_data[WORD_W-1:0] & chunk_mask;
+  // the window holds three words and takes one while two are free, so obj_ready and mobj_ready
+  // come from registered state and not from the header decode behind the pop
   wire                 win_push = order_valid && cur_fmt && !win_last && (fr_state != FR_PAD) &&
-                                  (count_after <= {1'b0, WORD_FULL});
+                                  (win_count <= WIN_ROOM);
   wire                 fmt_take = fmt_pass && pass_in_ready && (ticket_in_ready || !fr_first);
 
-  assign src_take = src_valid && (win_push || fmt_take);
+  assign src_room = win_push || fmt_take;
 
   wire obj_done = obj_end || (src_take && fmt_pass && src_last);
 
@@ -362,7 +366,7 @@ module en_hfc (
 
   always @(posedge clk) begin
     if (src_take && cur_fmt) begin
-      win_data <= win_kept | ({{WORD_W{1'b0}}, src_data & src_mask} << {count_after, 3'b000});
+      win_data <= win_kept | ({{(WIN_W - WORD_W) {1'b0}}, src_data & src_mask} << {count_after, 3'b000});
     end else if (fr_go) begin
       win_data <= win_kept;
     end

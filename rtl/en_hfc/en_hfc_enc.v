@@ -1,4 +1,6 @@
-module en_hfc_enc (
+module en_hfc_enc #(
+    parameter integer LANES = 16
+) (
     input clk,
     input rst_n,
 
@@ -46,21 +48,29 @@ module en_hfc_enc (
   localparam integer LIT_STREAMS = EN_ARC_LIT_STREAMS;
   localparam integer SEQ_STREAMS = EN_ARC_SEQ_STREAMS;
   localparam integer MAXLEN = EN_ARC_MAXLEN;
-  localparam integer LANES = 8;
-  localparam integer CNT_W = 4;
+  localparam integer CNT_W = $clog2(LANES + 1);
+  localparam integer RANK_W = $clog2(LANES);
+  localparam integer STEPS = 32 / LANES;
+  localparam integer STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
+  localparam integer SLOTS = LANES / SEQ_STREAMS;
+  localparam integer SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam integer FIELD_W = SLOTS * MAXLEN;
+  localparam integer FLEN_W = $clog2(FIELD_W + 1);
   localparam integer LEN_W = EN_BHDR_SLEN_W;
   localparam integer ADDR_W = 11;
   localparam integer WORD_W = 256;
-  localparam integer PAIR_W = 2 * MAXLEN;
   localparam integer FILL_W = 8;
   localparam integer HEAD_BYTES = EN_HDR_BYTES + EN_ARC_DESC_BYTES;
   localparam integer HEAD_WORDS = (HEAD_BYTES + 31) / 32;
   localparam integer HEAD_W = 16 * WORD_W;
   localparam integer TAB_ENTRIES = 1024;
   localparam integer BANK_LENS = TAB_ENTRIES * 2;
-  localparam [FILL_W-1:0] FILL_NEAR = 8'd234;
+  localparam integer NEAR_BITS = WORD_W - FIELD_W;
+  localparam integer STEP_LAST_I = STEPS - 1;
+  localparam [FILL_W-1:0] FILL_NEAR = NEAR_BITS[FILL_W-1:0];
   localparam [3:0] STEP_LAST = 4'd11;
-  localparam [LEN_W-1:0] LANES_LEFT = 17'd8;
+  localparam [LEN_W-1:0] LANES_LEFT = LANES[LEN_W-1:0];
+  localparam [STEP_W-1:0] STEP_END = STEP_LAST_I[STEP_W-1:0];
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_HEAD = 3'd1;
@@ -69,6 +79,8 @@ module en_hfc_enc (
 
   integer i;
   integer l;
+  integer j;
+  integer span;
 
   // table banks
   reg  [ TAB_ENTRIES*4-1:0] tab_len_mem;
@@ -208,11 +220,11 @@ module en_hfc_enc (
       .count    (rx_count)
   );
 
-  // eight-byte steps into the classifier
+  // steps of LANES bytes into the classifier
   reg              cls_st_valid;
   wire             cls_st_ready;
   reg  [LEN_W-1:0] feed_left;
-  reg  [      1:0] feed_lane;
+  reg  [STEP_W-1:0] feed_lane;
   wire             feed_ready;
   wire             cls_in_valid;
   wire             cls_in_ready;
@@ -221,7 +233,7 @@ module en_hfc_enc (
   wire [CNT_W-1:0] feed_bytes = (feed_left >= LANES_LEFT) ? LANES[CNT_W-1:0] : feed_left[CNT_W-1:0];
   wire             feed_valid = rx_out_valid && (feed_left != {LEN_W{1'b0}}) && !cls_st_valid;
   wire             feed_take = feed_valid && feed_ready;
-  wire             feed_end = (feed_lane == 2'd3) || (feed_left <= LANES_LEFT);
+  wire             feed_end = (feed_lane == STEP_END) || (feed_left <= LANES_LEFT);
 
   assign rx_out_ready = feed_take && feed_end;
 
@@ -245,7 +257,7 @@ module en_hfc_enc (
       .rst_n    (rst_n),
       .in_valid (feed_valid),
       .in_ready (feed_ready),
-      .in_data  ({rx_out_data[64*feed_lane+:64], feed_bytes}),
+      .in_data  ({rx_out_data[8*LANES*feed_lane+:8*LANES], feed_bytes}),
       .out_valid(cls_in_valid),
       .out_ready(cls_in_ready),
       .out_data ({cls_in_data, cls_in_bytes})
@@ -282,7 +294,7 @@ module en_hfc_enc (
       src_words_left <= {LEN_W{1'b0}};
       src_next       <= {ADDR_W{1'b0}};
       feed_left      <= {LEN_W{1'b0}};
-      feed_lane      <= 2'd0;
+      feed_lane      <= {STEP_W{1'b0}};
       cls_st_valid   <= 1'b0;
       done           <= 1'b0;
     end else begin
@@ -303,7 +315,7 @@ module en_hfc_enc (
             src_words_left <= {5'd0, enc_len[LEN_W-1:5]} + {{(LEN_W - 1) {1'b0}}, (enc_len[4:0] != 5'd0)};
             src_next       <= {ADDR_W{1'b0}};
             feed_left      <= enc_len;
-            feed_lane      <= 2'd0;
+            feed_lane      <= {STEP_W{1'b0}};
             cls_st_valid   <= 1'b1;
           end
         end
@@ -317,7 +329,7 @@ module en_hfc_enc (
           end
           if (feed_take) begin
             feed_left <= feed_left - {{(LEN_W - CNT_W) {1'b0}}, feed_bytes};
-            feed_lane <= feed_end ? 2'd0 : feed_lane + 2'd1;
+            feed_lane <= feed_end ? {STEP_W{1'b0}} : feed_lane + 1'b1;
           end
           if (pack_flush) begin
             enc_state <= ST_FLUSH;
@@ -333,47 +345,56 @@ module en_hfc_enc (
     end
   end
 
-  // stage 1: code lookup and stream numbers
-  reg                    s1_valid;
-  reg                    s1_last;
-  reg  [      LANES-1:0] s1_lit;
-  reg  [      LANES-1:0] s1_seq;
+  // stage 1: code lookup, stream and slot of each lane
+  reg                      s1_valid;
+  reg                      s1_last;
+  reg  [        LANES-1:0] s1_put;
   reg  [ LANES*MAXLEN-1:0] s1_code;
   reg  [      LANES*4-1:0] s1_len;
-  reg  [      LANES*3-1:0] s1_lit_stream;
-  reg  [      LANES*2-1:0] s1_seq_stream;
-  reg  [      LANES-1:0] s1_seq_second;
-  reg  [            2:0] lit_ptr;
-  reg  [            1:0] seq_ptr;
+  reg  [      LANES*4-1:0] s1_stream;
+  reg  [ LANES*SLOT_W-1:0] s1_slot;
+  reg  [              2:0] lit_ptr;
+  reg  [              1:0] seq_ptr;
 
-  reg  [      LANES-1:0] lane_lit;
-  reg  [      LANES-1:0] lane_seq;
-  reg  [      LANES*3-1:0] lane_lit_rank;
-  reg  [      LANES*3-1:0] lane_seq_rank;
-  reg  [            3:0] step_lits;
-  reg  [            3:0] step_seqs;
+  reg  [        LANES-1:0] lane_lit;
+  reg  [        LANES-1:0] lane_seq;
+  reg  [      LANES*4-1:0] lane_stream;
+  reg  [ LANES*SLOT_W-1:0] lane_slot;
+  reg  [     LANES*10-1:0] lane_index;
+  reg  [        CNT_W-1:0] step_lits;
+  reg  [        CNT_W-1:0] step_seqs;
+  reg  [       RANK_W-1:0] lane_rank;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the slot bits of the shifted rank are kept
+  reg  [SLOT_W+RANK_W-1:0] lane_rank_wide;
+  // verilator lint_on UNUSEDSIGNAL
 
+  // the rank of a symbol within its class in the step gives its stream and its slot there,
+  // as a step holds LANES / 8 symbols of a literal stream and LANES / 4 of a sequence stream
   always @(*) begin
-    step_lits = 4'd0;
-    step_seqs = 4'd0;
+    step_lits = {CNT_W{1'b0}};
+    step_seqs = {CNT_W{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       lane_lit[l] = (l < cls_out_bytes) && !cls_out_seq[l];
       lane_seq[l] = (l < cls_out_bytes) && cls_out_seq[l];
-      lane_lit_rank[3*l+:3] = step_lits[2:0];
-      lane_seq_rank[3*l+:3] = step_seqs[2:0];
-      step_lits = step_lits + {3'd0, lane_lit[l]};
-      step_seqs = step_seqs + {3'd0, lane_seq[l]};
+      lane_index[10*l+:10] = {bank_rd, cls_out_seq[l], cls_out_data[8*l+:8]};
+      if (cls_out_seq[l]) begin
+        lane_rank = step_seqs[RANK_W-1:0];
+        lane_rank_wide = {{SLOT_W{1'b0}}, lane_rank} >> 2;
+        lane_stream[4*l+:4] = LIT_STREAMS[3:0] + {2'd0, seq_ptr + lane_rank[1:0]};
+        lane_slot[SLOT_W*l+:SLOT_W] = lane_rank_wide[SLOT_W-1:0];
+      end else begin
+        lane_rank = step_lits[RANK_W-1:0];
+        lane_rank_wide = {{SLOT_W{1'b0}}, lane_rank} >> 3;
+        lane_stream[4*l+:4] = {1'b0, lit_ptr + lane_rank[2:0]};
+        lane_slot[SLOT_W*l+:SLOT_W] = lane_rank_wide[SLOT_W-1:0];
+      end
+      step_lits = step_lits + {{(CNT_W - 1) {1'b0}}, lane_lit[l]};
+      step_seqs = step_seqs + {{(CNT_W - 1) {1'b0}}, lane_seq[l]};
     end
   end
 
   wire cls_take = cls_out_valid && adv;
-  reg [LANES*10-1:0] lane_index;
-
-  always @(*) begin
-    for (l = 0; l < LANES; l = l + 1) begin
-      lane_index[10*l+:10] = {bank_rd, cls_out_seq[l], cls_out_data[8*l+:8]};
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,67 +419,38 @@ module en_hfc_enc (
 
   always @(posedge clk) begin
     if (cls_take) begin
-      s1_lit <= lane_lit;
-      s1_seq <= lane_seq;
+      s1_put    <= lane_lit | lane_seq;
+      s1_stream <= lane_stream;
+      s1_slot   <= lane_slot;
       for (l = 0; l < LANES; l = l + 1) begin
         s1_code[MAXLEN*l+:MAXLEN] <= tab_code_mem[MAXLEN*lane_index[10*l+:10]+:MAXLEN];
         s1_len[4*l+:4]            <= tab_len_mem[4*lane_index[10*l+:10]+:4];
-        s1_lit_stream[3*l+:3]     <= lit_ptr + lane_lit_rank[3*l+:3];
-        s1_seq_stream[2*l+:2]     <= seq_ptr + lane_seq_rank[3*l+:2];
-        s1_seq_second[l]          <= lane_seq_rank[3*l+2];
       end
     end
   end
 
-  // stage 2: codes dealt to the streams
-  reg              s2_valid;
-  reg              s2_last;
-  reg [STREAMS-1:0] s2_put;
-  reg [STREAMS*PAIR_W-1:0] s2_bits;
-  reg [STREAMS*5-1:0] s2_len;
-
-  reg [STREAMS-1:0] deal_put;
-  reg [STREAMS*PAIR_W-1:0] deal_bits;
-  reg [STREAMS*5-1:0] deal_len;
-  reg [MAXLEN-1:0] deal_first;
-  reg [MAXLEN-1:0] deal_second;
-  reg [3:0] deal_first_len;
-  reg [3:0] deal_second_len;
+  // stage 2: codes dealt to the slots of each stream
+  reg                             s2_valid;
+  reg                             s2_last;
+  reg  [STREAMS*SLOTS*MAXLEN-1:0] s2_code;
+  reg  [     STREAMS*SLOTS*4-1:0] s2_len;
+  reg  [STREAMS*SLOTS*MAXLEN-1:0] deal_code;
+  reg  [     STREAMS*SLOTS*4-1:0] deal_len;
 
   always @(*) begin
-    deal_put  = {STREAMS{1'b0}};
-    deal_bits = {(STREAMS * PAIR_W) {1'b0}};
-    deal_len  = {(STREAMS * 5) {1'b0}};
-    for (i = 0; i < LIT_STREAMS; i = i + 1) begin
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (s1_lit[l] && (s1_lit_stream[3*l+:3] == i[2:0])) begin
-          deal_put[i] = 1'b1;
-          deal_bits[PAIR_W*i+:PAIR_W] = deal_bits[PAIR_W*i+:PAIR_W] |
-                                        {s1_code[MAXLEN*l+:MAXLEN], {MAXLEN{1'b0}}};
-          deal_len[5*i+:5] = deal_len[5*i+:5] | {1'b0, s1_len[4*l+:4]};
-        end
-      end
-    end
-    for (i = 0; i < SEQ_STREAMS; i = i + 1) begin
-      deal_first      = {MAXLEN{1'b0}};
-      deal_second     = {MAXLEN{1'b0}};
-      deal_first_len  = 4'd0;
-      deal_second_len = 4'd0;
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (s1_seq[l] && (s1_seq_stream[2*l+:2] == i[1:0])) begin
-          if (s1_seq_second[l]) begin
-            deal_second     = deal_second | s1_code[MAXLEN*l+:MAXLEN];
-            deal_second_len = deal_second_len | s1_len[4*l+:4];
-          end else begin
-            deal_first     = deal_first | s1_code[MAXLEN*l+:MAXLEN];
-            deal_first_len = deal_first_len | s1_len[4*l+:4];
+    deal_code = {(STREAMS * SLOTS * MAXLEN) {1'b0}};
+    deal_len  = {(STREAMS * SLOTS * 4) {1'b0}};
+    for (i = 0; i < STREAMS; i = i + 1) begin
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (s1_put[l] && (s1_stream[4*l+:4] == i[3:0]) &&
+              (s1_slot[SLOT_W*l+:SLOT_W] == j[SLOT_W-1:0])) begin
+            deal_code[MAXLEN*(SLOTS*i+j)+:MAXLEN] = deal_code[MAXLEN*(SLOTS*i+j)+:MAXLEN] |
+                                                    s1_code[MAXLEN*l+:MAXLEN];
+            deal_len[4*(SLOTS*i+j)+:4] = deal_len[4*(SLOTS*i+j)+:4] | s1_len[4*l+:4];
           end
         end
       end
-      deal_put[LIT_STREAMS+i] = (deal_first_len != 4'd0);
-      deal_bits[PAIR_W*(LIT_STREAMS+i)+:PAIR_W] = {deal_first, {MAXLEN{1'b0}}} |
-                                                 ({deal_second, {MAXLEN{1'b0}}} >> deal_first_len);
-      deal_len[5*(LIT_STREAMS+i)+:5] = {1'b0, deal_first_len} + {1'b0, deal_second_len};
     end
   end
 
@@ -466,22 +458,73 @@ module en_hfc_enc (
     if (!rst_n) begin
       s2_valid <= 1'b0;
       s2_last  <= 1'b0;
-      s2_put   <= {STREAMS{1'b0}};
     end else if (adv) begin
       s2_valid <= s1_valid;
       s2_last  <= s1_valid && s1_last;
-      s2_put   <= s1_valid ? deal_put : {STREAMS{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      s2_bits <= deal_bits;
-      s2_len  <= deal_len;
+      s2_code <= deal_code;
+      s2_len  <= s1_valid ? deal_len : {(STREAMS * SLOTS * 4) {1'b0}};
     end
   end
 
-  // stage 3: bit packers, one pending word each
+  // stage 3: the slots of each stream joined pairwise into one left-aligned field
+  reg                        s3_valid;
+  reg                        s3_last;
+  reg  [        STREAMS-1:0] s3_put;
+  reg  [STREAMS*FIELD_W-1:0] s3_bits;
+  reg  [ STREAMS*FLEN_W-1:0] s3_len;
+  reg  [  SLOTS*FIELD_W-1:0] join_bits;
+  reg  [   SLOTS*FLEN_W-1:0] join_len;
+  reg  [STREAMS*FIELD_W-1:0] joined_bits;
+  reg  [ STREAMS*FLEN_W-1:0] joined_len;
+  reg  [        STREAMS-1:0] joined_put;
+
+  always @(*) begin
+    for (i = 0; i < STREAMS; i = i + 1) begin
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        join_bits[FIELD_W*j+:FIELD_W] = {s2_code[MAXLEN*(SLOTS*i+j)+:MAXLEN],
+                                         {(FIELD_W - MAXLEN) {1'b0}}};
+        join_len[FLEN_W*j+:FLEN_W] = {{(FLEN_W - 4) {1'b0}}, s2_len[4*(SLOTS*i+j)+:4]};
+      end
+      for (span = 1; span < SLOTS; span = span * 2) begin
+        for (j = 0; j + span < SLOTS; j = j + 2 * span) begin
+          join_bits[FIELD_W*j+:FIELD_W] = join_bits[FIELD_W*j+:FIELD_W] |
+                                          (join_bits[FIELD_W*(j+span)+:FIELD_W] >>
+                                           join_len[FLEN_W*j+:FLEN_W]);
+          join_len[FLEN_W*j+:FLEN_W] = join_len[FLEN_W*j+:FLEN_W] +
+                                       join_len[FLEN_W*(j+span)+:FLEN_W];
+        end
+      end
+      joined_bits[FIELD_W*i+:FIELD_W] = join_bits[FIELD_W-1:0];
+      joined_len[FLEN_W*i+:FLEN_W]    = join_len[FLEN_W-1:0];
+      joined_put[i]                   = (s2_len[4*SLOTS*i+:4] != 4'd0);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+      s3_last  <= 1'b0;
+      s3_put   <= {STREAMS{1'b0}};
+    end else if (adv) begin
+      s3_valid <= s2_valid;
+      s3_last  <= s2_valid && s2_last;
+      s3_put   <= s2_valid ? joined_put : {STREAMS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      s3_bits <= joined_bits;
+      s3_len  <= joined_len;
+    end
+  end
+
+  // stage 4: bit packers, one pending word each
   reg [STREAMS*WORD_W-1:0] pack_cur;
   reg [STREAMS*FILL_W-1:0] pack_fill;
   reg [STREAMS*WORD_W-1:0] pack_pend;
@@ -497,7 +540,7 @@ module en_hfc_enc (
     end
   end
 
-  assign adv = !(|(s2_put & pack_pend_valid & pack_near));
+  assign adv = !(|(s3_put & pack_pend_valid & pack_near));
 
   // lowest stream with a pending word writes first
   always @(*) begin
@@ -552,12 +595,12 @@ module en_hfc_enc (
   always @(*) begin
     for (i = 0; i < STREAMS; i = i + 1) begin
       pack_ext = {pack_cur[WORD_W*i+:WORD_W], {WORD_W{1'b0}}} |
-                 ({s2_bits[PAIR_W*i+:PAIR_W], {(2 * WORD_W - PAIR_W) {1'b0}}} >>
+                 ({s3_bits[FIELD_W*i+:FIELD_W], {(2 * WORD_W - FIELD_W) {1'b0}}} >>
                   pack_fill[FILL_W*i+:FILL_W]);
       pack_hi[WORD_W*i+:WORD_W] = pack_ext[2*WORD_W-1:WORD_W];
       pack_lo[WORD_W*i+:WORD_W] = pack_ext[WORD_W-1:0];
       pack_sum[(FILL_W+1)*i+:FILL_W+1] = {1'b0, pack_fill[FILL_W*i+:FILL_W]} +
-                                         {4'd0, s2_len[5*i+:5]};
+                                         {{(FILL_W + 1 - FLEN_W) {1'b0}}, s3_len[FLEN_W*i+:FLEN_W]};
     end
   end
 
@@ -567,7 +610,7 @@ module en_hfc_enc (
       pack_pend_valid <= {STREAMS{1'b0}};
       pack_flush      <= 1'b0;
     end else begin
-      if (adv && s2_valid && s2_last) begin
+      if (adv && s3_valid && s3_last) begin
         pack_flush <= 1'b1;
       end else if (enc_state != ST_RUN) begin
         pack_flush <= 1'b0;
@@ -581,7 +624,7 @@ module en_hfc_enc (
             pack_pend_valid[i]             <= 1'b1;
             pack_fill[FILL_W*i+:FILL_W] <= {FILL_W{1'b0}};
           end
-        end else if (adv && s2_put[i]) begin
+        end else if (adv && s3_put[i]) begin
           pack_fill[FILL_W*i+:FILL_W] <= pack_sum[(FILL_W+1)*i+:FILL_W];
           if (pack_sum[(FILL_W+1)*i+FILL_W]) begin
             pack_pend_valid[i] <= 1'b1;
@@ -603,7 +646,7 @@ module en_hfc_enc (
           pack_pend[WORD_W*i+:WORD_W] <= pack_cur[WORD_W*i+:WORD_W];
           pack_cur[WORD_W*i+:WORD_W]  <= {WORD_W{1'b0}};
         end
-      end else if (adv && s2_put[i]) begin
+      end else if (adv && s3_put[i]) begin
         if (pack_sum[(FILL_W+1)*i+FILL_W]) begin
           pack_pend[WORD_W*i+:WORD_W] <= pack_hi[WORD_W*i+:WORD_W];
           pack_cur[WORD_W*i+:WORD_W]  <= pack_lo[WORD_W*i+:WORD_W];
