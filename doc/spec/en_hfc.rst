@@ -44,7 +44,7 @@ en_hfc           plan queue, object choice, pass-through, block framing, block a
 en_hfc_drain     drain of pass segments and blocks in order, output queue, clen
 en_hfc_code      fill side: classification at 16 bytes per cycle, the 12 stream histograms,
                  code construction of both classes, stream lengths and the choice of form
-en_hfc_class     LZ4 byte classifier of LANES bytes per step (16 in en_hfc_code, 8 in the
+en_hfc_class     LZ4 byte classifier of LANES bytes per step (16 in en_hfc_code and in the
                  encoder)
 en_hfc_hist      histograms of the 12 streams
 en_hfc_build     code construction
@@ -83,9 +83,11 @@ mig = 1) and the output that carries it (``sobj`` or ``smobj``). The head is rem
 byte of the object has been framed, and only then is the next object read.
 
 An object with fmt = 0 is passed word by word, unchanged, through a four-word pass queue and a
-four-word output queue. An object with fmt = 1 is framed into blocks in a 64-byte window that takes
-one input word per cycle and releases one step per cycle: the 8-byte header, or up to 32 bytes of
-payload. Every header is sorted into one of three kinds.
+four-word output queue. An object with fmt = 1 is framed into blocks in a 96-byte window that
+takes an input word whenever it holds 64 bytes or fewer and releases one step per cycle: the 8-byte
+header, or up to 32 bytes of payload. Because the window decides on its own count, ``obj_ready``
+and ``mobj_ready`` depend on registered state only. Every header is sorted into one of three
+kinds.
 
 ============================================== ===================================================
 Header                                         Handling
@@ -179,15 +181,17 @@ Case                                        Cycles
 fmt = 0 word, ``obj`` to ``sobj``           3, one word per cycle, 1 idle cycle between objects
 archive or bad-header block, pass segment   one step per cycle (header, then 32-byte words)
 fill of a coded candidate                   ceil(n / 32) words at the rate of ``fill_ready``
-encoding of a kept block (en_hfc_enc)       ceil(n / 8) + 35, plus packer stops
+encoding of a kept block (en_hfc_enc)       ceil(n / 16) + 40 at most, plus packer stops
 drain of a coded block                      10 + sum of ceil(slen_s / 32), plus one per empty stream
 drain of an unchanged block                 1 + ceil(n / 32)
 =========================================== =====================================================
 
-In the steady state of 2:1 blocks the encoder is the limit. A new block buffer is free when the
-encoding of the block two places earlier ends, and its fill (about 2,050 cycles at 16 bytes per
-cycle) and code construction run during the encoding of the previous block. The drain of a coded
-block (about 1,030 words at most) runs during the encoding of the next one.
+The encoder takes 16 source bytes per cycle, twice the rate of the budget, so that the per-block
+overhead and the classifier's slower windows never bring the unit below 8 bytes per cycle. In the
+steady state of 2:1 blocks the fill and the code construction set the pace. A block buffer is free
+again when the encoding of its block ends, and the fill of the next block into it (about 2,050
+cycles at 16 bytes per cycle) and its construction overlap the encoding of the block before. The
+drain of a coded block (about 1,030 words) runs during the encoding of the next one.
 
 ``busy`` bit 0 is high while a payload is framed into a block buffer or the fill queue holds a
 word, bit 1 while a filled block waits for its result, bit 2 while the encoder works and bit 3
@@ -203,8 +207,8 @@ the input header and the CRC32C of the source form.
 The encoder first spends 12 cycles on the head. It writes words 0 to 9 of the head region from the
 block's fields and the code lengths of the active table bank, and computes the first word of each
 stream region. It then reads the block buffer through a two-word read-ahead queue and feeds the
-classifier (en_hfc_class with LANES = 8) eight bytes per cycle through a register slice. The
-classified steps pass three pipeline stages.
+classifier (en_hfc_class with LANES = 16, the parameter LANES of en_hfc_enc) 16 bytes per cycle
+through a register slice. The classified steps pass four pipeline stages.
 
 ========= ========================================================================================
 Stage     Work
@@ -212,19 +216,20 @@ Stage     Work
 1         code and length of each lane from the active bank, literal and sequence ranks within
           the step, stream of each lane from the running literal (mod 8) and sequence (mod 4)
           counts
-2         codes dealt to the streams: at most one to each literal stream and two to each sequence
-          stream, the two joined into one field of up to 22 bits
-3         12 bit packers, each a 256-bit word filled from its most significant bit and one pending
+2         codes dealt to slots of the streams: at most two to each literal stream and four to each
+          sequence stream, the slot given by the rank of the symbol within its class in the step
+3         the slots of each stream joined pairwise into one left-aligned field of up to 44 bits
+4         12 bit packers, each a 256-bit word filled from its most significant bit and one pending
           full word
 ========= ========================================================================================
 
 A pending word is written to the stream's next word in the output buffer, one write per cycle,
 lowest stream first. Bytes are reversed on the way, so that the first bits of a stream land in
 byte lane 0. The pipeline stops for one cycle when a stream that receives codes holds a pending
-word and 234 or more bits, because the codes of the step could overflow it. On 2:1 blocks the
-streams produce about 0.3 words per cycle, so such stops are rare. After the last step the
-packers write their partial words, zero-padded, and the encoder reports done and releases the
-table bank.
+word and 212 or more bits, because the codes of the step could overflow it. The streams produce
+at most 176 bits (0.69 words) per cycle and about 0.4 words per cycle on 2:1 blocks, and a packer
+needs at least five steps to refill, so stops are rare. After the last step the packers write
+their partial words, zero-padded, and the encoder reports done and releases the table bank.
 
 Code tables
 ~~~~~~~~~~~
@@ -239,11 +244,11 @@ its block is done.
 Measured rates
 ~~~~~~~~~~~~~~
 
-With the fill side at 16 bytes per cycle and 1,500 cycles of code construction plus 512 table
-writes, six 2:1 blocks of 32,465 to 34,391 source bytes were encoded in 4,093 to 4,333 cycles each
-from start to done, 34 cycles more than one step per 8 bytes. A block of 32,776 bytes therefore
-takes about 4,130 cycles (7.9 source bytes per cycle), and blocks followed each other at that
-rate. An object with fmt = 0 passed at 32 bytes per cycle.
+Six 2:1 blocks of 32,465 to 34,391 source bytes were each encoded in 35 to 39 cycles more than
+one step per 16 bytes (2,065 to 2,185 cycles). With a code side that fills at 16 bytes per cycle
+and builds a code in about 1,500 cycles, the blocks followed each other every 2,900 to 3,200
+cycles, which is 10 to 11 source bytes per cycle. Objects with fmt = 0 and archive blocks of 60,000
+bytes passed at 32 bytes per cycle.
 
 Where requests meet
 -------------------
@@ -283,8 +288,9 @@ Requirements of en_hfc and en_hfc_enc
   the input CRC32C field, the descriptor with the CRC32C of the source form, and the 12 streams.
 - REQ-HFC-007: a block that is not coded leaves after every older block of its object and before
   every younger one.
-- REQ-HFC-008: with a classifier that delivers 8 bytes per cycle, the encoder codes a block of n
-  source bytes within ceil(n / 8) + 40 cycles of its start plus one cycle per packer stop.
+- REQ-HFC-008: with a classifier that delivers 16 bytes per cycle, the encoder codes a block of n
+  source bytes within ceil(n / 16) + 40 cycles of its start plus one cycle per packer stop, and
+  the unit sustains at least 8 source bytes per cycle on 2:1 blocks.
 - REQ-HFC-009: table writes go only into the bank that is not loaded, and ``tab_free`` is high
   exactly while that bank is not loaded.
 - REQ-HFC-010: every word of the head and stream regions is written once per coded block, and
