@@ -36,18 +36,18 @@ module en_hfc_chk (
     input logic         smobj_last,
     input logic [  3:0] smobj_job,
     input logic [ 31:0] smobj_clen,
-    input logic [  1:0] bb_busy,
+    input logic [  1:0] block_busy,
     input logic         blk_take,
     input logic         buf_pick,
     input logic         enc_start_valid,
     input logic         enc_start_ready,
-    input logic         seqq_buf,
-    input logic [  1:0] bb_res,
-    input logic         drain_free_bb,
-    input logic         drain_free_ob,
-    input logic         dr_buf,
-    input logic [  1:0] ob_busy,
-    input logic [  1:0] ob_full
+    input logic         run_order_buf,
+    input logic [  1:0] block_result,
+    input logic         drain_free_block,
+    input logic         drain_free_coded,
+    input logic         drain_buf,
+    input logic [  1:0] coded_busy,
+    input logic [  1:0] coded_full
 );
 
   default clocking cb @(posedge clk);
@@ -57,7 +57,9 @@ module en_hfc_chk (
 
   // handshakes
   a_pout_hold :
-  assert property (pout_valid && !pout_ready |=> pout_valid && $stable({pout_job, pout_mig, pout_fmt}));
+  assert property (pout_valid && !pout_ready |=> pout_valid && $stable(
+      {pout_job, pout_mig, pout_fmt}
+  ));
   a_sobj_hold :
   assert property (sobj_valid && !sobj_ready |=> sobj_valid && $stable(
       {sobj_data, sobj_bytes, sobj_last, sobj_job, sobj_clen}
@@ -87,13 +89,13 @@ module en_hfc_chk (
 
   // block and output buffers
   a_blk_free :
-  assert property (blk_take |-> !bb_busy[buf_pick]);
+  assert property (blk_take |-> !block_busy[buf_pick]);
   a_enc_ready :
-  assert property (enc_start_valid && enc_start_ready |-> bb_busy[seqq_buf] && bb_res[seqq_buf]);
+  assert property (enc_start_valid && enc_start_ready |-> block_busy[run_order_buf] && block_result[run_order_buf]);
   a_free_bb :
-  assert property (drain_free_bb |-> bb_busy[dr_buf]);
+  assert property (drain_free_block |-> block_busy[drain_buf]);
   a_free_ob :
-  assert property (drain_free_ob |-> ob_busy[dr_buf] && ob_full[dr_buf]);
+  assert property (drain_free_coded |-> coded_busy[drain_buf] && coded_full[drain_buf]);
 
   // plan order, jobs and clen
   typedef struct {
@@ -103,16 +105,16 @@ module en_hfc_chk (
     int       in_bytes;
   } plan_t;
 
-  plan_t     plans    [$];
-  int        in_plan;
-  int        in_count;
-  int        out_count;
-  int        plans_sent;
-  int        plans_taken;
-  bit        order_ok;
-  bit        clen_ok;
-  bit        count_ok;
-  string     why;
+  plan_t plans       [$];
+  int    in_plan;
+  int    in_count;
+  int    out_count;
+  int    plans_sent;
+  int    plans_taken;
+  bit    order_ok;
+  bit    clen_ok;
+  bit    count_ok;
+  string why;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

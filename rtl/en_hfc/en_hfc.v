@@ -104,30 +104,30 @@ module en_hfc (
   localparam integer TICKET_W = 2 + JOB_W;
   localparam integer CMD_W = 3 + HDR_W + LEN_W + LEN_W;
 
-  localparam [2:0] FR_HDR = 3'd0;
-  localparam [2:0] FR_CODE = 3'd1;
-  localparam [2:0] FR_PASS = 3'd2;
-  localparam [2:0] FR_REST = 3'd3;
-  localparam [2:0] FR_PAD = 3'd4;
+  localparam [2:0] FRAME_HDR = 3'd0;
+  localparam [2:0] FRAME_CODE = 3'd1;
+  localparam [2:0] FRAME_PASS = 3'd2;
+  localparam [2:0] FRAME_REST = 3'd3;
+  localparam [2:0] FRAME_PAD = 3'd4;
 
   // plan queue
-  wire              plan_in_ready;
-  wire              order_in_ready;
-  wire              order_valid;
-  wire              order_pop;
-  wire [       1:0] order_data;
+  wire       plan_in_ready;
+  wire       order_in_ready;
+  wire       order_valid;
+  wire       order_pop;
+  wire [1:0] order_data;
   // verilator lint_off UNUSEDSIGNAL
   // fill levels are not needed, the ready outputs and the read accounting cover them
-  wire [       1:0] plan_count;
-  wire [       2:0] order_count;
-  wire [       2:0] pass_count;
-  wire [       3:0] ticket_count;
-  wire [       1:0] fillq_count;
-  wire [       1:0] resq_count;
-  wire [       1:0] seqq_count;
-  wire [       2:0] cmd_count;
+  wire [1:0] plan_count;
+  wire [2:0] order_count;
+  wire [2:0] pass_count;
+  wire [3:0] ticket_count;
+  wire [1:0] fill_q_count;
+  wire [1:0] res_order_count;
+  wire [1:0] run_order_count;
+  wire [2:0] cmd_count;
   // verilator lint_on UNUSEDSIGNAL
-  wire              plan_take = pin_valid && pin_ready;
+  wire       plan_take = pin_valid && pin_ready;
 
   assign pin_ready = plan_in_ready && order_in_ready;
 
@@ -135,17 +135,43 @@ module en_hfc (
       .WIDTH(PLAN_W),
       .DEPTH(2)
   ) u_plan_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (plan_take),
-      .in_ready (plan_in_ready),
-      .in_data  ({pin_job, pin_k, pin_m, pin_profile, pin_unit, pin_pool, pin_tier, pin_policy,
-                  pin_len, pin_ctime, pin_rec, pin_mig, pin_fmt}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(plan_take),
+      .in_ready(plan_in_ready),
+      .in_data({
+        pin_job,
+        pin_k,
+        pin_m,
+        pin_profile,
+        pin_unit,
+        pin_pool,
+        pin_tier,
+        pin_policy,
+        pin_len,
+        pin_ctime,
+        pin_rec,
+        pin_mig,
+        pin_fmt
+      }),
       .out_valid(pout_valid),
       .out_ready(pout_ready),
-      .out_data ({pout_job, pout_k, pout_m, pout_profile, pout_unit, pout_pool, pout_tier,
-                  pout_policy, pout_len, pout_ctime, pout_rec, pout_mig, pout_fmt}),
-      .count    (plan_count)
+      .out_data({
+        pout_job,
+        pout_k,
+        pout_m,
+        pout_profile,
+        pout_unit,
+        pout_pool,
+        pout_tier,
+        pout_policy,
+        pout_len,
+        pout_ctime,
+        pout_rec,
+        pout_mig,
+        pout_fmt
+      }),
+      .count(plan_count)
   );
 
   // mig and fmt of each plan, for the object side
@@ -179,180 +205,178 @@ module en_hfc (
   assign mobj_ready = src_room && cur_mig;
 
   // queues between framing and output
-  wire               pass_in_valid;
-  wire               pass_in_ready;
-  wire [ PASS_W-1:0] pass_in_data;
-  wire               pass_out_valid;
-  wire               pass_out_ready;
-  wire [ PASS_W-1:0] pass_out_data;
-  wire               ticket_in_valid;
-  wire               ticket_in_ready;
+  wire pass_in_valid;
+  wire pass_in_ready;
+  wire [PASS_W-1:0] pass_in_data;
+  wire pass_out_valid;
+  wire pass_out_ready;
+  wire [PASS_W-1:0] pass_out_data;
+  wire ticket_in_valid;
+  wire ticket_in_ready;
   wire [TICKET_W-1:0] ticket_in_data;
-  wire               ticket_out_valid;
-  wire               ticket_out_ready;
+  wire ticket_out_valid;
+  wire ticket_out_ready;
   wire [TICKET_W-1:0] ticket_out_data;
-  wire               fillq_in_valid;
-  wire               fillq_in_ready;
-  wire [FILL_Q_W-1:0] fillq_in_data;
-  wire [FILL_Q_W-1:0] fillq_out_data;
+  wire fill_q_in_valid;
+  wire fill_q_in_ready;
+  wire [FILL_Q_W-1:0] fill_q_in_data;
+  wire [FILL_Q_W-1:0] fill_q_out_data;
 
   // block buffer records
-  reg  [        1:0] bb_busy;
-  reg  [        1:0] bb_filled;
-  reg  [        1:0] bb_res;
-  reg  [        1:0] bb_abort;
-  reg  [        1:0] bb_obj_last;
-  reg  [        1:0] bb_keep;
-  reg  [  HDR_W-1:0] bb_hdr      [0:1];
-  reg  [  LEN_W-1:0] bb_got      [0:1];
-  reg  [       31:0] bb_crc      [0:1];
-  reg  [  LEN_W-1:0] bb_lit      [0:1];
-  reg  [  LEN_W-1:0] bb_seq      [0:1];
-  reg  [  LEN_W-1:0] bb_plen     [0:1];
-  reg  [SLENS_W-1:0] bb_slen     [0:1];
+  reg [1:0] block_busy;
+  reg [1:0] block_filled;
+  reg [1:0] block_result;
+  reg [1:0] block_cut;
+  reg [1:0] block_obj_last;
+  reg [1:0] block_keep;
+  reg [HDR_W-1:0] block_hdr[0:1];
+  reg [LEN_W-1:0] block_got[0:1];
+  reg [31:0] block_crc[0:1];
+  reg [LEN_W-1:0] block_lit[0:1];
+  reg [LEN_W-1:0] block_seq[0:1];
+  reg [LEN_W-1:0] block_plen[0:1];
+  reg [SLENS_W-1:0] block_slen[0:1];
 
   // code side
-  wire         blk_valid;
-  wire         blk_ready;
-  wire         blk_raw;
+  wire blk_valid;
+  wire blk_ready;
+  wire blk_raw;
   wire [LEN_W-1:0] blk_len;
-  wire         tab_free;
-  wire         tab_valid;
-  wire         tab_cls;
-  wire [  7:0] tab_sym;
-  wire [  3:0] tab_len;
-  wire [ 10:0] tab_code;
-  wire         res_valid;
-  wire         res_ready;
-  wire         res_parse;
-  wire         res_keep;
+  wire tab_free;
+  wire tab_valid;
+  wire tab_cls;
+  wire [7:0] tab_sym;
+  wire [3:0] tab_len;
+  wire [10:0] tab_code;
+  wire res_valid;
+  wire res_ready;
+  wire res_parse;
+  wire res_keep;
   wire [LEN_W-1:0] res_lit;
   wire [LEN_W-1:0] res_seq;
   wire [LEN_W-1:0] res_plen;
   wire [SLENS_W-1:0] res_slen;
 
-  wire       resq_valid;
-  wire       resq_buf;
-  wire       resq_in_ready;
-  wire       seqq_valid;
-  wire       seqq_buf;
-  wire       seqq_in_ready;
-  wire       seqq_pop;
+  wire res_order_valid;
+  wire res_order_buf;
+  wire res_order_in_ready;
+  wire run_order_valid;
+  wire run_order_buf;
+  wire run_order_in_ready;
+  wire run_order_pop;
 
   // framing window
-  reg  [  WIN_W-1:0] win_data;
-  reg  [COUNT_W-1:0] win_count;
-  reg                win_last;
-  reg  [        2:0] fr_state;
-  reg  [  LEN_W-1:0] fr_remain;
-  reg  [  LEN_W-1:0] fr_got;
-  reg                fr_buf;
-  reg  [ ADDR_W-1:0] fr_word;
-  reg                fr_first;
-  reg  [  JOB_W-1:0] fr_job;
+  reg [WIN_W-1:0] win_data;
+  reg [COUNT_W-1:0] win_count;
+  reg win_last;
+  reg [2:0] frame_state;
+  reg [LEN_W-1:0] frame_remain;
+  reg [LEN_W-1:0] frame_got;
+  reg frame_buf;
+  reg [ADDR_W-1:0] frame_word;
+  reg frame_first;
+  reg [JOB_W-1:0] frame_job;
 
-  wire [  HDR_W-1:0] hdr_word = win_data[HDR_W-1:0];
-  wire [  LEN_W-1:0] hdr_slen = hdr_word[LEN_W-1:0];
-  wire               hdr_arc = hdr_word[EN_BHDR_ARC];
-  wire               hdr_raw = hdr_word[EN_BHDR_RAW];
-  wire               hdr_bad = (hdr_slen == {LEN_W{1'b0}}) || (hdr_slen > BLOCK_MAX) ||
-                               (hdr_arc && hdr_raw);
-  wire               hdr_have = (win_count >= {1'b0, HDR_BYTES});
-  wire               hdr_code = !hdr_bad && !hdr_arc;
-  wire               buf_free = !(&bb_busy);
-  wire               buf_pick = bb_busy[0];
+  wire [HDR_W-1:0] hdr_word = win_data[HDR_W-1:0];
+  wire [LEN_W-1:0] hdr_slen = hdr_word[LEN_W-1:0];
+  wire hdr_arc = hdr_word[EN_BHDR_ARC];
+  wire hdr_raw = hdr_word[EN_BHDR_RAW];
+  wire hdr_bad = (hdr_slen == {LEN_W{1'b0}}) || (hdr_slen > BLOCK_MAX) || (hdr_arc && hdr_raw);
+  wire hdr_have = (win_count >= {1'b0, HDR_BYTES});
+  wire hdr_code = !hdr_bad && !hdr_arc;
+  wire buf_free = !(&block_busy);
+  wire buf_pick = block_busy[0];
 
-  wire [BYTES_W-1:0] rem_cap = (fr_remain >= {11'd0, WORD_FULL}) ? WORD_FULL : fr_remain[BYTES_W-1:0];
+  wire [BYTES_W-1:0] rem_cap = (frame_remain >= {11'd0, WORD_FULL}) ? WORD_FULL : frame_remain[BYTES_W-1:0];
   wire [BYTES_W-1:0] cnt_cap = (win_count >= {1'b0, WORD_FULL}) ? WORD_FULL : win_count[BYTES_W-1:0];
   wire [BYTES_W-1:0] seg_cap = (cnt_cap < rem_cap) ? cnt_cap : rem_cap;
-  wire               win_some = (win_count != {COUNT_W{1'b0}});
+  wire win_some = (win_count != {COUNT_W{1'b0}});
 
-  wire               fmt_pass = order_valid && !cur_fmt && (fr_state == FR_HDR);
+  wire fmt_pass = order_valid && !cur_fmt && (frame_state == FRAME_HDR);
 
-  reg                fr_go;
-  reg  [BYTES_W-1:0] fr_k;
-  reg                fr_to_pass;
-  reg                fr_to_fill;
-  reg                fr_pad;
-  reg                fr_ticket;
-  reg                fr_ticket_block;
-  reg                fr_blk;
+  reg frame_go;
+  reg [BYTES_W-1:0] frame_step;
+  reg frame_to_pass;
+  reg frame_to_fill;
+  reg frame_pad;
+  reg frame_ticket;
+  reg frame_ticket_block;
+  reg frame_blk;
 
-  wire               obj_end = fr_go && win_last && ({1'b0, fr_k} == win_count);
-  wire               seg_done = (fr_remain == {11'd0, fr_k});
+  wire obj_end = frame_go && win_last && ({1'b0, frame_step} == win_count);
+  wire seg_done = (frame_remain == {11'd0, frame_step});
 
   // a block cut short by the end of its object still gets whole fill words, so the code side
   // sees the length it was announced
-  wire [BYTES_W-1:0] fill_k = obj_end ? rem_cap : fr_k;
-  wire               fill_done = (fr_remain == {11'd0, fill_k});
+  wire [BYTES_W-1:0] fill_k = obj_end ? rem_cap : frame_step;
+  wire fill_done = (frame_remain == {11'd0, fill_k});
 
   always @(*) begin
-    fr_go           = 1'b0;
-    fr_k            = {BYTES_W{1'b0}};
-    fr_to_pass      = 1'b0;
-    fr_to_fill      = 1'b0;
-    fr_pad          = 1'b0;
-    fr_ticket       = 1'b0;
-    fr_ticket_block = 1'b0;
-    fr_blk          = 1'b0;
-    case (fr_state)
-      FR_HDR: begin
+    frame_go           = 1'b0;
+    frame_step         = {BYTES_W{1'b0}};
+    frame_to_pass      = 1'b0;
+    frame_to_fill      = 1'b0;
+    frame_pad          = 1'b0;
+    frame_ticket       = 1'b0;
+    frame_ticket_block = 1'b0;
+    frame_blk          = 1'b0;
+    case (frame_state)
+      FRAME_HDR: begin
         if (order_valid && cur_fmt && hdr_have) begin
-          fr_k = HDR_BYTES;
+          frame_step = HDR_BYTES;
           if (hdr_code) begin
-            fr_blk          = buf_free && ticket_in_ready && resq_in_ready && seqq_in_ready;
-            fr_go           = fr_blk && blk_ready;
-            fr_ticket       = fr_go;
-            fr_ticket_block = 1'b1;
+            frame_blk = buf_free && ticket_in_ready && res_order_in_ready && run_order_in_ready;
+            frame_go = frame_blk && blk_ready;
+            frame_ticket = frame_go;
+            frame_ticket_block = 1'b1;
           end else begin
-            fr_go      = pass_in_ready && ticket_in_ready;
-            fr_to_pass = fr_go;
-            fr_ticket  = fr_go;
+            frame_go      = pass_in_ready && ticket_in_ready;
+            frame_to_pass = frame_go;
+            frame_ticket  = frame_go;
           end
         end else if (order_valid && cur_fmt && win_last) begin
-          fr_k       = win_count[BYTES_W-1:0];
-          fr_go      = pass_in_ready && ticket_in_ready;
-          fr_to_pass = fr_go;
-          fr_ticket  = fr_go;
+          frame_step    = win_count[BYTES_W-1:0];
+          frame_go      = pass_in_ready && ticket_in_ready;
+          frame_to_pass = frame_go;
+          frame_ticket  = frame_go;
         end
       end
-      FR_CODE: begin
-        fr_k       = seg_cap;
-        fr_go      = fillq_in_ready && win_some &&
-                     ((win_count >= {1'b0, rem_cap}) || win_last);
-        fr_to_fill = fr_go;
+      FRAME_CODE: begin
+        frame_step    = seg_cap;
+        frame_go      = fill_q_in_ready && win_some && ((win_count >= {1'b0, rem_cap}) || win_last);
+        frame_to_fill = frame_go;
       end
-      FR_PASS: begin
-        fr_k       = seg_cap;
-        fr_go      = pass_in_ready && win_some;
-        fr_to_pass = fr_go;
+      FRAME_PASS: begin
+        frame_step    = seg_cap;
+        frame_go      = pass_in_ready && win_some;
+        frame_to_pass = frame_go;
       end
-      FR_REST: begin
-        fr_k       = cnt_cap;
-        fr_go      = pass_in_ready && win_some && ((win_count >= {1'b0, WORD_FULL}) || win_last);
-        fr_to_pass = fr_go;
+      FRAME_REST: begin
+        frame_step    = cnt_cap;
+        frame_go      = pass_in_ready && win_some && ((win_count >= {1'b0, WORD_FULL}) || win_last);
+        frame_to_pass = frame_go;
       end
-      FR_PAD: begin
-        fr_k   = rem_cap;
-        fr_pad = fillq_in_ready;
+      FRAME_PAD: begin
+        frame_step = rem_cap;
+        frame_pad  = fill_q_in_ready;
       end
       default: begin
-        fr_go = 1'b0;
+        frame_go = 1'b0;
       end
     endcase
   end
 
   // window shift and refill
-  wire [  BYTES_W-1:0] pop_k = fr_go ? fr_k : {BYTES_W{1'b0}};
-  wire [  COUNT_W-1:0] count_after = win_count - {1'b0, pop_k};
-  wire [   WORD_W-1:0] src_mask = ~({WORD_W{1'b1}} << {src_bytes, 3'b000});
-  wire [   WORD_W-1:0] chunk_mask = ~({WORD_W{1'b1}} << {fr_k, 3'b000});
-  wire [   WORD_W-1:0] chunk_data = win_data[WORD_W-1:0] & chunk_mask;
+  wire [BYTES_W-1:0] pop_k = frame_go ? frame_step : {BYTES_W{1'b0}};
+  wire [COUNT_W-1:0] count_after = win_count - {1'b0, pop_k};
+  wire [WORD_W-1:0] src_mask = ~({WORD_W{1'b1}} << {src_bytes, 3'b000});
+  wire [WORD_W-1:0] chunk_mask = ~({WORD_W{1'b1}} << {frame_step, 3'b000});
+  wire [WORD_W-1:0] chunk_data = win_data[WORD_W-1:0] & chunk_mask;
   // the window holds three words and takes one while two are free, so obj_ready and mobj_ready
   // come from registered state and not from the header decode behind the pop
-  wire                 win_push = order_valid && cur_fmt && !win_last && (fr_state != FR_PAD) &&
+  wire                 win_push = order_valid && cur_fmt && !win_last && (frame_state != FRAME_PAD) &&
                                   (win_count <= WIN_ROOM);
-  wire                 fmt_take = fmt_pass && pass_in_ready && (ticket_in_ready || !fr_first);
+  wire fmt_take = fmt_pass && pass_in_ready && (ticket_in_ready || !frame_first);
 
   assign src_room = win_push || fmt_take;
 
@@ -367,7 +391,7 @@ module en_hfc (
   always @(posedge clk) begin
     if (src_take && cur_fmt) begin
       win_data <= win_kept | ({{(WIN_W - WORD_W) {1'b0}}, src_data & src_mask} << {count_after, 3'b000});
-    end else if (fr_go) begin
+    end else if (frame_go) begin
       win_data <= win_kept;
     end
   end
@@ -376,19 +400,19 @@ module en_hfc (
     if (!rst_n) begin
       win_count <= {COUNT_W{1'b0}};
       win_last  <= 1'b0;
-      fr_first  <= 1'b1;
-      fr_job    <= {JOB_W{1'b0}};
+      frame_first  <= 1'b1;
+      frame_job    <= {JOB_W{1'b0}};
     end else begin
       win_count <= count_after + ((src_take && cur_fmt) ? {1'b0, src_bytes} : {COUNT_W{1'b0}});
       if (obj_done) begin
         win_last <= 1'b0;
-        fr_first <= 1'b1;
+        frame_first <= 1'b1;
       end else if (src_take) begin
         win_last <= cur_fmt && src_last;
-        fr_first <= 1'b0;
+        frame_first <= 1'b0;
       end
-      if (src_take && fr_first) begin
-        fr_job <= src_job;
+      if (src_take && frame_first) begin
+        frame_job <= src_job;
       end
     end
   end
@@ -396,70 +420,70 @@ module en_hfc (
   // framing state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fr_state  <= FR_HDR;
-      fr_remain <= {LEN_W{1'b0}};
-      fr_got    <= {LEN_W{1'b0}};
-      fr_buf    <= 1'b0;
-      fr_word   <= {ADDR_W{1'b0}};
+      frame_state  <= FRAME_HDR;
+      frame_remain <= {LEN_W{1'b0}};
+      frame_got    <= {LEN_W{1'b0}};
+      frame_buf    <= 1'b0;
+      frame_word   <= {ADDR_W{1'b0}};
     end else begin
-      case (fr_state)
-        FR_HDR: begin
-          if (fr_go && hdr_have) begin
-            fr_remain <= hdr_slen;
-            fr_got    <= {LEN_W{1'b0}};
-            fr_word   <= {ADDR_W{1'b0}};
+      case (frame_state)
+        FRAME_HDR: begin
+          if (frame_go && hdr_have) begin
+            frame_remain <= hdr_slen;
+            frame_got    <= {LEN_W{1'b0}};
+            frame_word   <= {ADDR_W{1'b0}};
             if (hdr_code) begin
-              fr_buf   <= buf_pick;
-              fr_state <= obj_end ? FR_PAD : FR_CODE;
+              frame_buf   <= buf_pick;
+              frame_state <= obj_end ? FRAME_PAD : FRAME_CODE;
             end else if (!obj_end) begin
-              fr_state <= hdr_bad ? FR_REST : FR_PASS;
+              frame_state <= hdr_bad ? FRAME_REST : FRAME_PASS;
             end
           end
         end
-        FR_CODE: begin
-          if (fr_go) begin
-            fr_remain <= fr_remain - {11'd0, fill_k};
-            fr_got    <= fr_got + {11'd0, fr_k};
-            fr_word   <= fr_word + 1'b1;
+        FRAME_CODE: begin
+          if (frame_go) begin
+            frame_remain <= frame_remain - {11'd0, fill_k};
+            frame_got    <= frame_got + {11'd0, frame_step};
+            frame_word   <= frame_word + 1'b1;
             if (fill_done) begin
-              fr_state <= FR_HDR;
+              frame_state <= FRAME_HDR;
             end else if (obj_end) begin
-              fr_state <= FR_PAD;
+              frame_state <= FRAME_PAD;
             end
           end
         end
-        FR_PASS: begin
-          if (fr_go) begin
-            fr_remain <= fr_remain - {11'd0, fr_k};
+        FRAME_PASS: begin
+          if (frame_go) begin
+            frame_remain <= frame_remain - {11'd0, frame_step};
             if (seg_done || obj_end) begin
-              fr_state <= FR_HDR;
+              frame_state <= FRAME_HDR;
             end
           end
         end
-        FR_REST: begin
+        FRAME_REST: begin
           if (obj_end) begin
-            fr_state <= FR_HDR;
+            frame_state <= FRAME_HDR;
           end
         end
-        FR_PAD: begin
-          if (fr_pad) begin
-            fr_remain <= fr_remain - {11'd0, fr_k};
+        FRAME_PAD: begin
+          if (frame_pad) begin
+            frame_remain <= frame_remain - {11'd0, frame_step};
             if (seg_done) begin
-              fr_state <= FR_HDR;
+              frame_state <= FRAME_HDR;
             end
           end
         end
-        default: fr_state <= FR_HDR;
+        default: frame_state <= FRAME_HDR;
       endcase
     end
   end
 
   // pass words
-  wire pass_seg_end = (fr_state == FR_PASS) ? (seg_done || obj_end) : obj_end;
+  wire pass_seg_end = (frame_state == FRAME_PASS) ? (seg_done || obj_end) : obj_end;
 
-  assign pass_in_valid = fr_to_pass || (fmt_take && src_valid);
+  assign pass_in_valid = frame_to_pass || (fmt_take && src_valid);
   assign pass_in_data  = fmt_pass ? {src_data, src_bytes, src_last, src_last} :
-                         {chunk_data, fr_k, pass_seg_end, obj_end};
+                         {chunk_data, frame_step, pass_seg_end, obj_end};
 
   en_fifo #(
       .WIDTH(PASS_W),
@@ -477,8 +501,10 @@ module en_hfc (
   );
 
   // output order: a pass segment or the next block
-  assign ticket_in_valid = fr_ticket || (fmt_take && src_valid && fr_first);
-  assign ticket_in_data  = {fr_ticket_block && !fmt_pass, cur_mig, fr_first ? src_job : fr_job};
+  assign ticket_in_valid = frame_ticket || (fmt_take && src_valid && frame_first);
+  assign ticket_in_data = {
+    frame_ticket_block && !fmt_pass, cur_mig, frame_first ? src_job : frame_job
+  };
 
   en_fifo #(
       .WIDTH(TICKET_W),
@@ -496,27 +522,29 @@ module en_hfc (
   );
 
   // blocks to code
-  wire blk_take = fr_blk && blk_ready;
+  wire blk_take = frame_blk && blk_ready;
 
-  assign blk_valid = fr_blk;
+  assign blk_valid = frame_blk;
   assign blk_raw   = hdr_raw;
   assign blk_len   = hdr_slen;
 
-  wire fill_end = fr_to_fill ? fill_done : (fr_pad && seg_done);
-  wire block_filled = (fr_to_fill && (seg_done || obj_end)) ||
-                      ((fr_state == FR_HDR) && fr_go && hdr_have && hdr_code && obj_end);
-  wire filled_buf = (fr_state == FR_HDR) ? buf_pick : fr_buf;
+  wire fill_end = frame_to_fill ? fill_done : (frame_pad && seg_done);
+  wire fill_finished = (frame_to_fill && (seg_done || obj_end)) ||
+                      ((frame_state == FRAME_HDR) && frame_go && hdr_have && hdr_code && obj_end);
+  wire finished_buf = (frame_state == FRAME_HDR) ? buf_pick : frame_buf;
 
-  assign fillq_in_valid = fr_to_fill || fr_pad;
-  assign fillq_in_data  = {fr_to_fill ? chunk_data : {WORD_W{1'b0}}, fill_k, fr_pad, fill_end, fr_buf};
+  assign fill_q_in_valid = frame_to_fill || frame_pad;
+  assign fill_q_in_data = {
+    frame_to_fill ? chunk_data : {WORD_W{1'b0}}, fill_k, frame_pad, fill_end, frame_buf
+  };
 
   wire fill_valid;
   wire fill_ready;
-  wire [WORD_W-1:0] fill_data = fillq_out_data[FILL_Q_W-1-:WORD_W];
-  wire [BYTES_W-1:0] fill_bytes = fillq_out_data[3+:BYTES_W];
-  wire fill_is_pad = fillq_out_data[2];
-  wire fill_is_end = fillq_out_data[1];
-  wire fill_buf = fillq_out_data[0];
+  wire [WORD_W-1:0] fill_data = fill_q_out_data[FILL_Q_W-1-:WORD_W];
+  wire [BYTES_W-1:0] fill_bytes = fill_q_out_data[3+:BYTES_W];
+  wire fill_is_pad = fill_q_out_data[2];
+  wire fill_is_end = fill_q_out_data[1];
+  wire fill_buf = fill_q_out_data[0];
 
   en_fifo #(
       .WIDTH(FILL_Q_W),
@@ -524,13 +552,13 @@ module en_hfc (
   ) u_fill_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (fillq_in_valid),
-      .in_ready (fillq_in_ready),
-      .in_data  (fillq_in_data),
+      .in_valid (fill_q_in_valid),
+      .in_ready (fill_q_in_ready),
+      .in_data  (fill_q_in_data),
       .out_valid(fill_valid),
       .out_ready(fill_ready),
-      .out_data (fillq_out_data),
-      .count    (fillq_count)
+      .out_data (fill_q_out_data),
+      .count    (fill_q_count)
   );
 
   // source form crc
@@ -554,7 +582,7 @@ module en_hfc (
 
   always @(posedge clk) begin
     if (fill_valid && fill_ready && fill_is_end) begin
-      bb_crc[fill_buf] <= ~crc_next;
+      block_crc[fill_buf] <= ~crc_next;
     end
   end
 
@@ -586,9 +614,9 @@ module en_hfc (
   );
 
   // results and sequencing keep block order
-  wire       res_take = res_valid && res_ready;
+  wire res_take = res_valid && res_ready;
 
-  assign res_ready = resq_valid;
+  assign res_ready = res_order_valid;
 
   en_fifo #(
       .WIDTH(1),
@@ -597,12 +625,12 @@ module en_hfc (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (blk_take),
-      .in_ready (resq_in_ready),
+      .in_ready (res_order_in_ready),
       .in_data  (buf_pick),
-      .out_valid(resq_valid),
+      .out_valid(res_order_valid),
       .out_ready(res_take),
-      .out_data (resq_buf),
-      .count    (resq_count)
+      .out_data (res_order_buf),
+      .count    (res_order_count)
   );
 
   en_fifo #(
@@ -612,40 +640,40 @@ module en_hfc (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (blk_take),
-      .in_ready (seqq_in_ready),
+      .in_ready (run_order_in_ready),
       .in_data  (buf_pick),
-      .out_valid(seqq_valid),
-      .out_ready(seqq_pop),
-      .out_data (seqq_buf),
-      .count    (seqq_count)
+      .out_valid(run_order_valid),
+      .out_ready(run_order_pop),
+      .out_data (run_order_buf),
+      .count    (run_order_count)
   );
 
   // encoder and output buffers
-  wire         enc_start_valid;
-  wire         enc_start_ready;
-  wire         enc_src_rd;
+  wire enc_start_valid;
+  wire enc_start_ready;
+  wire enc_src_rd;
   wire [ADDR_W-1:0] enc_src_addr;
-  wire         enc_dst_wr;
+  wire enc_dst_wr;
   wire [ADDR_W-1:0] enc_dst_addr;
   wire [WORD_W-1:0] enc_dst_data;
-  wire         enc_done;
-  wire         enc_busy;
-  reg          enc_buf;
-  reg          enc_ob;
-  reg  [  1:0] ob_busy;
-  reg  [  1:0] ob_full;
-  reg          ob_next;
-  reg  [SLENS_W-1:0] ob_slen [0:1];
-  reg  [WORD_W-1:0] bb_rdata_sel;
+  wire enc_done;
+  wire enc_busy;
+  reg enc_buf;
+  reg enc_coded;
+  reg [1:0] coded_busy;
+  reg [1:0] coded_full;
+  reg coded_next;
+  reg [SLENS_W-1:0] coded_slen[0:1];
+  reg [WORD_W-1:0] block_rdata_enc;
 
   wire cmd_in_ready;
   wire cmd_in_valid;
-  wire seq_keep = bb_keep[seqq_buf] && !bb_abort[seqq_buf];
-  wire seq_ready = seqq_valid && bb_res[seqq_buf] && cmd_in_ready;
+  wire run_keep = block_keep[run_order_buf] && !block_cut[run_order_buf];
+  wire run_ready = run_order_valid && block_result[run_order_buf] && cmd_in_ready;
 
-  assign enc_start_valid = seq_ready && seq_keep && !ob_busy[ob_next];
-  assign seqq_pop        = seq_ready && (seq_keep ? (enc_start_ready && !ob_busy[ob_next]) : 1'b1);
-  assign cmd_in_valid    = seqq_pop;
+  assign enc_start_valid = run_ready && run_keep && !coded_busy[coded_next];
+  assign run_order_pop        = run_ready && (run_keep ? (enc_start_ready && !coded_busy[coded_next]) : 1'b1);
+  assign cmd_in_valid = run_order_pop;
 
   en_hfc_enc u_enc (
       .clk        (clk),
@@ -656,20 +684,20 @@ module en_hfc (
       .tab_len    (tab_len),
       .tab_code   (tab_code),
       .tab_free   (tab_free),
-      .bank_load  (res_take && res_keep && !bb_abort[resq_buf]),
+      .bank_load  (res_take && res_keep && !block_cut[res_order_buf]),
       .start_valid(enc_start_valid),
       .start_ready(enc_start_ready),
-      .start_raw  (bb_hdr[seqq_buf][EN_BHDR_RAW]),
-      .start_len  (bb_got[seqq_buf]),
-      .start_lit  (bb_lit[seqq_buf]),
-      .start_seq  (bb_seq[seqq_buf]),
-      .start_plen (bb_plen[seqq_buf]),
-      .start_slen (bb_slen[seqq_buf]),
-      .start_hcrc (bb_hdr[seqq_buf][HDR_W-1:EN_BHDR_CRC]),
-      .start_crc  (bb_crc[seqq_buf]),
+      .start_raw  (block_hdr[run_order_buf][EN_BHDR_RAW]),
+      .start_len  (block_got[run_order_buf]),
+      .start_lit  (block_lit[run_order_buf]),
+      .start_seq  (block_seq[run_order_buf]),
+      .start_plen (block_plen[run_order_buf]),
+      .start_slen (block_slen[run_order_buf]),
+      .start_hcrc (block_hdr[run_order_buf][HDR_W-1:EN_BHDR_CRC]),
+      .start_crc  (block_crc[run_order_buf]),
       .src_rd     (enc_src_rd),
       .src_addr   (enc_src_addr),
-      .src_data   (bb_rdata_sel),
+      .src_data   (block_rdata_enc),
       .dst_wr     (enc_dst_wr),
       .dst_addr   (enc_dst_addr),
       .dst_data   (enc_dst_data),
@@ -678,75 +706,75 @@ module en_hfc (
   );
 
   // records
-  wire drain_free_bb;
-  wire drain_free_ob;
-  wire dr_buf;
+  wire drain_free_block;
+  wire drain_free_coded;
+  wire drain_buf;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bb_busy     <= 2'b00;
-      bb_filled   <= 2'b00;
-      bb_res      <= 2'b00;
-      bb_abort    <= 2'b00;
-      bb_obj_last <= 2'b00;
-      bb_keep     <= 2'b00;
-      ob_busy     <= 2'b00;
-      ob_full     <= 2'b00;
-      ob_next     <= 1'b0;
-      enc_buf     <= 1'b0;
-      enc_ob      <= 1'b0;
+      block_busy     <= 2'b00;
+      block_filled   <= 2'b00;
+      block_result   <= 2'b00;
+      block_cut      <= 2'b00;
+      block_obj_last <= 2'b00;
+      block_keep     <= 2'b00;
+      coded_busy     <= 2'b00;
+      coded_full     <= 2'b00;
+      coded_next     <= 1'b0;
+      enc_buf        <= 1'b0;
+      enc_coded      <= 1'b0;
     end else begin
       if (blk_take) begin
-        bb_busy[buf_pick]     <= 1'b1;
-        bb_filled[buf_pick]   <= 1'b0;
-        bb_res[buf_pick]      <= 1'b0;
-        bb_abort[buf_pick]    <= 1'b0;
-        bb_obj_last[buf_pick] <= 1'b0;
+        block_busy[buf_pick]     <= 1'b1;
+        block_filled[buf_pick]   <= 1'b0;
+        block_result[buf_pick]   <= 1'b0;
+        block_cut[buf_pick]      <= 1'b0;
+        block_obj_last[buf_pick] <= 1'b0;
       end
-      if (block_filled) begin
-        bb_filled[filled_buf]   <= 1'b1;
-        bb_abort[filled_buf]    <= !seg_done || (fr_state == FR_HDR);
-        bb_obj_last[filled_buf] <= obj_end;
+      if (fill_finished) begin
+        block_filled[finished_buf]   <= 1'b1;
+        block_cut[finished_buf]    <= !seg_done || (frame_state == FRAME_HDR);
+        block_obj_last[finished_buf] <= obj_end;
       end
       if (res_take) begin
-        bb_res[resq_buf]  <= 1'b1;
-        bb_keep[resq_buf] <= res_keep && res_parse;
+        block_result[res_order_buf] <= 1'b1;
+        block_keep[res_order_buf]   <= res_keep && res_parse;
       end
       if (enc_start_valid && enc_start_ready) begin
-        enc_buf          <= seqq_buf;
-        enc_ob           <= ob_next;
-        ob_busy[ob_next] <= 1'b1;
-        ob_next          <= !ob_next;
+        enc_buf                <= run_order_buf;
+        enc_coded              <= coded_next;
+        coded_busy[coded_next] <= 1'b1;
+        coded_next             <= !coded_next;
       end
       if (enc_done) begin
-        bb_busy[enc_buf] <= 1'b0;
-        ob_full[enc_ob]  <= 1'b1;
+        block_busy[enc_buf]   <= 1'b0;
+        coded_full[enc_coded] <= 1'b1;
       end
-      if (drain_free_bb) begin
-        bb_busy[dr_buf] <= 1'b0;
+      if (drain_free_block) begin
+        block_busy[drain_buf] <= 1'b0;
       end
-      if (drain_free_ob) begin
-        ob_busy[dr_buf] <= 1'b0;
-        ob_full[dr_buf] <= 1'b0;
+      if (drain_free_coded) begin
+        coded_busy[drain_buf] <= 1'b0;
+        coded_full[drain_buf] <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (blk_take) begin
-      bb_hdr[buf_pick] <= hdr_word;
+      block_hdr[buf_pick] <= hdr_word;
     end
-    if (block_filled) begin
-      bb_got[filled_buf] <= (fr_state == FR_CODE) ? fr_got + {11'd0, fr_k} : {LEN_W{1'b0}};
+    if (fill_finished) begin
+      block_got[finished_buf] <= (frame_state == FRAME_CODE) ? frame_got + {11'd0, frame_step} : {LEN_W{1'b0}};
     end
     if (res_take) begin
-      bb_lit[resq_buf]  <= res_lit;
-      bb_seq[resq_buf]  <= res_seq;
-      bb_plen[resq_buf] <= res_plen;
-      bb_slen[resq_buf] <= res_slen;
+      block_lit[res_order_buf]  <= res_lit;
+      block_seq[res_order_buf]  <= res_seq;
+      block_plen[res_order_buf] <= res_plen;
+      block_slen[res_order_buf] <= res_slen;
     end
     if (enc_start_valid && enc_start_ready) begin
-      ob_slen[ob_next] <= bb_slen[seqq_buf];
+      coded_slen[coded_next] <= block_slen[run_order_buf];
     end
   end
 
@@ -765,45 +793,51 @@ module en_hfc (
       .WIDTH(CMD_W),
       .DEPTH(4)
   ) u_cmd_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmd_in_valid),
-      .in_ready (cmd_in_ready),
-      .in_data  ({seq_keep, seq_keep ? ob_next : seqq_buf, bb_obj_last[seqq_buf], bb_hdr[seqq_buf],
-                  bb_got[seqq_buf], bb_plen[seqq_buf]}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cmd_in_valid),
+      .in_ready(cmd_in_ready),
+      .in_data({
+        run_keep,
+        run_keep ? coded_next : run_order_buf,
+        block_obj_last[run_order_buf],
+        block_hdr[run_order_buf],
+        block_got[run_order_buf],
+        block_plen[run_order_buf]
+      }),
       .out_valid(cmd_valid),
       .out_ready(cmd_pop),
-      .out_data (cmd_data),
-      .count    (cmd_count)
+      .out_data(cmd_data),
+      .count(cmd_count)
   );
 
   // block and output buffers
-  wire                dr_rd_block;
-  wire                dr_rd_out;
-  wire [  ADDR_W-1:0] dr_addr;
-  wire                dr_busy;
-  wire [2*WORD_W-1:0] bb_rdata;
-  wire [2*WORD_W-1:0] ob_rdata;
+  wire                drain_read_block;
+  wire                drain_read_coded;
+  wire [  ADDR_W-1:0] drain_addr;
+  wire                drain_busy;
+  wire [2*WORD_W-1:0] block_rdata;
+  wire [2*WORD_W-1:0] coded_rdata;
 
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_buf
-      wire bb_fill_wr = fr_to_fill && (fr_buf == b);
-      wire bb_enc_rd = enc_src_rd && (enc_buf == b);
-      wire bb_dr_rd = dr_rd_block && (dr_buf == b);
-      wire ob_enc_wr = enc_dst_wr && (enc_ob == b);
-      wire ob_dr_rd = dr_rd_out && (dr_buf == b);
+      wire block_fill_write = frame_to_fill && (frame_buf == b);
+      wire block_enc_read = enc_src_rd && (enc_buf == b);
+      wire block_drain_read = drain_read_block && (drain_buf == b);
+      wire coded_enc_write = enc_dst_wr && (enc_coded == b);
+      wire coded_drain_read = drain_read_coded && (drain_buf == b);
 
       en_ram_sp #(
           .WIDTH(WORD_W),
           .DEPTH(BUF_WORDS)
       ) u_block_ram (
           .clk  (clk),
-          .en   (bb_fill_wr || bb_enc_rd || bb_dr_rd),
-          .we   (bb_fill_wr),
-          .addr (bb_fill_wr ? fr_word : (bb_enc_rd ? enc_src_addr : dr_addr)),
+          .en   (block_fill_write || block_enc_read || block_drain_read),
+          .we   (block_fill_write),
+          .addr (block_fill_write ? frame_word : (block_enc_read ? enc_src_addr : drain_addr)),
           .wdata(chunk_data),
-          .rdata(bb_rdata[WORD_W*b+:WORD_W])
+          .rdata(block_rdata[WORD_W*b+:WORD_W])
       );
 
       en_ram_sp #(
@@ -811,17 +845,17 @@ module en_hfc (
           .DEPTH(BUF_WORDS)
       ) u_out_ram (
           .clk  (clk),
-          .en   (ob_enc_wr || ob_dr_rd),
-          .we   (ob_enc_wr),
-          .addr (ob_enc_wr ? enc_dst_addr : dr_addr),
+          .en   (coded_enc_write || coded_drain_read),
+          .we   (coded_enc_write),
+          .addr (coded_enc_write ? enc_dst_addr : drain_addr),
           .wdata(enc_dst_data),
-          .rdata(ob_rdata[WORD_W*b+:WORD_W])
+          .rdata(coded_rdata[WORD_W*b+:WORD_W])
       );
     end
   endgenerate
 
   always @(*) begin
-    bb_rdata_sel = bb_rdata[WORD_W*enc_buf+:WORD_W];
+    block_rdata_enc = block_rdata[WORD_W*enc_buf+:WORD_W];
   end
 
   // drain
@@ -847,16 +881,16 @@ module en_hfc (
       .pass_bytes   (pass_out_data[2+:BYTES_W]),
       .pass_seg_end (pass_out_data[1]),
       .pass_obj_last(pass_out_data[0]),
-      .rd_block     (dr_rd_block),
-      .rd_out       (dr_rd_out),
-      .rd_buf       (dr_buf),
-      .rd_addr      (dr_addr),
-      .block_rdata  (bb_rdata),
-      .out_rdata    (ob_rdata),
-      .out_full     (ob_full),
-      .out_slen     ({ob_slen[1], ob_slen[0]}),
-      .free_block   (drain_free_bb),
-      .free_out     (drain_free_ob),
+      .rd_block     (drain_read_block),
+      .rd_out       (drain_read_coded),
+      .rd_buf       (drain_buf),
+      .rd_addr      (drain_addr),
+      .block_rdata  (block_rdata),
+      .out_rdata    (coded_rdata),
+      .out_full     (coded_full),
+      .out_slen     ({coded_slen[1], coded_slen[0]}),
+      .free_block   (drain_free_block),
+      .free_out     (drain_free_coded),
       .sobj_valid   (sobj_valid),
       .sobj_ready   (sobj_ready),
       .sobj_data    (sobj_data),
@@ -871,10 +905,14 @@ module en_hfc (
       .smobj_last   (smobj_last),
       .smobj_job    (smobj_job),
       .smobj_clen   (smobj_clen),
-      .busy         (dr_busy)
+      .busy         (drain_busy)
   );
 
-  assign busy = {dr_busy, enc_busy, |(bb_filled & ~bb_res & bb_busy),
-                 (fr_state == FR_CODE) || (fr_state == FR_PAD) || fill_valid};
+  assign busy = {
+    drain_busy,
+    enc_busy,
+    |(block_filled & ~block_result & block_busy),
+    (frame_state == FRAME_CODE) || (frame_state == FRAME_PAD) || fill_valid
+  };
 
 endmodule

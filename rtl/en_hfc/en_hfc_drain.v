@@ -3,11 +3,11 @@ module en_hfc_drain (
     input rst_n,
 
     // output order
-    input            ticket_valid,
-    output           ticket_ready,
-    input            ticket_block,
-    input            ticket_mig,
-    input      [3:0] ticket_job,
+    input        ticket_valid,
+    output       ticket_ready,
+    input        ticket_block,
+    input        ticket_mig,
+    input  [3:0] ticket_job,
 
     // next block to drain
     input         cmd_valid,
@@ -28,16 +28,16 @@ module en_hfc_drain (
     input          pass_obj_last,
 
     // buffer reads
-    output         rd_block,
-    output         rd_out,
-    output reg     rd_buf,
-    output reg [10:0] rd_addr,
-    input  [511:0] block_rdata,
-    input  [511:0] out_rdata,
-    input  [  1:0] out_full,
-    input  [383:0] out_slen,
-    output         free_block,
-    output         free_out,
+    output             rd_block,
+    output             rd_out,
+    output reg         rd_buf,
+    output reg [ 10:0] rd_addr,
+    input      [511:0] block_rdata,
+    input      [511:0] out_rdata,
+    input      [  1:0] out_full,
+    input      [383:0] out_slen,
+    output             free_block,
+    output             free_out,
 
     // objects to en_stripe
     output         sobj_valid,
@@ -76,156 +76,156 @@ module en_hfc_drain (
   localparam [BYTES_W-1:0] HDR_BYTES = EN_HDR_BYTES[BYTES_W-1:0];
   localparam [LEN_W-1:0] LEN_FULL = 17'd32;
 
-  localparam [1:0] DR_IDLE = 2'd0;
-  localparam [1:0] DR_PASS = 2'd1;
-  localparam [1:0] DR_RAW = 2'd2;
-  localparam [1:0] DR_CODED = 2'd3;
+  localparam [1:0] DRAIN_IDLE = 2'd0;
+  localparam [1:0] DRAIN_PASS = 2'd1;
+  localparam [1:0] DRAIN_RAW = 2'd2;
+  localparam [1:0] DRAIN_CODED = 2'd3;
 
-  reg  [        1:0] dr_state;
-  reg                dr_hdr;
-  reg                dr_mig;
-  reg  [  JOB_W-1:0] dr_job;
-  reg                dr_obj_last;
-  reg  [  LEN_W-1:0] dr_left;
-  reg  [  LEN_W-1:0] dr_seg_left;
-  reg  [        3:0] dr_seg;
-  reg  [  HDR_W-1:0] dr_hdr_word;
-  reg                dr_rd_s1;
-  reg                dr_rd_out_s1;
-  reg                dr_rd_buf_s1;
-  reg  [BYTES_W-1:0] dr_rd_bytes_s1;
-  reg                dr_rd_last_s1;
-  wire [        2:0] outq_count;
+  reg [1:0] drain_state;
+  reg drain_hdr;
+  reg drain_mig;
+  reg [JOB_W-1:0] drain_job;
+  reg drain_obj_last;
+  reg [LEN_W-1:0] drain_left;
+  reg [LEN_W-1:0] drain_seg_left;
+  reg [3:0] drain_seg;
+  reg [HDR_W-1:0] drain_hdr_word;
+  reg drain_rd_s1;
+  reg drain_rd_out_s1;
+  reg drain_rd_buf_s1;
+  reg [BYTES_W-1:0] drain_rd_bytes_s1;
+  reg drain_rd_last_s1;
+  wire [2:0] outq_count;
 
   // reads are issued only while the output queue has room for them
-  wire               outq_room = ({1'b0, outq_count} + {3'd0, dr_rd_s1}) < 4'd4;
-  wire [BYTES_W-1:0] dr_seg_cap = (dr_seg_left >= LEN_FULL) ? WORD_FULL : dr_seg_left[BYTES_W-1:0];
-  wire               dr_seg_empty = (dr_seg_left == {LEN_W{1'b0}});
-  wire               dr_final = (dr_left == {11'd0, dr_seg_cap});
-  wire [      255:0] dr_slens = {64'd0, out_slen[192*rd_buf+:192]};
-  wire [       15:0] dr_next_slen = dr_slens[16*dr_seg+:16];
-  wire               raw_hdr_go = (dr_state == DR_RAW) && dr_hdr && outq_room && !dr_rd_s1;
-  wire               raw_hdr_only = (dr_left == {LEN_W{1'b0}});
-  wire               ticket_take = ticket_valid && ticket_ready;
+  wire outq_room = ({1'b0, outq_count} + {3'd0, drain_rd_s1}) < 4'd4;
+  wire [BYTES_W-1:0] drain_seg_cap = (drain_seg_left >= LEN_FULL) ? WORD_FULL : drain_seg_left[BYTES_W-1:0];
+  wire drain_seg_empty = (drain_seg_left == {LEN_W{1'b0}});
+  wire drain_final = (drain_left == {11'd0, drain_seg_cap});
+  wire [255:0] drain_slens = {64'd0, out_slen[192*rd_buf+:192]};
+  wire [15:0] drain_next_slen = drain_slens[16*drain_seg+:16];
+  wire raw_hdr_go = (drain_state == DRAIN_RAW) && drain_hdr && outq_room && !drain_rd_s1;
+  wire raw_hdr_only = (drain_left == {LEN_W{1'b0}});
+  wire ticket_take = ticket_valid && ticket_ready;
 
-  assign rd_block = (dr_state == DR_RAW) && !dr_hdr && !dr_seg_empty && outq_room;
-  assign rd_out = (dr_state == DR_CODED) && out_full[rd_buf] && !dr_seg_empty && outq_room;
-  assign ticket_ready = (dr_state == DR_IDLE) && ticket_valid && (!ticket_block || cmd_valid);
+  assign rd_block = (drain_state == DRAIN_RAW) && !drain_hdr && !drain_seg_empty && outq_room;
+  assign rd_out = (drain_state == DRAIN_CODED) && out_full[rd_buf] && !drain_seg_empty && outq_room;
+  assign ticket_ready = (drain_state == DRAIN_IDLE) && ticket_valid && (!ticket_block || cmd_valid);
   assign cmd_ready = ticket_take && ticket_block;
-  assign pass_ready = (dr_state == DR_PASS) && outq_room && !dr_rd_s1;
-  assign free_block = (rd_block && dr_final) || (raw_hdr_go && raw_hdr_only);
-  assign free_out = rd_out && dr_final;
-  assign busy = (dr_state != DR_IDLE);
+  assign pass_ready = (drain_state == DRAIN_PASS) && outq_room && !drain_rd_s1;
+  assign free_block = (rd_block && drain_final) || (raw_hdr_go && raw_hdr_only);
+  assign free_out = rd_out && drain_final;
+  assign busy = (drain_state != DRAIN_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dr_state    <= DR_IDLE;
-      dr_hdr      <= 1'b0;
-      dr_rd_s1    <= 1'b0;
-      rd_buf      <= 1'b0;
-      rd_addr     <= {ADDR_W{1'b0}};
-      dr_seg      <= 4'd0;
-      dr_seg_left <= {LEN_W{1'b0}};
-      dr_left     <= {LEN_W{1'b0}};
+      drain_state    <= DRAIN_IDLE;
+      drain_hdr      <= 1'b0;
+      drain_rd_s1    <= 1'b0;
+      rd_buf         <= 1'b0;
+      rd_addr        <= {ADDR_W{1'b0}};
+      drain_seg      <= 4'd0;
+      drain_seg_left <= {LEN_W{1'b0}};
+      drain_left     <= {LEN_W{1'b0}};
     end else begin
-      dr_rd_s1 <= rd_block || rd_out;
-      case (dr_state)
-        DR_IDLE: begin
+      drain_rd_s1 <= rd_block || rd_out;
+      case (drain_state)
+        DRAIN_IDLE: begin
           if (ticket_take) begin
-            rd_addr <= {ADDR_W{1'b0}};
-            dr_seg  <= 4'd0;
+            rd_addr   <= {ADDR_W{1'b0}};
+            drain_seg <= 4'd0;
             if (!ticket_block) begin
-              dr_state <= DR_PASS;
+              drain_state <= DRAIN_PASS;
             end else if (cmd_coded) begin
-              dr_state    <= DR_CODED;
-              rd_buf      <= cmd_buf;
-              dr_left     <= cmd_plen + EN_HDR_BYTES[LEN_W-1:0];
-              dr_seg_left <= HEAD_BYTES[LEN_W-1:0];
+              drain_state    <= DRAIN_CODED;
+              rd_buf         <= cmd_buf;
+              drain_left     <= cmd_plen + EN_HDR_BYTES[LEN_W-1:0];
+              drain_seg_left <= HEAD_BYTES[LEN_W-1:0];
             end else begin
-              dr_state    <= DR_RAW;
-              rd_buf      <= cmd_buf;
-              dr_hdr      <= 1'b1;
-              dr_left     <= cmd_got;
-              dr_seg_left <= cmd_got;
+              drain_state    <= DRAIN_RAW;
+              rd_buf         <= cmd_buf;
+              drain_hdr      <= 1'b1;
+              drain_left     <= cmd_got;
+              drain_seg_left <= cmd_got;
             end
           end
         end
-        DR_PASS: begin
+        DRAIN_PASS: begin
           if (pass_valid && pass_ready && pass_seg_end) begin
-            dr_state <= DR_IDLE;
+            drain_state <= DRAIN_IDLE;
           end
         end
-        DR_RAW: begin
+        DRAIN_RAW: begin
           if (raw_hdr_go) begin
-            dr_hdr <= 1'b0;
+            drain_hdr <= 1'b0;
             if (raw_hdr_only) begin
-              dr_state <= DR_IDLE;
+              drain_state <= DRAIN_IDLE;
             end
           end else if (rd_block) begin
-            rd_addr     <= rd_addr + 1'b1;
-            dr_left     <= dr_left - {11'd0, dr_seg_cap};
-            dr_seg_left <= dr_seg_left - {11'd0, dr_seg_cap};
-            if (dr_final) begin
-              dr_state <= DR_IDLE;
+            rd_addr        <= rd_addr + 1'b1;
+            drain_left     <= drain_left - {11'd0, drain_seg_cap};
+            drain_seg_left <= drain_seg_left - {11'd0, drain_seg_cap};
+            if (drain_final) begin
+              drain_state <= DRAIN_IDLE;
             end
           end
         end
-        DR_CODED: begin
+        DRAIN_CODED: begin
           if (rd_out) begin
-            rd_addr     <= rd_addr + 1'b1;
-            dr_left     <= dr_left - {11'd0, dr_seg_cap};
-            dr_seg_left <= dr_seg_left - {11'd0, dr_seg_cap};
-            if (dr_final) begin
-              dr_state <= DR_IDLE;
+            rd_addr        <= rd_addr + 1'b1;
+            drain_left     <= drain_left - {11'd0, drain_seg_cap};
+            drain_seg_left <= drain_seg_left - {11'd0, drain_seg_cap};
+            if (drain_final) begin
+              drain_state <= DRAIN_IDLE;
             end
-          end else if (dr_seg_empty) begin
-            dr_seg      <= dr_seg + 4'd1;
-            dr_seg_left <= {1'b0, dr_next_slen};
+          end else if (drain_seg_empty) begin
+            drain_seg      <= drain_seg + 4'd1;
+            drain_seg_left <= {1'b0, drain_next_slen};
           end
         end
-        default: dr_state <= DR_IDLE;
+        default: drain_state <= DRAIN_IDLE;
       endcase
     end
   end
 
   always @(posedge clk) begin
     if (ticket_take) begin
-      dr_mig      <= ticket_mig;
-      dr_job      <= ticket_job;
-      dr_obj_last <= cmd_obj_last;
-      dr_hdr_word <= cmd_hdr;
+      drain_mig      <= ticket_mig;
+      drain_job      <= ticket_job;
+      drain_obj_last <= cmd_obj_last;
+      drain_hdr_word <= cmd_hdr;
     end
     if (rd_block || rd_out) begin
-      dr_rd_out_s1   <= rd_out;
-      dr_rd_buf_s1   <= rd_buf;
-      dr_rd_bytes_s1 <= dr_seg_cap;
-      dr_rd_last_s1  <= dr_final && dr_obj_last;
+      drain_rd_out_s1   <= rd_out;
+      drain_rd_buf_s1   <= rd_buf;
+      drain_rd_bytes_s1 <= drain_seg_cap;
+      drain_rd_last_s1  <= drain_final && drain_obj_last;
     end
   end
 
   // output words and clen
-  reg                out_push;
-  reg  [ WORD_W-1:0] out_data;
-  reg  [BYTES_W-1:0] out_bytes;
-  reg                out_last;
-  reg  [ CLEN_W-1:0] clen_count;
+  reg               out_push;
+  reg [ WORD_W-1:0] out_data;
+  reg [BYTES_W-1:0] out_bytes;
+  reg               out_last;
+  reg [ CLEN_W-1:0] clen_count;
 
   always @(*) begin
     out_push  = 1'b0;
     out_data  = {WORD_W{1'b0}};
     out_bytes = {BYTES_W{1'b0}};
     out_last  = 1'b0;
-    if (dr_rd_s1) begin
-      out_push  = 1'b1;
-      out_data  = dr_rd_out_s1 ? out_rdata[WORD_W*dr_rd_buf_s1+:WORD_W] :
-                                 block_rdata[WORD_W*dr_rd_buf_s1+:WORD_W];
-      out_bytes = dr_rd_bytes_s1;
-      out_last  = dr_rd_last_s1;
+    if (drain_rd_s1) begin
+      out_push = 1'b1;
+      out_data  = drain_rd_out_s1 ? out_rdata[WORD_W*drain_rd_buf_s1+:WORD_W] :
+                                 block_rdata[WORD_W*drain_rd_buf_s1+:WORD_W];
+      out_bytes = drain_rd_bytes_s1;
+      out_last = drain_rd_last_s1;
     end else if (raw_hdr_go) begin
       out_push  = 1'b1;
-      out_data  = {{(WORD_W - HDR_W) {1'b0}}, dr_hdr_word};
+      out_data  = {{(WORD_W - HDR_W) {1'b0}}, drain_hdr_word};
       out_bytes = HDR_BYTES;
-      out_last  = raw_hdr_only && dr_obj_last;
+      out_last  = raw_hdr_only && drain_obj_last;
     end else if (pass_valid && pass_ready) begin
       out_push  = 1'b1;
       out_data  = pass_data;
@@ -262,7 +262,7 @@ module en_hfc_drain (
       .rst_n    (rst_n),
       .in_valid (out_push),
       .in_ready (outq_in_ready),
-      .in_data  ({dr_mig, out_data, out_bytes, out_last, dr_job, clen_next}),
+      .in_data  ({drain_mig, out_data, out_bytes, out_last, drain_job, clen_next}),
       .out_valid(outq_valid),
       .out_ready(outq_ready),
       .out_data (outq_data),

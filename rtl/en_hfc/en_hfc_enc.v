@@ -5,13 +5,13 @@ module en_hfc_enc #(
     input rst_n,
 
     // code table writes into the idle bank
-    input             tab_valid,
-    input             tab_cls,
-    input      [ 7:0] tab_sym,
-    input      [ 3:0] tab_len,
-    input      [10:0] tab_code,
-    output            tab_free,
-    input             bank_load,
+    input         tab_valid,
+    input         tab_cls,
+    input  [ 7:0] tab_sym,
+    input  [ 3:0] tab_len,
+    input  [10:0] tab_code,
+    output        tab_free,
+    input         bank_load,
 
     // block to encode
     input          start_valid,
@@ -77,17 +77,17 @@ module en_hfc_enc #(
   localparam [2:0] ST_RUN = 3'd2;
   localparam [2:0] ST_FLUSH = 3'd3;
 
-  integer i;
-  integer l;
-  integer j;
-  integer span;
+  integer                          i;
+  integer                          l;
+  integer                          j;
+  integer                          span;
 
   // table banks
-  reg  [ TAB_ENTRIES*4-1:0] tab_len_mem;
-  reg  [TAB_ENTRIES*MAXLEN-1:0] tab_code_mem;
-  reg  [          1:0] bank_loaded;
-  reg                  bank_wr;
-  reg                  bank_rd;
+  reg     [     TAB_ENTRIES*4-1:0] tab_len_mem;
+  reg     [TAB_ENTRIES*MAXLEN-1:0] tab_code_mem;
+  reg     [                   1:0] bank_loaded;
+  reg                              bank_wr;
+  reg                              bank_rd;
 
   assign tab_free = !bank_loaded[bank_wr];
 
@@ -104,20 +104,20 @@ module en_hfc_enc #(
   end
 
   // block parameters
-  reg [          2:0] enc_state;
-  reg                 enc_raw;
-  reg [    LEN_W-1:0] enc_len;
-  reg [    LEN_W-1:0] enc_lit;
-  reg [    LEN_W-1:0] enc_seq;
-  reg [    LEN_W-1:0] enc_plen;
-  reg [        191:0] enc_slen;
-  reg [         31:0] enc_hcrc;
-  reg [         31:0] enc_crc;
-  reg [          3:0] enc_step;
-  reg [ ADDR_W-1:0] enc_region;
-  reg                 pack_flush;
+  reg  [       2:0] enc_state;
+  reg               enc_raw;
+  reg  [ LEN_W-1:0] enc_len;
+  reg  [ LEN_W-1:0] enc_lit;
+  reg  [ LEN_W-1:0] enc_seq;
+  reg  [ LEN_W-1:0] enc_plen;
+  reg  [     191:0] enc_slen;
+  reg  [      31:0] enc_hcrc;
+  reg  [      31:0] enc_crc;
+  reg  [       3:0] enc_step;
+  reg  [ADDR_W-1:0] enc_region;
+  reg               pack_flush;
 
-  wire enc_finish;
+  wire              enc_finish;
 
   assign start_ready = (enc_state == ST_IDLE) && bank_loaded[bank_rd];
   assign busy = (enc_state != ST_IDLE);
@@ -169,25 +169,25 @@ module en_hfc_enc #(
   end
 
   // streams start on word boundaries right after the head region
-  wire [255:0] region_slens = {64'd0, enc_slen};
-  wire [15:0] region_slen = region_slens[16*enc_step+:16];
+  wire [     255:0] region_slens = {64'd0, enc_slen};
+  wire [      15:0] region_slen = region_slens[16*enc_step+:16];
   wire [ADDR_W-1:0] region_words = region_slen[15:5] + {10'd0, (region_slen[4:0] != 5'd0)};
-  wire head_write = (enc_state == ST_HEAD) && (enc_step < HEAD_WORDS[3:0]);
-  wire head_done = (enc_state == ST_HEAD) && (enc_step == STEP_LAST);
+  wire              head_write = (enc_state == ST_HEAD) && (enc_step < HEAD_WORDS[3:0]);
+  wire              head_done = (enc_state == ST_HEAD) && (enc_step == STEP_LAST);
 
   // source read ahead
-  reg  [LEN_W-1:0] src_words_left;
+  reg  [ LEN_W-1:0] src_words_left;
   reg  [ADDR_W-1:0] src_next;
-  reg              src_rd_s1;
-  reg  [      1:0] src_inflight;
+  reg               src_rd_s1;
+  reg  [       1:0] src_inflight;
   // verilator lint_off UNUSEDSIGNAL
   // reads are issued only with room in the fifo
-  wire             rx_in_ready;
+  wire              rx_in_ready;
   // verilator lint_on UNUSEDSIGNAL
-  wire             rx_out_valid;
-  wire             rx_out_ready;
+  wire              rx_out_valid;
+  wire              rx_out_ready;
   wire [WORD_W-1:0] rx_out_data;
-  wire [      1:0] rx_count;
+  wire [       1:0] rx_count;
 
   assign src_rd   = (enc_state == ST_RUN) && (src_words_left != {LEN_W{1'b0}}) &&
                     ({1'b0, rx_count} + {1'b0, src_inflight} < 3'd2);
@@ -221,32 +221,32 @@ module en_hfc_enc #(
   );
 
   // steps of LANES bytes into the classifier
-  reg              cls_st_valid;
-  wire             cls_st_ready;
-  reg  [LEN_W-1:0] feed_left;
-  reg  [STEP_W-1:0] feed_lane;
-  wire             feed_ready;
-  wire             cls_in_valid;
-  wire             cls_in_ready;
+  reg cls_st_valid;
+  wire cls_st_ready;
+  reg [LEN_W-1:0] feed_left;
+  reg [STEP_W-1:0] feed_lane;
+  wire feed_ready;
+  wire cls_in_valid;
+  wire cls_in_ready;
   wire [LANES*8-1:0] cls_in_data;
   wire [CNT_W-1:0] cls_in_bytes;
   wire [CNT_W-1:0] feed_bytes = (feed_left >= LANES_LEFT) ? LANES[CNT_W-1:0] : feed_left[CNT_W-1:0];
-  wire             feed_valid = rx_out_valid && (feed_left != {LEN_W{1'b0}}) && !cls_st_valid;
-  wire             feed_take = feed_valid && feed_ready;
-  wire             feed_end = (feed_lane == STEP_END) || (feed_left <= LANES_LEFT);
+  wire feed_valid = rx_out_valid && (feed_left != {LEN_W{1'b0}}) && !cls_st_valid;
+  wire feed_take = feed_valid && feed_ready;
+  wire feed_end = (feed_lane == STEP_END) || (feed_left <= LANES_LEFT);
 
   assign rx_out_ready = feed_take && feed_end;
 
   // pipeline advance, held while a packer could overflow
-  wire             adv;
-  wire             cls_out_valid;
+  wire               adv;
+  wire               cls_out_valid;
   wire [LANES*8-1:0] cls_out_data;
-  wire [CNT_W-1:0] cls_out_bytes;
-  wire [LANES-1:0] cls_out_seq;
-  wire             cls_out_last;
+  wire [  CNT_W-1:0] cls_out_bytes;
+  wire [  LANES-1:0] cls_out_seq;
+  wire               cls_out_last;
   // verilator lint_off UNUSEDSIGNAL
   // the parse flag was already reported by the fill side
-  wire             cls_out_parse;
+  wire               cls_out_parse;
   // verilator lint_on UNUSEDSIGNAL
 
   // the slice keeps the classifier's ready out of the feed counters
@@ -311,12 +311,12 @@ module en_hfc_enc #(
           enc_step   <= enc_step + 4'd1;
           enc_region <= enc_region + region_words;
           if (head_done) begin
-            enc_state      <= ST_RUN;
+            enc_state <= ST_RUN;
             src_words_left <= {5'd0, enc_len[LEN_W-1:5]} + {{(LEN_W - 1) {1'b0}}, (enc_len[4:0] != 5'd0)};
-            src_next       <= {ADDR_W{1'b0}};
-            feed_left      <= enc_len;
-            feed_lane      <= {STEP_W{1'b0}};
-            cls_st_valid   <= 1'b1;
+            src_next <= {ADDR_W{1'b0}};
+            feed_left <= enc_len;
+            feed_lane <= {STEP_W{1'b0}};
+            cls_st_valid <= 1'b1;
           end
         end
         ST_RUN: begin
@@ -346,27 +346,27 @@ module en_hfc_enc #(
   end
 
   // stage 1: code lookup, stream and slot of each lane
-  reg                      s1_valid;
-  reg                      s1_last;
-  reg  [        LANES-1:0] s1_put;
-  reg  [ LANES*MAXLEN-1:0] s1_code;
-  reg  [      LANES*4-1:0] s1_len;
-  reg  [      LANES*4-1:0] s1_stream;
-  reg  [ LANES*SLOT_W-1:0] s1_slot;
-  reg  [              2:0] lit_ptr;
-  reg  [              1:0] seq_ptr;
+  reg                     s1_valid;
+  reg                     s1_last;
+  reg [        LANES-1:0] s1_put;
+  reg [ LANES*MAXLEN-1:0] s1_code;
+  reg [      LANES*4-1:0] s1_len;
+  reg [      LANES*4-1:0] s1_stream;
+  reg [ LANES*SLOT_W-1:0] s1_slot;
+  reg [              2:0] lit_ptr;
+  reg [              1:0] seq_ptr;
 
-  reg  [        LANES-1:0] lane_lit;
-  reg  [        LANES-1:0] lane_seq;
-  reg  [      LANES*4-1:0] lane_stream;
-  reg  [ LANES*SLOT_W-1:0] lane_slot;
-  reg  [     LANES*10-1:0] lane_index;
-  reg  [        CNT_W-1:0] step_lits;
-  reg  [        CNT_W-1:0] step_seqs;
-  reg  [       RANK_W-1:0] lane_rank;
+  reg [        LANES-1:0] lane_lit;
+  reg [        LANES-1:0] lane_seq;
+  reg [      LANES*4-1:0] lane_stream;
+  reg [ LANES*SLOT_W-1:0] lane_slot;
+  reg [     LANES*10-1:0] lane_index;
+  reg [        CNT_W-1:0] step_lits;
+  reg [        CNT_W-1:0] step_seqs;
+  reg [       RANK_W-1:0] lane_rank;
   // verilator lint_off UNUSEDSIGNAL
   // only the slot bits of the shifted rank are kept
-  reg  [SLOT_W+RANK_W-1:0] lane_rank_wide;
+  reg [SLOT_W+RANK_W-1:0] lane_rank_wide;
   // verilator lint_on UNUSEDSIGNAL
 
   // the rank of a symbol within its class in the step gives its stream and its slot there,
@@ -430,12 +430,12 @@ module en_hfc_enc #(
   end
 
   // stage 2: codes dealt to the slots of each stream
-  reg                             s2_valid;
-  reg                             s2_last;
-  reg  [STREAMS*SLOTS*MAXLEN-1:0] s2_code;
-  reg  [     STREAMS*SLOTS*4-1:0] s2_len;
-  reg  [STREAMS*SLOTS*MAXLEN-1:0] deal_code;
-  reg  [     STREAMS*SLOTS*4-1:0] deal_len;
+  reg                            s2_valid;
+  reg                            s2_last;
+  reg [STREAMS*SLOTS*MAXLEN-1:0] s2_code;
+  reg [     STREAMS*SLOTS*4-1:0] s2_len;
+  reg [STREAMS*SLOTS*MAXLEN-1:0] deal_code;
+  reg [     STREAMS*SLOTS*4-1:0] deal_len;
 
   always @(*) begin
     deal_code = {(STREAMS * SLOTS * MAXLEN) {1'b0}};
@@ -472,22 +472,23 @@ module en_hfc_enc #(
   end
 
   // stage 3: the slots of each stream joined pairwise into one left-aligned field
-  reg                        s3_valid;
-  reg                        s3_last;
-  reg  [        STREAMS-1:0] s3_put;
-  reg  [STREAMS*FIELD_W-1:0] s3_bits;
-  reg  [ STREAMS*FLEN_W-1:0] s3_len;
-  reg  [  SLOTS*FIELD_W-1:0] join_bits;
-  reg  [   SLOTS*FLEN_W-1:0] join_len;
-  reg  [STREAMS*FIELD_W-1:0] joined_bits;
-  reg  [ STREAMS*FLEN_W-1:0] joined_len;
-  reg  [        STREAMS-1:0] joined_put;
+  reg                       s3_valid;
+  reg                       s3_last;
+  reg [        STREAMS-1:0] s3_put;
+  reg [STREAMS*FIELD_W-1:0] s3_bits;
+  reg [ STREAMS*FLEN_W-1:0] s3_len;
+  reg [  SLOTS*FIELD_W-1:0] join_bits;
+  reg [   SLOTS*FLEN_W-1:0] join_len;
+  reg [STREAMS*FIELD_W-1:0] joined_bits;
+  reg [ STREAMS*FLEN_W-1:0] joined_len;
+  reg [        STREAMS-1:0] joined_put;
 
   always @(*) begin
     for (i = 0; i < STREAMS; i = i + 1) begin
       for (j = 0; j < SLOTS; j = j + 1) begin
-        join_bits[FIELD_W*j+:FIELD_W] = {s2_code[MAXLEN*(SLOTS*i+j)+:MAXLEN],
-                                         {(FIELD_W - MAXLEN) {1'b0}}};
+        join_bits[FIELD_W*j+:FIELD_W] = {
+          s2_code[MAXLEN*(SLOTS*i+j)+:MAXLEN], {(FIELD_W - MAXLEN) {1'b0}}
+        };
         join_len[FLEN_W*j+:FLEN_W] = {{(FLEN_W - 4) {1'b0}}, s2_len[4*(SLOTS*i+j)+:4]};
       end
       for (span = 1; span < SLOTS; span = span * 2) begin
@@ -621,7 +622,7 @@ module en_hfc_enc #(
         end
         if (enc_state == ST_FLUSH) begin
           if (!pack_pend_valid[i] && (pack_fill[FILL_W*i+:FILL_W] != {FILL_W{1'b0}})) begin
-            pack_pend_valid[i]             <= 1'b1;
+            pack_pend_valid[i]          <= 1'b1;
             pack_fill[FILL_W*i+:FILL_W] <= {FILL_W{1'b0}};
           end
         end else if (adv && s3_put[i]) begin
