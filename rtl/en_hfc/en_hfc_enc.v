@@ -581,9 +581,28 @@ module en_hfc_enc #(
     end
   end
 
-  assign dst_wr   = head_write || (|write_grant);
-  assign dst_addr = head_write ? {7'd0, enc_step} : write_addr;
-  assign dst_data = head_write ? head_vec[WORD_W*enc_step+:WORD_W] : write_lanes;
+  // writes leave through a register, so the bank select of the head words does not reach the
+  // macro pins in the same cycle
+  reg              dst_wr_s1;
+  reg [ADDR_W-1:0] dst_addr_s1;
+  reg [WORD_W-1:0] dst_data_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dst_wr_s1 <= 1'b0;
+    end else begin
+      dst_wr_s1 <= head_write || (|write_grant);
+    end
+  end
+
+  always @(posedge clk) begin
+    dst_addr_s1 <= head_write ? {7'd0, enc_step} : write_addr;
+    dst_data_s1 <= head_write ? head_vec[WORD_W*enc_step+:WORD_W] : write_lanes;
+  end
+
+  assign dst_wr   = dst_wr_s1;
+  assign dst_addr = dst_addr_s1;
+  assign dst_data = dst_data_s1;
 
   wire pack_empty = (pack_fill == {(STREAMS * FILL_W) {1'b0}}) && !(|pack_pend_valid);
   assign enc_finish = (enc_state == ST_FLUSH) && pack_empty;
