@@ -76,8 +76,8 @@ Unit top (en_hfc)
 -----------------
 
 en_hfc keeps every plan in a two-entry plan queue on its way to ``pout`` and copies the plan's mig
-and fmt bits into a four-entry order queue. ``pin_ready`` is low while either queue is full. The
-head of the order queue selects the source of the next object (``obj`` for mig = 0, ``mobj`` for
+and fmt bits into a four-entry order queue, whose head waits in a register slice. ``pin_ready`` is
+low while either queue is full. The head of the order queue selects the source of the next object (``obj`` for mig = 0, ``mobj`` for
 mig = 1) and the output that carries it (``sobj`` or ``smobj``). The head is removed when the last
 byte of the object has been framed, and only then is the next object read.
 
@@ -272,7 +272,7 @@ Requirements of en_hfc and en_hfc_enc
 
 - REQ-HFC-001: every plan taken on ``pin`` leaves on ``pout`` unchanged and in order, and
   ``pin_ready`` is low only while the plan queue (2 entries) or the order queue (4 entries) is
-  full.
+  full. ``obj_ready`` and ``mobj_ready`` depend on registered state only.
 - REQ-HFC-002: the object of a plan with mig = 0 is read only from ``obj`` and leaves only on
   ``sobj``, that of a plan with mig = 1 only from ``mobj`` and ``smobj``, one object at a time and
   in plan order.

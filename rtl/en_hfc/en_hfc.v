@@ -114,6 +114,9 @@ module en_hfc (
   wire       plan_in_ready;
   wire       order_in_ready;
   wire       order_valid;
+  wire       order_fifo_valid;
+  wire       order_fifo_ready;
+  wire [1:0] order_fifo_data;
   wire       order_pop;
   wire [1:0] order_data;
   // verilator lint_off UNUSEDSIGNAL
@@ -184,10 +187,24 @@ module en_hfc (
       .in_valid (plan_take),
       .in_ready (order_in_ready),
       .in_data  ({pin_mig, pin_fmt}),
+      .out_valid(order_fifo_valid),
+      .out_ready(order_fifo_ready),
+      .out_data (order_fifo_data),
+      .count    (order_count)
+  );
+
+  // the head plan sits in flops, because the source choice reaches obj_ready and mobj_ready
+  en_pipe #(
+      .WIDTH(2)
+  ) u_order_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (order_fifo_valid),
+      .in_ready (order_fifo_ready),
+      .in_data  (order_fifo_data),
       .out_valid(order_valid),
       .out_ready(order_pop),
-      .out_data (order_data),
-      .count    (order_count)
+      .out_data (order_data)
   );
 
   // object source
