@@ -114,7 +114,8 @@ block, which takes the next drain command. Drain commands are written in fill or
 sequencer and tell whether the block comes from a block buffer (unchanged) or from an output
 buffer (coded). The drain issues one buffer read per cycle while the output queue has room. The
 byte count of the object is kept at the input of the output queue, and ``clen`` is that count on
-the object's last word.
+the object's last word. A register slice after the output queue drives ``sobj`` and ``smobj`` from
+flops.
 
 Buffers
 ~~~~~~~
@@ -177,7 +178,7 @@ Cycle counts
 =========================================== =====================================================
 Case                                        Cycles
 =========================================== =====================================================
-fmt = 0 word, ``obj`` to ``sobj``           3, one word per cycle, 1 idle cycle between objects
+fmt = 0 word, ``obj`` to ``sobj``           4, one word per cycle, 1 idle cycle between objects
 archive or bad-header block, pass segment   one step per cycle (header, then 32-byte words)
 fill of a coded candidate                   ceil(n / 32) words at the rate of ``fill_ready``
 encoding of a kept block (en_hfc_enc)       ceil(n / 16) + 40 at most, plus packer stops
@@ -277,7 +278,7 @@ Requirements of en_hfc and en_hfc_enc
   ``sobj``, that of a plan with mig = 1 only from ``mobj`` and ``smobj``, one object at a time and
   in plan order.
 - REQ-HFC-003: an object with fmt = 0 leaves word for word with its data, bytes, last and job
-  unchanged, at one word per cycle, with ``sobj_valid`` three cycles after the first word is taken
+  unchanged, at one word per cycle, with ``sobj_valid`` four cycles after the first word is taken
   on an idle unit.
 - REQ-HFC-004: an object with fmt = 1 leaves as the archive format document defines for its blocks,
   headers and aborts (REQ-ARC-040, REQ-ARC-060 to REQ-ARC-062), with ``job`` of its input.

@@ -248,7 +248,6 @@ module en_hfc_drain (
   wire             outq_valid;
   wire             outq_ready;
   wire [OUT_W-1:0] outq_data;
-  wire             outq_mig = outq_data[OUT_W-1];
   // verilator lint_off UNUSEDSIGNAL
   // the room check on every push covers the queue's ready
   wire             outq_in_ready;
@@ -269,18 +268,37 @@ module en_hfc_drain (
       .count    (outq_count)
   );
 
-  assign outq_ready  = outq_valid && (outq_mig ? smobj_ready : sobj_ready);
-  assign sobj_valid  = outq_valid && !outq_mig;
-  assign smobj_valid = outq_valid && outq_mig;
-  assign sobj_data   = outq_data[OUT_W-2-:WORD_W];
+  // the slice drives the outputs from flops
+  wire             port_valid;
+  wire             port_ready;
+  wire [OUT_W-1:0] port_word;
+  wire             port_mig = port_word[OUT_W-1];
+
+  en_pipe #(
+      .WIDTH(OUT_W)
+  ) u_out_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (outq_valid),
+      .in_ready (outq_ready),
+      .in_data  (outq_data),
+      .out_valid(port_valid),
+      .out_ready(port_ready),
+      .out_data (port_word)
+  );
+
+  assign port_ready = port_valid && (port_mig ? smobj_ready : sobj_ready);
+  assign sobj_valid  = port_valid && !port_mig;
+  assign smobj_valid = port_valid && port_mig;
+  assign sobj_data   = port_word[OUT_W-2-:WORD_W];
   assign smobj_data  = sobj_data;
-  assign sobj_bytes  = outq_data[CLEN_W+JOB_W+1+:BYTES_W];
+  assign sobj_bytes  = port_word[CLEN_W+JOB_W+1+:BYTES_W];
   assign smobj_bytes = sobj_bytes;
-  assign sobj_last   = outq_data[CLEN_W+JOB_W];
+  assign sobj_last   = port_word[CLEN_W+JOB_W];
   assign smobj_last  = sobj_last;
-  assign sobj_job    = outq_data[CLEN_W+:JOB_W];
+  assign sobj_job    = port_word[CLEN_W+:JOB_W];
   assign smobj_job   = sobj_job;
-  assign sobj_clen   = outq_data[CLEN_W-1:0];
+  assign sobj_clen   = port_word[CLEN_W-1:0];
   assign smobj_clen  = sobj_clen;
 
 endmodule
