@@ -77,9 +77,10 @@ Unit top (en_hfc)
 
 en_hfc keeps every plan in a two-entry plan queue on its way to ``pout`` and copies the plan's mig
 and fmt bits into a four-entry order queue, whose head waits in a register slice. ``pin_ready`` is
-low while either queue is full. The head of the order queue selects the source of the next object (``obj`` for mig = 0, ``mobj`` for
-mig = 1) and the output that carries it (``sobj`` or ``smobj``). The head is removed when the last
-byte of the object has been framed, and only then is the next object read.
+low while either queue is full. The head of the order queue selects the source of the next object
+(``obj`` for mig = 0, ``mobj`` for mig = 1) and the output that carries it (``sobj`` or
+``smobj``). The head is removed when the last byte of the object has been framed, and only then is
+the next object read.
 
 An object with fmt = 0 is passed word by word, unchanged, through a four-word pass queue and a
 four-word output queue. An object with fmt = 1 is framed into blocks in a 96-byte window that
@@ -108,9 +109,9 @@ is drained from its block buffer unchanged. Blocks are started on the encoder in
 each needs an idle encoder, a loaded table bank and a free output buffer. The encoder writes the
 header, the descriptor and the 12 streams into the output buffer, and the drain reads them out.
 
-The drain (en_hfc_drain) follows a ticket queue of eight entries that is written in object byte order. A ticket
-is either a pass segment, which moves pass-queue words until the word that ends the segment, or a
-block, which takes the next drain command. Drain commands are written in fill order by the
+The drain (en_hfc_drain) follows a ticket queue of eight entries that is written in object byte
+order. A ticket is either a pass segment, which moves pass-queue words until the word that ends
+the segment, or a block, which takes the next drain command. Drain commands are written in fill order by the
 sequencer and tell whether the block comes from a block buffer (unchanged) or from an output
 buffer (coded). The drain issues one buffer read per cycle while the output queue has room. The
 byte count of the object is kept at the input of the output queue, and ``clen`` is that count on
