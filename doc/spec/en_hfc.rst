@@ -111,12 +111,12 @@ header, the descriptor and the 12 streams into the output buffer, and the drain 
 
 The drain (en_hfc_drain) follows a ticket queue of eight entries that is written in object byte
 order. A ticket is either a pass segment, which moves pass-queue words until the word that ends
-the segment, or a block, which takes the next drain command. Drain commands are written in fill order by the
-sequencer and tell whether the block comes from a block buffer (unchanged) or from an output
-buffer (coded). The drain issues one buffer read per cycle while the output queue has room. The
-byte count of the object is kept at the input of the output queue, and ``clen`` is that count on
-the object's last word. A register slice after the output queue drives ``sobj`` and ``smobj`` from
-flops.
+the segment, or a block, which takes the next drain command. Drain commands are written in fill
+order by the sequencer and tell whether the block comes from a block buffer (unchanged) or from an
+output buffer (coded). The drain issues one buffer read per cycle while the output queue has room.
+The byte count of the object is kept at the input of the output queue, and ``clen`` is that count
+on the object's last word. A register slice after the output queue drives ``sobj`` and ``smobj``
+from flops.
 
 Buffers
 ~~~~~~~
@@ -265,9 +265,9 @@ Where requests meet
   ``last`` as described under "Objects cut short". The next plan's object is read as soon as the
   padding of the fill is done.
 - A reset in mid-block. ``rst_n`` clears the queues, the block and output buffer records, the table
-  bank flags, the encoder and the drain. Everything in flight is dropped and nothing of it is emitted
-  after the reset. The contents of the buffers and tables are not cleared, and none of them is read
-  before it is written again.
+  bank flags, the encoder and the drain. Everything in flight is dropped and nothing of it is
+  emitted after the reset. The contents of the buffers and tables are not cleared, and none of them
+  is read before it is written again.
 
 Requirements of en_hfc and en_hfc_enc
 -------------------------------------
