@@ -1,0 +1,304 @@
+module en_hfc_drain (
+    input clk,
+    input rst_n,
+
+    // output order
+    input        ticket_valid,
+    output       ticket_ready,
+    input        ticket_block,
+    input        ticket_mig,
+    input  [3:0] ticket_job,
+
+    // next block to drain
+    input         cmd_valid,
+    output        cmd_ready,
+    input         cmd_coded,
+    input         cmd_buf,
+    input         cmd_obj_last,
+    input  [63:0] cmd_hdr,
+    input  [16:0] cmd_got,
+    input  [16:0] cmd_plen,
+
+    // pass segments
+    input          pass_valid,
+    output         pass_ready,
+    input  [255:0] pass_data,
+    input  [  5:0] pass_bytes,
+    input          pass_seg_end,
+    input          pass_obj_last,
+
+    // buffer reads
+    output             rd_block,
+    output             rd_out,
+    output reg         rd_buf,
+    output reg [ 10:0] rd_addr,
+    input      [511:0] block_rdata,
+    input      [511:0] out_rdata,
+    input      [  1:0] out_full,
+    input      [383:0] out_slen,
+    output             free_block,
+    output             free_out,
+
+    // objects to en_stripe
+    output         sobj_valid,
+    input          sobj_ready,
+    output [255:0] sobj_data,
+    output [  5:0] sobj_bytes,
+    output         sobj_last,
+    output [  3:0] sobj_job,
+    output [ 31:0] sobj_clen,
+    output         smobj_valid,
+    input          smobj_ready,
+    output [255:0] smobj_data,
+    output [  5:0] smobj_bytes,
+    output         smobj_last,
+    output [  3:0] smobj_job,
+    output [ 31:0] smobj_clen,
+
+    output busy
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // the shared constants file defines far more names than one unit uses
+  `include "en_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer JOB_W = EN_JOB_W;
+  localparam integer LEN_W = EN_BHDR_SLEN_W;
+  localparam integer CLEN_W = EN_LEN_W;
+  localparam integer WORD_W = 256;
+  localparam integer BYTES_W = 6;
+  localparam integer ADDR_W = 11;
+  localparam integer HDR_W = 8 * EN_HDR_BYTES;
+  localparam integer HEAD_BYTES = EN_HDR_BYTES + EN_ARC_DESC_BYTES;
+  localparam integer OUT_W = 1 + WORD_W + BYTES_W + 1 + JOB_W + CLEN_W;
+  localparam [BYTES_W-1:0] WORD_FULL = 6'd32;
+  localparam [BYTES_W-1:0] HDR_BYTES = EN_HDR_BYTES[BYTES_W-1:0];
+  localparam [LEN_W-1:0] LEN_FULL = 17'd32;
+
+  localparam [1:0] DRAIN_IDLE = 2'd0;
+  localparam [1:0] DRAIN_PASS = 2'd1;
+  localparam [1:0] DRAIN_RAW = 2'd2;
+  localparam [1:0] DRAIN_CODED = 2'd3;
+
+  reg [1:0] drain_state;
+  reg drain_hdr;
+  reg drain_mig;
+  reg [JOB_W-1:0] drain_job;
+  reg drain_obj_last;
+  reg [LEN_W-1:0] drain_left;
+  reg [LEN_W-1:0] drain_seg_left;
+  reg [3:0] drain_seg;
+  reg [HDR_W-1:0] drain_hdr_word;
+  reg drain_rd_s1;
+  reg drain_rd_out_s1;
+  reg drain_rd_buf_s1;
+  reg [BYTES_W-1:0] drain_rd_bytes_s1;
+  reg drain_rd_last_s1;
+  wire [2:0] outq_count;
+
+  // reads are issued only while the output queue has room for them
+  wire outq_room = ({1'b0, outq_count} + {3'd0, drain_rd_s1}) < 4'd4;
+  wire [BYTES_W-1:0] drain_seg_cap = (drain_seg_left >= LEN_FULL) ? WORD_FULL : drain_seg_left[BYTES_W-1:0];
+  wire drain_seg_empty = (drain_seg_left == {LEN_W{1'b0}});
+  wire drain_final = (drain_left == {11'd0, drain_seg_cap});
+  wire [255:0] drain_slens = {64'd0, out_slen[192*rd_buf+:192]};
+  wire [15:0] drain_next_slen = drain_slens[16*drain_seg+:16];
+  wire raw_hdr_go = (drain_state == DRAIN_RAW) && drain_hdr && outq_room && !drain_rd_s1;
+  wire raw_hdr_only = (drain_left == {LEN_W{1'b0}});
+  wire ticket_take = ticket_valid && ticket_ready;
+
+  assign rd_block = (drain_state == DRAIN_RAW) && !drain_hdr && !drain_seg_empty && outq_room;
+  assign rd_out = (drain_state == DRAIN_CODED) && out_full[rd_buf] && !drain_seg_empty && outq_room;
+  assign ticket_ready = (drain_state == DRAIN_IDLE) && ticket_valid && (!ticket_block || cmd_valid);
+  assign cmd_ready = ticket_take && ticket_block;
+  assign pass_ready = (drain_state == DRAIN_PASS) && outq_room && !drain_rd_s1;
+  assign free_block = (rd_block && drain_final) || (raw_hdr_go && raw_hdr_only);
+  assign free_out = rd_out && drain_final;
+  assign busy = (drain_state != DRAIN_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_state    <= DRAIN_IDLE;
+      drain_hdr      <= 1'b0;
+      drain_rd_s1    <= 1'b0;
+      rd_buf         <= 1'b0;
+      rd_addr        <= {ADDR_W{1'b0}};
+      drain_seg      <= 4'd0;
+      drain_seg_left <= {LEN_W{1'b0}};
+      drain_left     <= {LEN_W{1'b0}};
+    end else begin
+      drain_rd_s1 <= rd_block || rd_out;
+      case (drain_state)
+        DRAIN_IDLE: begin
+          if (ticket_take) begin
+            rd_addr   <= {ADDR_W{1'b0}};
+            drain_seg <= 4'd0;
+            if (!ticket_block) begin
+              drain_state <= DRAIN_PASS;
+            end else if (cmd_coded) begin
+              drain_state    <= DRAIN_CODED;
+              rd_buf         <= cmd_buf;
+              drain_left     <= cmd_plen + EN_HDR_BYTES[LEN_W-1:0];
+              drain_seg_left <= HEAD_BYTES[LEN_W-1:0];
+            end else begin
+              drain_state    <= DRAIN_RAW;
+              rd_buf         <= cmd_buf;
+              drain_hdr      <= 1'b1;
+              drain_left     <= cmd_got;
+              drain_seg_left <= cmd_got;
+            end
+          end
+        end
+        DRAIN_PASS: begin
+          if (pass_valid && pass_ready && pass_seg_end) begin
+            drain_state <= DRAIN_IDLE;
+          end
+        end
+        DRAIN_RAW: begin
+          if (raw_hdr_go) begin
+            drain_hdr <= 1'b0;
+            if (raw_hdr_only) begin
+              drain_state <= DRAIN_IDLE;
+            end
+          end else if (rd_block) begin
+            rd_addr        <= rd_addr + 1'b1;
+            drain_left     <= drain_left - {11'd0, drain_seg_cap};
+            drain_seg_left <= drain_seg_left - {11'd0, drain_seg_cap};
+            if (drain_final) begin
+              drain_state <= DRAIN_IDLE;
+            end
+          end
+        end
+        DRAIN_CODED: begin
+          if (rd_out) begin
+            rd_addr        <= rd_addr + 1'b1;
+            drain_left     <= drain_left - {11'd0, drain_seg_cap};
+            drain_seg_left <= drain_seg_left - {11'd0, drain_seg_cap};
+            if (drain_final) begin
+              drain_state <= DRAIN_IDLE;
+            end
+          end else if (drain_seg_empty) begin
+            drain_seg      <= drain_seg + 4'd1;
+            drain_seg_left <= {1'b0, drain_next_slen};
+          end
+        end
+        default: drain_state <= DRAIN_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ticket_take) begin
+      drain_mig      <= ticket_mig;
+      drain_job      <= ticket_job;
+      drain_obj_last <= cmd_obj_last;
+      drain_hdr_word <= cmd_hdr;
+    end
+    if (rd_block || rd_out) begin
+      drain_rd_out_s1   <= rd_out;
+      drain_rd_buf_s1   <= rd_buf;
+      drain_rd_bytes_s1 <= drain_seg_cap;
+      drain_rd_last_s1  <= drain_final && drain_obj_last;
+    end
+  end
+
+  // output words and clen
+  reg               out_push;
+  reg [ WORD_W-1:0] out_data;
+  reg [BYTES_W-1:0] out_bytes;
+  reg               out_last;
+  reg [ CLEN_W-1:0] clen_count;
+
+  always @(*) begin
+    out_push  = 1'b0;
+    out_data  = {WORD_W{1'b0}};
+    out_bytes = {BYTES_W{1'b0}};
+    out_last  = 1'b0;
+    if (drain_rd_s1) begin
+      out_push = 1'b1;
+      out_data  = drain_rd_out_s1 ? out_rdata[WORD_W*drain_rd_buf_s1+:WORD_W] :
+                                 block_rdata[WORD_W*drain_rd_buf_s1+:WORD_W];
+      out_bytes = drain_rd_bytes_s1;
+      out_last = drain_rd_last_s1;
+    end else if (raw_hdr_go) begin
+      out_push  = 1'b1;
+      out_data  = {{(WORD_W - HDR_W) {1'b0}}, drain_hdr_word};
+      out_bytes = HDR_BYTES;
+      out_last  = raw_hdr_only && drain_obj_last;
+    end else if (pass_valid && pass_ready) begin
+      out_push  = 1'b1;
+      out_data  = pass_data;
+      out_bytes = pass_bytes;
+      out_last  = pass_obj_last;
+    end
+  end
+
+  wire [CLEN_W-1:0] clen_next = clen_count + {{(CLEN_W - BYTES_W) {1'b0}}, out_bytes};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clen_count <= {CLEN_W{1'b0}};
+    end else if (out_push) begin
+      clen_count <= out_last ? {CLEN_W{1'b0}} : clen_next;
+    end
+  end
+
+  // output queue, shared by both outputs because one object leaves at a time
+  wire             outq_valid;
+  wire             outq_ready;
+  wire [OUT_W-1:0] outq_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // the room check on every push covers the queue's ready
+  wire             outq_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  en_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(4)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (outq_in_ready),
+      .in_data  ({drain_mig, out_data, out_bytes, out_last, drain_job, clen_next}),
+      .out_valid(outq_valid),
+      .out_ready(outq_ready),
+      .out_data (outq_data),
+      .count    (outq_count)
+  );
+
+  // the slice drives the outputs from flops
+  wire             port_valid;
+  wire             port_ready;
+  wire [OUT_W-1:0] port_word;
+  wire             port_mig = port_word[OUT_W-1];
+
+  en_pipe #(
+      .WIDTH(OUT_W)
+  ) u_out_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (outq_valid),
+      .in_ready (outq_ready),
+      .in_data  (outq_data),
+      .out_valid(port_valid),
+      .out_ready(port_ready),
+      .out_data (port_word)
+  );
+
+  assign port_ready = port_valid && (port_mig ? smobj_ready : sobj_ready);
+  assign sobj_valid  = port_valid && !port_mig;
+  assign smobj_valid = port_valid && port_mig;
+  assign sobj_data   = port_word[OUT_W-2-:WORD_W];
+  assign smobj_data  = sobj_data;
+  assign sobj_bytes  = port_word[CLEN_W+JOB_W+1+:BYTES_W];
+  assign smobj_bytes = sobj_bytes;
+  assign sobj_last   = port_word[CLEN_W+JOB_W];
+  assign smobj_last  = sobj_last;
+  assign sobj_job    = port_word[CLEN_W+:JOB_W];
+  assign smobj_job   = sobj_job;
+  assign sobj_clen   = port_word[CLEN_W-1:0];
+  assign smobj_clen  = sobj_clen;
+
+endmodule
