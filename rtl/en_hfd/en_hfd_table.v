@@ -59,6 +59,9 @@ module en_hfd_table (
   reg [TOTAL_W-1:0] table_seq_total[0:1];
   reg [255:0] table_len[0:WORDS-1];
 
+  wire [3:0] lit_rej;
+  wire [3:0] seq_rej;
+
   wire ld_take = ld_valid && ld_ready;
   wire load_done = ld_take && ld_last;
   wire sym_last = (table_sym == 8'hff);
@@ -143,8 +146,6 @@ module en_hfd_table (
   wire build_count = (table_state == ST_COUNT);
   wire build_prefix = (table_state == ST_PREFIX);
   wire build_place = (table_state == ST_PLACE);
-  wire [3:0] lit_rej;
-  wire [3:0] seq_rej;
 
   en_hfd_table_class #(
       .PORTS(EN_ARC_LIT_STREAMS)
