@@ -17,7 +17,8 @@ module en_hfd_table_chk (
 
   `include "en_defs.vh"
 
-  localparam int BUILD_CYCLES = 530;
+  localparam int CHECK_CYCLES = 259;
+  localparam int BUILD_CYCLES = 527;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -38,7 +39,7 @@ module en_hfd_table_chk (
 
   // one check per load, and the table built within its budget
   a_chk_after_load :
-  assert property (load_done |-> ##[1:300] chk_valid);
+  assert property (load_done |-> ##CHECK_CYCLES chk_valid);
   a_built_in_time :
   assert property (load_done |-> ##[1:BUILD_CYCLES] (table_built == table_full));
 

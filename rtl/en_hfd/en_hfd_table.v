@@ -46,6 +46,8 @@ module en_hfd_table (
   localparam [2:0] ST_CHECK = 3'd2;
   localparam [2:0] ST_PREFIX = 3'd3;
   localparam [2:0] ST_PLACE = 3'd4;
+  localparam [2:0] ST_COUNT_END = 3'd5;
+  localparam [2:0] ST_PLACE_END = 3'd6;
 
   reg [2:0] table_state;
   reg [2:0] table_word;
@@ -99,7 +101,10 @@ module en_hfd_table (
         end
         ST_COUNT: begin
           table_sym <= table_sym + 1'b1;
-          if (sym_last) table_state <= ST_CHECK;
+          if (sym_last) table_state <= ST_COUNT_END;
+        end
+        ST_COUNT_END: begin
+          table_state <= ST_CHECK;
         end
         ST_CHECK: begin
           chk_rej <= (lit_rej == EN_HFD_REJ_NONE || (seq_rej != EN_HFD_REJ_NONE && seq_rej < lit_rej)) ?
@@ -111,12 +116,13 @@ module en_hfd_table (
           table_step <= table_step + 1'b1;
           if (table_step == LAST_STEP) table_state <= ST_PLACE;
         end
-        default: begin
+        ST_PLACE: begin
           table_sym <= table_sym + 1'b1;
-          if (sym_last) begin
-            table_built[build_bank] <= 1'b1;
-            table_state <= ST_LOAD;
-          end
+          if (sym_last) table_state <= ST_PLACE_END;
+        end
+        default: begin
+          table_built[build_bank] <= 1'b1;
+          table_state <= ST_LOAD;
         end
       endcase
 
@@ -137,15 +143,33 @@ module en_hfd_table (
     end
   end
 
+  // length read, registered ahead of the class updates
   wire [255:0] lit_word = table_len[{1'b0, table_sym[7:6]}];
   wire [255:0] seq_word = table_len[{1'b1, table_sym[7:6]}];
-  wire [3:0] lit_len = lit_word[4*table_sym[5:0]+:4];
-  wire [3:0] seq_len = seq_word[4*table_sym[5:0]+:4];
+  reg table_count_s1;
+  reg table_place_s1;
+  reg [7:0] table_sym_s1;
+  reg [3:0] table_lit_len_s1;
+  reg [3:0] table_seq_len_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_count_s1 <= 1'b0;
+      table_place_s1 <= 1'b0;
+    end else begin
+      table_count_s1 <= (table_state == ST_COUNT);
+      table_place_s1 <= (table_state == ST_PLACE);
+    end
+  end
+
+  always @(posedge clk) begin
+    table_sym_s1 <= table_sym;
+    table_lit_len_s1 <= lit_word[4*table_sym[5:0]+:4];
+    table_seq_len_s1 <= seq_word[4*table_sym[5:0]+:4];
+  end
 
   wire build_clear = load_done;
-  wire build_count = (table_state == ST_COUNT);
   wire build_prefix = (table_state == ST_PREFIX);
-  wire build_place = (table_state == ST_PLACE);
 
   en_hfd_table_class #(
       .PORTS(EN_ARC_LIT_STREAMS)
@@ -153,13 +177,13 @@ module en_hfd_table (
       .clk         (clk),
       .rst_n       (rst_n),
       .build_clear (build_clear),
-      .build_count (build_count),
+      .build_count (table_count_s1),
       .build_prefix(build_prefix),
-      .build_place (build_place),
+      .build_place (table_place_s1),
       .build_bank  (build_bank),
       .build_step  (table_step),
-      .build_len   (lit_len),
-      .build_sym   (table_sym),
+      .build_len   (table_lit_len_s1),
+      .build_sym   (table_sym_s1),
       .total_zero  (table_lit_total[build_bank] == {TOTAL_W{1'b0}}),
       .check_rej   (lit_rej),
       .rd_bank     (table_head_bank),
@@ -175,13 +199,13 @@ module en_hfd_table (
       .clk         (clk),
       .rst_n       (rst_n),
       .build_clear (build_clear),
-      .build_count (build_count),
+      .build_count (table_count_s1),
       .build_prefix(build_prefix),
-      .build_place (build_place),
+      .build_place (table_place_s1),
       .build_bank  (build_bank),
       .build_step  (table_step),
-      .build_len   (seq_len),
-      .build_sym   (table_sym),
+      .build_len   (table_seq_len_s1),
+      .build_sym   (table_sym_s1),
       .total_zero  (table_seq_total[build_bank] == {TOTAL_W{1'b0}}),
       .check_rej   (seq_rej),
       .rd_bank     (table_head_bank),
