@@ -255,19 +255,32 @@ def damage_short(rnd, block):
     return True
 
 
-def damage_leftover(rnd, block, padding):
-    streams = coded_streams(block)
-    s = rnd.choice(streams)
-    data = bytearray(block.streams[s])
-    if padding:
-        symbols = block.lit[s::LIT_STREAMS] if s < LIT_STREAMS else block.seq[s - LIT_STREAMS::SEQ_STREAMS]
-        codes = canonical(block.lit_lengths if s < LIT_STREAMS else block.seq_lengths)
-        used = sum(codes[x][1] for x in symbols)
-        if used % 8 == 0:
-            return False
-        data[-1] |= 1
+def code_bits(block, s):
+    if s < LIT_STREAMS:
+        symbols, codes = block.lit[s::LIT_STREAMS], canonical(block.lit_lengths)
     else:
-        data.append(rnd.choice([0, rnd.randrange(256)]))
+        symbols, codes = block.seq[s - LIT_STREAMS::SEQ_STREAMS], canonical(block.seq_lengths)
+    return sum(codes[x][1] for x in symbols)
+
+
+def damage_leftover(rnd, block, padding):
+    """Sets a padding bit, or appends a byte, a zero byte behind a whole last byte when there is
+    one, because exactly 8 zero bits is the least that is LEFTOVER."""
+    streams = coded_streams(block)
+    whole = [s for s in streams if code_bits(block, s) % 8 == 0]
+    partial = [s for s in streams if code_bits(block, s) % 8 != 0]
+    if padding:
+        if not partial:
+            return False
+        s = rnd.choice(partial)
+        data = bytearray(block.streams[s])
+        data[-1] |= 1 << rnd.randrange(8 - code_bits(block, s) % 8)
+    elif whole and rnd.random() < 0.7:
+        s = rnd.choice(whole)
+        data = bytearray(block.streams[s]) + bytes(rnd.choice([1, 1, 1, 4, 5]))
+    else:
+        s = rnd.choice(streams)
+        data = bytearray(block.streams[s]) + bytes([rnd.randrange(256)])
     block.streams[s] = bytes(data)
     return True
 
@@ -329,7 +342,7 @@ def case_random(rnd, args):
 def case_special(rnd, args):
     blocks = []
     for _ in range(args.blocks):
-        pick = rnd.randrange(9)
+        pick = rnd.randrange(10)
         if pick == 0:
             blocks.append(one_symbol(rnd, False))
         elif pick == 1:
@@ -343,6 +356,11 @@ def case_special(rnd, args):
             blocks.append(bad_code(rnd, rnd.choice(
                 ["long", "long_unused", "oversub", "incomplete", "short_len",
                  "empty_with_length", "total_without_length", "one_long"])))
+        elif pick == 9:
+            block = random_block(rnd, 1500, 500).encode()
+            damage_leftover(rnd, block, False)
+            damage_short(rnd, block)
+            blocks.append(block)
         else:
             block = random_block(rnd, 1500, 500).encode()
             done = {6: lambda: damage_short(rnd, block),
@@ -415,9 +433,10 @@ def main():
     write(blocks, os.path.join(args.out, "blocks.txt"))
     kinds = [b.check() for b in blocks]
     results = [b.expected()[1] for b in blocks if not b.drop]
-    print("%d blocks, checks %s, results %s" % (
+    longest = max(max(b.lit_lengths + b.seq_lengths) for b in blocks if b.check() == NONE)
+    print("%d blocks, checks %s, results %s, longest code %d bits" % (
         len(blocks), {k: kinds.count(k) for k in sorted(set(kinds))},
-        {k: results.count(k) for k in sorted(set(results))}))
+        {k: results.count(k) for k in sorted(set(results))}, longest))
 
 
 if __name__ == "__main__":

@@ -169,6 +169,8 @@ module tb_en_hfd_dec;
   int cur_block;
   bit flushed;
   longint flush_cycle;
+  int flush_count;
+  int drop_count;
   longint start_cycle[];
   longint end_cycle[];
   longint load_cycle[];
@@ -269,6 +271,7 @@ module tb_en_hfd_dec;
       fail($sformatf("block %0d: dec_rej %0d, expected %0d", cur_block, dec_rej, result[cur_block]));
     end_cycle[cur_block] = cycle;
     busiest[cur_block] = last_symbol[most];
+    if (flushed) flush_count++;
     cur_block = -1;
     released++;
   endtask
@@ -365,6 +368,7 @@ module tb_en_hfd_dec;
       if (st_block >= checked) fail($sformatf("block %0d started before its check", st_block));
       if (st_drop) begin
         released++;
+        drop_count++;
       end else begin
         cur_block = st_block;
         started[st_block] = 1'b1;
@@ -419,6 +423,8 @@ module tb_en_hfd_dec;
     if (load_cycle[0] != 0 && ready_cycle[0] != 0)
       $display("table build: check %0d cycles and table %0d cycles after the last length word",
                chk_cycle[0] - load_cycle[0], ready_cycle[0] - load_cycle[0]);
+    $display("%0d blocks decoded, %0d of them flushed, %0d released without decoding",
+             block_count - drop_count, flush_count, drop_count);
     if (lowest < 1.0e9) $display("lowest rate %.3f symbols per cycle per decoder", lowest);
     if (min_rate > 0.0 && lowest >= 1.0e9) fail("no block long enough to measure the rate");
     if (min_rate > 0.0 && lowest < min_rate)
@@ -453,6 +459,8 @@ module tb_en_hfd_dec;
     released = 0;
     cur_block = -1;
     flushed = 1'b0;
+    flush_count = 0;
+    drop_count = 0;
     for (int s = 0; s < STREAMS; s++) begin
       feed_block[s] = feed_next(s, 0);
       feed_word[s] = 0;
