@@ -95,3 +95,79 @@ found by en_hfd from the descriptor and released with ``st_drop``.
 ``flush`` makes the decoders of the current block drop every pending symbol and the rest of their
 words, after which they finish. ``dec_valid`` is pulsed once every decoder has finished and taken
 its stream's last word.
+
+Decode tables
+~~~~~~~~~~~~~
+
+en_hfd_table keeps the code lengths of the block being built in one length store of 8 words, and
+two banks of decode tables. A bank holds for each class and each length l = 1 to 11 the left-aligned
+limit, (first codeword + count) << (11 - l) in 12 bits, and the base, first position - first codeword
+modulo 256. It also holds the symbols of the class sorted by length and value in 256 entries of 8
+bits, and the totals of the block. All of it is in flops. The two classes are built side by side by
+two instances of en_hfd_table_class.
+
+After the last length word the build runs in four steps, one symbol or one length per cycle. The
+length of a symbol is read from the store one cycle before it is counted or placed.
+
+====== ======== ==========================================================================
+Step   Cycles   Work
+====== ======== ==========================================================================
+count  257      histogram of the lengths, symbol count, Kraft sum of lengths 1 to 11
+check  2        kinds 3, 4 and 5 of both classes, ``chk_valid`` with the lowest
+prefix 11       first codeword, limit, base and first position of each length
+place  257      each symbol with a length of 1 to 11 written at the next position of its length
+====== ======== ==========================================================================
+
+``chk_valid`` follows the last length word by 259 cycles and the bank is ready to decode 527
+cycles after it. ``ld_ready`` stays low during the build. The next block's table is therefore built
+while the current block decodes, and a block of 64 KiB takes about 3,100 cycles to decode.
+
+Symbol decoders
+~~~~~~~~~~~~~~~
+
+Every en_hfd_sym holds its stream's bits in a ring of two 32-bit words, with a bit pointer and a
+count of bits held. The decoding loop closes in one cycle. The 11 bits at the pointer are compared
+with the 11 limits of the class, the shortest length whose limit is above them is the code length,
+and the pointer moves on by that length. The table position, base plus the codeword, is formed for
+every length in parallel with the compare and selected by the length. The symbol is read from the
+sorted table one cycle later and passes a 4-entry FIFO to the output. The FIFO has a credit for every
+symbol in flight, so the loop only stops when the FIFO and the two pipeline stages are full.
+
+A word is taken when the ring holds 32 bits or fewer, so a stream that is delivered at one word per
+cycle keeps its decoder at one symbol per cycle. The loop decodes while the ring holds 11 bits or
+more. After the stream's last word it also decodes with fewer bits, which are then padded with
+zeros. A length above the bits held or 11 bits above the last limit (no codeword, as a 1 in a
+one-symbol class) is SHORT.
+
+A decoder that has found SHORT emits the value 0 for each of its remaining symbols. The rebuild
+then still gets the full count of every stream and can output n bytes. After its last symbol, a
+decoder takes the rest of its stream. A further word, 8 or more bits held, or a 1 among the bits
+held is LEFTOVER. A decoder with a symbol count of 0 takes no word and finishes at once.
+
+``flush`` stops symbol decoding in every busy decoder from the next cycle. The symbols in flight
+are dropped, and the remaining words of the stream are taken and dropped. ``dec_rej`` is SHORT
+when a stream is SHORT, else LEFTOVER when one is LEFTOVER, else 0.
+
+Requirements of en_hfd_dec
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- REQ-HFD-100: every load is answered by one ``chk_valid`` 259 cycles after its last word, with
+  ``chk_rej`` 0 or the lowest of kinds 3, 4 and 5 that holds for either class.
+- REQ-HFD-101: a load goes into the idle bank, ``ld_ready`` is low while both banks hold blocks
+  that are not released, and every start takes the oldest bank. ``st_ready`` is high only while no
+  block decodes and the oldest bank is built, at most 527 cycles after its last length word.
+- REQ-HFD-102: each decoder emits exactly its stream's count of symbols, and a stream that decodes
+  gives the symbols of its codewords in stream order.
+- REQ-HFD-103: a stream that ends before its last symbol, or holds a pattern that is no codeword,
+  gives its decoded symbols followed by zeros up to its count, and the block ends with SHORT.
+- REQ-HFD-104: a stream with 8 or more bits after its last symbol, or a padding bit of 1, ends the
+  block with LEFTOVER unless another stream is SHORT.
+- REQ-HFD-105: every word of every stream up to ``sin_last`` is taken before ``dec_valid``, also
+  after SHORT, LEFTOVER or ``flush``.
+- REQ-HFD-106: from the second cycle after ``flush`` no symbol of the block is offered, and the
+  block ends with ``dec_valid``.
+- REQ-HFD-107: with its output ready and its words delivered, each decoder emits one symbol per
+  cycle (at least 0.99 per cycle over a 2:1 block of 64 KiB).
+- REQ-HFD-108: the table of the next block is loaded and built while the current block decodes.
+- REQ-HFD-109: ``dec_valid`` is pulsed once for each block started with ``st_drop`` 0, after all 12
+  decoders finished, and never for a block released with ``st_drop`` 1.
