@@ -37,7 +37,9 @@ module en_hfd_sym_chk #(
   a_out_hold :
   assert property (out_valid && !out_ready && !flush |=> out_valid && $stable(out_sym));
   a_sin_hold :
-  assert property (sin_valid && !sin_ready |=> sin_valid && $stable({sin_data, sin_bytes, sin_last}));
+  assert property (sin_valid && !sin_ready |=> sin_valid && $stable(
+      {sin_data, sin_bytes, sin_last}
+  ));
   a_sin_bytes :
   assert property (sin_valid |-> sin_bytes >= 3'd1 && sin_bytes <= 3'd4 && (sin_last || sin_bytes == 3'd4));
 
@@ -63,7 +65,7 @@ module en_hfd_sym_chk #(
   assert property (sym_flushed |-> !out_valid && !fire);
 
   // exactly the stream's count of symbols, unless flushed
-  logic [COUNT_W:0] fired;
+  logic [  COUNT_W:0] fired;
   logic [COUNT_W-1:0] count;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,8 +87,4 @@ module en_hfd_sym_chk #(
 
 endmodule
 
-bind en_hfd_sym en_hfd_sym_chk #(
-    .COUNT_W(COUNT_W)
-) u_en_hfd_sym_chk (
-    .*
-);
+bind en_hfd_sym en_hfd_sym_chk #(.COUNT_W(COUNT_W)) u_en_hfd_sym_chk (.*);

@@ -23,9 +23,7 @@ module en_hfd_table_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_ld_hold :
+  default disable iff (!rst_n); a_ld_hold :
   assert property (ld_valid && !ld_ready |=> ld_valid && $stable(ld_last));
   a_ld_last :
   assert property (ld_valid && ld_ready |-> ld_last == (table_word == 3'd7));

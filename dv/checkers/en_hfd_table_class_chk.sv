@@ -17,9 +17,7 @@ module en_hfd_table_class_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_one_step :
+  default disable iff (!rst_n); a_one_step :
   assert property ($onehot0({build_clear, build_prefix, build_place}));
   a_step_range :
   assert property (build_prefix |-> build_step >= 4'd1 && build_step <= 4'd11);

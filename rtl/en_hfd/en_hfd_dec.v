@@ -133,7 +133,7 @@ module en_hfd_dec (
     for (s = 0; s < LIT; s = s + 1) begin : g_lit
       localparam integer ROUND = LIT - 1 - s;
       // verilator lint_off UNUSEDSIGNAL
-      wire [TOTAL_W:0] sum = {1'b0, head_lit_total} + ROUND[TOTAL_W:0];
+      wire [  TOTAL_W:0] sum = {1'b0, head_lit_total} + ROUND[TOTAL_W:0];
       // verilator lint_on UNUSEDSIGNAL
       wire [COUNT_W-1:0] count = sum[TOTAL_W:3];
 
@@ -165,7 +165,7 @@ module en_hfd_dec (
     for (s = 0; s < SEQ; s = s + 1) begin : g_seq
       localparam integer ROUND = SEQ - 1 - s;
       // verilator lint_off UNUSEDSIGNAL
-      wire [TOTAL_W:0] sum = {1'b0, head_seq_total} + ROUND[TOTAL_W:0];
+      wire [  TOTAL_W:0] sum = {1'b0, head_seq_total} + ROUND[TOTAL_W:0];
       // verilator lint_on UNUSEDSIGNAL
       wire [COUNT_W-1:0] count = sum[COUNT_W+1:2];
 

@@ -48,18 +48,18 @@ module en_hfd_sym #(
   localparam integer PEEK_TOP = RING_W + MAXLEN - 1;
   localparam [CREDIT_W-1:0] CREDITS = DEPTH[CREDIT_W-1:0];
 
-  reg                sym_busy;
-  reg                sym_open;
-  reg                sym_fail;
-  reg                sym_extra;
-  reg                sym_flushed;
-  reg  [COUNT_W-1:0] sym_left;
-  reg  [  PTR_W-1:0] sym_ptr;
-  reg  [AVAIL_W-1:0] sym_avail;
-  reg                sym_wslot;
-  reg  [ RING_W-1:0] sym_ring;
-  reg  [CREDIT_W-1:0] sym_credit;
-  reg  [        3:0] sym_rej;
+  reg sym_busy;
+  reg sym_open;
+  reg sym_fail;
+  reg sym_extra;
+  reg sym_flushed;
+  reg [COUNT_W-1:0] sym_left;
+  reg [PTR_W-1:0] sym_ptr;
+  reg [AVAIL_W-1:0] sym_avail;
+  reg sym_wslot;
+  reg [RING_W-1:0] sym_ring;
+  reg [CREDIT_W-1:0] sym_credit;
+  reg [3:0] sym_rej;
 
   // peek window, zero beyond the bits held
   wire [RING_W+MAXLEN-1:0] ring_ext = {sym_ring, sym_ring[RING_W-1-:MAXLEN]};
@@ -91,9 +91,9 @@ module en_hfd_sym #(
     end
   endgenerate
 
-  reg [LEN_W-1:0] code_len;
-  reg [      7:0] code_index;
-  integer i;
+  reg     [LEN_W-1:0] code_len;
+  reg     [      7:0] code_index;
+  integer             i;
 
   always @(*) begin
     code_len   = {LEN_W{1'b0}};
@@ -187,7 +187,7 @@ module en_hfd_sym #(
         if (flush && sym_busy) sym_flushed <= 1'b1;
         if (finish) begin
           sym_busy <= 1'b0;
-          sym_rej  <= sym_fail ? EN_HFD_REJ_SHORT : leftover ? EN_HFD_REJ_LEFTOVER : EN_HFD_REJ_NONE;
+          sym_rej <= sym_fail ? EN_HFD_REJ_SHORT : leftover ? EN_HFD_REJ_LEFTOVER : EN_HFD_REJ_NONE;
         end
       end
     end

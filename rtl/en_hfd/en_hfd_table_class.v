@@ -38,16 +38,16 @@ module en_hfd_table_class #(
   localparam [KRAFT_W-1:0] KRAFT_FULL = 20'd2048;
   localparam [3:0] LEN_LONG = 4'd12;
 
-  integer i;
+  integer               i;
 
   // histogram of the lengths
-  reg  [COUNT_W-1:0] class_count  [0:15];
-  reg  [COUNT_W-1:0] class_symbols;
-  reg  [KRAFT_W-1:0] class_kraft;
-  reg                class_long;
+  reg     [COUNT_W-1:0] class_count                                                          [0:15];
+  reg     [COUNT_W-1:0] class_symbols;
+  reg     [KRAFT_W-1:0] class_kraft;
+  reg                   class_long;
 
-  wire               len_coded = (build_len != 4'd0) && (build_len < LEN_LONG);
-  wire [KRAFT_W-1:0] len_weight = len_coded ? (KRAFT_FULL >> build_len) : {KRAFT_W{1'b0}};
+  wire                  len_coded = (build_len != 4'd0) && (build_len < LEN_LONG);
+  wire    [KRAFT_W-1:0] len_weight = len_coded ? (KRAFT_FULL >> build_len) : {KRAFT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,17 +79,17 @@ module en_hfd_table_class #(
                      incomplete ? EN_HFD_REJ_INCOMPLETE : EN_HFD_REJ_NONE;
 
   // first codeword and first position per length
-  reg  [         CODE_W-1:0] class_code;
-  reg  [        COUNT_W-1:0] class_offset;
-  reg  [                7:0] class_next                          [1:MAXLEN];
-  reg  [     2*LIMITS_W-1:0] class_limits;
-  reg  [      2*BASES_W-1:0] class_bases;
+  reg  [    CODE_W-1:0] class_code;
+  reg  [   COUNT_W-1:0] class_offset;
+  reg  [2*LIMITS_W-1:0] class_limits;
+  reg  [ 2*BASES_W-1:0] class_bases;
 
-  wire [        COUNT_W-1:0] step_count = class_count[build_step];
-  wire [         CODE_W-1:0] code_end = class_code + {{(CODE_W - COUNT_W) {1'b0}}, step_count};
-  wire [        LIMIT_W-1:0] step_limit = code_end[LIMIT_W-1:0] << (4'd11 - build_step);
-  wire [                7:0] step_base = class_offset[7:0] - class_code[7:0];
-  wire [                4:0] step_slot = {1'b0, build_step} + (build_bank ? 5'd10 : 5'd31);
+  wire [   COUNT_W-1:0] step_count = class_count[build_step];
+  wire [    CODE_W-1:0] code_end = class_code + {{(CODE_W - COUNT_W) {1'b0}}, step_count};
+  wire [   LIMIT_W-1:0] step_limit = code_end[LIMIT_W-1:0] << (4'd11 - build_step);
+  wire [           7:0] step_base = class_offset[7:0] - class_code[7:0];
+  // slot of the length in both banks, 0 to 10 in bank 0 and 11 to 21 in bank 1
+  wire [           4:0] step_slot = {1'b0, build_step} + (build_bank ? 5'd10 : 5'd31);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,6 +103,9 @@ module en_hfd_table_class #(
       class_offset <= class_offset + step_count;
     end
   end
+
+  // next position per length
+  reg [7:0] class_next[0:15];
 
   // a zero-length symbol is skipped, and a length over 11 only occurs in a rejected block
   wire place_write = build_place && len_coded;

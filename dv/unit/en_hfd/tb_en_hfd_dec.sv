@@ -118,7 +118,13 @@ module tb_en_hfd_dec;
     sym_start = new[block_count * STREAMS];
     for (int b = 0; b < block_count; b++) begin
       if ($fscanf(
-              fd, "%d %d %d %d %d %d", lit_total[b], seq_total[b], chk_kind[b], drop[b], result[b],
+              fd,
+              "%d %d %d %d %d %d",
+              lit_total[b],
+              seq_total[b],
+              chk_kind[b],
+              drop[b],
+              result[b],
               flush_at[b]
           ) != 6)
         $fatal(1, "%s: block %0d header unreadable", vectors, b);
@@ -132,7 +138,8 @@ module tb_en_hfd_dec;
           $fatal(1, "%s: block %0d stream %0d unreadable", vectors, b, s);
         word_start[index] = words.size();
         for (int i = 0; i < (stream_bytes[index] + 3) / 4; i++) begin
-          if ($fscanf(fd, "%h", stream_word) != 1) $fatal(1, "%s: block %0d words short", vectors, b);
+          if ($fscanf(fd, "%h", stream_word) != 1)
+            $fatal(1, "%s: block %0d words short", vectors, b);
           words.push_back(stream_word);
         end
         sym_start[index] = symbols.size();
@@ -224,7 +231,7 @@ module tb_en_hfd_dec;
       return;
     end
     index = b * STREAMS + s;
-    left = stream_bytes[index] - 4 * feed_word[s];
+    left  = stream_bytes[index] - 4 * feed_word[s];
     sin_valid[s] <= 1'b1;
     sin_data[32*s+:32] <= words[word_start[index]+feed_word[s]];
     sin_bytes[3*s+:3] <= (left >= 4) ? 3'd4 : 3'(left);
@@ -239,11 +246,22 @@ module tb_en_hfd_dec;
       return;
     end
     if (emitted[s] >= stream_count[index]) begin
-      fail($sformatf("block %0d stream %0d: symbol %0d past the count %0d", cur_block, s,
-                     emitted[s], stream_count[index]));
+      fail($sformatf(
+           "block %0d stream %0d: symbol %0d past the count %0d",
+           cur_block,
+           s,
+           emitted[s],
+           stream_count[index]
+           ));
     end else if (value !== symbols[sym_start[index]+emitted[s]]) begin
-      fail($sformatf("block %0d stream %0d: symbol %0d is %02h, expected %02h", cur_block, s,
-                     emitted[s], value, symbols[sym_start[index]+emitted[s]]));
+      fail($sformatf(
+           "block %0d stream %0d: symbol %0d is %02h, expected %02h",
+           cur_block,
+           s,
+           emitted[s],
+           value,
+           symbols[sym_start[index]+emitted[s]]
+           ));
     end
     emitted[s]++;
     last_symbol[s] = cycle;
@@ -260,17 +278,28 @@ module tb_en_hfd_dec;
     for (int s = 0; s < STREAMS; s++) begin
       index = cur_block * STREAMS + s;
       if (taken[s] != (stream_bytes[index] + 3) / 4)
-        fail($sformatf("block %0d stream %0d: %0d of %0d words taken", cur_block, s, taken[s],
-                       (stream_bytes[index] + 3) / 4));
+        fail($sformatf(
+             "block %0d stream %0d: %0d of %0d words taken",
+             cur_block,
+             s,
+             taken[s],
+             (stream_bytes[index] + 3) / 4
+             ));
       if (!flushed && emitted[s] != stream_count[index])
-        fail($sformatf("block %0d stream %0d: %0d of %0d symbols", cur_block, s, emitted[s],
-                       stream_count[index]));
+        fail($sformatf(
+             "block %0d stream %0d: %0d of %0d symbols",
+             cur_block,
+             s,
+             emitted[s],
+             stream_count[index]
+             ));
       if (stream_count[index] > stream_count[cur_block*STREAMS+most]) most = s;
     end
     if (!flushed && dec_rej !== 4'(result[cur_block]))
-      fail($sformatf("block %0d: dec_rej %0d, expected %0d", cur_block, dec_rej, result[cur_block]));
+      fail($sformatf("block %0d: dec_rej %0d, expected %0d", cur_block, dec_rej, result[cur_block]
+           ));
     end_cycle[cur_block] = cycle;
-    busiest[cur_block] = last_symbol[most];
+    busiest[cur_block]   = last_symbol[most];
     if (flushed) flush_count++;
     cur_block = -1;
     released++;
@@ -295,7 +324,8 @@ module tb_en_hfd_dec;
     // banks
     if (rst_n && ld_ready && loaded - released - int'(dec_valid) >= 2)
       fail("ld_ready high with two blocks held");
-    if (rst_n && st_ready && cur_block >= 0 && !dec_valid) fail("st_ready high while a block decodes");
+    if (rst_n && st_ready && cur_block >= 0 && !dec_valid)
+      fail("st_ready high while a block decodes");
     if (rst_n && st_ready && st_block < block_count && st_block < loaded && ready_cycle[st_block] == 0)
       ready_cycle[st_block] = cycle;
 
@@ -317,7 +347,8 @@ module tb_en_hfd_dec;
       if (checked >= loaded) fail("chk_valid with no load");
       else begin
         if (chk_rej !== 4'(chk_kind[checked]))
-          fail($sformatf("block %0d: chk_rej %0d, expected %0d", checked, chk_rej, chk_kind[checked]));
+          fail($sformatf("block %0d: chk_rej %0d, expected %0d", checked, chk_rej, chk_kind[checked]
+               ));
         chk_cycle[checked] = cycle;
         checked++;
       end
@@ -328,8 +359,12 @@ module tb_en_hfd_dec;
       if (rst_n && sin_valid[s] && sin_ready[s]) begin
         progress = cycle;
         if (feed_block[s] != cur_block)
-          fail($sformatf("stream %0d: word of block %0d taken while block %0d decodes", s,
-                         feed_block[s], cur_block));
+          fail($sformatf(
+               "stream %0d: word of block %0d taken while block %0d decodes",
+               s,
+               feed_block[s],
+               cur_block
+               ));
         taken[s]++;
         feed_word[s]++;
         if (sin_last[s]) begin
@@ -395,7 +430,8 @@ module tb_en_hfd_dec;
     // next stimulus
     drive_load(ld_take || !ld_valid);
     drive_start(st_take || !st_valid);
-    for (int s = 0; s < STREAMS; s++) drive_stream(s, (rst_n && sin_valid[s] && sin_ready[s]) || !sin_valid[s]);
+    for (int s = 0; s < STREAMS; s++)
+    drive_stream(s, (rst_n && sin_valid[s] && sin_ready[s]) || !sin_valid[s]);
     for (int s = 0; s < LIT; s++) lit_ready[s] <= ($urandom_range(99) < ready_pct);
     for (int s = 0; s < STREAMS - LIT; s++) seq_ready[s] <= ($urandom_range(99) < ready_pct);
 
@@ -405,8 +441,8 @@ module tb_en_hfd_dec;
   task automatic report();
     real rate;
     real lowest;
-    int most;
-    int index;
+    int  most;
+    int  index;
     lowest = 1.0e9;
     for (int b = 0; b < block_count; b++) begin
       if (!decoded(b) || end_cycle[b] == 0) continue;
@@ -416,13 +452,16 @@ module tb_en_hfd_dec;
         if (stream_count[index] > most) most = stream_count[index];
       end
       rate = (busiest[b] > start_cycle[b]) ? real'(most) / real'(busiest[b] - start_cycle[b]) : 0.0;
-      $display("block %0d: L %0d S %0d, %0d cycles, busiest decoder %0d symbols, %.3f per cycle", b,
-               lit_total[b], seq_total[b], end_cycle[b] - start_cycle[b], most, rate);
+      $display("block %0d: L %0d S %0d, %0d cycles, busiest decoder %0d symbols, %.3f per cycle",
+               b, lit_total[b], seq_total[b], end_cycle[b] - start_cycle[b], most, rate);
       if (flush_at[b] < 0 && most >= RATE_MIN_SYMBOLS && rate < lowest) lowest = rate;
     end
     if (load_cycle[0] != 0 && ready_cycle[0] != 0)
-      $display("table build: check %0d cycles and table %0d cycles after the last length word",
-               chk_cycle[0] - load_cycle[0], ready_cycle[0] - load_cycle[0]);
+      $display(
+          "table build: check %0d cycles and table %0d cycles after the last length word",
+          chk_cycle[0] - load_cycle[0],
+          ready_cycle[0] - load_cycle[0]
+      );
     $display("%0d blocks decoded, %0d of them flushed, %0d released without decoding",
              block_count - drop_count, flush_count, drop_count);
     if (lowest < 1.0e9) $display("lowest rate %.3f symbols per cycle per decoder", lowest);
