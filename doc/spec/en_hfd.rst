@@ -164,8 +164,8 @@ Requirements of en_hfd_dec
   block with LEFTOVER unless another stream is SHORT.
 - REQ-HFD-105: every word of every stream up to ``sin_last`` is taken before ``dec_valid``, also
   after SHORT, LEFTOVER or ``flush``.
-- REQ-HFD-106: from the second cycle after ``flush`` no symbol of the block is offered, and the
-  block ends with ``dec_valid``.
+- REQ-HFD-106: from the cycle after ``flush`` no symbol of the block is offered, and the block
+  ends with ``dec_valid``.
 - REQ-HFD-107: with its output ready and its words delivered, each decoder emits one symbol per
   cycle (at least 0.99 per cycle over a 2:1 block of 64 KiB).
 - REQ-HFD-108: the table of the next block is loaded and built while the current block decodes.

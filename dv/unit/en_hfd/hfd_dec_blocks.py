@@ -381,7 +381,8 @@ def case_flush(rnd, args):
 
 
 def case_rate(rnd, args):
-    return [two_to_one(rnd.randrange(1 << 30)).encode() for _ in range(args.blocks)]
+    raw = Block(gen.gen_2to1(65536, rnd.randrange(1 << 30)), []).encode()
+    return [raw] + [two_to_one(rnd.randrange(1 << 30)).encode() for _ in range(args.blocks)]
 
 
 CASES = {"random": case_random, "special": case_special, "flush": case_flush, "rate": case_rate}
