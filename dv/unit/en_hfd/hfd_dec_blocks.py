@@ -277,7 +277,7 @@ def damage_leftover(rnd, block, padding):
         data[-1] |= 1 << rnd.randrange(8 - code_bits(block, s) % 8)
     elif whole and rnd.random() < 0.7:
         s = rnd.choice(whole)
-        data = bytearray(block.streams[s]) + bytes(rnd.choice([1, 1, 1, 4, 5]))
+        data = bytearray(block.streams[s]) + bytes(rnd.choice([1, 1, 1, 4, 5, 9, 16]))
     else:
         s = rnd.choice(streams)
         data = bytearray(block.streams[s]) + bytes([rnd.randrange(256)])
@@ -385,7 +385,34 @@ def case_rate(rnd, args):
     return [raw] + [two_to_one(rnd.randrange(1 << 30)).encode() for _ in range(args.blocks)]
 
 
-CASES = {"random": case_random, "special": case_special, "flush": case_flush, "rate": case_rate}
+def word_aligned(rnd, count, lengths):
+    """Symbols of one stream whose codewords fill whole 32-bit words and end with an 11-bit code,
+    so that the decoder can finish its last symbol before the next word arrives."""
+    used = [x for x in range(256) if lengths[x]]
+    longest = [x for x in used if lengths[x] == MAXLEN]
+    while True:
+        symbols = [rnd.choice(used) for _ in range(count - 1)] + [rnd.choice(longest)]
+        if sum(lengths[x] for x in symbols) % 32 == 0:
+            return symbols
+
+
+def case_tail(rnd, args):
+    blocks = []
+    for _ in range(args.blocks):
+        lengths = build_code(histogram(skewed(rnd, 4000, 40, 0.55)))
+        lit_total = rnd.randint(8 * 20, 8 * 60)
+        streams = [word_aligned(rnd, (lit_total + 7 - s) >> 3, lengths) for s in range(LIT_STREAMS)]
+        lit = [streams[i % LIT_STREAMS][i // LIT_STREAMS] for i in range(lit_total)]
+        block = Block(lit, [], lit_lengths=lengths).encode()
+        for s in range(LIT_STREAMS):
+            if rnd.random() < 0.1:
+                block.streams[s] += bytes(rnd.choice([1, 4, 8]))
+        blocks.append(block)
+    return blocks
+
+
+CASES = {"random": case_random, "special": case_special, "flush": case_flush, "rate": case_rate,
+         "tail": case_tail}
 
 
 def lengths_words(block):
