@@ -53,8 +53,8 @@ clk              in    1
 rst_n            in    1
 ld_valid         in    1       code lengths of one block, 8 words
 ld_ready         out   1       low while both banks hold blocks that are not released
-ld_data          in    256     words 0 to 3 the literal code, 4 to 7 the sequence code; in word w the
-                               length of symbol 64(w mod 4) + i is in bits 4i+3:4i
+ld_data          in    256     words 0 to 3 hold the literal code and 4 to 7 the sequence code, with the
+                               length of symbol 64(w mod 4) + i in bits 4i+3:4i of word w
 ld_last          in    1       set on word 7
 ld_lit_total     in    17      L_total, sampled with word 0
 ld_seq_total     in    17      S_total, sampled with word 0
@@ -130,8 +130,9 @@ count of bits held. The decoding loop closes in one cycle. The 11 bits at the po
 with the 11 limits of the class, the shortest length whose limit is above them is the code length,
 and the pointer moves on by that length. The table position, base plus the codeword, is formed for
 every length in parallel with the compare and selected by the length. The symbol is read from the
-sorted table one cycle later and passes a 4-entry FIFO to the output. The FIFO has a credit for every
-symbol in flight, so the loop only stops when the FIFO and the two pipeline stages are full.
+sorted table one cycle later and passes a 4-entry FIFO to the output. The loop takes one of 4
+credits for every symbol and gets it back when the symbol leaves, so the FIFO never overflows and a
+ready output sees one symbol per cycle.
 
 A word is taken when the ring holds 32 bits or fewer, so a stream that is delivered at one word per
 cycle keeps its decoder at one symbol per cycle. The loop decodes while the ring holds 11 bits or
@@ -144,7 +145,8 @@ then still gets the full count of every stream and can output n bytes. After its
 decoder takes the rest of its stream. A further word, 8 or more bits held, or a 1 among the bits
 held is LEFTOVER. A decoder with a symbol count of 0 takes no word and finishes at once.
 
-``flush`` stops symbol decoding in every busy decoder from the next cycle. The symbols in flight
+``flush`` stops symbol decoding in every busy decoder from the next cycle, and is ignored while no
+block decodes. The symbols in flight
 are dropped, and the remaining words of the stream are taken and dropped. ``dec_rej`` is SHORT
 when a stream is SHORT, else LEFTOVER when one is LEFTOVER, else 0.
 
