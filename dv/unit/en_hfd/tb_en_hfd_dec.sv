@@ -10,6 +10,9 @@ module tb_en_hfd_dec;
   localparam integer WORDS = 8;
   localparam integer MAX_MESSAGES = 30;
   localparam integer RATE_MIN_SYMBOLS = 256;
+  localparam integer BUILD_CYCLES = 527;
+  localparam integer OVERLAP_MIN = 1000;
+  localparam integer START_GAP = 2;
 
   logic         clk;
   logic         rst_n;
@@ -95,6 +98,7 @@ module tb_en_hfd_dec;
   longint max_cycles;
   longint stall_limit;
   real min_rate;
+  bit overlap;
 
   task automatic load_vectors();
     int fd;
@@ -456,6 +460,24 @@ module tb_en_hfd_dec;
                b, lit_total[b], seq_total[b], end_cycle[b] - start_cycle[b], most, rate);
       if (flush_at[b] < 0 && most >= RATE_MIN_SYMBOLS && rate < lowest) lowest = rate;
     end
+    // the next table is loaded and built while a long block decodes, and starts at once after it
+    for (int b = 0; overlap && b + 1 < block_count; b++) begin
+      if (!decoded(b) || !decoded(b + 1) || end_cycle[b] - start_cycle[b] < OVERLAP_MIN) continue;
+      if (load_cycle[b+1] + BUILD_CYCLES > end_cycle[b])
+        fail($sformatf(
+             "block %0d: table built %0d cycles after block %0d ended",
+             b + 1,
+             load_cycle[b+1] + BUILD_CYCLES - end_cycle[b],
+             b
+             ));
+      if (start_cycle[b+1] - end_cycle[b] > START_GAP)
+        fail($sformatf(
+             "block %0d: started %0d cycles after block %0d ended",
+             b + 1,
+             start_cycle[b+1] - end_cycle[b],
+             b
+             ));
+    end
     if (load_cycle[0] != 0 && ready_cycle[0] != 0)
       $display(
           "table build: check %0d cycles and table %0d cycles after the last length word",
@@ -477,6 +499,7 @@ module tb_en_hfd_dec;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 4000000;
     if (!$value$plusargs("stall=%d", stall_limit)) stall_limit = 5000;
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
+    overlap = $test$plusargs("overlap");
     load_vectors();
     start_cycle = new[block_count];
     end_cycle = new[block_count];
