@@ -31,6 +31,7 @@ module en_hfd #(
   // verilator lint_on UNUSEDPARAM
 
   localparam integer BUF_DEPTH = 2048;
+  localparam integer IN_W = 256 + 6 + 1 + 1 + USER_W;
   localparam integer OUT_W = 256 + 6 + 1 + USER_W + 1 + 4;
   localparam integer REPLAY_W = 256 + 6 + 1;
   localparam integer REPLAY_DEPTH = 4;
@@ -41,6 +42,28 @@ module en_hfd #(
   localparam [2:0] OE_REPLAY = 3'd2;
   localparam [2:0] OE_HEAD = 3'd3;
   localparam [2:0] OE_DECODE = 3'd4;
+
+  // input slice, so that in_ready leaves from a flop
+  wire              word_valid;
+  wire              word_ready;
+  wire [     255:0] word_data;
+  wire [       5:0] word_bytes;
+  wire              word_last;
+  wire              word_decode;
+  wire [USER_W-1:0] word_user;
+
+  en_pipe #(
+      .WIDTH(IN_W)
+  ) u_in_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  ({in_data, in_bytes, in_last, in_decode, in_user}),
+      .out_valid(word_valid),
+      .out_ready(word_ready),
+      .out_data ({word_data, word_bytes, word_last, word_decode, word_user})
+  );
 
   // framing
   wire              pass_valid;
@@ -71,13 +94,13 @@ module en_hfd #(
   ) u_frame (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (in_valid),
-      .in_ready    (in_ready),
-      .in_data     (in_data),
-      .in_bytes    (in_bytes),
-      .in_last     (in_last),
-      .in_decode   (in_decode),
-      .in_user     (in_user),
+      .in_valid    (word_valid),
+      .in_ready    (word_ready),
+      .in_data     (word_data),
+      .in_bytes    (word_bytes),
+      .in_last     (word_last),
+      .in_decode   (word_decode),
+      .in_user     (word_user),
       .pass_valid  (pass_valid),
       .pass_ready  (pass_ready),
       .pass_data   (pass_data),
