@@ -136,8 +136,43 @@ module en_hfd_rebuild (
   wire run_fits = run_small && (rb_run[3:0] <= lit_avail);
   wire [16:0] rem_avail_cap = (rb_rem[16:4] == 0 && rb_rem[3:0] < lit_avail) ? rb_rem : {13'd0, lit_avail};
   wire [16:0] zero_take = (rb_rem > ZERO_BYTES) ? ZERO_BYTES : rb_rem;
-  wire [7:0] q0 = qw_sym[7:0];
   wire [7:0] q2 = qw_sym[23:16];
+
+  // length extension bytes at the head of the sequence bytes, up to the first below 255
+  reg [2:0] chain_ff;
+  reg chain_end;
+  reg [7:0] chain_last;
+  always @(*) begin
+    chain_ff = 3'd0;
+    chain_end = 1'b0;
+    chain_last = 8'd0;
+    for (j = 0; j < 4; j = j + 1) begin
+      if (!chain_end && chain_ff == j[2:0] && qw_therm[j] && rb_rem > j[16:0]) begin
+        if (qw_sym[8*j+:8] == 8'hFF) begin
+          chain_ff = chain_ff + 3'd1;
+        end else begin
+          chain_end = 1'b1;
+          chain_last = qw_sym[8*j+:8];
+        end
+      end
+    end
+  end
+
+  reg [9:0] chain_ff_sum;
+  always @(*) begin
+    case (chain_ff)
+      3'd0: chain_ff_sum = 10'd0;
+      3'd1: chain_ff_sum = 10'd255;
+      3'd2: chain_ff_sum = 10'd510;
+      3'd3: chain_ff_sum = 10'd765;
+      default: chain_ff_sum = 10'd1020;
+    endcase
+  end
+
+  wire [2:0] chain_used = chain_ff + {2'd0, chain_end};
+  wire [9:0] chain_sum = chain_ff_sum + {2'd0, chain_last};
+  wire [16:0] chain_need = {7'd0, chain_sum} + {14'd0, chain_used};
+  wire chain_fits = rb_gap >= chain_need;
 
   // token position in this step's sequence bytes, and the bytes left before them
   reg [1:0] tok_pos;
@@ -148,7 +183,7 @@ module en_hfd_rebuild (
     tok_base = rb_rem;
     tok_pre_lits = 4'd0;
     case (rb_phase)
-      PH_MEXT: tok_pos = 2'd1;
+      PH_MEXT: tok_pos = chain_ff[1:0] + 2'd1;
       PH_LIT: begin
         tok_pos = rb_match15 ? 2'd3 : 2'd2;
         tok_base = rb_gap;
@@ -167,8 +202,6 @@ module en_hfd_rebuild (
   wire tok_run_fits = tok_after >= {13'd0, tok_lit};
   wire [3:0] tok_room = lit_avail - tok_pre_lits;
   wire [3:0] tok_take = (tok_room < tok_lit) ? tok_room : tok_lit;
-  wire [16:0] lext_gap = rb_gap - {9'd0, q0} - 17'd1;
-  wire lext_fits = rb_gap > {9'd0, q0};
 
   // literal length byte right behind a token of 15
   wire [2:0] ext_pos = {1'b0, tok_pos} + 3'd1;
@@ -222,35 +255,34 @@ module en_hfd_rebuild (
       PH_LEXT: begin
         if (rb_seq_left == 0) begin
           n_fail = 1'b1;
-        end else if (!qw_therm[0]) begin
+        end else if (chain_used == 0) begin
           n_stall = 1'b1;
-        end else if (!lext_fits) begin
+        end else if (!chain_fits) begin
           n_fail = 1'b1;
-        end else if (q0 == 8'hFF) begin
-          n_ns = 3'd1;
-          n_rem = rb_rem - 17'd1;
-          n_run = rb_run + 17'd255;
-          n_gap = lext_gap;
         end else begin
-          n_ns = 3'd1;
-          n_rb = lit_avail;
-          n_rem = rb_rem - 17'd1 - {13'd0, lit_avail};
-          n_run = rb_run + {9'd0, q0} - {13'd0, lit_avail};
-          n_gap = lext_gap;
-          n_phase = PH_LIT;
+          n_ns = chain_used;
+          n_rem = rb_rem - {14'd0, chain_used};
+          n_run = rb_run + {7'd0, chain_sum};
+          n_gap = rb_gap - chain_need;
+          if (chain_end) begin
+            n_rb = lit_avail;
+            n_rem = rb_rem - {14'd0, chain_used} - {13'd0, lit_avail};
+            n_run = rb_run + {7'd0, chain_sum} - {13'd0, lit_avail};
+            n_phase = PH_LIT;
+          end
         end
       end
       PH_MEXT: begin
         if (rb_seq_left == 0) begin
           n_fail = 1'b1;
-        end else if (!qw_therm[0]) begin
+        end else if (chain_used == 0) begin
           n_stall = 1'b1;
-        end else if (q0 != 8'hFF && tok_here) begin
+        end else if (chain_end && chain_ff < 3'd3 && tok_here) begin
           tok_step = 1'b1;
         end else begin
-          n_ns = 3'd1;
-          n_rem = rb_rem - 17'd1;
-          n_phase = (q0 == 8'hFF) ? PH_MEXT : PH_TOKEN;
+          n_ns = chain_used;
+          n_rem = rb_rem - {14'd0, chain_used};
+          n_phase = chain_end ? PH_TOKEN : PH_MEXT;
         end
       end
       PH_LIT: begin
