@@ -70,26 +70,26 @@ module en_hfd_chk #(
     int user;
   } object_t;
 
-  object_t     in_objects [$];
-  block_t      in_blocks  [$];
-  bit          in_first;
-  bit          in_decoding;
-  int          in_mode;
-  int          in_hdr_count;
-  logic [63:0] in_hdr;
-  int          in_remain;
-  int          in_pay_pos;
-  bit          in_arc;
+  object_t        in_objects      [$];
+  block_t         in_blocks       [$];
+  bit             in_first;
+  bit             in_decoding;
+  int             in_mode;
+  int             in_hdr_count;
+  logic    [63:0] in_hdr;
+  int             in_remain;
+  int             in_pay_pos;
+  bit             in_arc;
 
-  bit          out_first;
-  bit          out_decoding;
-  int          out_mode;
-  int          out_hdr_count;
-  logic [63:0] out_hdr;
-  int          out_remain;
-  bit          out_block_lane0;
-  int          out_user_now;
-  string       why;
+  bit             out_first;
+  bit             out_decoding;
+  int             out_mode;
+  int             out_hdr_count;
+  logic    [63:0] out_hdr;
+  int             out_remain;
+  bit             out_block_lane0;
+  int             out_user_now;
+  string          why;
 
   localparam int MODE_WORD = 0;
   localparam int MODE_HDR = 1;
@@ -114,7 +114,7 @@ module en_hfd_chk #(
         if (in_first) begin
           automatic object_t o;
           o.decode = in_decode;
-          o.user = int'(in_user);
+          o.user   = int'(in_user);
           in_objects.push_back(o);
           in_decoding = in_decode;
           in_mode = in_decode ? MODE_HDR : MODE_WORD;
@@ -183,8 +183,12 @@ module en_hfd_chk #(
                 automatic block_t blk = in_blocks.pop_front();
                 if (blk.arc && out_hdr != blk.hdr) begin
                   if (out_hdr[30] || int'(out_hdr[16:0]) != blk.n || out_hdr[63:32] != blk.hdr[63:32])
-                    $error("en_hfd: decoded header %h for archive header %h of n %0d", out_hdr,
-                           blk.hdr, blk.n);
+                    $error(
+                        "en_hfd: decoded header %h for archive header %h of n %0d",
+                        out_hdr,
+                        blk.hdr,
+                        blk.n
+                    );
                 end else if (!blk.arc && out_hdr != blk.hdr) begin
                   $error("en_hfd: header %h left as %h", blk.hdr, out_hdr);
                 end

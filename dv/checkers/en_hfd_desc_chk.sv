@@ -15,9 +15,7 @@ module en_hfd_desc_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_ld_hold :
+  default disable iff (!rst_n); a_ld_hold :
   assert property (ld_valid && !ld_ready |=> ld_valid && $stable({ld_data, ld_last}))
   else $error("en_hfd_desc: load word changed while it waited");
   a_pend_hold :

@@ -18,9 +18,7 @@ module en_hfd_frame_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_pass_hold :
+  default disable iff (!rst_n); a_pass_hold :
   assert property (pass_valid && !pass_ready |=> pass_valid && $stable(
       {pass_data, pass_bytes, pass_last}
   ))

@@ -15,9 +15,7 @@ module en_hfd_read_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_grant_one :
+  default disable iff (!rst_n); a_grant_one :
   assert property ($onehot0(grant) && rd_en == (grant != 12'd0))
   else $error("en_hfd_read: grant %b", grant);
 
@@ -43,10 +41,12 @@ module en_hfd_read_chk (
         if (sin_valid[s] && sin_ready[s]) begin
           left[s] -= int'(sin_bytes[3*s+:3]);
           if (left[s] < 0) $error("en_hfd_read: stream %0d longer than its length", s);
-          if (sin_last[s] && left[s] != 0) $error("en_hfd_read: stream %0d ends %0d bytes short", s, left[s]);
+          if (sin_last[s] && left[s] != 0)
+            $error("en_hfd_read: stream %0d ends %0d bytes short", s, left[s]);
         end
         if (start) begin
-          if (left[s] != 0) $error("en_hfd_read: stream %0d restarted with %0d bytes left", s, left[s]);
+          if (left[s] != 0)
+            $error("en_hfd_read: stream %0d restarted with %0d bytes left", s, left[s]);
           left[s] = int'(start_len[17*s+:17]);
         end
       end

@@ -156,37 +156,37 @@ module en_hfd #(
 
   always @(posedge clk) begin
     if (blk_done) begin
-      hfd_rec_hdr[blk_buf] <= blk_hdr;
+      hfd_rec_hdr[blk_buf]  <= blk_hdr;
       hfd_rec_user[blk_buf] <= blk_user;
       hfd_rec_recv[blk_buf] <= blk_recv;
     end
   end
 
   // descriptor checks and table load
-  wire           desc_rd_en;
-  wire           desc_rd_buf;
-  wire [   10:0] desc_rd_addr;
-  wire           ld_valid;
-  wire           ld_ready;
-  wire [  255:0] ld_data;
-  wire           ld_last;
-  wire [   16:0] ld_lit_total;
-  wire [   16:0] ld_seq_total;
-  wire           chk_valid;
-  wire [    3:0] chk_rej;
-  wire           pend_valid;
-  wire           pend_take;
-  wire           pend_loaded;
-  wire [    3:0] pend_rej;
-  wire [    3:0] pend_empty;
-  wire           pend_raw;
-  wire [   16:0] pend_n;
-  wire [   31:0] pend_crc;
-  wire [   16:0] pend_lit;
-  wire [   16:0] pend_seq;
-  wire [  203:0] pend_off;
-  wire [  203:0] pend_len;
-  wire [  255:0] buf_rdata       [0:1];
+  wire         desc_rd_en;
+  wire         desc_rd_buf;
+  wire [ 10:0] desc_rd_addr;
+  wire         ld_valid;
+  wire         ld_ready;
+  wire [255:0] ld_data;
+  wire         ld_last;
+  wire [ 16:0] ld_lit_total;
+  wire [ 16:0] ld_seq_total;
+  wire         chk_valid;
+  wire [  3:0] chk_rej;
+  wire         pend_valid;
+  wire         pend_take;
+  wire         pend_loaded;
+  wire [  3:0] pend_rej;
+  wire [  3:0] pend_empty;
+  wire         pend_raw;
+  wire [ 16:0] pend_n;
+  wire [ 31:0] pend_crc;
+  wire [ 16:0] pend_lit;
+  wire [ 16:0] pend_seq;
+  wire [203:0] pend_off;
+  wire [203:0] pend_len;
+  wire [255:0] buf_rdata    [0:1];
 
   en_hfd_desc u_desc (
       .clk         (clk),
@@ -223,59 +223,59 @@ module en_hfd #(
   );
 
   // output engine state
-  reg  [       2:0] hfd_oe_state;
-  reg               hfd_out_buf;
-  reg  [       3:0] hfd_act_rej;
-  reg  [       3:0] hfd_act_empty;
-  reg               hfd_act_raw;
-  reg  [      16:0] hfd_act_n;
-  reg  [      31:0] hfd_act_crc;
-  reg  [      16:0] hfd_act_lit;
-  reg  [      16:0] hfd_act_seq;
-  reg  [     203:0] hfd_act_off;
-  reg  [     203:0] hfd_act_len;
-  reg  [      63:0] hfd_act_hdr;
-  reg  [USER_W-1:0] hfd_act_user;
-  reg               hfd_act_obj_last;
-  reg               hfd_head_sent;
-  reg               hfd_src_done;
-  reg  [       3:0] hfd_src_rej;
+  reg [2:0] hfd_oe_state;
+  reg hfd_out_buf;
+  reg [3:0] hfd_act_rej;
+  reg [3:0] hfd_act_empty;
+  reg hfd_act_raw;
+  reg [16:0] hfd_act_n;
+  reg [31:0] hfd_act_crc;
+  reg [16:0] hfd_act_lit;
+  reg [16:0] hfd_act_seq;
+  reg [203:0] hfd_act_off;
+  reg [203:0] hfd_act_len;
+  reg [63:0] hfd_act_hdr;
+  reg [USER_W-1:0] hfd_act_user;
+  reg hfd_act_obj_last;
+  reg hfd_head_sent;
+  reg hfd_src_done;
+  reg [3:0] hfd_src_rej;
 
   // replay of a block that leaves unchanged
-  reg               hfd_rp_head;
-  reg  [      10:0] hfd_rp_addr;
-  reg  [      16:0] hfd_rp_left;
-  reg               hfd_rp_read_s1;
-  reg  [       5:0] hfd_rp_bytes_s1;
-  reg               hfd_rp_end_s1;
+  reg hfd_rp_head;
+  reg [10:0] hfd_rp_addr;
+  reg [16:0] hfd_rp_left;
+  reg hfd_rp_read_s1;
+  reg [5:0] hfd_rp_bytes_s1;
+  reg hfd_rp_end_s1;
 
   // stream readers and decoders
-  wire              rd_start;
-  wire              read_done;
-  wire              read_en;
-  wire [      10:0] read_addr;
-  wire [      11:0] sin_valid;
-  wire [      11:0] sin_ready;
-  wire [     383:0] sin_data;
-  wire [      35:0] sin_bytes;
-  wire [      11:0] sin_last;
-  wire [       7:0] lit_valid;
-  wire [       7:0] lit_ready;
-  wire [      63:0] lit_sym;
-  wire [       3:0] seq_valid;
-  wire [       3:0] seq_ready;
-  wire [      31:0] seq_sym;
-  wire              flush;
-  wire              dec_valid;
-  wire [       3:0] dec_rej;
-  wire              st_valid = (hfd_oe_state == OE_START);
-  wire              st_ready;
-  wire              st_drop = (hfd_act_rej != EN_HFD_REJ_NONE) || (hfd_act_empty != EN_HFD_REJ_NONE);
+  wire rd_start;
+  wire read_done;
+  wire read_en;
+  wire [10:0] read_addr;
+  wire [11:0] sin_valid;
+  wire [11:0] sin_ready;
+  wire [383:0] sin_data;
+  wire [35:0] sin_bytes;
+  wire [11:0] sin_last;
+  wire [7:0] lit_valid;
+  wire [7:0] lit_ready;
+  wire [63:0] lit_sym;
+  wire [3:0] seq_valid;
+  wire [3:0] seq_ready;
+  wire [31:0] seq_sym;
+  wire flush;
+  wire dec_valid;
+  wire [3:0] dec_rej;
+  wire st_valid = (hfd_oe_state == OE_START);
+  wire st_ready;
+  wire st_drop = (hfd_act_rej != EN_HFD_REJ_NONE) || (hfd_act_empty != EN_HFD_REJ_NONE);
 
   // block buffers
-  wire              replay_rd = (hfd_oe_state == OE_REPLAY) && !hfd_rp_head && (hfd_rp_left != 0);
-  wire              replay_room;
-  wire              rp_issue = replay_rd && replay_room;
+  wire replay_rd = (hfd_oe_state == OE_REPLAY) && !hfd_rp_head && (hfd_rp_left != 0);
+  wire replay_room;
+  wire rp_issue = replay_rd && replay_room;
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_buf
@@ -360,51 +360,51 @@ module en_hfd #(
   wire        rebuild_busy;
 
   en_hfd_rebuild u_rebuild (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (rd_start),
-      .start_raw(hfd_act_raw),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (rd_start),
+      .start_raw (hfd_act_raw),
       .start_kind(hfd_act_empty),
-      .start_n  (hfd_act_n),
-      .start_crc(hfd_act_crc),
-      .start_lit(hfd_act_lit),
-      .start_seq(hfd_act_seq),
-      .lit_valid(lit_valid),
-      .lit_ready(lit_ready),
-      .lit_sym  (lit_sym),
-      .seq_valid(seq_valid),
-      .seq_ready(seq_ready),
-      .seq_sym  (seq_sym),
-      .dec_valid(dec_valid),
-      .dec_rej  (dec_rej),
-      .flush    (flush),
-      .src_valid(src_valid),
-      .src_ready(src_ready),
-      .src_data (src_data),
-      .src_bytes(src_bytes),
-      .src_last (src_last),
-      .src_rej  (src_rej),
-      .busy     (rebuild_busy)
+      .start_n   (hfd_act_n),
+      .start_crc (hfd_act_crc),
+      .start_lit (hfd_act_lit),
+      .start_seq (hfd_act_seq),
+      .lit_valid (lit_valid),
+      .lit_ready (lit_ready),
+      .lit_sym   (lit_sym),
+      .seq_valid (seq_valid),
+      .seq_ready (seq_ready),
+      .seq_sym   (seq_sym),
+      .dec_valid (dec_valid),
+      .dec_rej   (dec_rej),
+      .flush     (flush),
+      .src_valid (src_valid),
+      .src_ready (src_ready),
+      .src_data  (src_data),
+      .src_bytes (src_bytes),
+      .src_last  (src_last),
+      .src_rej   (src_rej),
+      .busy      (rebuild_busy)
   );
 
   // new header, then the source form, packed into full words
   wire [63:0] head_word = {
     hfd_act_hdr[63:32], hfd_act_raw, 1'b0, {(EN_BHDR_ARC - 17) {1'b0}}, hfd_act_n
   };
-  wire        head_push = (hfd_oe_state == OE_HEAD) && !hfd_head_sent;
-  wire        pack_in_valid = head_push || ((hfd_oe_state == OE_DECODE) && src_valid);
-  wire        pack_in_ready;
+  wire head_push = (hfd_oe_state == OE_HEAD) && !hfd_head_sent;
+  wire pack_in_valid = head_push || ((hfd_oe_state == OE_DECODE) && src_valid);
+  wire pack_in_ready;
   wire [95:0] pack_in_data = head_push ? {32'd0, head_word} : src_data;
-  wire [ 3:0] pack_in_bytes = head_push ? 4'd8 : src_bytes;
-  wire        pack_in_last = !head_push && src_last;
-  wire        pack_out_valid;
-  wire        pack_out_ready;
+  wire [3:0] pack_in_bytes = head_push ? 4'd8 : src_bytes;
+  wire pack_in_last = !head_push && src_last;
+  wire pack_out_valid;
+  wire pack_out_ready;
   wire [255:0] pack_out_data;
-  wire [ 5:0] pack_out_bytes;
-  wire        pack_out_last;
+  wire [5:0] pack_out_bytes;
+  wire pack_out_last;
 
   assign src_ready = (hfd_oe_state == OE_DECODE) && pack_in_ready;
-  assign rd_start = head_push && pack_in_ready;
+  assign rd_start  = head_push && pack_in_ready;
 
   en_pack #(
       .IN_BYTES (12),
@@ -425,13 +425,13 @@ module en_hfd #(
   );
 
   // replay words
-  wire           rp_fifo_valid;
-  wire           rp_fifo_ready;
+  wire                rp_fifo_valid;
+  wire                rp_fifo_ready;
   wire [REPLAY_W-1:0] rp_fifo_data;
-  wire [   2:0]  rp_fifo_count;
-  wire           rp_fifo_in_ready;
-  wire           rp_head_push = (hfd_oe_state == OE_REPLAY) && hfd_rp_head;
-  wire [  5:0]   rp_take = (hfd_rp_left > 17'd32) ? 6'd32 : hfd_rp_left[5:0];
+  wire [         2:0] rp_fifo_count;
+  wire                rp_fifo_in_ready;
+  wire                rp_head_push = (hfd_oe_state == OE_REPLAY) && hfd_rp_head;
+  wire [         5:0] rp_take = (hfd_rp_left > 17'd32) ? 6'd32 : hfd_rp_left[5:0];
 
   assign replay_room = ({1'b0, rp_fifo_count} + {3'd0, hfd_rp_read_s1}) < REPLAY_ROOM;
 
@@ -439,58 +439,58 @@ module en_hfd #(
       .WIDTH(REPLAY_W),
       .DEPTH(REPLAY_DEPTH)
   ) u_replay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rp_head_push || hfd_rp_read_s1),
-      .in_ready (rp_fifo_in_ready),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rp_head_push || hfd_rp_read_s1),
+      .in_ready(rp_fifo_in_ready),
       .in_data  (rp_head_push ? {192'd0, hfd_act_hdr, 6'd8, 1'b0} :
                  {out_rdata, hfd_rp_bytes_s1, hfd_rp_end_s1}),
       .out_valid(rp_fifo_valid),
       .out_ready(rp_fifo_ready),
-      .out_data (rp_fifo_data),
-      .count    (rp_fifo_count)
+      .out_data(rp_fifo_data),
+      .count(rp_fifo_count)
   );
 
   // output choice: an older pass word goes first
-  wire           pipe_in_ready;
-  wire           sel_pass = pass_valid;
-  wire           sel_replay = !pass_valid && (hfd_oe_state == OE_REPLAY);
-  wire           sel_pack = !pass_valid && !sel_replay;
-  wire           rp_end = rp_fifo_data[0];
-  reg            mux_valid;
-  reg  [255:0]   mux_data;
-  reg  [  5:0]   mux_bytes;
-  reg            mux_last;
+  wire              pipe_in_ready;
+  wire              sel_pass = pass_valid;
+  wire              sel_replay = !pass_valid && (hfd_oe_state == OE_REPLAY);
+  wire              sel_pack = !pass_valid && !sel_replay;
+  wire              rp_end = rp_fifo_data[0];
+  reg               mux_valid;
+  reg  [     255:0] mux_data;
+  reg  [       5:0] mux_bytes;
+  reg               mux_last;
   reg  [USER_W-1:0] mux_user;
-  reg            mux_bad;
-  reg  [  3:0]   mux_rej;
+  reg               mux_bad;
+  reg  [       3:0] mux_rej;
 
   always @(*) begin
     mux_valid = 1'b0;
-    mux_data = pass_data;
+    mux_data  = pass_data;
     mux_bytes = pass_bytes;
-    mux_last = pass_last;
-    mux_user = pass_user;
-    mux_bad = 1'b0;
-    mux_rej = EN_HFD_REJ_NONE;
+    mux_last  = pass_last;
+    mux_user  = pass_user;
+    mux_bad   = 1'b0;
+    mux_rej   = EN_HFD_REJ_NONE;
     if (sel_pass) begin
       mux_valid = 1'b1;
     end else if (sel_replay) begin
       mux_valid = rp_fifo_valid;
-      mux_data = rp_fifo_data[REPLAY_W-1:7];
+      mux_data  = rp_fifo_data[REPLAY_W-1:7];
       mux_bytes = rp_fifo_data[6:1];
-      mux_last = rp_end && hfd_act_obj_last;
-      mux_user = hfd_act_user;
-      mux_bad = rp_end && (hfd_act_rej != EN_HFD_REJ_NONE);
-      mux_rej = rp_end ? hfd_act_rej : EN_HFD_REJ_NONE;
+      mux_last  = rp_end && hfd_act_obj_last;
+      mux_user  = hfd_act_user;
+      mux_bad   = rp_end && (hfd_act_rej != EN_HFD_REJ_NONE);
+      mux_rej   = rp_end ? hfd_act_rej : EN_HFD_REJ_NONE;
     end else begin
       mux_valid = pack_out_valid;
-      mux_data = pack_out_data;
+      mux_data  = pack_out_data;
       mux_bytes = pack_out_bytes;
-      mux_last = pack_out_last && hfd_act_obj_last;
-      mux_user = hfd_act_user;
-      mux_bad = pack_out_last && (hfd_src_rej != EN_HFD_REJ_NONE);
-      mux_rej = pack_out_last ? hfd_src_rej : EN_HFD_REJ_NONE;
+      mux_last  = pack_out_last && hfd_act_obj_last;
+      mux_user  = hfd_act_user;
+      mux_bad   = pack_out_last && (hfd_src_rej != EN_HFD_REJ_NONE);
+      mux_rej   = pack_out_last ? hfd_src_rej : EN_HFD_REJ_NONE;
     end
   end
 
@@ -538,9 +538,11 @@ module en_hfd #(
       hfd_arc_count <= 2'd0;
     end else begin
       hfd_rp_read_s1 <= rp_issue;
-      hfd_rp_end_s1 <= rp_issue && (hfd_rp_left <= 17'd32);
+      hfd_rp_end_s1  <= rp_issue && (hfd_rp_left <= 17'd32);
 
-      case ({blk_start, block_end})
+      case ({
+        blk_start, block_end
+      })
         2'b10: hfd_arc_count <= hfd_arc_count + 2'd1;
         2'b01: hfd_arc_count <= hfd_arc_count - 2'd1;
         default: begin
@@ -595,7 +597,7 @@ module en_hfd #(
         OE_HEAD: begin
           if (head_push && pack_in_ready) begin
             hfd_head_sent <= 1'b1;
-            hfd_oe_state <= OE_DECODE;
+            hfd_oe_state  <= OE_DECODE;
           end
         end
         default: begin

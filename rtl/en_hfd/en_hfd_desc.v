@@ -10,10 +10,10 @@ module en_hfd_desc (
     output        blk_take,
 
     // descriptor reads from the block buffer
-    output            rd_en,
-    output            rd_buf,
-    output     [10:0] rd_addr,
-    input      [255:0] rd_data,
+    output         rd_en,
+    output         rd_buf,
+    output [ 10:0] rd_addr,
+    input  [255:0] rd_data,
 
     // code lengths to the decode tables
     output reg         ld_valid,
@@ -143,7 +143,7 @@ module en_hfd_desc (
       case (desc_state)
         ST_IDLE: begin
           if (blk_take) begin
-            desc_buf <= blk_buf;
+            desc_buf  <= blk_buf;
             desc_slen <= blk_slen;
             desc_word <= 4'd0;
             if (blk_partial) begin
@@ -161,10 +161,10 @@ module en_hfd_desc (
         end
         ST_WAIT: begin
           if (desc_word >= 4'd2) begin
-            ld_valid <= 1'b1;
+            ld_valid   <= 1'b1;
             desc_state <= ST_LOAD;
           end else begin
-            desc_word <= desc_word + 4'd1;
+            desc_word  <= desc_word + 4'd1;
             desc_state <= ST_READ;
           end
         end
@@ -174,7 +174,7 @@ module en_hfd_desc (
             if (ld_last) begin
               desc_state <= ST_CHECK;
             end else begin
-              desc_word <= desc_word + 4'd1;
+              desc_word  <= desc_word + 4'd1;
               desc_state <= ST_READ;
             end
           end
@@ -235,7 +235,7 @@ module en_hfd_desc (
     end
     if (desc_state == ST_CHECK) begin
       pend_raw <= d_form[0];
-      pend_n <= d_n[16:0];
+      pend_n   <= d_n[16:0];
       pend_crc <= d_crc;
       pend_lit <= d_lit[16:0];
       pend_seq <= d_seq[16:0];

@@ -53,21 +53,21 @@ module en_hfd_frame #(
   localparam [2:0] MODE_REST = 3'd4;
 
   // current input word
-  reg              frame_cur_valid;
-  reg [     255:0] frame_cur_data;
-  reg [       5:0] frame_cur_bytes;
-  reg              frame_cur_last;
-  reg [       4:0] frame_cur_ofs;
-  reg [       2:0] frame_mode;
-  reg              frame_obj_first;
+  reg frame_cur_valid;
+  reg [255:0] frame_cur_data;
+  reg [5:0] frame_cur_bytes;
+  reg frame_cur_last;
+  reg [4:0] frame_cur_ofs;
+  reg [2:0] frame_mode;
+  reg frame_obj_first;
   reg [USER_W-1:0] frame_user;
-  reg [      63:0] frame_hdr;
-  reg [       3:0] frame_hdr_count;
+  reg [63:0] frame_hdr;
+  reg [3:0] frame_hdr_count;
   reg [SLEN_W-1:0] frame_remain;
-  reg              frame_fill_busy;
-  reg              frame_fill_buf;
+  reg frame_fill_busy;
+  reg frame_fill_buf;
   reg [SLEN_W-1:0] frame_recv;
-  reg [      10:0] frame_wr_addr;
+  reg [10:0] frame_wr_addr;
 
   wire [5:0] avail = frame_cur_bytes - {1'b0, frame_cur_ofs};
   wire [255:0] shifted = frame_cur_data >> {frame_cur_ofs, 3'b000};
@@ -128,13 +128,13 @@ module en_hfd_frame #(
           step_bytes = {2'b00, frame_hdr_count} + hdr_take;
           if (hdr_short) begin
             step_emit = frame_cur_last;
-            step_go = !frame_cur_last || pass_free;
+            step_go   = !frame_cur_last || pass_free;
           end else if (hdr_to_buf) begin
             step_commit = 1'b1;
             step_go = buf_free[frame_fill_buf] && !frame_fill_busy;
           end else begin
             step_emit = 1'b1;
-            step_go = pass_free;
+            step_go   = pass_free;
           end
         end
         MODE_PASS: begin
@@ -154,7 +154,7 @@ module en_hfd_frame #(
         end
         default: begin
           step_emit = 1'b1;
-          step_go = pass_free;
+          step_go   = pass_free;
         end
       endcase
     end
@@ -178,7 +178,7 @@ module en_hfd_frame #(
     end else begin
       if (word_load) begin
         frame_cur_valid <= 1'b1;
-        frame_cur_ofs <= 5'd0;
+        frame_cur_ofs   <= 5'd0;
         frame_obj_first <= in_last;
         if (frame_obj_first) begin
           frame_mode <= in_decode ? MODE_HDR : MODE_WORD;
@@ -222,9 +222,9 @@ module en_hfd_frame #(
 
   always @(posedge clk) begin
     if (word_load) begin
-      frame_cur_data <= in_data;
+      frame_cur_data  <= in_data;
       frame_cur_bytes <= in_bytes;
-      frame_cur_last <= in_last;
+      frame_cur_last  <= in_last;
     end
   end
 
@@ -241,10 +241,10 @@ module en_hfd_frame #(
 
   always @(posedge clk) begin
     if (step_go && step_emit) begin
-      pass_data <= step_data;
+      pass_data  <= step_data;
       pass_bytes <= step_bytes;
-      pass_last <= step_obj_end;
-      pass_user <= frame_user;
+      pass_last  <= step_obj_end;
+      pass_user  <= frame_user;
     end
   end
 
@@ -304,7 +304,7 @@ module en_hfd_frame #(
         end
         if (fill_close) begin
           frame_fill_busy <= 1'b0;
-          frame_fill_buf <= !frame_fill_buf;
+          frame_fill_buf  <= !frame_fill_buf;
         end
       end
 
@@ -319,7 +319,7 @@ module en_hfd_frame #(
 
   always @(posedge clk) begin
     if (blk_start) begin
-      blk_hdr <= hdr_merged;
+      blk_hdr  <= hdr_merged;
       blk_user <= frame_user;
     end
   end

@@ -2,14 +2,14 @@ module en_hfd_read (
     input clk,
     input rst_n,
 
-    input         start,
-    input [203:0] start_off,
-    input [203:0] start_len,
-    output        done,
+    input          start,
+    input  [203:0] start_off,
+    input  [203:0] start_len,
+    output         done,
 
     // block buffer reads
-    output        rd_en,
-    output [10:0] rd_addr,
+    output         rd_en,
+    output [ 10:0] rd_addr,
     input  [255:0] rd_data,
 
     // stream words to the decoders
@@ -124,15 +124,15 @@ module en_hfd_read (
           read_v1 <= 1'b0;
         end else begin
           if (grant[s]) begin
-            read_pend <= 1'b1;
+            read_pend  <= 1'b1;
             read_fetch <= read_fetch + 11'd1;
-            read_more <= (read_fetch != read_fetch_last);
+            read_more  <= (read_fetch != read_fetch_last);
           end else if (arrive) begin
             read_pend <= 1'b0;
           end
 
           if (emit) begin
-            read_pos <= read_pos + {14'd0, count};
+            read_pos  <= read_pos + {14'd0, count};
             read_left <= read_left - {14'd0, count};
           end
 

@@ -20,9 +20,9 @@ module en_hfd_rebuild (
     input      [31:0] seq_sym,
 
     // decoder result
-    input       dec_valid,
-    input [3:0] dec_rej,
-    output reg  flush,
+    input            dec_valid,
+    input      [3:0] dec_rej,
+    output reg       flush,
 
     // source form, up to 12 bytes a word
     output        src_valid,
@@ -143,15 +143,15 @@ module en_hfd_rebuild (
   reg chain_end;
   reg [7:0] chain_last;
   always @(*) begin
-    chain_ff = 3'd0;
-    chain_end = 1'b0;
+    chain_ff   = 3'd0;
+    chain_end  = 1'b0;
     chain_last = 8'd0;
     for (j = 0; j < 4; j = j + 1) begin
       if (!chain_end && chain_ff == j[2:0] && qw_therm[j] && rb_rem > j[16:0]) begin
         if (qw_sym[8*j+:8] == 8'hFF) begin
           chain_ff = chain_ff + 3'd1;
         end else begin
-          chain_end = 1'b1;
+          chain_end  = 1'b1;
           chain_last = qw_sym[8*j+:8];
         end
       end
@@ -260,7 +260,7 @@ module en_hfd_rebuild (
         end else if (!chain_fits) begin
           n_fail = 1'b1;
         end else begin
-          n_ns = chain_used;
+          n_ns  = chain_used;
           n_rem = rb_rem - {14'd0, chain_used};
           n_run = rb_run + {7'd0, chain_sum};
           n_gap = rb_gap - chain_need;
@@ -294,7 +294,7 @@ module en_hfd_rebuild (
           n_rem = rb_rem - {13'd0, lit_avail};
           n_stall = (lit_avail == 0);
         end else begin
-          n_ra = rb_run[3:0];
+          n_ra  = rb_run[3:0];
           n_run = 17'd0;
           n_rem = rb_gap;
           if (rb_gap == 0) begin
@@ -355,10 +355,10 @@ module en_hfd_rebuild (
         n_gap = ext_gap;
         n_phase = PH_LIT;
       end else if (tok_lit == 4'hF) begin
-        n_run = 17'd15;
-        n_gap = tok_after - 17'd15;
+        n_run   = 17'd15;
+        n_gap   = tok_after - 17'd15;
         n_phase = PH_LEXT;
-        n_fail = !tok_run_fits;
+        n_fail  = !tok_run_fits;
       end else if (!tok_run_fits) begin
         n_fail = 1'b1;
       end else begin
@@ -456,7 +456,7 @@ module en_hfd_rebuild (
       end else begin
         if (dec_valid) begin
           rb_dec_done <= 1'b1;
-          rb_dec_rej <= dec_rej;
+          rb_dec_rej  <= dec_rej;
         end
 
         if (c_go && rb_c_final) begin
@@ -466,8 +466,8 @@ module en_hfd_rebuild (
         if (s1_en && step_live) begin
           rb_lit_left <= lit_left_next;
           rb_seq_left <= seq_left_next;
-          rb_lit_rot <= rb_lit_rot + lit_taken[2:0];
-          rb_seq_rot <= rb_seq_rot + seq_taken[1:0];
+          rb_lit_rot  <= rb_lit_rot + lit_taken[2:0];
+          rb_seq_rot  <= rb_seq_rot + seq_taken[1:0];
           if (step_fail) begin
             rb_fail <= 1'b1;
             rb_fail_kind <= fail_kind;
@@ -475,7 +475,7 @@ module en_hfd_rebuild (
             rb_rem <= rb_rem - {13'd0, eff_ra};
             rb_phase <= PH_ZERO;
           end else if (step_final) begin
-            rb_rem <= 17'd0;
+            rb_rem   <= 17'd0;
             rb_phase <= PH_END;
             if (final_bad) begin
               rb_fail <= 1'b1;
@@ -551,7 +551,7 @@ module en_hfd_rebuild (
 
   always @(posedge clk) begin
     if (d_go) begin
-      rb_c_data <= asm_data;
+      rb_c_data  <= asm_data;
       rb_c_bytes <= asm_bytes;
       rb_c_final <= rb_d_final;
     end
