@@ -153,8 +153,8 @@ The parse fails (kind 9) as soon as one of these holds:
 
 The failure point is the start of the failing step. The bytes before it go out, including a literal
 run that ends in the failing step. The block is then filled with zero bytes, 12 per cycle, to n
-bytes, and ``flush`` is pulsed unless the decoders have already finished. When the decoders
-finished before a needed symbol came, their kind 7 or 8 is reported instead of 9.
+bytes, and ``flush`` is pulsed unless the decoders have already finished. When the decoders have
+finished with kind 7 or 8 while a symbol was still needed, that kind is reported instead of 9.
 
 Each step's bytes go through an en_crc32c_32 and into an en_pack that forms 32-byte words. The last
 bytes of a block are held until the decoders have answered with ``dec_valid`` and the CRC of all n
