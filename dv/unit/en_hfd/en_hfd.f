@@ -1,11 +1,16 @@
 +incdir+rtl/include
 -f dv/macros.f
 -f rtl/en_hfd.f
+dv/checkers/en_ram_sp_chk.sv
 dv/checkers/en_fifo_chk.sv
 dv/checkers/en_hfd_table_class_chk.sv
 dv/checkers/en_hfd_table_chk.sv
 dv/checkers/en_hfd_sym_chk.sv
 dv/checkers/en_hfd_dec_chk.sv
+dv/checkers/en_hfd_frame_chk.sv
+dv/checkers/en_hfd_desc_chk.sv
+dv/checkers/en_hfd_read_chk.sv
+dv/checkers/en_hfd_rebuild_chk.sv
 dv/checkers/en_hfd_chk.sv
 dv/unit/common/tb_expect_pkg.sv
 dv/unit/en_hfd/tb_en_hfd.sv
