@@ -290,7 +290,7 @@ module tb_en_hfc;
   int     messages;
   longint cycle;
   longint progress;
-  int     point_count  [POINTS];
+  int     point_count  [POINTS] = '{default: 0};
   longint in_first     [];
   longint out_done     [];
   longint object_start [];
@@ -299,6 +299,15 @@ module tb_en_hfc;
   bit     mismatch     [];
   longint busy_cycles  [4];
   bit     measuring;
+
+  // a point is hit in the cycle after its count moved
+  cp_class_one: cover property (@(posedge clk) point_count[0] != $past(point_count[0]));
+  cp_class_none: cover property (@(posedge clk) point_count[1] != $past(point_count[1]));
+  cp_limit: cover property (@(posedge clk) point_count[2] != $past(point_count[2]));
+  cp_source_kept: cover property (@(posedge clk) point_count[3] != $past(point_count[3]));
+  cp_pass_behind: cover property (@(posedge clk) point_count[4] != $past(point_count[4]));
+  cp_abort: cover property (@(posedge clk) point_count[5] != $past(point_count[5]));
+  cp_framing: cover property (@(posedge clk) point_count[6] != $past(point_count[6]));
 
   function automatic void fail(string text);
     errors++;

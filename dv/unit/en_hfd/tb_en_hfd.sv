@@ -188,13 +188,30 @@ module tb_en_hfd;
   int     messages;
   longint cycle;
   longint progress;
-  int     point_count[POINTS];
+  int     point_count[POINTS] = '{default: 0};
   longint in_first   [];
   longint out_done   [];
   bit     mismatch   [];
   longint busy_cycles[3];
   real    worst_bound;
   int     worst_block;
+
+  // a point is hit in the cycle after its count moved
+  cp_rej_reserved: cover property (@(posedge clk) point_count[1] != $past(point_count[1]));
+  cp_rej_source: cover property (@(posedge clk) point_count[2] != $past(point_count[2]));
+  cp_rej_lengths: cover property (@(posedge clk) point_count[3] != $past(point_count[3]));
+  cp_rej_oversub: cover property (@(posedge clk) point_count[4] != $past(point_count[4]));
+  cp_rej_incomplete: cover property (@(posedge clk) point_count[5] != $past(point_count[5]));
+  cp_rej_stored: cover property (@(posedge clk) point_count[6] != $past(point_count[6]));
+  cp_rej_short: cover property (@(posedge clk) point_count[7] != $past(point_count[7]));
+  cp_rej_leftover: cover property (@(posedge clk) point_count[8] != $past(point_count[8]));
+  cp_rej_parse: cover property (@(posedge clk) point_count[9] != $past(point_count[9]));
+  cp_rej_crc: cover property (@(posedge clk) point_count[10] != $past(point_count[10]));
+  cp_pass_behind: cover property (@(posedge clk) point_count[11] != $past(point_count[11]));
+  cp_abort: cover property (@(posedge clk) point_count[12] != $past(point_count[12]));
+  cp_framing: cover property (@(posedge clk) point_count[13] != $past(point_count[13]));
+  cp_undecoded: cover property (@(posedge clk) point_count[14] != $past(point_count[14]));
+  cp_decoded: cover property (@(posedge clk) point_count[15] != $past(point_count[15]));
 
   function automatic void fail(string text);
     errors++;
