@@ -8,6 +8,7 @@ dv/checkers/en_hfc_hist_chk.sv
 dv/checkers/en_hfc_build_chk.sv
 dv/checkers/en_hfc_code_chk.sv
 dv/checkers/en_hfc_enc_chk.sv
+dv/checkers/en_hfc_drain_chk.sv
 dv/checkers/en_hfc_chk.sv
 dv/unit/common/tb_expect_pkg.sv
 dv/unit/en_hfc/tb_en_hfc.sv
