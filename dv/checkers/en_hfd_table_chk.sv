@@ -17,14 +17,13 @@ module en_hfd_table_chk (
 
   `include "en_defs.vh"
 
-  localparam int BUILD_CYCLES = 530;
+  localparam int CHECK_CYCLES = 259;
+  localparam int BUILD_CYCLES = 527;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_ld_hold :
+  default disable iff (!rst_n); a_ld_hold :
   assert property (ld_valid && !ld_ready |=> ld_valid && $stable(ld_last));
   a_ld_last :
   assert property (ld_valid && ld_ready |-> ld_last == (table_word == 3'd7));
@@ -38,7 +37,7 @@ module en_hfd_table_chk (
 
   // one check per load, and the table built within its budget
   a_chk_after_load :
-  assert property (load_done |-> ##[1:300] chk_valid);
+  assert property (load_done |-> ##CHECK_CYCLES chk_valid);
   a_built_in_time :
   assert property (load_done |-> ##[1:BUILD_CYCLES] (table_built == table_full));
 
