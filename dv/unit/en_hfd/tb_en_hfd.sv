@@ -341,7 +341,7 @@ module tb_en_hfd;
     out_done[k] = cycle;
     if (blk_bad[k]) begin
       if (out_bad !== 1'b1 || out_rej > 4'd15 || !blk_mask[k][out_rej])
-        fail($sformatf("object %0d block %0d: bad %0d rej %0d, expected kinds %b", o,
+        fail($sformatf("object %0d block %0d: bad %0d rej %0d, expected kinds %0b", o,
                        k - first_block[o], out_bad, out_rej, blk_mask[k]));
       else if (!mismatch[o]) point_count[out_rej]++;
     end
