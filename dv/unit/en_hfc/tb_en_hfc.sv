@@ -145,41 +145,41 @@ module tb_en_hfc;
   always #2 clk = ~clk;
 
   // case
-  int                  object_count;
-  logic [PLAN_BITS-1:0] plan       [];
-  bit                  plan_mig   [];
-  bit                  plan_fmt   [];
-  logic [         3:0] plan_job   [];
-  int                  in_len     [];
-  int                  out_len    [];
-  int                  in_base    [];
-  int                  out_base   [];
-  int                  first_block[];
-  int                  block_count[];
-  int                  put_list   [$];
-  int                  mig_list   [$];
-  byte unsigned        in_bytes   [$];
-  byte unsigned        out_bytes  [$];
-  byte unsigned        seen_bytes [];
+  int                           object_count;
+  logic         [PLAN_BITS-1:0] plan          [];
+  bit                           plan_mig      [];
+  bit                           plan_fmt      [];
+  logic         [          3:0] plan_job      [];
+  int                           in_len        [];
+  int                           out_len       [];
+  int                           in_base       [];
+  int                           out_base      [];
+  int                           first_block   [];
+  int                           block_count   [];
+  int                           put_list      [$ ];
+  int                           mig_list      [$ ];
+  byte unsigned                 in_bytes      [$ ];
+  byte unsigned                 out_bytes     [$ ];
+  byte unsigned                 seen_bytes    [];
 
-  int                  blk_in_start [$];
-  int                  blk_in_end   [$];
-  int                  blk_out_start[$];
-  int                  blk_out_end  [$];
-  int                  blk_coded    [$];
-  int                  blk_mask     [$];
+  int                           blk_in_start  [$ ];
+  int                           blk_in_end    [$ ];
+  int                           blk_out_start [$ ];
+  int                           blk_out_end   [$ ];
+  int                           blk_coded     [$ ];
+  int                           blk_mask      [$ ];
 
   // knobs
-  string               case_file;
-  string               dump_file;
-  int                  ready_pct;
-  int                  gap_pct;
-  int                  split_pct;
-  longint              max_cycles;
-  longint              stall_limit;
-  real                 min_rate;
-  real                 min_pass_rate;
-  string               want_points;
+  string                        case_file;
+  string                        dump_file;
+  int                           ready_pct;
+  int                           gap_pct;
+  int                           split_pct;
+  longint                       max_cycles;
+  longint                       stall_limit;
+  real                          min_rate;
+  real                          min_pass_rate;
+  string                        want_points;
 
   function automatic logic [PLAN_BITS-1:0] plan_word(
       logic [3:0] job, logic [4:0] k, logic [2:0] m, logic [2:0] profile, logic [1:0] unit,
@@ -256,8 +256,21 @@ module tb_en_hfc;
               blocks
           ) != 16)
         $fatal(1, "%s: plan %0d unreadable", case_file, o);
-      plan[o] = plan_word(4'(job), 5'(k), 3'(m), 3'(profile), 2'(unit), 4'(pool), 2'(tier),
-                          6'(policy), length, ctime, rec, mig[0], fmt[0]);
+      plan[o] = plan_word(
+          4'(job),
+          5'(k),
+          3'(m),
+          3'(profile),
+          2'(unit),
+          4'(pool),
+          2'(tier),
+          6'(policy),
+          length,
+          ctime,
+          rec,
+          mig[0],
+          fmt[0]
+      );
       plan_mig[o] = mig[0];
       plan_fmt[o] = fmt[0];
       plan_job[o] = 4'(job);
@@ -266,7 +279,9 @@ module tb_en_hfc;
       first_block[o] = blk_in_start.size();
       block_count[o] = blocks;
       for (int b = 0; b < blocks; b++) begin
-        if ($fscanf(fd, "%d %d %d %d %d %d", in_start, in_end, out_start, out_end, coded, mask) != 6)
+        if ($fscanf(
+                fd, "%d %d %d %d %d %d", in_start, in_end, out_start, out_end, coded, mask
+            ) != 6)
           $fatal(1, "%s: object %0d block %0d unreadable", case_file, o, b);
         blk_in_start.push_back(in_start);
         blk_in_end.push_back(in_end);
@@ -290,24 +305,31 @@ module tb_en_hfc;
   int     messages;
   longint cycle;
   longint progress;
-  int     point_count  [POINTS] = '{default: 0};
-  longint in_first     [];
-  longint out_done     [];
-  longint object_start [];
-  longint object_end   [];
-  int     out_pos      [];
-  bit     mismatch     [];
-  longint busy_cycles  [4];
+  int     point_count [POINTS] = '{default: 0};
+  longint in_first    [    ];
+  longint out_done    [    ];
+  longint object_start[    ];
+  longint object_end  [    ];
+  int     out_pos     [    ];
+  bit     mismatch    [    ];
+  longint busy_cycles [     4];
   bit     measuring;
 
   // a point is hit in the cycle after its count moved
-  cp_class_one: cover property (@(posedge clk) point_count[0] != $past(point_count[0]));
-  cp_class_none: cover property (@(posedge clk) point_count[1] != $past(point_count[1]));
-  cp_limit: cover property (@(posedge clk) point_count[2] != $past(point_count[2]));
-  cp_source_kept: cover property (@(posedge clk) point_count[3] != $past(point_count[3]));
-  cp_pass_behind: cover property (@(posedge clk) point_count[4] != $past(point_count[4]));
-  cp_abort: cover property (@(posedge clk) point_count[5] != $past(point_count[5]));
-  cp_framing: cover property (@(posedge clk) point_count[6] != $past(point_count[6]));
+  cp_class_one :
+  cover property (@(posedge clk) point_count[0] != $past(point_count[0]));
+  cp_class_none :
+  cover property (@(posedge clk) point_count[1] != $past(point_count[1]));
+  cp_limit :
+  cover property (@(posedge clk) point_count[2] != $past(point_count[2]));
+  cp_source_kept :
+  cover property (@(posedge clk) point_count[3] != $past(point_count[3]));
+  cp_pass_behind :
+  cover property (@(posedge clk) point_count[4] != $past(point_count[4]));
+  cp_abort :
+  cover property (@(posedge clk) point_count[5] != $past(point_count[5]));
+  cp_framing :
+  cover property (@(posedge clk) point_count[6] != $past(point_count[6]));
 
   function automatic void fail(string text);
     errors++;
@@ -387,7 +409,7 @@ module tb_en_hfc;
   task automatic taken_in(int o, int offset, int size);
     if (offset == 0) object_start[o] = cycle;
     for (int b = first_block[o]; b < first_block[o] + block_count[o]; b++)
-    if (blk_in_start[b] >= offset && blk_in_start[b] < offset + size) in_first[b] = cycle;
+      if (blk_in_start[b] >= offset && blk_in_start[b] < offset + size) in_first[b] = cycle;
   endtask
 
   // output checks
@@ -397,13 +419,27 @@ module tb_en_hfc;
 
   task automatic check_plan();
     logic [PLAN_BITS-1:0] seen;
-    seen = {pout_job, pout_k, pout_m, pout_profile, pout_unit, pout_pool, pout_tier, pout_policy,
-            pout_len, pout_ctime, pout_rec, pout_mig, pout_fmt};
+    seen = {
+      pout_job,
+      pout_k,
+      pout_m,
+      pout_profile,
+      pout_unit,
+      pout_pool,
+      pout_tier,
+      pout_policy,
+      pout_len,
+      pout_ctime,
+      pout_rec,
+      pout_mig,
+      pout_fmt
+    };
     if (pout_index >= object_count) begin
       fail("pout word after the last plan");
       return;
     end
-    if (pout_index >= plan_index) fail($sformatf("plan %0d passed before it was taken", pout_index));
+    if (pout_index >= plan_index)
+      fail($sformatf("plan %0d passed before it was taken", pout_index));
     if (seen !== plan[pout_index])
       fail($sformatf("plan %0d passed as %h, expected %h", pout_index, seen, plan[pout_index]));
     pout_index++;
@@ -442,16 +478,16 @@ module tb_en_hfc;
 
     // blocks that end in this word
     for (int b = first_block[o]; b < first_block[o] + block_count[o]; b++)
-    if (blk_out_end[b] > pos && blk_out_end[b] <= pos + size) begin
-      out_done[b] = cycle;
-      if (!mismatch[o]) count_points(b);
-    end
+      if (blk_out_end[b] > pos && blk_out_end[b] <= pos + size) begin
+        out_done[b] = cycle;
+        if (!mismatch[o]) count_points(b);
+      end
 
     if (last) begin
       object_end[o] = cycle;
       if (out_pos[o] != out_len[o])
-        fail($sformatf("%s object %0d: last after %0d bytes, expected %0d", port, o, out_pos[o],
-                       out_len[o]));
+        fail($sformatf(
+             "%s object %0d: last after %0d bytes, expected %0d", port, o, out_pos[o], out_len[o]));
       if (clen !== 32'(out_len[o]))
         fail($sformatf("%s object %0d: clen %0d, expected %0d", port, o, clen, out_len[o]));
     end else if (out_pos[o] >= out_len[o]) begin
@@ -467,8 +503,8 @@ module tb_en_hfc;
     end
   endtask
 
-  task automatic take_out(bit mig, logic [255:0] data, logic [5:0] size, bit last,
-                          logic [3:0] job, logic [31:0] clen);
+  task automatic take_out(bit mig, logic [255:0] data, logic [5:0] size, bit last, logic [3:0] job,
+                          logic [31:0] clen);
     string port;
     int o;
     port = mig ? "smobj" : "sobj";
@@ -500,13 +536,19 @@ module tb_en_hfc;
   always @(posedge clk) begin
     bit pin_take, obj_take, mobj_take, pout_take, sobj_take, smobj_take;
     logic [PLAN_BITS-1:0] pout_now;
-    logic [OBJ_BITS-1:0] sobj_now;
-    logic [OBJ_BITS-1:0] smobj_now;
+    logic [ OBJ_BITS-1:0] sobj_now;
+    logic [ OBJ_BITS-1:0] smobj_now;
     cycle++;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
     if (cycle - progress > stall_limit)
-      $fatal(1, "hang: nothing moved for %0d cycles, %0d plans passed, objects out %0d + %0d",
-             stall_limit, pout_index, sobj_pos, smobj_pos);
+      $fatal(
+          1,
+          "hang: nothing moved for %0d cycles, %0d plans passed, objects out %0d + %0d",
+          stall_limit,
+          pout_index,
+          sobj_pos,
+          smobj_pos
+      );
 
     pin_take   = rst_n && pin_valid && pin_ready;
     obj_take   = rst_n && obj_valid && obj_ready;
@@ -515,17 +557,33 @@ module tb_en_hfc;
     sobj_take  = rst_n && sobj_valid && sobj_ready;
     smobj_take = rst_n && smobj_valid && smobj_ready;
 
-    if (rst_n && cycle > 8 &&
-        $isunknown({pin_ready, obj_ready, mobj_ready, pout_valid, sobj_valid, smobj_valid, busy}))
+    if (rst_n && cycle > 8 && $isunknown(
+            {pin_ready, obj_ready, mobj_ready, pout_valid, sobj_valid, smobj_valid, busy}
+        ))
       fail("unknown value on a handshake or busy");
 
     // held words
-    pout_now  = {pout_job, pout_k, pout_m, pout_profile, pout_unit, pout_pool, pout_tier,
-                 pout_policy, pout_len, pout_ctime, pout_rec, pout_mig, pout_fmt};
-    sobj_now  = {sobj_data, sobj_bytes, sobj_last, sobj_job, sobj_clen};
+    pout_now = {
+      pout_job,
+      pout_k,
+      pout_m,
+      pout_profile,
+      pout_unit,
+      pout_pool,
+      pout_tier,
+      pout_policy,
+      pout_len,
+      pout_ctime,
+      pout_rec,
+      pout_mig,
+      pout_fmt
+    };
+    sobj_now = {sobj_data, sobj_bytes, sobj_last, sobj_job, sobj_clen};
     smobj_now = {smobj_data, smobj_bytes, smobj_last, smobj_job, smobj_clen};
-    if (pout_held && (!pout_valid || pout_now !== pout_word)) fail("pout changed before it was taken");
-    if (sobj_held && (!sobj_valid || sobj_now !== sobj_word)) fail("sobj changed before it was taken");
+    if (pout_held && (!pout_valid || pout_now !== pout_word))
+      fail("pout changed before it was taken");
+    if (sobj_held && (!sobj_valid || sobj_now !== sobj_word))
+      fail("sobj changed before it was taken");
     if (smobj_held && (!smobj_valid || smobj_now !== smobj_word))
       fail("smobj changed before it was taken");
     pout_held  = rst_n && pout_valid && !pout_ready;
@@ -606,12 +664,22 @@ module tb_en_hfc;
       $display("rate: %0d bytes of source form in %0d cycles over %0d blocks, %.2f bytes per cycle",
                source, span, blk_in_start.size() - 1, rate);
       for (int i = 0; i < 4; i++)
-      $display("busy %0d (%s): %0d cycles, %0d per block", i, names[i], busy_cycles[i],
-               busy_cycles[i] / (blk_in_start.size() - 1));
+      $display(
+          "busy %0d (%s): %0d cycles, %0d per block",
+          i,
+          names[i],
+          busy_cycles[i],
+          busy_cycles[i] / (blk_in_start.size() - 1)
+      );
       for (int b = 0; b < blk_in_start.size(); b++)
-      $display("block %0d: %0d bytes in, %0d out, first byte in at %0d, done at %0d", b,
-               blk_in_end[b] - blk_in_start[b], blk_out_end[b] - blk_out_start[b], in_first[b],
-               out_done[b]);
+      $display(
+          "block %0d: %0d bytes in, %0d out, first byte in at %0d, done at %0d",
+          b,
+          blk_in_end[b] - blk_in_start[b],
+          blk_out_end[b] - blk_out_start[b],
+          in_first[b],
+          out_done[b]
+      );
       if (rate < min_rate) fail($sformatf("rate %.2f bytes per cycle, below %.2f", rate, min_rate));
     end
 
@@ -626,7 +694,8 @@ module tb_en_hfc;
         if (rate < lowest) lowest = rate;
       end
       if (lowest < min_pass_rate)
-        fail($sformatf("pass-through rate %.2f bytes per cycle, below %.2f", lowest, min_pass_rate));
+        fail($sformatf("pass-through rate %.2f bytes per cycle, below %.2f", lowest, min_pass_rate
+             ));
     end
 
     // cover points
@@ -682,40 +751,40 @@ module tb_en_hfc;
     mismatch     = new[object_count];
     foreach (point_count[p]) point_count[p] = 0;
     foreach (busy_cycles[i]) busy_cycles[i] = 0;
-    errors      = 0;
-    messages    = 0;
-    cycle       = 0;
-    progress    = 0;
-    plan_index  = 0;
-    put_pos     = 0;
-    mig_pos     = 0;
-    put_offset  = 0;
-    mig_offset  = 0;
-    pout_index  = 0;
-    sobj_pos    = 0;
-    smobj_pos   = 0;
-    pout_held   = 1'b0;
-    sobj_held   = 1'b0;
-    smobj_held  = 1'b0;
-    measuring   = 1'b0;
-    done        = 1'b0;
-    pin_valid   = 1'b0;
+    errors = 0;
+    messages = 0;
+    cycle = 0;
+    progress = 0;
+    plan_index = 0;
+    put_pos = 0;
+    mig_pos = 0;
+    put_offset = 0;
+    mig_offset = 0;
+    pout_index = 0;
+    sobj_pos = 0;
+    smobj_pos = 0;
+    pout_held = 1'b0;
+    sobj_held = 1'b0;
+    smobj_held = 1'b0;
+    measuring = 1'b0;
+    done = 1'b0;
+    pin_valid = 1'b0;
     {pin_job, pin_k, pin_m, pin_profile, pin_unit, pin_pool, pin_tier, pin_policy, pin_len,
      pin_ctime, pin_rec, pin_mig, pin_fmt} = '0;
-    obj_valid   = 1'b0;
-    obj_data    = '0;
-    obj_bytes   = '0;
-    obj_last    = 1'b0;
-    obj_job     = '0;
-    obj_clen    = '0;
-    mobj_valid  = 1'b0;
-    mobj_data   = '0;
-    mobj_bytes  = '0;
-    mobj_last   = 1'b0;
-    mobj_job    = '0;
-    mobj_clen   = '0;
-    pout_ready  = 1'b0;
-    sobj_ready  = 1'b0;
+    obj_valid = 1'b0;
+    obj_data = '0;
+    obj_bytes = '0;
+    obj_last = 1'b0;
+    obj_job = '0;
+    obj_clen = '0;
+    mobj_valid = 1'b0;
+    mobj_data = '0;
+    mobj_bytes = '0;
+    mobj_last = 1'b0;
+    mobj_job = '0;
+    mobj_clen = '0;
+    pout_ready = 1'b0;
+    sobj_ready = 1'b0;
     smobj_ready = 1'b0;
 
     // reset falls after time zero, so that a two-state simulator also sees its edge
@@ -731,7 +800,8 @@ module tb_en_hfc;
       fail("input left over at the end");
     report();
     if (dump_file.len() > 0) dump();
-    $display("%0d objects, %0d blocks, %0d cycles, %0d errors", object_count, blocks, cycle, errors);
+    $display("%0d objects, %0d blocks, %0d cycles, %0d errors", object_count, blocks, cycle,
+             errors);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

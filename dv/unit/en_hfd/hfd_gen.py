@@ -407,7 +407,7 @@ def expected(obj, decode):
         if not decode:
             points |= 1 << UNDECODED
         previous_archive = is_archive
-        rows.append([start, offset, out_start, len(out), bad, mask, int(early), check, points])
+        rows.append([start, offset, out_start, len(out), bad, mask, int(is_archive), check, points])
     if tail:
         points = 1 << UNDECODED if not decode else 0
         framing = len(tail) >= HEADER and arccheck.framing_bad(arccheck.unpack_header(tail))

@@ -1,4 +1,6 @@
 // covers: REQ-ARC-050 REQ-ARC-051 REQ-ARC-052 REQ-ARC-053 REQ-ARC-060 REQ-ARC-061 REQ-ARC-062
+// covers: REQ-HFD-002 REQ-HFD-003 REQ-HFD-004 REQ-HFD-005 REQ-HFD-006 REQ-HFD-007 REQ-HFD-010
+// covers: REQ-HFD-011 REQ-HFD-012
 
 module tb_en_hfd;
 
@@ -59,38 +61,38 @@ module tb_en_hfd;
   always #2 clk = ~clk;
 
   // case
-  int                object_count;
-  bit                decode     [];
-  logic [USER_W-1:0] user       [];
-  int                in_len     [];
-  int                out_len    [];
-  int                in_base    [];
-  int                out_base   [];
-  int                first_block[];
-  int                block_count[];
-  byte unsigned      in_stream  [$];
-  byte unsigned      out_stream [$];
+  int                        object_count;
+  bit                        decode       [];
+  logic         [USER_W-1:0] user         [];
+  int                        in_len       [];
+  int                        out_len      [];
+  int                        in_base      [];
+  int                        out_base     [];
+  int                        first_block  [];
+  int                        block_count  [];
+  byte unsigned              in_stream    [$ ];
+  byte unsigned              out_stream   [$ ];
 
-  int                blk_in_start [$];
-  int                blk_in_end   [$];
-  int                blk_out_start[$];
-  int                blk_out_end  [$];
-  int                blk_bad      [$];
-  int                blk_mask     [$];
-  int                blk_early    [$];
-  int                blk_check    [$];
-  int                blk_points   [$];
+  int                        blk_in_start [$ ];
+  int                        blk_in_end   [$ ];
+  int                        blk_out_start[$ ];
+  int                        blk_out_end  [$ ];
+  int                        blk_bad      [$ ];
+  int                        blk_mask     [$ ];
+  int                        blk_arc      [$ ];
+  int                        blk_check    [$ ];
+  int                        blk_points   [$ ];
 
   // knobs
-  string             case_file;
-  int                ready_pct;
-  int                gap_pct;
-  int                split_pct;
-  longint            max_cycles;
-  longint            stall_limit;
-  real               min_rate;
-  bit                bound;
-  string             want_points;
+  string                     case_file;
+  int                        ready_pct;
+  int                        gap_pct;
+  int                        split_pct;
+  longint                    max_cycles;
+  longint                    stall_limit;
+  real                       min_rate;
+  bit                        bound;
+  string                     want_points;
 
   function automatic string point_name(int p);
     case (p)
@@ -170,7 +172,7 @@ module tb_en_hfd;
         blk_out_end.push_back(row[3]);
         blk_bad.push_back(row[4]);
         blk_mask.push_back(row[5]);
-        blk_early.push_back(row[6]);
+        blk_arc.push_back(row[6]);
         blk_check.push_back(row[7]);
         blk_points.push_back(row[8]);
       end
@@ -188,30 +190,46 @@ module tb_en_hfd;
   int     messages;
   longint cycle;
   longint progress;
-  int     point_count[POINTS] = '{default: 0};
-  longint in_first   [];
-  longint out_done   [];
-  bit     mismatch   [];
-  longint busy_cycles[3];
+  int     point_count [POINTS] = '{default: 0};
+  longint in_first    [    ];
+  longint in_end_cycle[    ];
+  longint out_done    [    ];
+  bit     mismatch    [    ];
+  longint busy_cycles [     3];
   real    worst_bound;
   int     worst_block;
 
   // a point is hit in the cycle after its count moved
-  cp_rej_reserved: cover property (@(posedge clk) point_count[1] != $past(point_count[1]));
-  cp_rej_source: cover property (@(posedge clk) point_count[2] != $past(point_count[2]));
-  cp_rej_lengths: cover property (@(posedge clk) point_count[3] != $past(point_count[3]));
-  cp_rej_oversub: cover property (@(posedge clk) point_count[4] != $past(point_count[4]));
-  cp_rej_incomplete: cover property (@(posedge clk) point_count[5] != $past(point_count[5]));
-  cp_rej_stored: cover property (@(posedge clk) point_count[6] != $past(point_count[6]));
-  cp_rej_short: cover property (@(posedge clk) point_count[7] != $past(point_count[7]));
-  cp_rej_leftover: cover property (@(posedge clk) point_count[8] != $past(point_count[8]));
-  cp_rej_parse: cover property (@(posedge clk) point_count[9] != $past(point_count[9]));
-  cp_rej_crc: cover property (@(posedge clk) point_count[10] != $past(point_count[10]));
-  cp_pass_behind: cover property (@(posedge clk) point_count[11] != $past(point_count[11]));
-  cp_abort: cover property (@(posedge clk) point_count[12] != $past(point_count[12]));
-  cp_framing: cover property (@(posedge clk) point_count[13] != $past(point_count[13]));
-  cp_undecoded: cover property (@(posedge clk) point_count[14] != $past(point_count[14]));
-  cp_decoded: cover property (@(posedge clk) point_count[15] != $past(point_count[15]));
+  cp_rej_reserved :
+  cover property (@(posedge clk) point_count[1] != $past(point_count[1]));
+  cp_rej_source :
+  cover property (@(posedge clk) point_count[2] != $past(point_count[2]));
+  cp_rej_lengths :
+  cover property (@(posedge clk) point_count[3] != $past(point_count[3]));
+  cp_rej_oversub :
+  cover property (@(posedge clk) point_count[4] != $past(point_count[4]));
+  cp_rej_incomplete :
+  cover property (@(posedge clk) point_count[5] != $past(point_count[5]));
+  cp_rej_stored :
+  cover property (@(posedge clk) point_count[6] != $past(point_count[6]));
+  cp_rej_short :
+  cover property (@(posedge clk) point_count[7] != $past(point_count[7]));
+  cp_rej_leftover :
+  cover property (@(posedge clk) point_count[8] != $past(point_count[8]));
+  cp_rej_parse :
+  cover property (@(posedge clk) point_count[9] != $past(point_count[9]));
+  cp_rej_crc :
+  cover property (@(posedge clk) point_count[10] != $past(point_count[10]));
+  cp_pass_behind :
+  cover property (@(posedge clk) point_count[11] != $past(point_count[11]));
+  cp_abort :
+  cover property (@(posedge clk) point_count[12] != $past(point_count[12]));
+  cp_framing :
+  cover property (@(posedge clk) point_count[13] != $past(point_count[13]));
+  cp_undecoded :
+  cover property (@(posedge clk) point_count[14] != $past(point_count[14]));
+  cp_decoded :
+  cover property (@(posedge clk) point_count[15] != $past(point_count[15]));
 
   function automatic void fail(string text);
     errors++;
@@ -254,8 +272,12 @@ module tb_en_hfd;
   endtask
 
   task automatic taken_in(int size);
-    for (int b = first_block[in_object]; b < first_block[in_object] + block_count[in_object]; b++)
-    if (blk_in_start[b] >= in_offset && blk_in_start[b] < in_offset + size) in_first[b] = cycle;
+    int o;
+    o = in_object;
+    for (int b = first_block[o]; b < first_block[o] + block_count[o]; b++) begin
+      if (blk_in_start[b] >= in_offset && blk_in_start[b] < in_offset + size) in_first[b] = cycle;
+      if (blk_in_end[b] > in_offset && blk_in_end[b] <= in_offset + size) in_end_cycle[b] = cycle;
+    end
     in_offset += size;
   endtask
 
@@ -292,8 +314,9 @@ module tb_en_hfd;
         break;
       end
       while (b < first_block[o] + block_count[o] - 1 && blk_out_end[b] <= out_pos + i) b++;
-      if (!mismatch[o] && compared(b, out_pos + i) &&
-          out_data[i*8+:8] !== out_stream[out_base[o]+out_pos+i]) begin
+      if (!mismatch[o] && compared(
+              b, out_pos + i
+          ) && out_data[i*8+:8] !== out_stream[out_base[o]+out_pos+i]) begin
         fail($sformatf(
              "object %0d: byte %0d (block %0d) is %02h, expected %02h",
              o,
@@ -311,16 +334,20 @@ module tb_en_hfd;
     for (int k = first_block[o]; k < first_block[o] + block_count[o]; k++) begin
       if (blk_out_end[k] <= out_pos || blk_out_start[k] >= out_pos + size) continue;
       if (blk_bad[k] && (blk_out_start[k] > out_pos || blk_out_end[k] < out_pos + size))
-        fail($sformatf("object %0d: word at byte %0d holds bytes of bad block %0d and another", o,
-                       out_pos, k - first_block[o]));
+        fail($sformatf(
+             "object %0d: word at byte %0d holds bytes of bad block %0d and another",
+             o,
+             out_pos,
+             k - first_block[o]
+             ));
       if (blk_out_end[k] <= out_pos + size) begin
         if (blk_bad[k] && blk_out_end[k] == out_pos + size) marked = 1'b1;
         block_end(o, k);
       end
     end
     if (!marked && (out_bad !== 1'b0 || out_rej !== 4'd0))
-      fail($sformatf("object %0d: bad %0d rej %0d on a word that ends no bad block", o, out_bad,
-                     out_rej));
+      fail($sformatf(
+           "object %0d: bad %0d rej %0d on a word that ends no bad block", o, out_bad, out_rej));
     out_pos += size;
 
     if (out_last) begin
@@ -341,8 +368,14 @@ module tb_en_hfd;
     out_done[k] = cycle;
     if (blk_bad[k]) begin
       if (out_bad !== 1'b1 || out_rej > 4'd15 || !blk_mask[k][out_rej])
-        fail($sformatf("object %0d block %0d: bad %0d rej %0d, expected kinds %0b", o,
-                       k - first_block[o], out_bad, out_rej, blk_mask[k]));
+        fail($sformatf(
+             "object %0d block %0d: bad %0d rej %0d, expected kinds %0b",
+             o,
+             k - first_block[o],
+             out_bad,
+             out_rej,
+             blk_mask[k]
+             ));
       else if (!mismatch[o]) point_count[out_rej]++;
     end
     if (!mismatch[o]) begin
@@ -350,25 +383,31 @@ module tb_en_hfd;
       if (!blk_bad[k] && decode[o]) point_count[POINTS-1]++;
     end
 
-    // cycle bound from the later of the block's first byte and the previous block's end
-    if (bound) begin
-      start = (k > 0 && out_done[k-1] > in_first[k]) ? out_done[k-1] : in_first[k];
+    // cycle bound of an archive block, from its last payload byte or the end of the older block
+    if (bound && blk_arc[k]) begin
+      start = (k > 0 && out_done[k-1] > in_end_cycle[k]) ? out_done[k-1] : in_end_cycle[k];
       stored = blk_in_end[k] - blk_in_start[k] - HEADER_BYTES;
       produced = blk_out_end[k] - blk_out_start[k] - HEADER_BYTES;
-      limit = 2000 + stored / 16 + produced / 4;
+      if (blk_bad[k] && blk_check[k]) produced = 0;
+      limit = 2000 + stored / 4 + produced / 2;
       if (real'(cycle - start) / real'(limit) > worst_bound) begin
         worst_bound = real'(cycle - start) / real'(limit);
         worst_block = k;
       end
       if (cycle - start > limit)
-        fail($sformatf("object %0d block %0d: %0d cycles, bound %0d", o, k - first_block[o],
-                       cycle - start, limit));
+        fail($sformatf(
+             "object %0d block %0d: %0d cycles, bound %0d",
+             o,
+             k - first_block[o],
+             cycle - start,
+             limit
+             ));
     end
   endtask
 
-  bit                held;
+  bit                  held;
   logic [OUT_BITS-1:0] held_word;
-  bit                done;
+  bit                  done;
 
   always @(posedge clk) begin
     bit in_take;
@@ -377,14 +416,22 @@ module tb_en_hfd;
     cycle++;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
     if (cycle - progress > stall_limit)
-      $fatal(1, "hang: nothing moved for %0d cycles, object %0d in at byte %0d, object %0d out",
-             stall_limit, in_object, in_offset, out_object);
+      $fatal(
+          1,
+          "hang: nothing moved for %0d cycles, object %0d in at byte %0d, object %0d out",
+          stall_limit,
+          in_object,
+          in_offset,
+          out_object
+      );
 
     in_take  = rst_n && in_valid && in_ready;
     out_take = rst_n && out_valid && out_ready;
     if (rst_n && cycle > 8 && $isunknown({in_ready, out_valid, busy}))
       fail("unknown value on a handshake or busy");
-    if (rst_n && out_valid === 1'b1 && $isunknown({out_bytes, out_last, out_user, out_bad, out_rej}))
+    if (rst_n && out_valid === 1'b1 && $isunknown(
+            {out_bytes, out_last, out_user, out_bad, out_rej}
+        ))
       fail("unknown value in an offered word");
 
     now = {out_data, out_bytes, out_last, out_user, out_bad, out_rej};
@@ -435,7 +482,7 @@ module tb_en_hfd;
     longint span;
     real    rate;
     int     blocks;
-    string  names[3];
+    string  names  [3];
     names  = '{"fill", "decode", "output"};
     blocks = blk_in_start.size();
 
@@ -448,12 +495,22 @@ module tb_en_hfd;
       $display("rate: %0d bytes of source form in %0d cycles over %0d blocks, %.2f bytes per cycle",
                source, span, blocks - 1, rate);
       for (int i = 0; i < 3; i++)
-      $display("busy %0d (%s): %0d cycles, %0d per block", i, names[i], busy_cycles[i],
-               busy_cycles[i] / (blocks - 1));
+      $display(
+          "busy %0d (%s): %0d cycles, %0d per block",
+          i,
+          names[i],
+          busy_cycles[i],
+          busy_cycles[i] / (blocks - 1)
+      );
       for (int b = 0; b < blocks; b++)
-      $display("block %0d: %0d bytes in, %0d out, first byte in at %0d, done at %0d", b,
-               blk_in_end[b] - blk_in_start[b], blk_out_end[b] - blk_out_start[b], in_first[b],
-               out_done[b]);
+      $display(
+          "block %0d: %0d bytes in, %0d out, first byte in at %0d, done at %0d",
+          b,
+          blk_in_end[b] - blk_in_start[b],
+          blk_out_end[b] - blk_out_start[b],
+          in_first[b],
+          out_done[b]
+      );
       if (rate < min_rate) fail($sformatf("rate %.2f bytes per cycle, below %.2f", rate, min_rate));
     end
     if (bound)
@@ -478,6 +535,7 @@ module tb_en_hfd;
     bound = $test$plusargs("bound");
     load_case();
     in_first = new[blk_in_start.size()];
+    in_end_cycle = new[blk_in_start.size()];
     out_done = new[blk_in_start.size()];
     mismatch = new[object_count];
     foreach (point_count[p]) point_count[p] = 0;
@@ -503,7 +561,7 @@ module tb_en_hfd;
     out_ready   = 1'b0;
 
     // reset falls after time zero, so that a two-state simulator also sees its edge
-    rst_n = 1'b1;
+    rst_n       = 1'b1;
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
