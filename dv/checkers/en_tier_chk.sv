@@ -23,7 +23,9 @@ module en_tier_chk (
     input logic [ 1:0] mres_tier,
     input logic [ 4:0] mres_k,
     input logic [ 2:0] mres_m,
+    input logic        mres_fmt,
     input logic        wplan_mig,
+    input logic        wplan_fmt,
     input logic [63:0] wplan_rec,
     input logic        tcpl_valid,
     input logic        tcpl_ready,
@@ -90,7 +92,7 @@ module en_tier_chk (
   a_mres_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       mres_valid && !mres_ready |=> mres_valid && $stable(
-      {mres_job, mres_status, mres_tier, mres_k, mres_m}
+      {mres_job, mres_status, mres_tier, mres_k, mres_m, mres_fmt}
   ))
   else $error("en_tier: mres dropped or changed while stalled");
 
@@ -105,6 +107,13 @@ module en_tier_chk (
       mres_valid
   ) |-> (mres_status == 8'd0) == (wplan_valid && wplan_mig))
   else $error("en_tier: mres status %0d with wplan %0d", mres_status, wplan_valid);
+
+  // the result of an OK MIGRATE names the format of its plan
+  a_mres_fmt :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      mres_valid
+  ) && (mres_status == 8'd0) |-> mres_fmt == wplan_fmt)
+  else $error("en_tier: mres fmt %0d with plan fmt %0d", mres_fmt, wplan_fmt);
 
   a_mig_no_splan :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,7 +141,7 @@ module en_tier_chk (
   a_wplan_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       wplan_valid && !wplan_ready |=> wplan_valid && $stable(
-      {wplan_job, wplan_k, wplan_m, wplan_pool, wplan_tier, wplan_mig, wplan_rec}
+      {wplan_job, wplan_k, wplan_m, wplan_pool, wplan_tier, wplan_mig, wplan_fmt, wplan_rec}
   ))
   else $error("en_tier: wplan dropped or changed while stalled");
 
@@ -191,7 +200,9 @@ bind en_tier en_tier_chk u_chk (
     .mres_tier     (mres_tier),
     .mres_k        (mres_k),
     .mres_m        (mres_m),
+    .mres_fmt      (mres_fmt),
     .wplan_mig     (wplan_mig),
+    .wplan_fmt     (wplan_fmt),
     .wplan_rec     (wplan_rec),
     .tcpl_valid    (tcpl_valid),
     .tcpl_ready    (tcpl_ready),

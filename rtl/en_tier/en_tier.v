@@ -47,6 +47,7 @@ module en_tier #(
     output wire [3:0] mres_pool,
     output wire [4:0] mres_k,
     output wire [2:0] mres_m,
+    output wire       mres_fmt,
 
     output wire       tcpl_valid,
     input  wire       tcpl_ready,
@@ -74,6 +75,7 @@ module en_tier #(
     output wire [63:0] wplan_ctime,
     output wire [63:0] wplan_rec,
     output wire        wplan_mig,
+    output wire        wplan_fmt,
 
     output wire        whdl_valid,
     input  wire        whdl_ready,
@@ -319,6 +321,7 @@ module en_tier #(
       .mres_pool     (mres_pool),
       .mres_k        (mres_k),
       .mres_m        (mres_m),
+      .mres_fmt      (mres_fmt),
       .tcpl_valid    (tcpl_valid),
       .tcpl_ready    (tcpl_ready),
       .tcpl_job      (tcpl_job),
@@ -343,6 +346,7 @@ module en_tier #(
       .wplan_ctime   (wplan_ctime),
       .wplan_rec     (wplan_rec),
       .wplan_mig     (wplan_mig),
+      .wplan_fmt     (wplan_fmt),
       .prof_cfg_k    (prof_cfg_k),
       .prof_cfg_m    (prof_cfg_m),
       .prof_cfg_valid(prof_cfg_valid),

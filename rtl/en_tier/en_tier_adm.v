@@ -50,6 +50,7 @@ module en_tier_adm (
     output reg  [3:0] mres_pool,
     output reg  [4:0] mres_k,
     output reg  [2:0] mres_m,
+    output reg        mres_fmt,
 
     output reg        tcpl_valid,
     input  wire       tcpl_ready,
@@ -77,6 +78,7 @@ module en_tier_adm (
     output reg  [63:0] wplan_ctime,
     output reg  [63:0] wplan_rec,
     output reg         wplan_mig,
+    output reg         wplan_fmt,
 
     input wire [39:0] prof_cfg_k,
     input wire [23:0] prof_cfg_m,
@@ -141,7 +143,7 @@ module en_tier_adm (
   localparam [3:0] W_REPL = 4'd13;
   localparam [3:0] W_CTRL = 4'd14;
   localparam [3:0] W_NONE = 4'd15;
-  localparam [31:0] TIER_MASK = 32'h0000_037F;
+  localparam [31:0] TIER_MASK = 32'h0000_037F | (32'd1 << EN_TIER_FMT_BIT);
   localparam [31:0] REPL_MASK = 32'h0000_0007;
   localparam [31:0] CTRL_MASK = 32'h0000_0001;
   localparam [1:0] UNIT_BAD = 2'd3;
@@ -170,7 +172,7 @@ module en_tier_adm (
 
   // policy rows
   reg [63:0] ev_thr[0:3];
-  reg [8:0] ev_entry[0:3];
+  reg [9:0] ev_entry[0:3];
   reg [31:0] ev_small;
   reg [2:0] ev_repl;
   reg ev_pol_valid;
@@ -198,6 +200,7 @@ module en_tier_adm (
   reg [2:0] ev_profile;
   reg [1:0] ev_unit;
   reg [3:0] ev_pool;
+  reg ev_fmt;
   reg ev_hold;
   reg [16:0] ev_blocks;
   reg [33:0] ev_worst;
@@ -214,7 +217,7 @@ module en_tier_adm (
   reg ev_unchanged;
   reg [1:0] ev_pick;
   wire [3:0] ev_ge = ev_hi_gt | (ev_hi_eq & ev_lo_ge);
-  wire [8:0] ev_sel = ev_entry[ev_tier];
+  wire [9:0] ev_sel = ev_entry[ev_tier];
   wire [16:0] ev_len_up = {1'b0, ad_len[31:16]} + {16'd0, (ad_len[15:0] != 16'd0)};
   wire [31:0] ev_unit_mask = {18'd0, (ev_unit == EN_UNIT_16K), (ev_unit != EN_UNIT_4K), 12'hFFF};
   wire ev_short = (pq_avail < {13'd0, pq_need});
@@ -509,12 +512,12 @@ module en_tier_adm (
       case (pol_row_s1)
         3'd0, 3'd1, 3'd2, 3'd3: ev_thr[pol_row_s1[1:0]] <= {pol_hi_data, pol_lo_data};
         3'd4: begin
-          ev_entry[0] <= {pol_lo_data[9:8], pol_lo_data[6:0]};
-          ev_entry[1] <= {pol_hi_data[9:8], pol_hi_data[6:0]};
+          ev_entry[0] <= {pol_lo_data[EN_TIER_FMT_BIT], pol_lo_data[9:8], pol_lo_data[6:0]};
+          ev_entry[1] <= {pol_hi_data[EN_TIER_FMT_BIT], pol_hi_data[9:8], pol_hi_data[6:0]};
         end
         3'd5: begin
-          ev_entry[2] <= {pol_lo_data[9:8], pol_lo_data[6:0]};
-          ev_entry[3] <= {pol_hi_data[9:8], pol_hi_data[6:0]};
+          ev_entry[2] <= {pol_lo_data[EN_TIER_FMT_BIT], pol_lo_data[9:8], pol_lo_data[6:0]};
+          ev_entry[3] <= {pol_hi_data[EN_TIER_FMT_BIT], pol_hi_data[9:8], pol_hi_data[6:0]};
         end
         3'd6: begin
           ev_small <= pol_lo_data;
@@ -564,6 +567,7 @@ module en_tier_adm (
       ev_pool    <= ev_sel[3:0];
       ev_profile <= ev_is_small ? ev_repl : ev_sel[6:4];
       ev_unit    <= ev_sel[8:7];
+      ev_fmt     <= ev_sel[9];
     end
 
     if ((adm_state == A_EVAL) && (ev_step == S_BLOCKS)) begin
@@ -620,6 +624,7 @@ module en_tier_adm (
       wplan_ctime   <= ad_ctime;
       wplan_rec     <= ad_rec;
       wplan_mig     <= ad_mig;
+      wplan_fmt     <= ev_fmt;
       mres_job      <= ad_job;
       mres_tier     <= ev_tier;
       mres_profile  <= ev_profile;
@@ -627,6 +632,7 @@ module en_tier_adm (
       mres_pool     <= ev_pool;
       mres_k        <= ev_k;
       mres_m        <= ev_m;
+      mres_fmt      <= ev_fmt;
     end
   end
 

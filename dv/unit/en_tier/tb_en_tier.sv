@@ -50,7 +50,7 @@ module tb_en_tier;
   logic [2:0] mres_profile, mres_m;
   logic [3:0] mres_pool;
   logic [4:0] mres_k;
-  logic wplan_mig;
+  logic wplan_mig, wplan_fmt, mres_fmt;
   logic tcpl_valid, tcpl_ready;
   logic [3:0] tcpl_job;
   logic [7:0] tcpl_status;
@@ -146,6 +146,7 @@ module tb_en_tier;
     bit [3:0]  pool[4];
     bit [2:0]  prof[4];
     bit [1:0]  unit[4];
+    bit        fmt[4];
     bit [31:0] small_len;
     bit [2:0]  repl;
     bit        valid;
@@ -158,12 +159,16 @@ module tb_en_tier;
   bit pool_enabled[16];
   bit pool_failed[16];
 
+  function automatic bit [31:0] tier_word(policy_t v, int i);
+    return {19'd0, v.fmt[i], 2'd0, v.unit[i], 1'b0, v.prof[i], v.pool[i]};
+  endfunction
+
   task automatic set_policy(int p, policy_t v);
     pol[p] = v;
     for (int i = 0; i < 4; i++) begin
       reg_write(pol_addr(p, 8 * i), v.thr[i][31:0]);
       reg_write(pol_addr(p, 8 * i + 4), v.thr[i][63:32]);
-      reg_write(pol_addr(p, 32 + 4 * i), {22'd0, v.unit[i], 1'b0, v.prof[i], v.pool[i]});
+      reg_write(pol_addr(p, 32 + 4 * i), tier_word(v, i));
     end
     reg_write(pol_addr(p, 6'h30), v.small_len);
     reg_write(pol_addr(p, 6'h34), {29'd0, v.repl});
@@ -282,6 +287,7 @@ module tb_en_tier;
     bit [63:0] ctime;
     bit [63:0] rec;
     bit        mig;
+    bit        fmt;
   } plan_t;
 
   typedef struct {
@@ -310,6 +316,7 @@ module tb_en_tier;
     int pool;
     int k;
     int m;
+    int fmt;
   } mres_t;
   mres_t mresults[$];
 
@@ -334,6 +341,7 @@ module tb_en_tier;
         r.pool = mres_pool;
         r.k = mres_k;
         r.m = mres_m;
+        r.fmt = mres_fmt;
         mresults.push_back(r);
       end
       if (splan_valid && splan_ready) begin
@@ -358,6 +366,7 @@ module tb_en_tier;
         w.ctime = wplan_ctime;
         w.rec = wplan_rec;
         w.mig = wplan_mig;
+        w.fmt = wplan_fmt;
         wplans.push_back(w);
       end
       if (whdl_valid && whdl_ready) begin
@@ -379,6 +388,7 @@ module tb_en_tier;
     int pool;
     int k;
     int m;
+    int fmt;
   } expect_t;
 
   function automatic longint unsigned worst_size(longint unsigned len);
@@ -403,6 +413,7 @@ module tb_en_tier;
     is_small = (len < v.small_len);
     e.pool = v.pool[e.tier];
     e.unit = v.unit[e.tier];
+    e.fmt = v.fmt[e.tier];
     e.profile = is_small ? v.repl : v.prof[e.tier];
     e.k = cfg_k[e.profile];
     e.m = cfg_m[e.profile];
@@ -479,7 +490,7 @@ module tb_en_tier;
         if (tcpl_jobs.size() != ntcpl) fail($sformatf("job %0d: tcpl for an admitted job", job));
         if (w.job != job || w.tier != e.tier || w.profile != e.profile || w.unit != e.unit ||
             w.pool != e.pool || w.k != e.k || w.m != e.m || w.policy != p || w.len != 32'(len) ||
-            w.ctime != ctime || w.rec != 64'h9000_0000 + 64'(job) * 64'h140)
+            w.ctime != ctime || w.rec != 64'h9000_0000 + 64'(job) * 64'h140 || w.fmt != e.fmt)
           fail($sformatf(
                "job %0d: plan tier %0d prof %0d unit %0d pool %0d k %0d m %0d, expected %0d %0d %0d %0d %0d %0d",
                job,
@@ -567,7 +578,7 @@ module tb_en_tier;
       mres_t r = mresults[nres];
       plan_t w = wplans[nplan];
       if (r.tier != e.tier || r.profile != e.profile || r.unit != e.unit || r.pool != e.pool ||
-          r.k != e.k || r.m != e.m)
+          r.k != e.k || r.m != e.m || r.fmt != e.fmt)
         fail($sformatf(
              "migrate job %0d: mres tier %0d prof %0d unit %0d pool %0d k %0d m %0d, expected %0d %0d %0d %0d %0d %0d",
              job,
@@ -584,7 +595,7 @@ module tb_en_tier;
              e.k,
              e.m
              ));
-      if (w.job != job || !w.mig || w.tier != e.tier || w.profile != e.profile ||
+      if (w.job != job || !w.mig || w.tier != e.tier || w.profile != e.profile || w.fmt != e.fmt ||
           w.unit != e.unit || w.pool != e.pool || w.k != e.k || w.m != e.m ||
           w.rec != aux_of(
               job
@@ -786,7 +797,7 @@ module tb_en_tier;
       reg_read(pol_addr(1, 6'h3C), d, 1);
       reg_write(pol_addr(1, 6'h3C), 32'd1, 1);
       reg_read(pol_addr(1, 6'h24), d);
-      if (d != {22'd0, v.unit[1], 1'b0, v.prof[1], v.pool[1]})
+      if (d != tier_word(v, 1))
         fail($sformatf("TIER1 read back 0x%h", d));
       reg_read(pol_addr(1, 6'h0C), d);
       if (d != v.thr[1][63:32]) fail($sformatf("THR1_HI read back 0x%h", d));
@@ -1656,6 +1667,58 @@ module tb_en_tier;
     end
   endtask
 
+  task automatic case_format();
+    policy_t v = base_policy;
+    longint unsigned now = 64'h0000_0200_0000_0000;
+    longint unsigned ages[4];
+    bit [31:0] d;
+    int job = 0;
+    for (int f = 0; f < 4; f++) supply(f, 200);
+    set_clock(now, 32'd0);
+    drain_idle(200);
+
+    // format bit kept, other spare bits dropped
+    reg_read(pol_addr(9, 6'h2C), d);
+    if (d != 32'd0) fail($sformatf("TIER3 of an unwritten page read 0x%h", d));
+    reg_write(pol_addr(9, 6'h2C), 32'hFFFF_FFFF);
+    reg_read(pol_addr(9, 6'h2C), d);
+    if (d != 32'h0000_137F) fail($sformatf("TIER3 written with ones read back 0x%h", d));
+    reg_write(pol_addr(9, 6'h2C), 32'h0000_1000);
+    reg_read(pol_addr(9, 6'h2C), d);
+    if (d != 32'h0000_1000) fail($sformatf("TIER3 written 0x1000 read back 0x%h", d));
+
+    // each tier of two policies with opposite formats, large and small objects
+    for (int i = 0; i < 4; i++) ages[i] = v.thr[i];
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < 4; i++) v.fmt[i] = ((i + pass) % 2 == 1);
+      set_policy(10 + pass, v);
+      for (int i = 0; i < 4; i++) begin
+        put(job, 10 + pass, 20000, now - ages[i]);
+        release_job(job, 0);
+        put(job, 10 + pass, 100, now - ages[i]);
+        release_job(job, 0);
+        job = (job + 1) % 16;
+      end
+    end
+
+    // MIGRATE into a tier of each format, and the plan of a later PUT
+    for (int pass = 0; pass < 2; pass++) begin
+      int t = tier_of(10 + pass, now - ages[2]);
+      migrate(job, 10 + pass, 100000, now - ages[2], 60000, (t + 1) % 4);
+      release_job(job, 0);
+      release_sync();
+      job = (job + 1) % 16;
+      migrate(job, 10 + pass, 100, now - ages[1], 100, 3);
+      release_job(job, 1);
+      release_sync();
+      job = (job + 1) % 16;
+      put(job, 10 + pass, 30000, now - ages[3]);
+      release_job(job, 0);
+      job = (job + 1) % 16;
+    end
+    release_sync();
+  endtask
+
   // ---------------------------------------------------------------- run
   string name;
 
@@ -1720,6 +1783,7 @@ module tb_en_tier;
         "migrate": case_migrate();
         "mig_too_large": case_mig_too_large();
         "mig_arb": case_mig_arb();
+        "format": case_format();
         default: $fatal(1, "unknown case %s", name);
       endcase
     end
