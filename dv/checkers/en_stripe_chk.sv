@@ -63,6 +63,7 @@ module en_stripe_chk (
     input logic         mdone_ready,
     input logic [  3:0] mdone_job,
     input logic         mdone_ok,
+    input logic [ 31:0] mdone_clen,
     input logic         writes_ok,
     input logic         writes_done
 );
@@ -175,7 +176,7 @@ module en_stripe_chk (
   a_mdone_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       mdone_valid && !mdone_ready |=> mdone_valid && $stable(
-      {mdone_job, mdone_ok}
+      {mdone_job, mdone_ok, mdone_clen}
   ))
   else $error("en_stripe: mdone dropped or changed while stalled");
 
@@ -261,6 +262,7 @@ bind en_stripe en_stripe_chk u_chk (
     .mdone_ready    (mdone_ready),
     .mdone_job      (mdone_job),
     .mdone_ok       (mdone_ok),
+    .mdone_clen     (mdone_clen),
     .writes_ok      (writes_ok),
     .writes_done    (writes_done)
 );

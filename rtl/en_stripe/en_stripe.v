@@ -17,6 +17,7 @@ module en_stripe (
     input  [63:0] wplan_ctime,
     input  [63:0] wplan_rec,
     input         wplan_mig,
+    input         wplan_fmt,
 
     // buffer handles
     input         whdl_valid,
@@ -106,17 +107,18 @@ module en_stripe (
     output [31:0] scpl_clen,
 
     // migrate release and result
-    input        mgo_valid,
-    output       mgo_ready,
+    input         mgo_valid,
+    output        mgo_ready,
     // verilator lint_off UNUSEDSIGNAL
     // compared with the plan by the checker
-    input  [3:0] mgo_job,
+    input  [ 3:0] mgo_job,
     // verilator lint_on UNUSEDSIGNAL
-    input        mgo_ok,
-    output       mdone_valid,
-    input        mdone_ready,
-    output [3:0] mdone_job,
-    output       mdone_ok
+    input         mgo_ok,
+    output        mdone_valid,
+    input         mdone_ready,
+    output [ 3:0] mdone_job,
+    output        mdone_ok,
+    output [31:0] mdone_clen
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -159,6 +161,7 @@ module en_stripe (
   reg [63:0] plan_ctime;
   reg [63:0] plan_rec;
   reg [31:0] plan_clen;
+  reg plan_fmt;
   reg plan_mig;
   reg mgo_seen;
   reg mgo_pass;
@@ -561,7 +564,9 @@ module en_stripe (
     plan_profile,
     EN_REC_VER_1
   };
-  assign rec_image[EN_REC_HANDLE-1:256] = {(EN_REC_HANDLE - 256) {1'b0}};
+  assign rec_image[EN_REC_HANDLE-1:EN_REC_FORMAT] = {
+    {(EN_REC_HANDLE - EN_REC_FORMAT - 1) {1'b0}}, plan_fmt
+  };
   assign rec_image[EN_REC_BYTES*8-1:EN_REC_CRC+EN_SHARDS*32] =
       {(EN_REC_BYTES * 8 - EN_REC_CRC - EN_SHARDS * 32) {1'b0}};
 
@@ -694,8 +699,10 @@ module en_stripe (
       plan_tier    <= 2'd0;
       plan_policy  <= 6'd0;
       plan_mig     <= 1'b0;
+      plan_fmt     <= 1'b0;
     end else if (wplan_valid && wplan_ready) begin
       plan_mig     <= wplan_mig;
+      plan_fmt     <= wplan_fmt;
       plan_job     <= wplan_job;
       plan_k       <= wplan_k;
       plan_m       <= wplan_m;
@@ -738,5 +745,6 @@ module en_stripe (
   assign mdone_valid  = state == ST_MDONE;
   assign mdone_job    = plan_job;
   assign mdone_ok     = mdone_pass;
+  assign mdone_clen   = plan_clen;
 
 endmodule

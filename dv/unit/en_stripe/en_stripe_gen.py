@@ -73,7 +73,7 @@ def record(plan, clen, handles, crcs):
     head = struct.pack("<BBBBBBBBQQQ", 1, plan["profile"], plan["k"], plan["m"], plan["tier"],
                        plan["pool"], plan["unit"], plan["policy"], plan["len"], clen,
                        plan["ctime"])
-    body = head + bytes(32)
+    body = head + bytes([plan["fmt"]]) + bytes(31)
     for i in range(20):
         body += struct.pack("<Q", handles[i] if i < len(handles) else 0)
     for i in range(20):
@@ -149,6 +149,7 @@ def main():
             "pool": rng.randrange(16), "tier": rng.randrange(4), "policy": rng.randrange(64),
             "len": rng.randrange(1, 1 << 32), "ctime": rng.getrandbits(64),
             "rec": 0x2_0000_0000 + index * 0x1000 + 64 * rng.randrange(60),
+            "fmt": rng.randrange(2),
         }
         obj = bytes(nrng.integers(0, 256, size=clen, dtype=np.uint8))
         shards = layout(obj, k, unit)
@@ -180,7 +181,7 @@ def main():
                 error_lines.append(plan["rec"])
             good = outcome in ("ok", "late_go")
             goes.append(plan["job"] | int(outcome != "no_go") << 4 | int(outcome == "late_go") << 5)
-            results.append(plan["job"] | int(good) << 4)
+            results.append(plan["job"] | int(good) << 4 | clen << 8)
         elif mig and rng.random() < 0.5:
             # a failed PUT record write completes after the next plan and must not fail it
             error_lines.append(plan["rec"])
@@ -189,7 +190,7 @@ def main():
         plans.append(plan["job"] | k << 4 | m << 9 | profile << 12 | unit_code << 15 |
                      plan["pool"] << 17 | plan["tier"] << 21 | plan["policy"] << 23 |
                      plan["len"] << 29 | plan["ctime"] << 61 | plan["rec"] << 125 |
-                     int(is_mig) << 189)
+                     int(is_mig) << 189 | plan["fmt"] << 190)
         for i, handle in enumerate(handles):
             handle_words.append(handle | int(i == len(handles) - 1) << 64)
 
@@ -236,7 +237,7 @@ def main():
     dump("st_pbytes.hex", parity_bytes, 16)
     dump("st_mobj.hex", mobj_words or [0], 75)
     dump("st_go.hex", goes or [0], 2)
-    dump("st_result.hex", results or [0], 2)
+    dump("st_result.hex", results or [0], 10)
     dump("st_rec.hex", records, 16)
     dump("st_errline.hex", error_lines or [0], 16)
     dump("st_count.hex", [len(regs), len(plans), len(handle_words), len(obj_words), len(expect),

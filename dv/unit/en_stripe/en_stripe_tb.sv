@@ -23,7 +23,7 @@ module en_stripe_tb;
   logic [63:0] pbytes_mem[MAX_PLANS];
   logic [299:0] mobj_mem[MAX_OBJ];
   logic [7:0] go_mem[MAX_PLANS];
-  logic [7:0] result_mem[MAX_PLANS];
+  logic [39:0] result_mem[MAX_PLANS];
   logic [63:0] rec_mem[MAX_PLANS];
   logic [63:0] errline_mem[MAX_PLANS];
   logic [31:0] count_mem[10];
@@ -56,6 +56,7 @@ module en_stripe_tb;
   logic          mdone_ready;
   logic  [  3:0] mdone_job;
   logic          mdone_ok;
+  logic  [ 31:0] mdone_clen;
   logic          wr_cmd_valid    [1:2];
   logic          wr_cmd_ready    [1:2];
   logic  [ 63:0] wr_cmd_addr     [1:2];
@@ -109,6 +110,7 @@ module en_stripe_tb;
       .wplan_ctime    (plan_bus[124:61]),
       .wplan_rec      (plan_bus[188:125]),
       .wplan_mig      (plan_bus[189]),
+      .wplan_fmt      (plan_bus[190]),
       .whdl_valid     (whdl_valid),
       .whdl_ready     (whdl_ready),
       .whdl_handle    (hdl_bus[63:0]),
@@ -183,6 +185,7 @@ module en_stripe_tb;
       .mdone_ready    (mdone_ready),
       .mdone_job      (mdone_job),
       .mdone_ok       (mdone_ok),
+      .mdone_clen     (mdone_clen),
       .enc_busy       (enc_busy)
   );
 
@@ -432,6 +435,11 @@ module en_stripe_tb;
         if ({mdone_ok, mdone_job} !== result_mem[result_index][4:0]) begin
           $error("migrate result %0d: job %0d ok %0d, expected job %0d ok %0d", result_index,
                  mdone_job, mdone_ok, result_mem[result_index][3:0], result_mem[result_index][4]);
+          errors++;
+        end
+        if (mdone_ok && mdone_clen !== result_mem[result_index][39:8]) begin
+          $error("migrate result %0d: clen %0d, expected %0d", result_index, mdone_clen,
+                 result_mem[result_index][39:8]);
           errors++;
         end
         if (mdone_ok && (open_cmds[1] != 0 || open_cmds[2] != 0)) begin
