@@ -45,10 +45,10 @@ madm            in    valid/ready, job[3:0], policy[5:0], len[31:0], ctime[63:0]
                       tier[1:0] (the record's tier), rec[63:0] (where the new record goes)
 tcpl            out   valid/ready, job[3:0], status[7:0]
 mres            out   valid/ready, job[3:0], status[7:0], tier[1:0], profile[2:0], unit[1:0],
-                      pool[3:0], k[4:0], m[2:0]
+                      pool[3:0], k[4:0], m[2:0], fmt
 splan           out   valid/ready, job, len, sgl, sglcnt
 wplan           out   valid/ready, job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                      tier[1:0], policy[5:0], len, ctime, rec, mig
+                      tier[1:0], policy[5:0], len, ctime, rec, mig, fmt
 whdl            out   valid/ready, handle[63:0], last
 jrel            in    valid, job[3:0], abort
 prof_busy       out   [7:0], one bit per coefficient profile
@@ -113,8 +113,8 @@ accepted. Unused field bits are not stored and read as zero. The macros are not 
 reset, so a bit per word in flops records whether the word has been written since reset, and an
 unwritten word reads as zero both for the admission and on ``treg``.
 
-The profile of a small object is chosen from REPL, while its pool and unit still come from the
-tier entry. ``prof_busy`` is set for the chosen profile from the cycle after the choice, and k,
+The profile of a small object is chosen from REPL, while its pool, unit and format still come
+from the tier entry. ``prof_busy`` is set for the chosen profile from the cycle after the choice, and k,
 m and valid are sampled from ``prof_cfg`` two cycles later, so a profile write accepted by en_rs
 after ``prof_busy`` rose cannot change k and m under the admission.
 
@@ -206,6 +206,23 @@ MIGRATE are held until its ``jrel`` and are then released or returned as for a P
 - REQ-TIER-055: the buffers of an admitted MIGRATE are held until its ``jrel``, which releases
   them to software or returns them to the store as for a PUT, and ``prof_busy`` holds its profile
   until then.
+
+Format
+~~~~~~
+
+Bit 12 (FORMAT) of each tier entry TIER0 to TIER3 is stored with the entry's other fields and
+selects the archive format for objects placed in that tier. It resets to 0, the LZ4 format, and
+reads back as written. The admission takes it from the chosen tier entry together with pool and
+unit, also when a small object takes its profile from REPL. The plan carries it as ``fmt``, and
+en_hfc codes the object's blocks when it is set. The ``mres`` of a MIGRATE carries the same bit,
+which tells en_get whether the new tier keeps archive blocks.
+
+- REQ-TIER-056: bit 12 of TIER0 to TIER3 reads back as written and reads 0 after reset and in a
+  policy page that has not been written. Bits 31:13, 11:10 and 7 of a tier entry read as 0.
+- REQ-TIER-057: the ``wplan`` of an admitted PUT or MIGRATE carries as ``fmt`` bit 12 of the
+  chosen tier entry, whether the profile comes from the entry or from REPL.
+- REQ-TIER-058: the ``mres`` of an admitted MIGRATE carries as ``fmt`` the same bit as its
+  ``wplan``.
 
 Pools
 -----
@@ -389,6 +406,9 @@ mig_too_large     clen at L, L + 1, L + 64 and L - 64 for unit codes 0 to 2, k o
                   16, three buffer sizes, with len equal to clen
 mig_arb           six PUTs and six MIGRATEs offered together: alternate service, plans in the
                   order taken, every buffer back after the ``jrel`` pulses
+format            FORMAT read back, unused bits dropped, PUTs of large and small objects to
+                  every tier under two policies of opposite formats, MIGRATEs into a tier of
+                  each format
 clock             staged write, load, increment across bit 32, load in an admission's cycle
 reset_access      register accesses from the first cycle after reset
 ================= =========================================================================
