@@ -1,11 +1,13 @@
 en_stripe
 =========
 
-en_stripe lays the compressed object from en_merge out over the k data shards of its buffers,
+en_stripe lays the stored object out over the k data shards of its buffers,
 writes the data units through DMA write client 1, feeds them to en_rs, and writes the parity units
 that en_rs returns through DMA write client 2. It keeps the CRC32C of every shard, writes the
 placement record when the object is complete and then reports the job to en_host on ``scpl``.
-The same path re-stripes the object of a MIGRATE, which en_get supplies on ``mobj``.
+Plans and objects reach it through en_hfc, which passes on the plans of en_tier and the objects
+of en_merge (PUT, on ``obj``) and en_get (MIGRATE, on ``mobj``), with the blocks of archive
+tiers coded. The same path therefore re-stripes the object of a MIGRATE.
 
 Every byte is placed as it arrives. Byte x of the object goes to stripe x / (kU), data shard
 (x mod kU) / U and shard offset s * U + (x mod U), so the object's length is needed only at its
@@ -32,7 +34,7 @@ All streams follow the handshake rules of the architecture document.
 Port        Dir   Fields
 =========== ===== ==============================================================================
 wplan       in    valid/ready, job[3:0], k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                  tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0], mig
+                  tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0], mig, fmt
 whdl        in    valid/ready, handle[63:0], last; k + m handles after each plan, data first
 obj         in    valid/ready, data[255:0], bytes[5:0], last, job[3:0], clen[31:0]
 mobj        in    as ``obj``, the object of a plan with mig = 1
@@ -49,7 +51,7 @@ enc_busy    out   an object with parity is between its plan and its last parity 
 scpl        out   valid/ready, job[3:0], tier[1:0], profile[2:0], unit[1:0], pool[3:0], k[4:0],
                   m[2:0], clen[31:0]; PUT only
 mgo         in    valid/ready, job[3:0], ok; once per MIGRATE plan
-mdone       out   valid/ready, job[3:0], ok; once per MIGRATE plan
+mdone       out   valid/ready, job[3:0], ok, clen[31:0]; once per MIGRATE plan
 =========== ===== ==============================================================================
 
 ``wr1`` and ``wr2`` connect to write clients 1 and 2 of en_dma. A PUT does not wait for
@@ -119,8 +121,9 @@ Record and completion
 ---------------------
 
 The record is built from the plan, the sampled clen, the handles and the CRCs as ten 32-byte
-words. It is written on client 1 as one 320-byte command at ``rec``, after all data commands of
-the object. Handle and CRC slots from k + m to 19 are zero. ``scpl`` carries the plan's fields
+words. Byte 32 holds the plan's ``fmt`` (0 LZ4, 1 archive). It is written on client 1 as one
+320-byte command at ``rec``, after all data commands of the object. Handle and CRC slots from
+k + m to 19 are zero. ``scpl`` carries the plan's fields
 and clen.
 
 With m = 0 no word goes to en_rs, no parity is written and the record lists only the data shards.
@@ -139,8 +142,10 @@ CRCs of the shards it rebuilt have matched the old record, and every shard and p
 of the object must have its ``wr_done`` without err. ``mgo`` is taken at any time after the plan,
 before or after the object ends. With ok = 0 on ``mgo`` or an err on any completion, no record is
 written and ``mdone`` reports ok = 0. Otherwise the record is written, and ``mdone`` follows the
-completion of the record command with ok = 1 when it has no err. A MIGRATE produces no ``scpl``,
-and the next plan is accepted once ``mdone`` has been taken.
+completion of the record command with ok = 1 when it has no err. ``mdone`` carries the clen the
+record was written with, which is the length of the object as en_hfc passed it, so that en_get
+can report the new stored length. A MIGRATE produces no ``scpl``, and the next plan is accepted
+once ``mdone`` has been taken.
 
 Each write client counts its commands that en_dma has accepted and not yet completed.
 Completions arrive in command order, so when a MIGRATE plan is accepted the count of older
@@ -188,6 +193,8 @@ Requirements
   the record command has completed.
 - REQ-STRIPE-034: a completion with err of a command issued before a MIGRATE plan was accepted
   does not change that MIGRATE's result.
+- REQ-STRIPE-035: byte 32 of every record holds the plan's ``fmt`` in bit 0 with bits 7:1 zero.
+- REQ-STRIPE-036: an ``mdone`` with ok = 1 carries as clen the clen of the record it reports.
 
 Verification
 ------------
@@ -211,7 +218,8 @@ an error on one data command, an error on the last parity command, a go held unt
 drain, and an error on the record command. Half of the PUT record commands fail as well, and
 their errors arrive after the next plan. The testbench checks that a MIGRATE record command is
 accepted only after its go and with no write outstanding, that no other record is written, and
-every ``mdone``. en_stripe_stall runs the MIGRATE cases with write client 1 taking no data for 200
+every ``mdone``, with its clen when ok = 1. Every plan carries a random ``fmt``, so the record
+comparison covers byte 32. en_stripe_stall runs the MIGRATE cases with write client 1 taking no data for 200
 to 800 cycles at random times, so that a record finds the data queue of its writer nearly full
 and waits for room. The
 bound checkers dv/checkers/en_stripe_chk.sv and dv/checkers/en_stripe_wr_chk.sv hold the
