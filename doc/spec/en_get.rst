@@ -3,15 +3,18 @@ en_get
 
 en_get serves GET, SCRUB and MIGRATE. It is built from a control part, ``en_get_ctl``, which reads
 the placement record, checks the shards, drives the rebuild and check roles of en_rs and produces
-the compressed object, and an output part, ``en_get_out``, which parses the blocks, feeds the
-decompressors and writes the destination. ``en_get`` only instantiates the two and passes their
-ports through. Requirements are numbered ``REQ-GET-nnn``: the calls document holds 001 to 031,
+the stored object, and an output part, ``en_get_out``, which parses the blocks, feeds the
+decompressors and writes the destination. Between them ``en_get_arc`` passes the stored object
+through the archive decoder en_hfd, which gives archive blocks back in their LZ4 or raw form.
+``en_get`` only instantiates the three and passes their ports through. Requirements are numbered ``REQ-GET-nnn``: the calls document holds 001 to 031,
 this document 040 to 099 for the control part and 100 upwards for the output part.
 
 =============== ==================================================================================
 Module          Contents
 =============== ==================================================================================
-en_get          wrapper, the two parts and the gjob, gstr and gend streams between them
+en_get          wrapper, the three parts and the gjob, gstr and gend streams between them
+en_get_arc      en_hfd, the tier format of each MIGRATE, the split of its output into ``gstr``
+                and ``mobj``, the clen of ``mobj`` and the hold on ``mgo``
 en_get_ctl      control part: its sub-units, the decode queues, the decoder busy count, row drop
 en_get_ctl_slot slot table: flags, request and record fields, handles and CRCs, ``gprof_busy``
 en_get_ctl_rec  request intake, record fetch on read client 7 and record check
@@ -44,10 +47,12 @@ enc_borrow          in    the encoder role holds bank 1
 dec_cmd, dec_dat    out   stripe commands and columns to en_rs
 dec_par, dec_chk    in    rebuilt rows and check results from en_rs
 dec_solve           in    valid, singular: setup result of every ``dec_cmd``
-madm, mres          both  MIGRATE admission to en_tier and its result
-mobj                out   the rebuilt compressed object of a MIGRATE, to en_stripe
-mgo                 out   job, ok: the rebuilt-shard CRCs of a MIGRATE are known
-mdone               in    job, ok: en_stripe has written the new shards and record
+madm, mres          both  MIGRATE admission to en_tier and its result, with ``mres_fmt``, the
+                          format of the new tier
+mobj                out   the object of a MIGRATE after en_hfd, to en_hfc
+mgo                 out   job, ok: the rebuilt-shard CRCs of a MIGRATE are known and en_hfd has
+                          passed its object
+mdone               in    job, ok, clen: en_stripe has written the new shards and record
 mig_busy            out   a MIGRATE is in flight, ORed into ``enc_busy`` of en_rs
 rec_*               both  read client 7 (ID 7), record fetch
 ver_*               both  read client 8 (ID 8), verify pass
@@ -58,6 +63,7 @@ dst_*               both  write client 3 (ID 3), destination writes, output part
 rpt_*               both  write client 4 (ID 4), scrub report entries
 lblk, ldin, ldout   both  the two en_lzd instances, output part
 job_err             in    failed jobs of en_dma
+hfd_busy            out   [2:0] activity of en_hfd (for counters)
 =================== ===== =========================================================================
 
 ``madm`` carries ``madm_rec[63:0]`` beside the fields of the architecture document, the aux
@@ -249,15 +255,20 @@ for ``mres``. A result other than OK completes with that status and nothing is w
 UNCHANGED the completion carries the record's placement, and for the other refusals the
 placement fields are zero.
 
-After an OK result en_tier has already planned the new object in en_stripe. The job then
-decodes as a GET, with phase A whenever E holds a data shard, but phase B sends the object on
-``mobj`` instead of ``gstr`` and no ``gjob`` is sent. ``mobj_clen`` and ``mobj_job`` travel with
-every word. When phase B has checked the rebuilt shards, ``mgo`` carries the job and ``ok``, which
-is clear after a rebuilt CRC mismatch, a singular matrix or a DMA error of the job, so en_stripe
-writes no record and returns the new buffers. The job completes after ``mdone`` with ``rel`` set.
-It is OK with the new tier, profile, unit and pool, k' and m' in bytes 16 and 17 of ``result``
-and E in bits 51:32 when ``mdone_ok`` is set. Otherwise it is DMA_ERROR when the job has a DMA
-error, SINGULAR after a singular matrix, and DATA_CORRUPT otherwise.
+After an OK result en_tier has already planned the new object in en_hfc and en_stripe. The job
+then decodes as a GET, with phase A whenever E holds a data shard, but phase B sends the object
+to en_hfd as a MIGRATE and no ``gjob`` is sent. When phase B has checked the rebuilt shards,
+``mgo`` is loaded with the job and ``ok``, which is clear after a rebuilt CRC mismatch, a singular
+matrix or a DMA error of the job, so en_stripe writes no record and returns the new buffers. The
+job completes after ``mdone`` with ``rel`` set. It is OK with the new tier, profile, unit and
+pool, k' and m' in bytes 16 and 17 of ``result``, E in bits 51:32 and the clen of ``mdone`` when
+``mdone_ok`` is set. Otherwise it is DMA_ERROR when the job has a DMA error, SINGULAR after a
+singular matrix, and DATA_CORRUPT otherwise.
+
+A MIGRATE never leaves en_hfc waiting for an object. Its ``madm`` is sent, and en_tier therefore
+plans it, only after a verify pass with at most m erasures and no DMA error (REQ-GET-053), and
+after an OK ``mres`` the whole object is always streamed, whatever happens to the job later
+(REQ-GET-054). A MIGRATE that ends in its verify pass is never planned.
 
 ``mig_busy`` is high from the intake of a MIGRATE until its completion has been taken, and it also
 holds ``dec_busy`` high, so that each role of en_rs keeps to its own bank for the whole MIGRATE.
@@ -284,7 +295,8 @@ OK              none of the above
 =============== ======================================================================
 
 ``gcpl`` carries the record's tier, profile, unit, pool, clen and len once the record has passed
-its check, and zero otherwise. ``result`` holds E in bits 19:0 for a GET. For a SCRUB it holds the
+its check, and zero otherwise. An OK MIGRATE carries the clen of ``mdone`` instead, the stored
+length of its new placement. ``result`` holds E in bits 19:0 for a GET. For a SCRUB it holds the
 failing stripe count saturated at 65535 in bits 15:0, the overflow flag (count above auxlen) in bit
 16 and the CRC mask in bits 51:32. The fields of a MIGRATE are those of the section above, and
 ``rel`` is set only for a MIGRATE that took buffers.
@@ -389,10 +401,11 @@ Requirements
   are ready.
 - REQ-GET-053: a MIGRATE sends ``madm`` only after its verify pass found at most m erasures and
   no DMA error, and a refused ``mres`` completes with its status, no ``mobj`` and no ``mgo``.
-- REQ-GET-054: after an OK ``mres`` the MIGRATE sends exactly clen bytes of the object on
-  ``mobj``, one ``mgo`` whose ``ok`` is clear after a rebuilt CRC mismatch, a singular matrix or a
+- REQ-GET-054: after an OK ``mres`` the control part of a MIGRATE sends exactly clen bytes of the
+  object toward en_hfd, one ``mgo`` whose ``ok`` is clear after a rebuilt CRC mismatch, a singular matrix or a
   DMA error, and completes with ``rel`` only after ``mdone``: OK when ``mdone_ok`` is set,
-  otherwise DMA_ERROR, SINGULAR or DATA_CORRUPT.
+  otherwise DMA_ERROR, SINGULAR or DATA_CORRUPT. An OK completion carries the clen of
+  ``mdone``.
 - REQ-GET-055: ``mig_busy`` and ``dec_busy`` are high from the intake of a MIGRATE until its
   completion is taken.
 - REQ-GET-056: a GET whose named erasures include a data shard, started by the verify pass while
@@ -421,7 +434,8 @@ parity shards), unrecoverable GETs, every record check, record and shard read er
 rebuilt row, ``gend`` with DATA_CORRUPT and DMA_ERROR, SCRUBs with corrupt data and parity and
 small report buffers, and MIGRATEs that are refused (UNCHANGED, TOO_LARGE, NO_BUFFER), succeed,
 meet a corrupt rebuilt row or a failed shard write. An en_tier and en_stripe model checks
-``madm``, ``mobj`` and ``mgo`` and answers with ``mres`` and ``mdone``. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
+``madm``, ``mobj`` and ``mgo`` and answers with ``mres`` and ``mdone``, whose clen is derived
+from the streamed length so that the completion shows which clen it carries. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
 credit, bank and ordering assertions.
 
 ===================== ====================================================================
@@ -477,6 +491,44 @@ last word, or when the first ``dec_cmd`` of a job does not arrive while the prev
 is still streaming. It measures 0.880 words per cycle (28.2 compressed bytes per cycle) with every
 next job's first stripe overlapping.
 
+Archive decoder
+---------------
+
+``en_get_arc`` takes the single stream that phase B emits, the object of a GET or of a MIGRATE,
+and passes it through en_hfd one object at a time in stream order. Each object enters with
+``decode`` and a ``user`` field of the MIGRATE flag and the job:
+
+=========================== ======== ===========================================================
+Object                      decode   Result
+=========================== ======== ===========================================================
+GET                         1        archive blocks decoded for the block parser
+MIGRATE to an LZ4 tier      1        archive blocks decoded, stored again as LZ4 or raw blocks
+MIGRATE to an archive tier  0        every block passed as stored, for en_hfc to code
+=========================== ======== ===========================================================
+
+The format of the new tier is ``mres_fmt``, kept per job from the ``mres`` of the MIGRATE, which
+always comes before its stream. The output of en_hfd is split by the MIGRATE flag of ``user``.
+The words of a GET go to the output part on ``gstr`` with ``bad``, and the words of a MIGRATE
+leave on ``mobj`` with the job of ``user`` and a clen counted from the bytes that en_hfd
+emitted, valid on the last word.
+
+A block marked bad by en_hfd fails its object. For a GET the parser marks the job DATA_CORRUPT,
+as for a block CRC mismatch. For a MIGRATE ``mgo`` is held until the last word of the object has
+left en_hfd, and its ``ok`` is cleared when any block of the object was bad, so en_stripe writes
+no record, ``mdone`` reports ok = 0 and the job completes DATA_CORRUPT with its new buffers
+returned and the old placement untouched. The end of each MIGRATE object is queued in a queue of
+two entries, one for each job slot, and ``mgo`` is released against its head.
+
+- REQ-GET-111: every object of phase B passes en_hfd once, in order, with decode set for a GET and
+  for a MIGRATE whose ``mres_fmt`` was 0, and clear for a MIGRATE whose ``mres_fmt`` was 1.
+- REQ-GET-112: the words of a GET leave on ``gstr`` and those of a MIGRATE on ``mobj``, with the
+  job of the object, and the last ``mobj`` word carries as clen the bytes of the object that left
+  en_hfd.
+- REQ-GET-113: ``mgo`` of a MIGRATE is sent only after the last word of its object has left
+  en_hfd, and its ``ok`` is clear when en_hfd marked a block of the object bad.
+- REQ-GET-114: a GET with a block that en_hfd marked bad completes DATA_CORRUPT, and a MIGRATE
+  with such a block completes DATA_CORRUPT unless it has a DMA error or a singular matrix.
+
 Output part
 -----------
 
@@ -499,20 +551,31 @@ en_get_out_wr     command cutter, packer, data cursor and realigner, write track
 Parsing and dispatch
 ~~~~~~~~~~~~~~~~~~~~
 
-The parser keeps a cursor into the current ``gstr`` word and a count of the object bytes left,
-loaded from clen. A header is collected from one or two words. Block i of a job of n blocks has
+The parser keeps a cursor into the current ``gstr`` word. The object ends at its last word and
+not at the stored clen, because en_hfd makes a decoded object longer than it was stored. A header is collected from one or two words. Block i of a job of n blocks has
 ulen 65536, except the last, whose ulen is len modulo 65536, or 65536 when that is zero. The header
 is checked in two register stages, and the block is corrupt when any of the following holds:
 
-- bits 30:17 of the header are not zero,
+- bits 30:17 of the header are not zero, which includes the archive bit of a block that en_hfd
+  rejected before decoding it,
 - a raw block's stored length differs from ulen,
 - a compressed block's stored length is 0 or not below ulen,
-- fewer than 8 bytes are left for the header, or the payload runs past clen,
-- the last block's payload does not end exactly at clen, or an earlier block's payload does.
+- the object ends before the header is complete.
 
 After a corrupt header no further block is dispatched. The rest of the object is dropped up to
-``gstr`` last, and the job is marked DATA_CORRUPT. Because every dispatched payload lies inside
-clen, a decompressor always receives the whole payload it was promised.
+``gstr`` last, and the job is marked DATA_CORRUPT. The end of the object is only seen when it
+arrives, so three faults are found behind the header:
+
+- When the object ends inside a payload, the payload is completed with zero words up to its
+  stored length, so a decompressor always receives the whole payload it was promised, and the
+  job is marked DATA_CORRUPT.
+- When the last block's payload ends before the object does, the rest is dropped and the job is
+  marked DATA_CORRUPT.
+- When an earlier block's payload ends the object, the missing header marks the job
+  DATA_CORRUPT.
+
+A word with ``bad`` set also marks the job DATA_CORRUPT. The block it ends is still dispatched and
+written, because en_hfd gives it the length of its header.
 
 A compressed block goes to the first idle decompressor. ``lblk`` is raised from a registered ready
 and held until taken, and the block's order entry is written at the same handshake. The payload
@@ -587,7 +650,7 @@ Queues
 ========== ===== ========= ======================================================================
 Queue      Depth Width     Contents
 ========== ===== ========= ======================================================================
-job (x3)   2     84/36/64  ``gjob`` fields for the list command, the writer and the parser
+job (x3)   2     84/36/32  ``gjob`` fields for the list command, the writer and the parser
 route      4     2         destination of each payload in the parser's realigner
 order      8     53        source, ulen, CRC, end and fault flag of each block and job end
 raw        8     263       raw payload words waiting for their turn
@@ -633,9 +696,10 @@ Requirements
 - REQ-GET-104: a block whose CRC32C differs from its header, whose byte count differs from ulen,
   or that ends with a decompressor error code makes the job DATA_CORRUPT.
 - REQ-GET-105: a header with bits 30:17 set, a raw block whose stored length is not ulen, a
-  compressed block whose stored length is 0 or not below ulen, a header or payload past clen, or a
-  last payload that does not end exactly at clen makes the job DATA_CORRUPT, and no block after it
-  is dispatched.
+  compressed block whose stored length is 0 or not below ulen, or a header cut by the end of the
+  object makes the job DATA_CORRUPT, and no block after it is dispatched. A payload cut by the end
+  of the object, a last payload that ends before the object, and an earlier payload that ends it
+  make the job DATA_CORRUPT, and the cut payload is dispatched completed with zero bytes.
 - REQ-GET-106: a job writes the first min(len, list bytes) bytes of the object through the list in
   list order, at any byte alignment, and nothing outside the list or past len. A command longer
   than 32 bytes starts 64-byte aligned and holds at most 4096 bytes, a shorter one stays inside one
@@ -650,6 +714,8 @@ Requirements
   every write command receives all of its data.
 - REQ-GET-110: with two decompressors of 16 output bytes per cycle, the output part writes at
   least 24 bytes per cycle on 2:1 data.
+- REQ-GET-115: a ``gstr`` word with ``bad`` set makes its job DATA_CORRUPT, or DMA_ERROR under
+  REQ-GET-107, and changes no dispatch.
 
 Verification
 ~~~~~~~~~~~~
@@ -667,19 +733,23 @@ written. The expected status comes from the reference model's object decoder and
 The bound checker ``dv/checkers/en_get_out_chk.sv`` holds the handshake, one-engine, command
 shape, status code and queue room assertions.
 
-================= =========================================================================
-Test              Scenario
-================= =========================================================================
-get_out_clean     14 objects of 1 byte to 300,000 bytes, compressible, random and mixed
-get_out_small     40 objects of 1 to 3,000 bytes, 50 to 60% ready
-get_out_faults    30 objects with header, CRC, payload, length, extra block, short list and
-                  list read faults
-get_out_stall     as get_out_faults with 25 to 35% ready and 150 cycles of latency
-get_out_rate      four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
-                  512-byte input ring, fails below 24 bytes per cycle
-get_out_tails     8 objects with a few bytes past the last block or ending inside its header
-get_out_write_err 12 objects, every third one with its destination writes completing with
-                  err, so that job ends DMA_ERROR with its data written
-get_out_slow_out  as get_out_small with the write client 5% ready and every other port 100%,
-                  so a checked header waits for room in the order queue
-================= =========================================================================
+===================== =======================================================================
+Test                  Scenario
+===================== =======================================================================
+get_out_clean         14 objects of 1 byte to 300,000 bytes, compressible, random and mixed
+get_out_small         40 objects of 1 to 3,000 bytes, 50 to 60% ready
+get_out_faults        30 objects with header, CRC, payload, length, archive bit, extra block,
+                      ``bad`` word, short list and list read faults
+get_out_stall         as get_out_faults with 25 to 35% ready and 150 cycles of latency
+get_out_rate          four 1 MiB objects of 2:1 data, 16 output bytes per cycle per engine,
+                      512-byte input ring, fails below 24 bytes per cycle
+get_out_tails         8 objects with a few bytes past the last block or ending inside its header
+get_out_write_err     12 objects, every third one with its destination writes completing with
+                      err, so that job ends DMA_ERROR with its data written
+get_out_slow_out      as get_out_small with the write client 5% ready and every other port 100%,
+                      so a checked header waits for room in the order queue
+get_out_faults_bursty as get_out_faults with another seed and ``gstr`` 25% valid, the rate of
+                      en_hfd on 2:1 blocks
+get_out_rate_8b       as get_out_rate with ``gstr`` at 8 bytes per cycle, so the order queue and
+                      the payload buffers run with blocks arriving at the rate of en_hfd
+===================== =======================================================================

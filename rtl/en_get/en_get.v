@@ -82,6 +82,7 @@ module en_get (
     input  wire [  3:0] mres_pool,
     input  wire [  4:0] mres_k,
     input  wire [  2:0] mres_m,
+    input  wire         mres_fmt,
     output wire         mobj_valid,
     input  wire         mobj_ready,
     output wire [255:0] mobj_data,
@@ -97,6 +98,7 @@ module en_get (
     output wire         mdone_ready,
     input  wire [  3:0] mdone_job,
     input  wire         mdone_ok,
+    input  wire [ 31:0] mdone_clen,
     output wire         mig_busy,
 
     // record fetch, read client ID 7
@@ -217,7 +219,10 @@ module en_get (
     input  wire         dst_done_err,
 
     // job errors of en_dma
-    input wire [15:0] job_err
+    input wire [15:0] job_err,
+
+    // archive decoder activity
+    output wire [2:0] hfd_busy
 );
 
   wire         gjob_valid;
@@ -226,12 +231,35 @@ module en_get (
   wire [ 63:0] gjob_sgl;
   wire [ 15:0] gjob_sglcnt;
   wire [ 31:0] gjob_len;
+  // verilator lint_off UNUSEDSIGNAL
+  // the parser ends an object at its last word, because decoding changes its length
   wire [ 31:0] gjob_clen;
+  // verilator lint_on UNUSEDSIGNAL
   wire         gstr_valid;
   wire         gstr_ready;
   wire [255:0] gstr_data;
   wire [  5:0] gstr_bytes;
   wire         gstr_last;
+  wire         gstr_bad;
+  wire         bstr_valid;
+  wire         bstr_ready;
+  wire [255:0] bstr_data;
+  wire [  5:0] bstr_bytes;
+  wire         bstr_last;
+  wire         bmig_valid;
+  wire         bmig_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // the same word as bstr_data, and the stored clen, which decoding makes stale
+  wire [255:0] bmig_data;
+  wire [  5:0] bmig_bytes;
+  wire         bmig_last;
+  wire [ 31:0] bmig_clen;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [  3:0] bmig_job;
+  wire         cgo_valid;
+  wire         cgo_ready;
+  wire [  3:0] cgo_job;
+  wire         cgo_ok;
   wire         gend_valid;
   wire         gend_ready;
   wire [  3:0] gend_job;
@@ -311,21 +339,22 @@ module en_get (
       .mres_pool      (mres_pool),
       .mres_k         (mres_k),
       .mres_m         (mres_m),
-      .mobj_valid     (mobj_valid),
-      .mobj_ready     (mobj_ready),
-      .mobj_data      (mobj_data),
-      .mobj_bytes     (mobj_bytes),
-      .mobj_last      (mobj_last),
-      .mobj_job       (mobj_job),
-      .mobj_clen      (mobj_clen),
-      .mgo_valid      (mgo_valid),
-      .mgo_ready      (mgo_ready),
-      .mgo_job        (mgo_job),
-      .mgo_ok         (mgo_ok),
+      .mobj_valid     (bmig_valid),
+      .mobj_ready     (bmig_ready),
+      .mobj_data      (bmig_data),
+      .mobj_bytes     (bmig_bytes),
+      .mobj_last      (bmig_last),
+      .mobj_job       (bmig_job),
+      .mobj_clen      (bmig_clen),
+      .mgo_valid      (cgo_valid),
+      .mgo_ready      (cgo_ready),
+      .mgo_job        (cgo_job),
+      .mgo_ok         (cgo_ok),
       .mdone_valid    (mdone_valid),
       .mdone_ready    (mdone_ready),
       .mdone_job      (mdone_job),
       .mdone_ok       (mdone_ok),
+      .mdone_clen     (mdone_clen),
       .mig_busy       (mig_busy),
       .rec_cmd_valid  (rec_cmd_valid),
       .rec_cmd_ready  (rec_cmd_ready),
@@ -398,16 +427,55 @@ module en_get (
       .gjob_sglcnt    (gjob_sglcnt),
       .gjob_len       (gjob_len),
       .gjob_clen      (gjob_clen),
-      .gstr_valid     (gstr_valid),
-      .gstr_ready     (gstr_ready),
-      .gstr_data      (gstr_data),
-      .gstr_bytes     (gstr_bytes),
-      .gstr_last      (gstr_last),
+      .gstr_valid     (bstr_valid),
+      .gstr_ready     (bstr_ready),
+      .gstr_data      (bstr_data),
+      .gstr_bytes     (bstr_bytes),
+      .gstr_last      (bstr_last),
       .gend_valid     (gend_valid),
       .gend_ready     (gend_ready),
       .gend_job       (gend_job),
       .gend_status    (gend_status),
       .job_err        (job_err)
+  );
+
+  en_get_arc u_arc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mres_valid     (mres_valid),
+      .mres_ready     (mres_ready),
+      .mres_job       (mres_job),
+      .mres_fmt       (mres_fmt),
+      .bstr_valid     (bstr_valid),
+      .bstr_ready     (bstr_ready),
+      .bstr_data      (bstr_data),
+      .bstr_bytes     (bstr_bytes),
+      .bstr_last      (bstr_last),
+      .bmig_valid     (bmig_valid),
+      .bmig_ready     (bmig_ready),
+      .bmig_job       (bmig_job),
+      .gstr_valid     (gstr_valid),
+      .gstr_ready     (gstr_ready),
+      .gstr_data      (gstr_data),
+      .gstr_bytes     (gstr_bytes),
+      .gstr_last      (gstr_last),
+      .gstr_bad       (gstr_bad),
+      .mobj_valid     (mobj_valid),
+      .mobj_ready     (mobj_ready),
+      .mobj_data      (mobj_data),
+      .mobj_bytes     (mobj_bytes),
+      .mobj_last      (mobj_last),
+      .mobj_job       (mobj_job),
+      .mobj_clen      (mobj_clen),
+      .cgo_valid      (cgo_valid),
+      .cgo_ready      (cgo_ready),
+      .cgo_job        (cgo_job),
+      .cgo_ok         (cgo_ok),
+      .mgo_valid      (mgo_valid),
+      .mgo_ready      (mgo_ready),
+      .mgo_job        (mgo_job),
+      .mgo_ok         (mgo_ok),
+      .hfd_busy       (hfd_busy)
   );
 
   en_get_out u_out (
@@ -419,12 +487,12 @@ module en_get (
       .gjob_sgl       (gjob_sgl),
       .gjob_sglcnt    (gjob_sglcnt),
       .gjob_len       (gjob_len),
-      .gjob_clen      (gjob_clen),
       .gstr_valid     (gstr_valid),
       .gstr_ready     (gstr_ready),
       .gstr_data      (gstr_data),
       .gstr_bytes     (gstr_bytes),
       .gstr_last      (gstr_last),
+      .gstr_bad       (gstr_bad),
       .gend_valid     (gend_valid),
       .gend_ready     (gend_ready),
       .gend_job       (gend_job),

@@ -106,6 +106,7 @@ module en_get_ctl (
     output wire         mdone_ready,
     input  wire [  3:0] mdone_job,
     input  wire         mdone_ok,
+    input  wire [ 31:0] mdone_clen,
     output wire         mig_busy,
 
     // record fetch, read client ID 7
@@ -313,6 +314,7 @@ module en_get_ctl (
   wire [  7:0] slot_npool;
   wire [  9:0] slot_nk;
   wire [  5:0] slot_nm;
+  wire [ 63:0] slot_nclen;
   wire [  7:0] slot_job;
   wire [127:0] slot_sgl;
   wire [ 31:0] slot_sglcnt;
@@ -394,6 +396,7 @@ module en_get_ctl (
       .mdone_valid       (mdone_valid),
       .mdone_job         (mdone_job),
       .mdone_ok          (mdone_ok),
+      .mdone_clen        (mdone_clen),
       .cpl_load          (cpl_load),
       .cpl_slot          (cpl_slot),
       .mgo_load          (mgo_load),
@@ -429,6 +432,7 @@ module en_get_ctl (
       .tab_npool         (slot_npool),
       .tab_nk            (slot_nk),
       .tab_nm            (slot_nm),
+      .tab_nclen         (slot_nclen),
       .tab_job           (slot_job),
       .tab_sgl           (slot_sgl),
       .tab_sglcnt        (slot_sglcnt),
@@ -788,6 +792,7 @@ module en_get_ctl (
       .info_npool   (slot_npool[cpl_slot*4+:4]),
       .info_nk      (slot_nk[cpl_slot*5+:5]),
       .info_nm      (slot_nm[cpl_slot*3+:3]),
+      .info_nclen   (slot_nclen[cpl_slot*32+:32]),
       .info_erase   (slot_erase[cpl_slot*20+:20]),
       .info_fail    (slot_fail[cpl_slot*20+:20]),
       .info_count   (slot_count[cpl_slot*32+:32]),

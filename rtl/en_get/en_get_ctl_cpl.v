@@ -41,6 +41,7 @@ module en_get_ctl_cpl (
     input  wire [ 3:0] info_npool,
     input  wire [ 4:0] info_nk,
     input  wire [ 2:0] info_nm,
+    input  wire [31:0] info_nclen,
     input  wire [19:0] info_erase,
     input  wire [19:0] info_fail,
     input  wire [31:0] info_count,
@@ -127,6 +128,7 @@ module en_get_ctl_cpl (
         gcpl_unit    <= info_nunit;
         gcpl_pool    <= info_npool;
       end
+      if (tab_rel[slot] && tab_mdone_ok[slot]) gcpl_clen <= info_nclen;
       if (tab_refused[slot] && info_mstatus != EN_ST_UNCHANGED) begin
         gcpl_tier    <= 2'd0;
         gcpl_profile <= 3'd0;

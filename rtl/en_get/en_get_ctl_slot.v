@@ -70,9 +70,10 @@ module en_get_ctl_slot (
     input wire       gend_valid,
     input wire [3:0] gend_job,
     input wire [7:0] gend_status,
-    input wire       mdone_valid,
-    input wire [3:0] mdone_job,
-    input wire       mdone_ok,
+    input wire        mdone_valid,
+    input wire [ 3:0] mdone_job,
+    input wire        mdone_ok,
+    input wire [31:0] mdone_clen,
 
     // completion
     input wire cpl_load,
@@ -114,6 +115,7 @@ module en_get_ctl_slot (
     output wire [  7:0] tab_npool,
     output wire [  9:0] tab_nk,
     output wire [  5:0] tab_nm,
+    output wire [ 63:0] tab_nclen,
     output wire [  7:0] tab_job,
     output wire [127:0] tab_sgl,
     output wire [ 31:0] tab_sglcnt,
@@ -194,6 +196,7 @@ module en_get_ctl_slot (
   reg     [      3:0] slot_npool     [0:SLOTS-1];
   reg     [      4:0] slot_nk        [0:SLOTS-1];
   reg     [      2:0] slot_nm        [0:SLOTS-1];
+  reg     [     31:0] slot_nclen     [0:SLOTS-1];
   reg     [      3:0] slot_job       [0:SLOTS-1];
   reg     [     63:0] slot_sgl       [0:SLOTS-1];
   reg     [     15:0] slot_sglcnt    [0:SLOTS-1];
@@ -413,6 +416,7 @@ module en_get_ctl_slot (
     end
     if (fin_surv_valid) slot_surv[fin_slot] <= fin_surv;
     if (done_valid) slot_count[done_slot] <= done_count;
+    if (mdone_valid) slot_nclen[mdone_slot] <= mdone_clen;
     if (mask_valid) slot_fail[mask_slot] <= mask_fail;
     if (fin_mres) begin
       slot_mstatus[fin_slot]  <= mres_status;
@@ -479,6 +483,7 @@ module en_get_ctl_slot (
       assign tab_npool[s*4+:4]      = slot_npool[s];
       assign tab_nk[s*5+:5]         = slot_nk[s];
       assign tab_nm[s*3+:3]         = slot_nm[s];
+      assign tab_nclen[s*32+:32]    = slot_nclen[s];
       assign tab_job[s*4+:4]        = slot_job[s];
       assign tab_sgl[s*64+:64]      = slot_sgl[s];
       assign tab_sglcnt[s*16+:16]   = slot_sglcnt[s];

@@ -8,12 +8,12 @@ module en_get_out (
     input  wire [ 63:0] gjob_sgl,
     input  wire [ 15:0] gjob_sglcnt,
     input  wire [ 31:0] gjob_len,
-    input  wire [ 31:0] gjob_clen,
     input  wire         gstr_valid,
     output wire         gstr_ready,
     input  wire [255:0] gstr_data,
     input  wire [  5:0] gstr_bytes,
     input  wire         gstr_last,
+    input  wire         gstr_bad,
     output wire         gend_valid,
     input  wire         gend_ready,
     output wire [  3:0] gend_job,
@@ -92,7 +92,6 @@ module en_get_out (
   wire        pjob_valid;
   wire        pjob_ready;
   wire [31:0] pjob_len;
-  wire [31:0] pjob_clen;
   // verilator lint_off UNUSEDSIGNAL
   wire [ 1:0] ljob_count;
   wire [ 1:0] wjob_count;
@@ -130,17 +129,17 @@ module en_get_out (
   );
 
   en_fifo #(
-      .WIDTH(64),
+      .WIDTH(32),
       .DEPTH(2)
   ) u_pjob (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (gjob_take),
       .in_ready (pjob_in_ready),
-      .in_data  ({gjob_len, gjob_clen}),
+      .in_data  (gjob_len),
       .out_valid(pjob_valid),
       .out_ready(pjob_ready),
-      .out_data ({pjob_len, pjob_clen}),
+      .out_data (pjob_len),
       .count    (pjob_count)
   );
 
@@ -150,18 +149,19 @@ module en_get_out (
   wire [255:0] str_data;
   wire [  5:0] str_bytes;
   wire         str_last;
+  wire         str_bad;
 
   en_pipe #(
-      .WIDTH(263)
+      .WIDTH(264)
   ) u_str_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (gstr_valid),
       .in_ready (gstr_ready),
-      .in_data  ({gstr_data, gstr_bytes, gstr_last}),
+      .in_data  ({gstr_data, gstr_bytes, gstr_last, gstr_bad}),
       .out_valid(str_valid),
       .out_ready(str_ready),
-      .out_data ({str_data, str_bytes, str_last})
+      .out_data ({str_data, str_bytes, str_last, str_bad})
   );
 
   // block parsing and dispatch
@@ -184,12 +184,12 @@ module en_get_out (
       .pjob_valid(pjob_valid),
       .pjob_ready(pjob_ready),
       .pjob_len  (pjob_len),
-      .pjob_clen (pjob_clen),
       .gstr_valid(str_valid),
       .gstr_ready(str_ready),
       .gstr_data (str_data),
       .gstr_bytes(str_bytes),
       .gstr_last (str_last),
+      .gstr_bad  (str_bad),
       .lblk_valid(lblk_valid),
       .lblk_ready(lblk_ready),
       .lblk_clen (lblk_clen),

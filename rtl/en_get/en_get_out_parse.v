@@ -6,7 +6,6 @@ module en_get_out_parse (
     input  wire        pjob_valid,
     output wire        pjob_ready,
     input  wire [31:0] pjob_len,
-    input  wire [31:0] pjob_clen,
 
     // compressed stream
     input  wire         gstr_valid,
@@ -14,6 +13,7 @@ module en_get_out_parse (
     input  wire [255:0] gstr_data,
     input  wire [  5:0] gstr_bytes,
     input  wire         gstr_last,
+    input  wire         gstr_bad,
 
     // decompressors
     output wire [  1:0] lblk_valid,
@@ -67,7 +67,6 @@ module en_get_out_parse (
   reg  [ 15:0] parse_blk;
   reg  [ 15:0] parse_blk_last;
   reg  [ 16:0] parse_ulen_last;
-  reg  [ 31:0] parse_left;
   reg          parse_seen_last;
   reg          parse_bad;
   reg  [  3:0] parse_got;
@@ -80,7 +79,6 @@ module en_get_out_parse (
   reg          chk_fault_s1;
   reg          chk_final_s1;
   reg  [ 16:0] chk_ulen_s1;
-  reg  [ 32:0] chk_diff_s1;
   reg          chk_raw_s1;
   reg  [ 16:0] chk_slen_s1;
   reg  [ 31:0] chk_crc_s1;
@@ -107,8 +105,15 @@ module en_get_out_parse (
   wire [  2:0] route_count;
   // verilator lint_on UNUSEDSIGNAL
 
+  // a payload cut short by the end of the stream is completed with zero words, so that the
+  // engine or the raw path always gets the length it was promised
+  wire         pay_pad = parse_state == ST_PAY && parse_seen_last;
+  wire         cur_valid = gstr_valid || pay_pad;
+  wire [  5:0] cur_bytes = pay_pad ? 6'd32 : gstr_bytes;
+  wire [255:0] cur_data = pay_pad ? 256'd0 : gstr_data;
+
   // word cursor
-  wire [  5:0] word_avail = gstr_bytes - {1'b0, parse_pos};
+  wire [  5:0] word_avail = cur_bytes - {1'b0, parse_pos};
   wire [  3:0] hdr_need = 4'd8 - parse_got;
   wire         hdr_fits = {2'b00, hdr_need} <= word_avail;
   wire [  3:0] hdr_take = hdr_fits ? hdr_need : word_avail[3:0];
@@ -116,8 +121,9 @@ module en_get_out_parse (
   wire         pay_last = {11'd0, word_avail} >= parse_rem;
   wire [  5:0] pay_pos_next = {1'b0, parse_pos} + parse_rem[5:0];
   wire         pay_take = align_in_valid && align_in_ready;
-  wire         pay_pop = pay_take && (!pay_last || pay_pos_next == gstr_bytes);
-  wire         hdr_take_now = parse_state == ST_HDR && gstr_valid && parse_left[31:3] != 29'd0;
+  wire         pay_pop = pay_take && (!pay_last || pay_pos_next == cur_bytes);
+  wire         pay_end_ok = pay_pad || gstr_last && pay_pos_next == gstr_bytes;
+  wire         hdr_take_now = parse_state == ST_HDR && gstr_valid && !parse_seen_last;
   wire         gstr_pop = gstr_valid && gstr_ready;
 
   // header bytes from the cursor
@@ -130,7 +136,7 @@ module en_get_out_parse (
   always @(*) begin
     case (parse_state)
       ST_HDR:  gstr_ready = hdr_take_now && hdr_pos_next == gstr_bytes;
-      ST_PAY:  gstr_ready = pay_pop;
+      ST_PAY:  gstr_ready = pay_pop && !pay_pad;
       ST_DROP: gstr_ready = !parse_seen_last;
       default: gstr_ready = 1'b0;
     endcase
@@ -138,9 +144,7 @@ module en_get_out_parse (
 
   assign pjob_ready = parse_state == ST_IDLE;
 
-  // a block past clen, or a stream ending before or after the last block, is corrupt
-  wire chk_fault = chk_fault_s1 || chk_diff_s1[32] ||
-      (chk_final_s1 ? chk_diff_s1[31:0] != 32'd0 : chk_diff_s1[31:0] == 32'd0);
+  wire chk_fault = chk_fault_s1;
   wire ord_free = !ord_valid || ord_ready;
 
   // engine choice, the first idle one
@@ -153,7 +157,6 @@ module en_get_out_parse (
       parse_state     <= ST_IDLE;
       parse_pos       <= 5'd0;
       parse_blk       <= 16'd0;
-      parse_left      <= 32'd0;
       parse_seen_last <= 1'b0;
       parse_bad       <= 1'b0;
       parse_got       <= 4'd0;
@@ -165,21 +168,24 @@ module en_get_out_parse (
     end else begin
       if (ord_valid && ord_ready) ord_valid <= 1'b0;
       if (gstr_pop && gstr_last) parse_seen_last <= 1'b1;
+      if (gstr_pop && gstr_bad) parse_bad <= 1'b1;
+      if (pay_pad) parse_bad <= 1'b1;
 
       case (parse_state)
         ST_IDLE: begin
           if (pjob_valid) begin
             parse_state     <= ST_HDR;
+            parse_pos       <= 5'd0;
             parse_blk       <= 16'd0;
-            parse_left      <= pjob_clen;
-            parse_seen_last <= pjob_clen == 32'd0;
+            parse_seen_last <= 1'b0;
             parse_bad       <= 1'b0;
             parse_got       <= 4'd0;
           end
         end
 
+        // the object ends at its last word, because decoded blocks make it longer than clen
         ST_HDR: begin
-          if (parse_left[31:3] == 29'd0) begin
+          if (parse_seen_last) begin
             parse_bad   <= 1'b1;
             parse_state <= ST_DROP;
           end else if (gstr_valid) begin
@@ -200,7 +206,6 @@ module en_get_out_parse (
             parse_bad   <= 1'b1;
             parse_state <= ST_DROP;
           end else if (ord_free) begin
-            parse_left  <= chk_diff_s1[31:0];
             parse_rem   <= chk_slen_s1;
             parse_first <= 1'b1;
             if (chk_raw_s1) begin
@@ -229,9 +234,16 @@ module en_get_out_parse (
           if (pay_take) begin
             parse_first <= 1'b0;
             if (pay_last) begin
-              parse_pos   <= pay_pop ? 5'd0 : pay_pos_next[4:0];
-              parse_blk   <= parse_blk + 16'd1;
-              parse_state <= chk_final_s1 ? ST_END : ST_HDR;
+              parse_pos <= pay_pop || pay_pad ? 5'd0 : pay_pos_next[4:0];
+              parse_blk <= parse_blk + 16'd1;
+              if (!chk_final_s1) begin
+                parse_state <= ST_HDR;
+              end else if (pay_end_ok) begin
+                parse_state <= ST_END;
+              end else begin
+                parse_bad   <= 1'b1;
+                parse_state <= ST_DROP;
+              end
             end else begin
               parse_pos <= 5'd0;
               parse_rem <= parse_rem - {11'd0, word_avail};
@@ -262,7 +274,8 @@ module en_get_out_parse (
     if (hdr_take_now) parse_hdr <= hdr_next;
   end
 
-  // header checks, two stages
+  // header checks, two stages. the archive bit lies in the zero field, so a block that en_hfd
+  // rejected before decoding is malformed here.
   wire [16:0] hdr_slen = parse_hdr[EN_BHDR_SLEN+:EN_BHDR_SLEN_W];
   wire        hdr_raw = parse_hdr[EN_BHDR_RAW];
   wire        hdr_final = parse_blk == parse_blk_last;
@@ -274,7 +287,6 @@ module en_get_out_parse (
           (hdr_raw ? hdr_slen != hdr_ulen : (hdr_slen == 17'd0 || hdr_slen >= hdr_ulen));
       chk_final_s1 <= hdr_final;
       chk_ulen_s1 <= hdr_ulen;
-      chk_diff_s1 <= {1'b0, parse_left} - {16'd0, hdr_slen} - 33'd8;
       chk_raw_s1 <= hdr_raw;
       chk_slen_s1 <= hdr_slen;
       chk_crc_s1 <= parse_hdr[EN_BHDR_CRC+:32];
@@ -312,7 +324,7 @@ module en_get_out_parse (
   assign lblk_ulen = {lblk_ulen_r, lblk_ulen_r};
 
   // payload realignment
-  assign align_in_valid = parse_state == ST_PAY && gstr_valid && (!parse_first || route_in_ready);
+  assign align_in_valid = parse_state == ST_PAY && cur_valid && (!parse_first || route_in_ready);
   assign align_in_last = pay_last;
   assign align_in_end = pay_pos_next;
 
@@ -323,7 +335,7 @@ module en_get_out_parse (
       .rst_n    (rst_n),
       .in_valid (align_in_valid),
       .in_ready (align_in_ready),
-      .in_data  (gstr_data),
+      .in_data  (cur_data),
       .in_offset(parse_pos),
       .in_last  (align_in_last),
       .in_end   (align_in_end),

@@ -430,7 +430,9 @@ def main():
                 status = ST_DMA
             else:
                 status = ST_OK
-            cpls.append((job, status, nt, np_, nu, npool, clen, length,
+            # the stand-in en_stripe returns a new clen derived from the streamed length
+            new_clen = clen + 4096 + 64 * job if status == ST_OK else clen
+            cpls.append((job, status, nt, np_, nu, npool, new_clen, length,
                          None if status != ST_OK else result, 1))
             continue
         status = ST_OK

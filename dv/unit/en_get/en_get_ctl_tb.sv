@@ -299,6 +299,7 @@ module en_get_ctl_tb;
   logic [255:0] mobj_data;
   logic mgo_valid, mgo_ready, mgo_ok, mdone_valid, mdone_ready, mdone_ok, mig_busy;
   logic [3:0] mgo_job, mdone_job;
+  logic [31:0] mdone_clen;
   logic cmd_valid[4], cmd_ready[4], cmd_tagged[4], cmd_eop[4];
   logic [63:0] cmd_addr[4];
   logic [23:0] cmd_len [4];
@@ -410,6 +411,7 @@ module en_get_ctl_tb;
       .mdone_ready    (mdone_ready),
       .mdone_job      (mdone_job),
       .mdone_ok       (mdone_ok),
+      .mdone_clen     (mdone_clen),
       .mig_busy       (mig_busy),
       .rec_cmd_valid  (cmd_valid[0]),
       .rec_cmd_ready  (cmd_ready[0]),
@@ -509,6 +511,8 @@ module en_get_ctl_tb;
   int mres_due[$];
   int mdone_q[$][2];
   int mdone_due[$];
+  int mobj_count[16];
+  int mig_clen[16];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -566,13 +570,18 @@ module en_get_ctl_tb;
           mask = e.bytes == 32 ? '1 : (256'd1 << (8 * e.bytes)) - 1;
           if ((mobj_data & mask) !== (e.data & mask) || mobj_bytes !== e.bytes[5:0] ||
               mobj_last !== e.last[0] || !line_of_job[mobj_job].op[1] ||
-              mobj_last && mobj_clen !== cpl_wait[mobj_job][0].clen[31:0]) begin
+              mobj_last && mobj_clen !== 32'(mobj_count[mobj_job] + e.bytes)) begin
             $error("mobj %0d: job %0d bytes %0d last %0d differs", mobj_index, mobj_job,
                    mobj_bytes, mobj_last);
             errors++;
           end
         end
         mobj_index++;
+        mobj_count[mobj_job] += int'(mobj_bytes);
+        if (mobj_last) begin
+          mig_clen[mobj_job]   = mobj_count[mobj_job];
+          mobj_count[mobj_job] = 0;
+        end
       end
 
       if (mgo_valid && mgo_ready) begin
@@ -598,6 +607,7 @@ module en_get_ctl_tb;
         mdone_valid <= 1'b1;
         mdone_job   <= d[0][3:0];
         mdone_ok    <= d[1][0];
+        mdone_clen  <= 32'(mig_clen[d[0]] + 4096 + 64 * d[0]);
       end
     end
   end

@@ -55,6 +55,8 @@ def corrupt(rng, obj, fault):
         header[4] ^= 0x5A
     elif fault == "zero":
         header[2] |= 0x40
+    elif fault == "arc":
+        header[3] |= 0x40
     elif fault == "slen":
         word = struct.unpack("<Q", bytes(header))[0]
         slen = word & 0x1FFFF
@@ -132,17 +134,20 @@ def main():
         data = object_data(rng, length, kind)
         obj = compress_object(data, lz4_compress)
         fault = ""
+        bad_word = -1
         list_mode = "one" if mix == "rate" else rng.choice(("exact", "surplus", "exact", "one"))
         list_err = False
         # every third job of this mix has its destination writes complete with err
         write_err = mix == "werr" and number % 3 == 1
         if mix == "faults":
             fault = rng.choice(("crc", "zero", "slen", "payload", "cut", "extra", "block", "short",
-                                "listerr", ""))
+                                "listerr", "arc", "hfd", ""))
             if fault == "short":
                 list_mode = "short"
             elif fault == "listerr":
                 list_err = True
+            elif fault == "hfd":
+                bad_word = rng.randrange((len(obj) + 31) // 32)
             elif fault:
                 obj = corrupt(rng, obj, fault)
         if mix == "tails":
@@ -154,13 +159,13 @@ def main():
         held = sum(size for _, size in entries)
         if list_err or held < length or write_err:
             status = ST_DMA
-        elif reason:
+        elif reason or bad_word >= 0:
             status = ST_CORRUPT
         else:
             status = ST_OK
             assert out == data
         jobs.append(dict(job=job, length=length, obj=obj, data=data, entries=entries,
-                         status=status, list_err=list_err, write_err=write_err,
+                         status=status, list_err=list_err, write_err=write_err, bad_word=bad_word,
                          sgl=LIST_BASE + number * 0x10_0000))
 
     with open(os.path.join(build, "vectors.txt"), "w") as out:
@@ -178,14 +183,16 @@ def main():
             for address, offset, take in expect:
                 out.write(f"X {address:x} {offset} {take}\n")
             words = [obj[i:i + 32] for i in range(0, len(obj), 32)]
-            out.write(f"S {len(words)}\n")
+            out.write(f"S {len(words)} {job['bad_word']}\n")
             for word in words:
                 out.write(f"W {len(word)} {word[::-1].hex() or '0'}\n")
             data = job["data"]
             out.write(f"D {(len(data) + 31) // 32}\n")
             for i in range(0, len(data), 32):
                 out.write(f"W {len(data[i:i + 32])} {data[i:i + 32][::-1].hex()}\n")
-            # compressed blocks the parser will dispatch, with the stand-in decoder's output
+            # compressed blocks the parser will dispatch, with the stand-in decoder's output. The
+            # parser finds the end of the object at its last word, so a block that runs past it
+            # is still dispatched, with its payload completed by zero bytes, and ends the parse.
             blocks = []
             position, index = 0, 0
             nblocks = (job["length"] + BLOCK_BYTES - 1) // BLOCK_BYTES
@@ -193,10 +200,10 @@ def main():
                 header = unpack_header(obj[position:position + HEADER_BYTES])
                 size = min(BLOCK_BYTES, job["length"] - index * BLOCK_BYTES)
                 payload = obj[position + HEADER_BYTES:position + HEADER_BYTES + header["slen"]]
+                payload += bytes(header["slen"] - len(payload))
                 end = position + HEADER_BYTES + header["slen"]
                 last = index == nblocks - 1
-                bad = (header["zero"] or end > len(obj) or (last and end != len(obj)) or
-                       (not last and end == len(obj)) or
+                bad = (header["zero"] or
                        (header["raw"] and header["slen"] != size) or
                        (not header["raw"] and (header["slen"] == 0 or header["slen"] >= size)))
                 if bad:
@@ -204,6 +211,8 @@ def main():
                 if not header["raw"]:
                     decoded, error = decode_block(payload, size)
                     blocks.append((payload, size, decoded, error))
+                if end >= len(obj) or last:
+                    break
                 position, index = end, index + 1
             out.write(f"B {len(blocks)}\n")
             for payload, size, decoded, error in blocks:

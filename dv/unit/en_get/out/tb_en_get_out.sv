@@ -1,4 +1,4 @@
-// covers: REQ-GET-100 REQ-GET-101 REQ-GET-102 REQ-GET-103 REQ-GET-104 REQ-GET-105 REQ-GET-106 REQ-GET-107 REQ-GET-108 REQ-GET-109 REQ-GET-110
+// covers: REQ-GET-100 REQ-GET-101 REQ-GET-102 REQ-GET-103 REQ-GET-104 REQ-GET-105 REQ-GET-106 REQ-GET-107 REQ-GET-108 REQ-GET-109 REQ-GET-110 REQ-GET-115
 module tb_en_get_out;
 
   `include "en_defs.vh"
@@ -14,12 +14,12 @@ module tb_en_get_out;
   logic [63:0] gjob_sgl;
   logic [15:0] gjob_sglcnt;
   logic [31:0] gjob_len;
-  logic [31:0] gjob_clen;
   logic gstr_valid;
   logic gstr_ready;
   logic [255:0] gstr_data;
   logic [5:0] gstr_bytes;
   logic gstr_last;
+  logic gstr_bad;
   logic gend_valid;
   logic gend_ready;
   logic [3:0] gend_job;
@@ -103,6 +103,7 @@ module tb_en_get_out;
     int npieces;
     int first_word;
     int nwords;
+    int bad_word;
     int first_data;
   } job_t;
 
@@ -173,7 +174,7 @@ module tb_en_get_out;
         piece_off.push_back(o);
         piece_take.push_back(t);
       end
-      n = $fscanf(fd, " %s %d", tag, count);
+      n = $fscanf(fd, " %s %d %d", tag, count, jobs[j].bad_word);
       jobs[j].first_word = str_word.size();
       jobs[j].nwords = count;
       for (int w = 0; w < count; w++) begin
@@ -222,6 +223,7 @@ module tb_en_get_out;
     if (!rst_n) begin
       gjob_valid <= 1'b0;
       gstr_valid <= 1'b0;
+      gstr_bad <= 1'b0;
       job_sent = 0;
       str_job = 0;
       str_pos = 0;
@@ -237,7 +239,6 @@ module tb_en_get_out;
           gjob_sgl    <= jobs[job_sent].sgl;
           gjob_sglcnt <= jobs[job_sent].sglcnt[15:0];
           gjob_len    <= jobs[job_sent].len[31:0];
-          gjob_clen   <= jobs[job_sent].clen[31:0];
         end else begin
           gjob_valid <= 1'b0;
         end
@@ -258,6 +259,7 @@ module tb_en_get_out;
         gstr_data  <= str_word[w];
         gstr_bytes <= str_bytes[w][5:0];
         gstr_last  <= str_pos == jobs[str_job].nwords - 1;
+        gstr_bad   <= str_pos == jobs[str_job].bad_word;
       end
     end
   end
