@@ -71,5 +71,6 @@ rtl/en_get/en_get_out_parse.v
 rtl/en_get/en_get_out_order.v
 rtl/en_get/en_get_out_wr.v
 rtl/en_get/en_get_out.v
+rtl/en_get/en_get_arc.v
 rtl/en_get/en_get.v
 rtl/top/en_top.v

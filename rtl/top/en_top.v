@@ -172,6 +172,24 @@ module en_top (
   wire [                     31:0] wplan_len;
   wire [                     63:0] wplan_ctime;
   wire [                     63:0] wplan_rec;
+  wire                             wplan_fmt;
+
+  // plans from the archive coder to en_stripe
+  wire                             hplan_valid;
+  wire                             hplan_ready;
+  wire [                      3:0] hplan_job;
+  wire [                      4:0] hplan_k;
+  wire [                      2:0] hplan_m;
+  wire [                      2:0] hplan_profile;
+  wire [                      1:0] hplan_unit;
+  wire [                      3:0] hplan_pool;
+  wire [                      1:0] hplan_tier;
+  wire [                      5:0] hplan_policy;
+  wire [                     31:0] hplan_len;
+  wire [                     63:0] hplan_ctime;
+  wire [                     63:0] hplan_rec;
+  wire                             hplan_mig;
+  wire                             hplan_fmt;
   wire                             whdl_valid;
   wire                             whdl_ready;
   wire [                     63:0] whdl_handle;
@@ -253,6 +271,27 @@ module en_top (
   // verilator lint_off UNUSEDSIGNAL
   // an invariant flag, asserted in the merge checker
   wire                             merge_order_err;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // coded objects to en_stripe
+  wire                             sobj_valid;
+  wire                             sobj_ready;
+  wire [                    255:0] sobj_data;
+  wire [                      5:0] sobj_bytes;
+  wire                             sobj_last;
+  wire [                      3:0] sobj_job;
+  wire [                     31:0] sobj_clen;
+  wire                             smobj_valid;
+  wire                             smobj_ready;
+  wire [                    255:0] smobj_data;
+  wire [                      5:0] smobj_bytes;
+  wire                             smobj_last;
+  wire [                      3:0] smobj_job;
+  wire [                     31:0] smobj_clen;
+  // verilator lint_off UNUSEDSIGNAL
+  // activity of the archive coders, for counters
+  wire [                      3:0] hfc_busy;
+  wire [                      2:0] hfd_busy;
   // verilator lint_on UNUSEDSIGNAL
 
   // object stream
@@ -359,6 +398,7 @@ module en_top (
   wire [                      3:0] mres_pool;
   wire [                      4:0] mres_k;
   wire [                      2:0] mres_m;
+  wire                             mres_fmt;
   wire                             mobj_ready;
   wire                             wplan_mig;
   wire                             mgo_valid;
@@ -369,6 +409,7 @@ module en_top (
   wire                             mdone_ready;
   wire [                      3:0] mdone_job;
   wire                             mdone_ok;
+  wire [                     31:0] mdone_clen;
   wire                             mig_busy;
   wire                             stripe_enc_busy;
 
@@ -567,6 +608,7 @@ module en_top (
       .wplan_ctime   (wplan_ctime),
       .wplan_rec     (wplan_rec),
       .wplan_mig     (wplan_mig),
+      .wplan_fmt     (wplan_fmt),
       .whdl_valid    (whdl_valid),
       .whdl_ready    (whdl_ready),
       .whdl_handle   (whdl_handle),
@@ -593,6 +635,7 @@ module en_top (
       .mres_pool     (mres_pool),
       .mres_k        (mres_k),
       .mres_m        (mres_m),
+      .mres_fmt      (mres_fmt),
       .prof_busy     (tier_prof_busy),
       .prof_cfg_k    (prof_cfg_k),
       .prof_cfg_m    (prof_cfg_m),
@@ -720,41 +763,106 @@ module en_top (
       .merge_order_err(merge_order_err)
   );
 
+  en_hfc u_hfc (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .pin_valid   (wplan_valid),
+      .pin_ready   (wplan_ready),
+      .pin_job     (wplan_job),
+      .pin_k       (wplan_k),
+      .pin_m       (wplan_m),
+      .pin_profile (wplan_profile),
+      .pin_unit    (wplan_unit),
+      .pin_pool    (wplan_pool),
+      .pin_tier    (wplan_tier),
+      .pin_policy  (wplan_policy),
+      .pin_len     (wplan_len),
+      .pin_ctime   (wplan_ctime),
+      .pin_rec     (wplan_rec),
+      .pin_mig     (wplan_mig),
+      .pin_fmt     (wplan_fmt),
+      .pout_valid  (hplan_valid),
+      .pout_ready  (hplan_ready),
+      .pout_job    (hplan_job),
+      .pout_k      (hplan_k),
+      .pout_m      (hplan_m),
+      .pout_profile(hplan_profile),
+      .pout_unit   (hplan_unit),
+      .pout_pool   (hplan_pool),
+      .pout_tier   (hplan_tier),
+      .pout_policy (hplan_policy),
+      .pout_len    (hplan_len),
+      .pout_ctime  (hplan_ctime),
+      .pout_rec    (hplan_rec),
+      .pout_mig    (hplan_mig),
+      .pout_fmt    (hplan_fmt),
+      .obj_valid   (obj_valid),
+      .obj_ready   (obj_ready),
+      .obj_data    (obj_data),
+      .obj_bytes   (obj_bytes),
+      .obj_last    (obj_last),
+      .obj_job     (obj_job),
+      .obj_clen    (obj_clen),
+      .mobj_valid  (mobj_valid),
+      .mobj_ready  (mobj_ready),
+      .mobj_data   (mobj_data),
+      .mobj_bytes  (mobj_bytes),
+      .mobj_last   (mobj_last),
+      .mobj_job    (mobj_job),
+      .mobj_clen   (mobj_clen),
+      .sobj_valid  (sobj_valid),
+      .sobj_ready  (sobj_ready),
+      .sobj_data   (sobj_data),
+      .sobj_bytes  (sobj_bytes),
+      .sobj_last   (sobj_last),
+      .sobj_job    (sobj_job),
+      .sobj_clen   (sobj_clen),
+      .smobj_valid (smobj_valid),
+      .smobj_ready (smobj_ready),
+      .smobj_data  (smobj_data),
+      .smobj_bytes (smobj_bytes),
+      .smobj_last  (smobj_last),
+      .smobj_job   (smobj_job),
+      .smobj_clen  (smobj_clen),
+      .busy        (hfc_busy)
+  );
+
   en_stripe u_stripe (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .wplan_valid    (wplan_valid),
-      .wplan_ready    (wplan_ready),
-      .wplan_job      (wplan_job),
-      .wplan_k        (wplan_k),
-      .wplan_m        (wplan_m),
-      .wplan_profile  (wplan_profile),
-      .wplan_unit     (wplan_unit),
-      .wplan_pool     (wplan_pool),
-      .wplan_tier     (wplan_tier),
-      .wplan_policy   (wplan_policy),
-      .wplan_len      (wplan_len),
-      .wplan_ctime    (wplan_ctime),
-      .wplan_rec      (wplan_rec),
-      .wplan_mig      (wplan_mig),
+      .wplan_valid    (hplan_valid),
+      .wplan_ready    (hplan_ready),
+      .wplan_job      (hplan_job),
+      .wplan_k        (hplan_k),
+      .wplan_m        (hplan_m),
+      .wplan_profile  (hplan_profile),
+      .wplan_unit     (hplan_unit),
+      .wplan_pool     (hplan_pool),
+      .wplan_tier     (hplan_tier),
+      .wplan_policy   (hplan_policy),
+      .wplan_len      (hplan_len),
+      .wplan_ctime    (hplan_ctime),
+      .wplan_rec      (hplan_rec),
+      .wplan_mig      (hplan_mig),
+      .wplan_fmt      (hplan_fmt),
       .whdl_valid     (whdl_valid),
       .whdl_ready     (whdl_ready),
       .whdl_handle    (whdl_handle),
       .whdl_last      (whdl_last),
-      .obj_valid      (obj_valid),
-      .obj_ready      (obj_ready),
-      .obj_data       (obj_data),
-      .obj_bytes      (obj_bytes),
-      .obj_last       (obj_last),
-      .obj_job        (obj_job),
-      .obj_clen       (obj_clen),
-      .mobj_valid     (mobj_valid),
-      .mobj_ready     (mobj_ready),
-      .mobj_data      (mobj_data),
-      .mobj_bytes     (mobj_bytes),
-      .mobj_last      (mobj_last),
-      .mobj_job       (mobj_job),
-      .mobj_clen      (mobj_clen),
+      .obj_valid      (sobj_valid),
+      .obj_ready      (sobj_ready),
+      .obj_data       (sobj_data),
+      .obj_bytes      (sobj_bytes),
+      .obj_last       (sobj_last),
+      .obj_job        (sobj_job),
+      .obj_clen       (sobj_clen),
+      .mobj_valid     (smobj_valid),
+      .mobj_ready     (smobj_ready),
+      .mobj_data      (smobj_data),
+      .mobj_bytes     (smobj_bytes),
+      .mobj_last      (smobj_last),
+      .mobj_job       (smobj_job),
+      .mobj_clen      (smobj_clen),
       .wr1_cmd_valid  (wr_cmd_valid[EN_WC_SHARD]),
       .wr1_cmd_ready  (wr_cmd_ready[EN_WC_SHARD]),
       .wr1_cmd_addr   (wr_cmd_addr[EN_WC_SHARD*64+:64]),
@@ -811,7 +919,8 @@ module en_top (
       .mdone_valid    (mdone_valid),
       .mdone_ready    (mdone_ready),
       .mdone_job      (mdone_job),
-      .mdone_ok       (mdone_ok)
+      .mdone_ok       (mdone_ok),
+      .mdone_clen     (mdone_clen)
   );
 
   en_rs u_rs (
@@ -972,6 +1081,7 @@ module en_top (
       .mres_pool      (mres_pool),
       .mres_k         (mres_k),
       .mres_m         (mres_m),
+      .mres_fmt       (mres_fmt),
       .mobj_valid     (mobj_valid),
       .mobj_ready     (mobj_ready),
       .mobj_data      (mobj_data),
@@ -987,6 +1097,7 @@ module en_top (
       .mdone_ready    (mdone_ready),
       .mdone_job      (mdone_job),
       .mdone_ok       (mdone_ok),
+      .mdone_clen     (mdone_clen),
       .mig_busy       (mig_busy),
       .rec_cmd_valid  (rd_cmd_valid[EN_RC_GREC]),
       .rec_cmd_ready  (rd_cmd_ready[EN_RC_GREC]),
@@ -1090,7 +1201,8 @@ module en_top (
       .dst_dat_last   (wr_dat_last[EN_WC_GDST]),
       .dst_done_valid (wr_done_valid[EN_WC_GDST]),
       .dst_done_err   (wr_done_err[EN_WC_GDST]),
-      .job_err        (job_err)
+      .job_err        (job_err),
+      .hfd_busy       (hfd_busy)
   );
 
   en_dma #(
