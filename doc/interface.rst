@@ -7,7 +7,7 @@ rings (SQ) in host memory, announces them with doorbell writes, and collects 32-
 completion rings (CQ). Every byte the block reads or writes in host memory, including rings, lists,
 object data, shards, records, free rings and MSI messages, passes through ``m_axi``.
 
-This document describes release 1.0. All multi-byte fields in memory and in registers are
+This document describes release 1.0 with the archive format. All multi-byte fields in memory and in registers are
 little-endian. Requirements are numbered ``REQ-IF-nnn``.
 
 Ports
@@ -202,14 +202,16 @@ Offset  Name      Acc  Reset Description
 ======= ========= ==== ===== ====================================================================
 0x00    THR0_LO   RW   0     age threshold 0, bits 31:0 (ns)
 0x04    THR0_HI   RW   0     age threshold 0, bits 63:32; thresholds 1 to 3 follow at 0x08 to 0x1C
-0x20    TIER0     RW   0     bits 3:0 pool, bits 6:4 profile, bits 9:8 unit code; TIER1 to TIER3
-                             follow at 0x24 to 0x2C
+0x20    TIER0     RW   0     bits 3:0 pool, bits 6:4 profile, bits 9:8 unit code, bit 12 FORMAT;
+                             TIER1 to TIER3 follow at 0x24 to 0x2C
 0x30    SMALL     RW   0     objects with len below this many bytes use the replication profile
 0x34    REPL      RW   0     bits 2:0 replication profile (its k must be 1)
 0x38    CTRL      RW   0     bit 0 VALID
 ======= ========= ==== ===== ====================================================================
 
-Unit codes 0, 1 and 2 select stripe units of 4, 8 and 16 KiB. Note that the thresholds reset to
+Unit codes 0, 1 and 2 select stripe units of 4, 8 and 16 KiB. FORMAT selects the format in which
+objects placed in the tier are stored: 0 for LZ4 blocks, 1 for the archive format (see Archive
+format below). Note that the thresholds reset to
 zero, so an object goes to tier 3 until software programs them. The tier of an object is the highest
 i with age >= threshold i, and 0 when age is below threshold 0. Age is the clock minus ctime, and 0
 when ctime is later than the clock.
@@ -317,7 +319,7 @@ Bytes   Field    Use
 9       profile  PUT, MIGRATE: profile
 10      unit     PUT, MIGRATE: unit code
 11      pool     PUT, MIGRATE: pool
-12-15   clen     compressed length (headers included)
+12-15   clen     stored length (headers included); MIGRATE: that of the new placement
 16-23   result   PUT: k (byte 16) and m (byte 17); GET: erasures used (bits 19:0);
                  SCRUB: failing stripes (bits 15:0), overflow (bit 16), shards whose CRC
                  does not match (bits 51:32)
@@ -355,14 +357,17 @@ holds len modulo 65536 bytes, or 65536 when that is zero.
 Bits   Field
 ====== ========================================================================
 16:0   stored length: payload bytes after the header
-30:17  zero
+29:17  zero
+30     archive: the payload is an archive block
 31     raw: the payload is the block itself
 63:32  CRC32C of the uncompressed block
 ====== ========================================================================
 
 The payload is an LZ4 block (the LZ4 block format, no frame) unless the LZ4 block would be as long
-as the block or longer, in which case the payload is the block and raw is set. The compressed
-object is the concatenation of headers and payloads of all blocks in order; its length is clen.
+as the block or longer, in which case the payload is the block and raw is set. In an object of an
+archive tier a block can instead hold an archive block, with archive set and raw clear. A header
+with both bits set is malformed. The stored object is the concatenation of headers and payloads of
+all blocks in order, and its length is clen.
 CRC32C is the Castagnoli CRC (polynomial 0x1EDC6F41 reflected, initial value and final XOR
 0xFFFFFFFF).
 
@@ -385,6 +390,29 @@ data shard 0. ceil64 rounds up to a multiple of 64.
 - REQ-IF-081: a PUT is TOO_LARGE when the worst-case stored size W = len + 8 * blocks exceeds
   (BUFSIZE / U) * k * U + floor64(BUFSIZE mod U), which is the largest clen whose shards fit.
 
+Archive format
+~~~~~~~~~~~~~~
+
+The blocks of an object placed in a tier with FORMAT set are stored as archive blocks, an entropy
+coded form of the LZ4 or raw block defined in the archive format document. A block is coded only
+when that makes it at least 512 bytes shorter, so an archive object can hold blocks of all three
+kinds, and the admission bound W holds for both formats. Reads give back the uncompressed data
+whatever the format. A MIGRATE between tiers of different formats recodes the object, and its
+completion reports the new clen.
+
+================================= ========================== ==================================
+Call                              Blocks written             Record byte 32
+================================= ========================== ==================================
+PUT to an LZ4 tier                LZ4 or raw                 0
+PUT to an archive tier            archive, LZ4 or raw        1
+MIGRATE to an LZ4 tier            LZ4 or raw                 0
+MIGRATE to an archive tier        archive, LZ4 or raw        1
+GET, SCRUB                        none                       read, not checked
+================================= ========================== ==================================
+
+An archive block that fails a check of the archive format document completes a GET or MIGRATE
+DATA_CORRUPT, and a MIGRATE then leaves its old placement as it was.
+
 Placement record (320 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -402,7 +430,8 @@ Bytes    Field      Use
 8-15     len        object length
 16-23    clen       compressed length
 24-31    ctime
-32-63    reserved   zero
+32       format     0 LZ4, 1 archive: the FORMAT bit of the tier the record was written for
+33-63    reserved   zero
 64-223   handle[20] buffer handle of shard i at 64 + 8 * i, data shards first; unused zero
 224-303  crc[20]    CRC32C of shard i at 224 + 4 * i; unused zero
 304-319  reserved   zero
@@ -446,4 +475,13 @@ PROD doorbell during a refill read           the next refill sees it (REQ-IF-051
 pool CLEAR while an admission waits for it   SLVERR, nothing changes (REQ-IF-052)
 queue disabled with its jobs' bursts in      fetching stops; the jobs run to their end
 flight                                       (REQ-IF-035)
+a MIGRATE and PUTs waiting to be stored      stored one object at a time in admission order,
+                                             each from its own source; a PUT admitted after the
+                                             MIGRATE waits for the MIGRATE's object
+a block passed behind a block being coded    it waits, so every object keeps its block order
+a job aborted in the middle of a block       the partial block is passed unchanged, the object
+                                             ends there, and the job completes DMA_ERROR with
+                                             its new buffers returned and no record written
+reset in the middle of a block being coded   the block and every job in flight are dropped
+or decoded                                   as for any reset (REQ-IF-011)
 ============================================ ====================================================

@@ -47,6 +47,7 @@
 #define EN_P_TIER(i)      (0x20u + 4u * (i))
 #define EN_P_TIER_VAL(pool, profile, unit) \
   (((uint32_t)(pool) & 0xFu) | (((uint32_t)(profile) & 0x7u) << 4) | (((uint32_t)(unit) & 0x3u) << 8))
+#define EN_P_TIER_FORMAT  (1u << 12)
 #define EN_P_SMALL        0x30u
 #define EN_P_REPL         0x34u
 #define EN_P_CTRL         0x38u
@@ -137,7 +138,8 @@ struct en_record {
   uint64_t len;
   uint64_t clen;
   uint64_t ctime;
-  uint8_t  reserved0[32];
+  uint8_t  format;
+  uint8_t  reserved0[31];
   uint64_t handle[20];
   uint32_t crc[20];
   uint8_t  reserved1[16];
@@ -149,8 +151,31 @@ struct en_scrub_entry {
   uint64_t reserved;
 };
 
+enum en_format { EN_FMT_LZ4 = 0, EN_FMT_ARCHIVE = 1 };
+
 #define EN_BHDR_SLEN(h)   ((uint32_t)(h) & 0x1FFFFu)
+#define EN_BHDR_ARC(h)    (((uint32_t)(h) >> 30) & 1u)
 #define EN_BHDR_RAW(h)    (((uint32_t)(h) >> 31) & 1u)
 #define EN_BHDR_CRC(h)    ((uint32_t)((h) >> 32))
+
+/* archive block descriptor, byte offsets */
+#define EN_ARC_DESC_BYTES 296u
+#define EN_ARC_MARGIN     512u
+#define EN_ARC_D_FORM     0u
+#define EN_ARC_D_SRCLEN   1u
+#define EN_ARC_D_CRC      4u
+#define EN_ARC_D_LIT      8u
+#define EN_ARC_D_SEQ      11u
+#define EN_ARC_D_SLEN     16u
+#define EN_ARC_D_LITCODE  40u
+#define EN_ARC_D_SEQCODE  168u
+
+/* rejection kinds of an archive block. the call completes DATA_CORRUPT and the kind is not
+   reported, so the codes serve software that checks archive blocks itself */
+enum en_arc_reject {
+  EN_ARC_REJ_RESERVED = 1, EN_ARC_REJ_SOURCE = 2, EN_ARC_REJ_LENGTHS = 3, EN_ARC_REJ_OVERSUB = 4,
+  EN_ARC_REJ_INCOMPLETE = 5, EN_ARC_REJ_STORED = 6, EN_ARC_REJ_SHORT = 7, EN_ARC_REJ_LEFTOVER = 8,
+  EN_ARC_REJ_PARSE = 9, EN_ARC_REJ_CRC = 10
+};
 
 #endif
