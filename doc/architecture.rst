@@ -22,10 +22,13 @@ en_tier   64-bit clock, 64 policies, admission, 16 pools with prefetched free ri
 en_split  cuts the source into 64 KiB blocks and feeds the four compressors
 en_lzc    LZ4 block compressor, 8 input bytes per cycle (four instances)
 en_merge  takes blocks in dispatch order, writes block headers, emits the object stream
+en_hfc    archive coder: passes plans and objects to en_stripe in plan order, and entropy codes
+          the blocks of objects placed in an archive tier
 en_stripe stripes the object stream over k data shards, shard CRCs, shard and record writes
 en_rs     GF(2^8) encode (and later rebuild and check) datapath and coefficient RAM
 en_get    GET, MIGRATE and SCRUB: record fetch, verify and decode passes, rebuild requests,
           block parsing, decompressor dispatch and order, destination writes
+en_hfd    archive decoder inside en_get: gives archive blocks back in their LZ4 or raw form
 en_lzd    LZ4 block decompressor, 16 output bytes per cycle (two instances)
 ========= ================================================================================
 
@@ -35,11 +38,14 @@ PUT flow
 en_host fetches an SQ entry, checks its fields, takes a job slot, announces the job to en_dma
 (``job_start``) and passes it to en_tier (``adm``). en_tier evaluates the policy and either
 completes the job at once (``tcpl``) or takes k + m buffers and sends a source plan to en_split
-(``splan``) and a write plan and the buffer handles to en_stripe (``wplan``, ``whdl``). en_split
+(``splan``), a write plan through en_hfc to en_stripe (``wplan``) and the buffer handles to
+en_stripe (``whdl``). en_split
 walks the source list through en_dma (``sgl_cmd``, ``sgl_seg``), gives each 64 KiB block to a free
 compressor (``blk``) and issues that block's reads on the compressor's source stream. It pushes a
 dispatch entry for every block to en_merge (``disp``). en_merge takes the blocks in dispatch order
-from the named compressor (``binfo``, ``bdat``) and emits the object stream (``obj``). en_stripe writes
+from the named compressor (``binfo``, ``bdat``) and emits the object stream (``obj``). en_hfc
+passes the object to en_stripe (``sobj``), with its blocks coded when the plan's tier entry has
+FORMAT set, and counts the bytes it emits as the object's clen. en_stripe writes
 the data units through en_dma, sends them to en_rs (``enc_dat``), writes the parity units that
 en_rs returns (``enc_par``), writes the placement record and reports to en_host (``scpl``). en_host
 waits until en_dma has no burst of the job outstanding, tells en_tier that the job's buffers are
@@ -63,9 +69,11 @@ adm             host -> tier    job, queue[5:0], len[31:0], ctime[63:0], policy[
                                 sglcnt[15:0], rec[63:0]
 tcpl            tier -> host    job, status[7:0]; only for jobs that take no buffers
 splan           tier -> split   job, len[31:0], sgl[63:0], sglcnt[15:0]
-wplan           tier -> stripe  job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
+wplan           tier -> hfc     job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
                                 tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0],
-                                mig; mig is set for a MIGRATE, whose object comes on ``mobj``
+                                mig, fmt; mig is set for a MIGRATE, whose object comes on
+                                ``mobj``, and fmt is FORMAT of the chosen tier entry
+hplan           hfc -> stripe   the fields of ``wplan``, in plan order
 whdl            tier -> stripe  handle[63:0], last; k + m handles after each wplan, data
                                 shards first
 scpl            stripe -> host  job, tier, profile, unit, pool, k, m, clen[31:0]; after the
@@ -144,8 +152,11 @@ disp            split -> merge  eng[1:0], job, tag[2:0], last; one entry per blo
 taken (pulse)   merge -> split  a block has been taken by en_merge
 binfo[i]        lzc i -> merge  job, tag, slen[16:0], raw, crc[31:0]; a finished block
 bdat[i]         lzc i -> merge  data[255:0], last; ceil(slen / 32) words of the payload
-obj             merge -> stripe data[255:0], bytes[5:0] (1 to 32), last, job, clen[31:0] (valid
+obj             merge -> hfc    data[255:0], bytes[5:0] (1 to 32), last, job, clen[31:0] (valid
                                 with last); headers and payloads packed without gaps
+sobj            hfc -> stripe   as ``obj``; the object of a plan with mig = 0 as stored, clen
+                                counted by en_hfc
+smobj           hfc -> stripe   as ``sobj``; the object of a plan with mig = 1
 =============== =============== ===============================================================
 
 Encoder
@@ -171,9 +182,10 @@ Read path
 
 en_host passes GET, MIGRATE and SCRUB entries to en_get, which owns them until their completion.
 en_get is built from a control part (``en_get_ctl``: record fetch, verify pass, decode passes,
-rebuild requests, rebuilt-shard CRCs, scrub reports, MIGRATE and the completion) and an output part
-(``en_get_out``: block parsing, decompressor dispatch, order restore, block CRC check and the
-destination writes). The two en_lzd instances sit in en_top beside en_get.
+rebuild requests, rebuilt-shard CRCs, scrub reports, MIGRATE and the completion), the archive
+decoder en_hfd with its glue (``en_get_arc``) and an output part (``en_get_out``: block parsing,
+decompressor dispatch, order restore, block CRC check and the destination writes). The two en_lzd
+instances sit in en_top beside en_get.
 
 =============== =============== ===============================================================
 Stream          From -> to      Fields
@@ -203,8 +215,12 @@ dec_solve       rs -> get       singular; a valid pulse without ready at the end
                                 of every command, before the next command is taken
 gjob            ctl -> out      job, sgl[63:0], sglcnt[15:0], len[31:0], clen[31:0]; one per
                                 GET that passed its verify pass
-gstr            ctl -> out      data[255:0], bytes[5:0] (1 to 32), last; the compressed object
-                                of the head job in byte order, cut at clen, last on its end
+bstr            ctl -> arc      data[255:0], bytes[5:0] (1 to 32), last, mig, job; the stored
+                                object of a GET or MIGRATE in byte order, cut at clen, last on
+                                its end
+gstr            arc -> out      data[255:0], bytes[5:0] (1 to 32), last, bad; the object of a
+                                GET after en_hfd, last on its end, bad on the final word of a
+                                block that en_hfd rejected
 gend            out -> ctl      job, status[7:0] (OK, DATA_CORRUPT); every destination write
                                 of the job has been done
 lblk[i]         get -> lzd i    clen[16:0], ulen[16:0]; stored payload length and the
@@ -217,22 +233,54 @@ madm            get -> tier     job, policy[5:0], len[31:0], ctime[63:0], clen[3
                                 tier[1:0], rec[63:0]; MIGRATE re-evaluation and allocation,
                                 with the record's fields and tier and rec = aux
 mres            tier -> get     job, status[7:0], tier[1:0], profile[2:0], unit[1:0], pool[3:0],
-                                k[4:0], m[2:0]; status OK, UNCHANGED, INVALID, TOO_LARGE,
+                                k[4:0], m[2:0], fmt; status OK, UNCHANGED, INVALID, TOO_LARGE,
                                 POOL_ERROR or NO_BUFFER. OK means k + m buffers were taken and
-                                ``wplan`` (mig = 1, rec = aux) and ``whdl`` go to en_stripe.
-                                The other fields are defined for OK only
-mobj            get -> stripe   as ``obj``; the compressed object of a MIGRATE, cut at clen
+                                ``wplan`` (mig = 1, rec = aux) goes to en_hfc and ``whdl`` to
+                                en_stripe. The other fields are defined for OK only
+mobj            get -> hfc      as ``obj``; the object of a MIGRATE after en_hfd, with clen
+                                counted at the output of en_hfd
 mgo             get -> stripe   job, ok; once per MIGRATE answered OK, when its rebuilt-shard
-                                CRCs are known. ok = 0 when one did not match or a read failed
-mdone           stripe -> get   job, ok; once per MIGRATE answered OK, in place of ``scpl``.
-                                ok = 1 when the new record was written after ``mgo`` ok, and
-                                every shard write and the record write had OKAY
+                                CRCs are known and en_hfd has passed its object. ok = 0 when
+                                one did not match, a read failed or en_hfd rejected a block
+mdone           stripe -> get   job, ok, clen[31:0]; once per MIGRATE answered OK, in place of
+                                ``scpl``. ok = 1 when the new record was written after ``mgo``
+                                ok, and every shard write and the record write had OKAY. clen
+                                is that of the new record
 =============== =============== ===============================================================
 
 en_get uses four read clients, port 1 of the SGL walker and two write clients of en_dma (see
 ``en_defs.vh``): the record fetch (ID 7), the verify pass (ID 8), decode phase A (ID 9), decode
 phase B (ID 10), the destination list (ID 11), the destination writes (write ID 3) and the scrub
 report (write ID 4).
+
+Archive coders
+~~~~~~~~~~~~~~
+
+en_hfc and en_hfd recode blocks between the LZ4 or raw form and the archive form of the archive
+format document, and pass every other block unchanged. Each serves one object at a time and keeps
+the blocks of an object in order, so a block that passes waits for an older block that is being
+coded. en_hfc takes every plan of en_tier in plan order and the plan's object from en_merge (mig =
+0) or en_get (mig = 1), switching only at object boundaries as en_stripe does. It codes the blocks
+when the plan's fmt is set. en_hfd takes the stored object of phase B and decodes the archive
+blocks of every GET and of every MIGRATE into a tier with FORMAT clear. A MIGRATE into an archive
+tier passes en_hfd unchanged and is coded again block by block in en_hfc.
+
+============================ ============ ============ ===================
+Call                         en_hfd       en_hfc       record byte 32
+============================ ============ ============ ===================
+PUT to an LZ4 tier           not used     passes       0
+PUT to an archive tier       not used     codes        1
+GET                          decodes      not used     read, not checked
+MIGRATE to an LZ4 tier       decodes      passes       0
+MIGRATE to an archive tier   passes       codes        1
+SCRUB                        not used     not used     read, not checked
+============================ ============ ============ ===================
+
+A MIGRATE plan reaches en_hfc only after the MIGRATE's verify pass has passed, and its object is
+then always streamed, so no plan can wait in en_hfc for an object that never comes. A block that
+en_hfd rejects makes a GET complete DATA_CORRUPT, and a MIGRATE complete DATA_CORRUPT with ``mgo``
+ok = 0, so no new record is written. Objects of LZ4 tiers pass both coders at 32 bytes per cycle
+with a few cycles of latency.
 
 The rebuild uses only the data shards. With erasure set E, the survivors are the k lowest-index
 shards not in E, so a stripe with e erased data shards is rebuilt from k - e data units and the
@@ -276,6 +324,9 @@ en_lzc    output buffer     64 KiB, 8 x fakeram7_256x256
 en_rs     parity banks      2 x 4 x 16 KiB, 16 x fakeram7_256x256 in pairs
 en_lzd    history           64 KiB, 8 x fakeram7_256x256, row-interleaved
 en_get    payload buffers   2 x 32 KiB, one per decompressor, 4 x fakeram7_256x256 each
+en_hfc    block and output  2 x 64 KiB and 2 x 64 KiB, at most 32 x fakeram7_256x256
+          buffers
+en_hfd    block buffers     2 x 64 KiB, 16 x fakeram7_256x256
 en_dma    read buffer       64 slots of 16 beats (64 KiB), 8 x fakeram7_256x256
 en_tier   pool store        16 x 64 x 64 bits
 en_tier   return store      320 x 64 bits
