@@ -25,5 +25,14 @@ rtl/en_get/en_get_out_parse.v
 rtl/en_get/en_get_out_order.v
 rtl/en_get/en_get_out_wr.v
 rtl/en_get/en_get_out.v
+rtl/en_hfd/en_hfd_table_class.v
+rtl/en_hfd/en_hfd_table.v
+rtl/en_hfd/en_hfd_sym.v
+rtl/en_hfd/en_hfd_dec.v
+rtl/en_hfd/en_hfd_frame.v
+rtl/en_hfd/en_hfd_desc.v
+rtl/en_hfd/en_hfd_read.v
+rtl/en_hfd/en_hfd_rebuild.v
+rtl/en_hfd/en_hfd.v
 rtl/en_get/en_get_arc.v
 rtl/en_get/en_get.v

@@ -42,6 +42,14 @@ rtl/en_lzc/en_lzc_enc.v
 rtl/en_lzc/en_lzc_out.v
 rtl/en_lzc/en_lzc.v
 rtl/en_merge/en_merge.v
+rtl/en_hfc/en_hfc_class.v
+rtl/en_hfc/en_hfc_hist.v
+rtl/en_hfc/en_hfc_build_code.v
+rtl/en_hfc/en_hfc_build.v
+rtl/en_hfc/en_hfc_code.v
+rtl/en_hfc/en_hfc_enc.v
+rtl/en_hfc/en_hfc_drain.v
+rtl/en_hfc/en_hfc.v
 rtl/en_stripe/en_stripe_wr.v
 rtl/en_stripe/en_stripe.v
 rtl/en_rs/en_rs_ginv.v
@@ -71,6 +79,15 @@ rtl/en_get/en_get_out_parse.v
 rtl/en_get/en_get_out_order.v
 rtl/en_get/en_get_out_wr.v
 rtl/en_get/en_get_out.v
+rtl/en_hfd/en_hfd_table_class.v
+rtl/en_hfd/en_hfd_table.v
+rtl/en_hfd/en_hfd_sym.v
+rtl/en_hfd/en_hfd_dec.v
+rtl/en_hfd/en_hfd_frame.v
+rtl/en_hfd/en_hfd_desc.v
+rtl/en_hfd/en_hfd_read.v
+rtl/en_hfd/en_hfd_rebuild.v
+rtl/en_hfd/en_hfd.v
 rtl/en_get/en_get_arc.v
 rtl/en_get/en_get.v
 rtl/top/en_top.v
