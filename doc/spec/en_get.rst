@@ -529,6 +529,26 @@ two entries, one for each job slot, and ``mgo`` is released against its head.
 - REQ-GET-114: a GET with a block that en_hfd marked bad completes DATA_CORRUPT, and a MIGRATE
   with such a block completes DATA_CORRUPT unless it has a DMA error or a singular matrix.
 
+The testbench ``dv/unit/en_get/arc/tb_en_get_arc.sv`` runs en_get_arc with en_hfd. It drives
+GET and MIGRATE objects in turn as phase B does, with the ``mres`` of each MIGRATE before its
+stream and at most two MIGRATEs without a taken ``mgo``, and gives the go of the control part at a
+random time after each MIGRATE object has been emitted. It checks every output word against the
+expected bytes, the stream and job of every object, the clen of ``mobj``, ``bad`` of every GET,
+and that ``mgo`` follows its object's last word with the expected ``ok``. The bound checker
+``dv/checkers/en_get_arc_chk.sv`` holds the handshake and queue assertions.
+
+=================== ===========================================================================
+Test                Scenario
+=================== ===========================================================================
+get_arc_mix         60 objects of raw blocks, a third with an archive block whose form byte
+                    has reserved bits, which en_hfd passes and marks bad when it decodes
+get_arc_slow        40 such objects at 40% valid and 25% ready
+get_arc_fast        40 such objects at 100% valid and ready
+get_arc_model       24 objects of 100 bytes to 128 KiB framed and coded by the reference model,
+                    a quarter with a damaged archive block, expected output from its decoder
+get_arc_model_slow  16 such objects at 50% valid and 40% ready
+=================== ===========================================================================
+
 Output part
 -----------
 

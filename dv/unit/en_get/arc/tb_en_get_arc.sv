@@ -52,10 +52,14 @@ module tb_en_get_arc;
     int job;
     int first;
     int len;
+    int efirst;
+    int elen;
   } obj_t;
 
   obj_t objs[$];
   byte unsigned bytes_q[$];
+  byte unsigned exp_q[$];
+  string vectors;
 
   // a raw block passes every decoder unchanged
   task automatic add_raw(int len);
@@ -88,10 +92,53 @@ module tb_en_get_arc;
         else add_raw($urandom_range(1, 1500));
       end
       o.len = bytes_q.size() - o.first;
+      o.efirst = exp_q.size();
+      o.elen = o.len;
+      for (int i = 0; i < o.len; i++) exp_q.push_back(bytes_q[o.first+i]);
       o.arc = reserved_at >= 0;
       o.bad = o.arc && !(o.mig && o.fmt);
       objs.push_back(o);
     end
+  endtask
+
+  // objects of the model: stored form, and the output of en_hfd for the object's decode
+  task automatic load(string path);
+    int fd = $fopen(path, "r");
+    int n;
+    int total;
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    n = $fscanf(fd, " %d", total);
+    for (int j = 0; j < total; j++) begin
+      obj_t o;
+      string tag;
+      int mig, fmt, bad, go_ok;
+      n = $fscanf(fd, " %s %d %d %d %d %d %d", tag, mig, fmt, bad, go_ok, o.len, o.elen);
+      if (n != 7 || tag != "O") $fatal(1, "%s: bad object line %0d", path, j);
+      o.mig = mig;
+      o.fmt = fmt;
+      o.bad = bad;
+      o.go_ok = go_ok;
+      o.arc = mig && fmt;
+      o.job = j % 16;
+      o.first = bytes_q.size();
+      o.efirst = exp_q.size();
+      for (int part = 0; part < 2; part++) begin
+        int left = part == 0 ? o.len : o.elen;
+        while (left > 0) begin
+          logic [255:0] word;
+          int nb;
+          n = $fscanf(fd, " %s %d %h", tag, nb, word);
+          if (n != 3 || tag != "W") $fatal(1, "%s: bad word line in object %0d", path, j);
+          for (int i = 0; i < nb; i++) begin
+            if (part == 0) bytes_q.push_back(word[8*i+:8]);
+            else exp_q.push_back(word[8*i+:8]);
+          end
+          left -= nb;
+        end
+      end
+      objs.push_back(o);
+    end
+    $fclose(fd);
   endtask
 
   // the phase b side: mres before the stream of a MIGRATE, words of 32 bytes but the last, and at
@@ -187,15 +234,16 @@ module tb_en_get_arc;
           if (is_mig != o.mig) fail($sformatf("object %0d on the wrong stream", out_obj));
           if (is_mig && mobj_job != 4'(o.job))
             fail($sformatf("object %0d: mobj job %0d", out_obj, mobj_job));
-          for (int i = 0; i < nb; i++)
-            if (data[8*i+:8] != bytes_q[o.first+out_pos+i])
+          // the bytes of a rejected block are not defined beyond their count
+          for (int i = 0; i < nb && !o.bad; i++)
+            if (out_pos + i >= o.elen || data[8*i+:8] != exp_q[o.efirst+out_pos+i])
               fail($sformatf("object %0d: byte %0d differs", out_obj, out_pos + i));
           if (!is_mig && gstr_bad) out_bad = 1;
           out_pos += nb;
-          if (last != (out_pos == o.len))
-            fail($sformatf("object %0d: last at %0d of %0d bytes", out_obj, out_pos, o.len));
-          if (is_mig && last && mobj_clen != 32'(o.len))
-            fail($sformatf("object %0d: clen %0d, expected %0d", out_obj, mobj_clen, o.len));
+          if (last != (out_pos == o.elen))
+            fail($sformatf("object %0d: last at %0d of %0d bytes", out_obj, out_pos, o.elen));
+          if (is_mig && last && mobj_clen != 32'(o.elen))
+            fail($sformatf("object %0d: clen %0d, expected %0d", out_obj, mobj_clen, o.elen));
           if (last) begin
             if (!o.mig && out_bad != o.bad)
               fail($sformatf("object %0d: bad %0d, expected %0d", out_obj, out_bad, o.bad));
@@ -245,7 +293,8 @@ module tb_en_get_arc;
     void'($value$plusargs("rate_in=%d", rate_in));
     void'($value$plusargs("rate_out=%d", rate_out));
     void'($value$plusargs("count=%d", count));
-    build();
+    if ($value$plusargs("vectors=%s", vectors)) load(vectors);
+    else build();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     while ((out_obj < objs.size() || mgo_seen < go_queue.size()) && cycles < WATCHDOG) begin
