@@ -105,7 +105,7 @@ module en_get_arc (
       .busy     (hfd_busy)
   );
 
-  assign hout_ready = hout_mig ? mobj_ready : gstr_ready;
+  assign hout_ready = hout_valid && (hout_mig ? mobj_ready : gstr_ready);
   assign gstr_valid = hout_valid && !hout_mig;
   assign gstr_data  = hout_data;
   assign gstr_bytes = hout_bytes;
