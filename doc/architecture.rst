@@ -230,8 +230,9 @@ ldin[i]         get -> lzd i    data[255:0], bytes[5:0] (1 to 32), last; the pay
 ldout[i]        lzd i -> get    data[255:0], bytes[5:0] (0 to 32), last, err[2:0]; the decoded
                                 block, err valid with last
 madm            get -> tier     job, policy[5:0], len[31:0], ctime[63:0], clen[31:0],
-                                tier[1:0], rec[63:0]; MIGRATE re-evaluation and allocation,
-                                with the record's fields and tier and rec = aux
+                                tier[1:0], rec[63:0], fmt; MIGRATE re-evaluation and
+                                allocation, with the record's fields, tier and format and
+                                rec = aux. A record of the archive format is sized as a PUT
 mres            tier -> get     job, status[7:0], tier[1:0], profile[2:0], unit[1:0], pool[3:0],
                                 k[4:0], m[2:0], fmt; status OK, UNCHANGED, INVALID, TOO_LARGE,
                                 POOL_ERROR or NO_BUFFER. OK means k + m buffers were taken and

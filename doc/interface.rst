@@ -398,7 +398,9 @@ coded form of the LZ4 or raw block defined in the archive format document. A blo
 when that makes it at least 512 bytes shorter, so an archive object can hold blocks of all three
 kinds, and the admission bound W holds for both formats. Reads give back the uncompressed data
 whatever the format. A MIGRATE between tiers of different formats recodes the object, and its
-completion reports the new clen.
+completion reports the new clen. A MIGRATE of an object whose record holds the archive format is
+admitted with the worst-case size W of a PUT in place of its clen, because decoding can lengthen
+the object up to W.
 
 ================================= ========================== ==================================
 Call                              Blocks written             Record byte 32

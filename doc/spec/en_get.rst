@@ -250,8 +250,9 @@ MIGRATE
 
 A MIGRATE runs the record fetch, the record check and the verify pass of a GET. DMA_ERROR and
 UNRECOVERABLE complete there, before anything is allocated. Otherwise the verify result stage
-sends ``madm`` with the record's policy, len, ctime, clen and tier and the aux address, and waits
-for ``mres``. A result other than OK completes with that status and nothing is written. For
+sends ``madm`` with the record's policy, len, ctime, clen, tier and format (byte 32) and the aux
+address, and waits for ``mres``. en_tier sizes a MIGRATE of the archive format by len, because
+decoding can lengthen it. A result other than OK completes with that status and nothing is written. For
 UNCHANGED the completion carries the record's placement, and for the other refusals the
 placement fields are zero.
 

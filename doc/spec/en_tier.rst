@@ -42,7 +42,8 @@ treg            in    valid, write, addr[15:0], wdata[31:0], and the response do
 adm             in    valid/ready, job[3:0], queue[5:0], len[31:0], ctime[63:0], policy[5:0],
                       sgl[63:0], sglcnt[15:0], rec[63:0]
 madm            in    valid/ready, job[3:0], policy[5:0], len[31:0], ctime[63:0], clen[31:0],
-                      tier[1:0] (the record's tier), rec[63:0] (where the new record goes)
+                      tier[1:0] (the record's tier), rec[63:0] (where the new record goes), fmt
+                      (the record's format)
 tcpl            out   valid/ready, job[3:0], status[7:0]
 mres            out   valid/ready, job[3:0], status[7:0], tier[1:0], profile[2:0], unit[1:0],
                       pool[3:0], k[4:0], m[2:0], fmt
@@ -181,7 +182,8 @@ policy, len and ctime. It then differs in these points:
 - Otherwise the checks of the table above follow in the same order, except that TOO_LARGE
   compares clen itself with L, because the stored size of the object is known. This is exactly
   the largest clen whose shards, with the padding of the last stripe, fit k buffers of the new
-  pool.
+  pool. A record of the archive format (``madm_fmt`` = 1) is the exception, and is compared
+  as a PUT with W, because decoding can lengthen the object up to W.
 - Every answer goes to en_get on ``mres`` and none on ``tcpl``. With OK, the buffers are taken
   as for a PUT and ``mres`` is offered together with ``wplan``. The plan carries mig = 1 and
   rec = ``madm_rec``, and no ``splan`` is sent, because en_get supplies the object.
@@ -223,6 +225,8 @@ which tells en_get whether the new tier keeps archive blocks.
   chosen tier entry, whether the profile comes from the entry or from REPL.
 - REQ-TIER-058: the ``mres`` of an admitted MIGRATE carries as ``fmt`` the same bit as its
   ``wplan``.
+- REQ-TIER-059: a MIGRATE with ``madm_fmt`` = 1 is TOO_LARGE exactly when W > L, whatever its
+  clen, and one with ``madm_fmt`` = 0 exactly when clen > L.
 
 Pools
 -----
@@ -408,7 +412,9 @@ mig_arb           six PUTs and six MIGRATEs offered together: alternate service,
                   order taken, every buffer back after the ``jrel`` pulses
 format            FORMAT read back, unused bits dropped, PUTs of large and small objects to
                   every tier under two policies of opposite formats, MIGRATEs into a tier of
-                  each format
+                  each format, a MIGRATE of len L and clen 1000 from each format (OK from LZ4,
+                  TOO_LARGE from the archive format) and one of the archive format at the
+                  largest len whose W fits
 clock             staged write, load, increment across bit 32, load in an admission's cycle
 reset_access      register accesses from the first cycle after reset
 ================= =========================================================================

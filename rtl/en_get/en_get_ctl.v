@@ -77,6 +77,7 @@ module en_get_ctl (
     output wire [ 63:0] madm_ctime,
     output wire [ 31:0] madm_clen,
     output wire [  1:0] madm_tier,
+    output wire         madm_fmt,
     output wire [ 63:0] madm_rec,
     input  wire         mres_valid,
     output wire         mres_ready,
@@ -328,6 +329,7 @@ module en_get_ctl (
   wire [ 15:0] slot_tier;
   wire [ 15:0] slot_pool;
   wire [ 15:0] slot_unit;
+  wire [  1:0] slot_format;
   wire [127:0] slot_len;
   wire [127:0] slot_clen;
   wire [ 39:0] slot_erase;
@@ -446,6 +448,7 @@ module en_get_ctl (
       .tab_tier          (slot_tier),
       .tab_pool          (slot_pool),
       .tab_unit          (slot_unit),
+      .tab_format        (slot_format),
       .tab_len           (slot_len),
       .tab_clen          (slot_clen),
       .tab_erase         (slot_erase),
@@ -574,6 +577,7 @@ module en_get_ctl (
       .info_ctime    (slot_ctime[fin_slot*64+:64]),
       .info_clen     (slot_clen[fin_slot*64+:32]),
       .info_tier     (slot_tier[fin_slot*8+:2]),
+      .info_fmt      (slot_format[fin_slot]),
       .info_aux      (slot_aux[fin_slot*64+:64]),
       .job_err       (job_err),
       .eval_valid    (fin_eval),
@@ -600,6 +604,7 @@ module en_get_ctl (
       .madm_ctime    (madm_ctime),
       .madm_clen     (madm_clen),
       .madm_tier     (madm_tier),
+      .madm_fmt      (madm_fmt),
       .madm_rec      (madm_rec),
       .mres_valid    (mres_valid),
       .mres_ready    (mres_ready),

@@ -27,6 +27,7 @@ module en_get_ctl_fin (
     input  wire [63:0] info_ctime,
     input  wire [31:0] info_clen,
     input  wire [ 1:0] info_tier,
+    input  wire        info_fmt,
     input  wire [63:0] info_aux,
     input  wire [15:0] job_err,
 
@@ -61,6 +62,7 @@ module en_get_ctl_fin (
     output wire [63:0] madm_ctime,
     output wire [31:0] madm_clen,
     output wire [ 1:0] madm_tier,
+    output wire        madm_fmt,
     output wire [63:0] madm_rec,
     input  wire        mres_valid,
     output wire        mres_ready,
@@ -217,6 +219,7 @@ module en_get_ctl_fin (
   assign madm_ctime     = info_ctime;
   assign madm_clen      = info_clen;
   assign madm_tier      = info_tier;
+  assign madm_fmt       = info_fmt;
   assign madm_rec       = info_aux;
   assign mres_ready     = fin_state == F_MRES;
   assign early_go       = fin_state == F_PUSH && fin_early;

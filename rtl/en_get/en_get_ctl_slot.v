@@ -129,6 +129,7 @@ module en_get_ctl_slot (
     output wire [ 15:0] tab_tier,
     output wire [ 15:0] tab_pool,
     output wire [ 15:0] tab_unit,
+    output wire [  1:0] tab_format,
     output wire [127:0] tab_len,
     output wire [127:0] tab_clen,
     output wire [ 39:0] tab_erase,
@@ -210,6 +211,7 @@ module en_get_ctl_slot (
   reg     [      7:0] slot_tier      [0:SLOTS-1];
   reg     [      7:0] slot_pool      [0:SLOTS-1];
   reg     [      7:0] slot_unit      [0:SLOTS-1];
+  reg     [SLOTS-1:0] slot_format;
   reg     [     63:0] slot_len       [0:SLOTS-1];
   reg     [     63:0] slot_clen      [0:SLOTS-1];
   reg     [     19:0] slot_erase     [0:SLOTS-1];
@@ -383,6 +385,7 @@ module en_get_ctl_slot (
           slot_unit[rec_slot]    <= rec_beat_data[EN_REC_UNIT+:8];
           slot_len[rec_slot]     <= rec_beat_data[EN_REC_LEN+:64];
           slot_clen[rec_slot]    <= rec_beat_data[EN_REC_CLEN+:64];
+          slot_format[rec_slot]  <= rec_beat_data[EN_REC_FORMAT];
         end
         3'd1: begin
           for (i = 0; i < 8; i = i + 1) begin
@@ -497,6 +500,7 @@ module en_get_ctl_slot (
       assign tab_tier[s*8+:8]       = slot_tier[s];
       assign tab_pool[s*8+:8]       = slot_pool[s];
       assign tab_unit[s*8+:8]       = slot_unit[s];
+      assign tab_format[s]          = slot_format[s];
       assign tab_len[s*64+:64]      = slot_len[s];
       assign tab_clen[s*64+:64]     = slot_clen[s];
       assign tab_erase[s*20+:20]    = slot_erase[s];

@@ -35,6 +35,7 @@ module en_tier #(
     input  wire [63:0] madm_ctime,
     input  wire [31:0] madm_clen,
     input  wire [ 1:0] madm_tier,
+    input  wire        madm_fmt,
     input  wire [63:0] madm_rec,
 
     output wire       mres_valid,
@@ -310,6 +311,7 @@ module en_tier #(
       .madm_ctime    (madm_ctime),
       .madm_clen     (madm_clen),
       .madm_tier     (madm_tier),
+      .madm_fmt      (madm_fmt),
       .madm_rec      (madm_rec),
       .mres_valid    (mres_valid),
       .mres_ready    (mres_ready),

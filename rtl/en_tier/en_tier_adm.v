@@ -38,6 +38,7 @@ module en_tier_adm (
     input  wire [63:0] madm_ctime,
     input  wire [31:0] madm_clen,
     input  wire [ 1:0] madm_tier,
+    input  wire        madm_fmt,
     input  wire [63:0] madm_rec,
 
     output reg        mres_valid,
@@ -169,6 +170,7 @@ module en_tier_adm (
   reg ad_mig;
   reg [31:0] ad_clen;
   reg [1:0] ad_old_tier;
+  reg ad_archive;
 
   // policy rows
   reg [63:0] ev_thr[0:3];
@@ -383,6 +385,7 @@ module en_tier_adm (
       ad_mig <= 1'b0;
       ad_clen <= 32'd0;
       ad_old_tier <= 2'd0;
+      ad_archive <= 1'b0;
       arb_last_mig <= 1'b0;
     end else begin
       alloc_start <= 1'b0;
@@ -412,6 +415,7 @@ module en_tier_adm (
             ad_sglcnt    <= adm_sglcnt;
             ad_rec       <= adm_rec;
             ad_mig       <= 1'b0;
+            ad_archive   <= 1'b0;
             arb_last_mig <= 1'b0;
           end else if (mig_take) begin
             ad_job       <= madm_job;
@@ -421,6 +425,7 @@ module en_tier_adm (
             ad_rec       <= madm_rec;
             ad_clen      <= madm_clen;
             ad_old_tier  <= madm_tier;
+            ad_archive   <= madm_fmt;
             ad_mig       <= 1'b1;
             arb_last_mig <= 1'b1;
           end
@@ -574,8 +579,10 @@ module en_tier_adm (
       ev_blocks <= ev_len_up;
     end
 
+    // a MIGRATE is sized by its stored clen, except one of the archive format, which decoding
+    // can lengthen up to the worst case of a PUT
     if ((adm_state == A_EVAL) && (ev_step == S_WORST)) begin
-      ev_worst <= ad_mig ? {2'd0, ad_clen} : {2'd0, ad_len} + {14'd0, ev_blocks, 3'd0};
+      ev_worst <= ad_mig && !ad_archive ? {2'd0, ad_clen} : {2'd0, ad_len} + {14'd0, ev_blocks, 3'd0};
     end
 
     // prof_busy has covered this profile for two cycles before k and m are sampled

@@ -380,6 +380,7 @@ module en_top (
   wire [                     63:0] madm_ctime;
   wire [                     31:0] madm_clen;
   wire [                      1:0] madm_tier;
+  wire                             madm_fmt;
   wire [                     63:0] madm_rec;
   wire                             mres_ready;
   wire                             mobj_valid;
@@ -624,6 +625,7 @@ module en_top (
       .madm_ctime    (madm_ctime),
       .madm_clen     (madm_clen),
       .madm_tier     (madm_tier),
+      .madm_fmt      (madm_fmt),
       .madm_rec      (madm_rec),
       .mres_valid    (mres_valid),
       .mres_ready    (mres_ready),
@@ -1070,6 +1072,7 @@ module en_top (
       .madm_ctime     (madm_ctime),
       .madm_clen      (madm_clen),
       .madm_tier      (madm_tier),
+      .madm_fmt       (madm_fmt),
       .madm_rec       (madm_rec),
       .mres_valid     (mres_valid),
       .mres_ready     (mres_ready),

@@ -172,6 +172,8 @@ def main():
         policy, ctime = rng.randrange(64), rng.getrandbits(63)
         struct.pack_into("<BBBBBBBB", record, 0, 1, profile, k, m, tier, pool, unit_code, policy)
         struct.pack_into("<QQQ", record, 8, length, clen, ctime)
+        # every other record names the archive format, which a MIGRATE passes on in madm
+        record[32] = number % 2
         for i, handle in enumerate(handles):
             struct.pack_into("<Q", record, 64 + 8 * i, handle)
         for i, crc in enumerate(crcs):
@@ -308,7 +310,7 @@ def main():
         if mig:
             mline = (mig[0],) + mig[1] + (int(mig[2]),)
         jobs.append((op, job, rec, number, named, aux, auxlen, gend_status, rs_corrupt) + mline)
-        madm.append((job, policy, length, ctime, clen, tier, aux) if mig else None)
+        madm.append((job, policy, length, ctime, clen, tier, aux, record[32]) if mig else None)
         if status in (ST_INVALID, ST_DMA) and kind in ("invalid", "dmarec"):
             cpls.append((job, status, 0, 0, 0, 0, 0, 0, 0, 0))
             continue
@@ -457,7 +459,7 @@ def main():
     with open(os.path.join(build, "madm.hex"), "w") as out:
         for entry in madm:
             if entry:
-                out.write("%x %x %x %x %x %x %x\n" % entry)
+                out.write("%x %x %x %x %x %x %x %x\n" % entry)
     with open(os.path.join(build, "mobj.hex"), "w") as out:
         for last, count_bytes, piece in mobjs:
             out.write("%x %x %s\n" % (int(last), count_bytes, hexword(piece)))

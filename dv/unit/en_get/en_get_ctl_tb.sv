@@ -78,7 +78,7 @@ module en_get_ctl_tb;
   int prof_k[8], prof_m[8];
   int gend_of_job[16];
   job_t line_of_job[16];
-  longint madm_exp[$][7];
+  longint madm_exp[$][8];
   str_t mobjs[$];
   int mgo_exp[$][2];
   alt_t alt_of[int];
@@ -121,7 +121,7 @@ module en_get_ctl_tb;
     cmd_t cmd;
     par_t p;
     int g[4];
-    longint e[7];
+    longint e[8];
     int v0, v1;
     logic [127:0] r;
     alt_t alt;
@@ -172,8 +172,8 @@ module en_get_ctl_tb;
     close_hex(fd, "cpl.hex");
     fd = open_hex("madm.hex");
     while ($fscanf(
-        fd, "%h %h %h %h %h %h %h\n", e[0], e[1], e[2], e[3], e[4], e[5], e[6]
-    ) == 7)
+        fd, "%h %h %h %h %h %h %h %h\n", e[0], e[1], e[2], e[3], e[4], e[5], e[6], e[7]
+    ) == 8)
       madm_exp.push_back(e);
     close_hex(fd, "madm.hex");
     fd = open_hex("mobj.hex");
@@ -293,6 +293,7 @@ module en_get_ctl_tb;
   logic [31:0] madm_len, madm_clen, mobj_clen;
   logic [63:0] madm_ctime, madm_rec;
   logic [1:0] madm_tier, mres_tier, mres_unit;
+  logic madm_fmt;
   logic [7:0] mres_status;
   logic [2:0] mres_profile, mres_m;
   logic [  4:0] mres_k;
@@ -385,6 +386,7 @@ module en_get_ctl_tb;
       .madm_ctime     (madm_ctime),
       .madm_clen      (madm_clen),
       .madm_tier      (madm_tier),
+      .madm_fmt       (madm_fmt),
       .madm_rec       (madm_rec),
       .mres_valid     (mres_valid),
       .mres_ready     (mres_ready),
@@ -532,7 +534,8 @@ module en_get_ctl_tb;
             madm_len !== madm_exp[madm_index][2][31:0] ||
             madm_ctime !== madm_exp[madm_index][3] ||
             madm_clen !== madm_exp[madm_index][4][31:0] ||
-            madm_tier !== madm_exp[madm_index][5][1:0] || madm_rec !== madm_exp[madm_index][6])
+            madm_tier !== madm_exp[madm_index][5][1:0] || madm_rec !== madm_exp[madm_index][6] ||
+            madm_fmt !== madm_exp[madm_index][7][0])
         begin
           $error("madm %0d of job %0d differs", madm_index, madm_job);
           errors++;

@@ -1,4 +1,4 @@
-// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081 REQ-TIER-056 REQ-TIER-057 REQ-TIER-058
+// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081 REQ-TIER-056 REQ-TIER-057 REQ-TIER-058 REQ-TIER-059 REQ-ARC-073
 module tb_en_tier;
 
   `include "en_defs.vh"
@@ -43,6 +43,7 @@ module tb_en_tier;
   logic [31:0] madm_len, madm_clen;
   logic [63:0] madm_ctime, madm_rec;
   logic [1:0] madm_tier;
+  logic madm_fmt;
   logic mres_valid, mres_ready;
   logic [3:0] mres_job;
   logic [7:0] mres_status;
@@ -429,14 +430,15 @@ module tb_en_tier;
   // a MIGRATE: unchanged tier first, then the PUT checks with clen in place of the worst case
   function automatic expect_t model_mig(int p, longint unsigned now, longint unsigned ctime,
                                         longint unsigned len, longint unsigned clen, int old_tier,
-                                        int buffers);
+                                        int buffers, bit archive = 0);
     expect_t e = model(p, now, ctime, len, buffers);
     policy_t v = pol[p];
     bit is_small = (len < v.small_len);
     bit pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4);
     if (e.tier == old_tier) e.status = EN_ST_UNCHANGED;
     else if (!v.valid || e.unit == 3 || !pvalid || (is_small && e.k != 1)) e.status = EN_ST_INVALID;
-    else if (clen > fit_limit(bufsize[e.pool], e.unit, e.k)) e.status = EN_ST_TOO_LARGE;
+    else if ((archive ? worst_size(len) : clen) > fit_limit(bufsize[e.pool], e.unit, e.k))
+      e.status = EN_ST_TOO_LARGE;
     else if (!pool_enabled[e.pool] || pool_failed[e.pool]) e.status = EN_ST_POOL_ERROR;
     else if (buffers >= 0 && buffers < e.k + e.m) e.status = EN_ST_NO_BUFFER;
     else e.status = EN_ST_OK;
@@ -534,8 +536,9 @@ module tb_en_tier;
 
   task automatic drive_madm_fields(input int job, input int p, input longint unsigned len,
                                    input longint unsigned ctime, input longint unsigned clen,
-                                   input int old_tier);
+                                   input int old_tier, input bit archive = 0);
     madm_valid <= 1'b1;
+    madm_fmt <= archive;
     madm_job <= 4'(job);
     madm_policy <= 6'(p);
     madm_len <= 32'(len);
@@ -547,8 +550,8 @@ module tb_en_tier;
 
   task automatic drive_madm(input int job, input int p, input longint unsigned len,
                             input longint unsigned ctime, input longint unsigned clen,
-                            input int old_tier);
-    drive_madm_fields(job, p, len, ctime, clen, old_tier);
+                            input int old_tier, input bit archive = 0);
+    drive_madm_fields(job, p, len, ctime, clen, old_tier, archive);
     do @(posedge clk); while (!madm_ready);
     madm_valid <= 1'b0;
   endtask
@@ -616,15 +619,16 @@ module tb_en_tier;
   endtask
 
   task automatic migrate(int job, int p, longint unsigned len, longint unsigned ctime,
-                         longint unsigned clen, int old_tier, int buffers = -1);
-    expect_t e = model_mig(p, now_value, ctime, len, clen, old_tier, buffers);
+                         longint unsigned clen, int old_tier, int buffers = -1,
+                         bit archive = 0);
+    expect_t e = model_mig(p, now_value, ctime, len, clen, old_tier, buffers, archive);
     int nres = mresults.size();
     int nplan = wplans.size();
     int nlist = hlists.size();
     int nsplan = splans.size();
     int ntcpl = tcpl_jobs.size();
     hlist_t got;
-    drive_madm(job, p, len, ctime, clen, old_tier);
+    drive_madm(job, p, len, ctime, clen, old_tier, archive);
     check_mig(job, e, nres, nplan, nlist, got);
     if (splans.size() != nsplan || tcpl_jobs.size() != ntcpl)
       fail($sformatf("migrate job %0d: source plan or tcpl sent", job));
@@ -1717,6 +1721,25 @@ module tb_en_tier;
       job = (job + 1) % 16;
     end
     release_sync();
+
+    // a MIGRATE of an archive object is sized by the worst case of its len, not by its clen
+    begin
+      int t = tier_of(10, now - ages[2]);
+      expect_t e = model(10, now, now - ages[2], 100000, -1);
+      longint unsigned limit = fit_limit(bufsize[e.pool], e.unit, e.k);
+      expect_t e_lz4 = model_mig(10, now, now - ages[2], limit, 1000, (t + 1) % 4, -1, 0);
+      expect_t e_arc = model_mig(10, now, now - ages[2], limit, 1000, (t + 1) % 4, -1, 1);
+      if (e_lz4.status != EN_ST_OK || e_arc.status != EN_ST_TOO_LARGE)
+        fail($sformatf("format sizing case: statuses %0d and %0d", e_lz4.status, e_arc.status));
+      migrate(job, 10, limit, now - ages[2], 1000, (t + 1) % 4, -1, 0);
+      release_job(job, 1);
+      release_sync();
+      migrate(job, 10, limit, now - ages[2], 1000, (t + 1) % 4, -1, 1);
+      migrate(job, 10, limit - 8 * ((limit + 65535) / 65536), now - ages[2], 1000, (t + 1) % 4,
+              -1, 1);
+      release_job(job, 1);
+      release_sync();
+    end
   endtask
 
   // ---------------------------------------------------------------- run
@@ -1743,6 +1766,7 @@ module tb_en_tier;
     madm_ctime = 0;
     madm_clen = 0;
     madm_tier = 0;
+    madm_fmt = 0;
     madm_rec = 0;
     jrel_valid = 0;
     jrel_job = 0;
