@@ -105,17 +105,76 @@ module en_get_arc (
       .busy     (hfd_busy)
   );
 
-  assign hout_ready = hout_valid && (hout_mig ? mobj_ready : gstr_ready);
-  assign gstr_valid = hout_valid && !hout_mig;
-  assign gstr_data  = hout_data;
-  assign gstr_bytes = hout_bytes;
-  assign gstr_last  = hout_last;
-  assign gstr_bad   = hout_bad;
-  assign mobj_valid = hout_valid && hout_mig;
-  assign mobj_data  = hout_data;
+  // a MIGRATE leaves only once the GET before it has left the packer, so objects stay in order
+  assign hout_ready = hout_valid && (hout_mig ? mobj_ready && !bad_valid : pack_in_ready && bad_in_ready);
+  assign mobj_valid = hout_valid && hout_mig && !bad_valid;
+  assign mobj_data = hout_data;
   assign mobj_bytes = hout_bytes;
-  assign mobj_last  = hout_last;
-  assign mobj_job   = hout_user[EN_JOB_W-1:0];
+  assign mobj_last = hout_last;
+  assign mobj_job = hout_user[EN_JOB_W-1:0];
+
+  // en_hfd ends a word at every block boundary, while the block parser needs full words inside
+  // an object, so a GET is packed again. whether a block of the object was bad travels beside
+  // the packer, one entry per object, and is given with the object's last word.
+  wire         get_take = hout_valid && !hout_mig && pack_in_ready && bad_in_ready;
+  wire         pack_in_ready;
+  wire         pack_valid;
+  wire         pack_ready;
+  wire [255:0] pack_data;
+  wire [  5:0] pack_bytes;
+  wire         pack_last;
+  reg          get_bad;
+  wire         bad_in_ready;
+  wire         bad_valid;
+  wire         bad_head;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [  1:0] bad_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  en_pack #(
+      .IN_BYTES (32),
+      .OUT_BYTES(32)
+  ) u_get_pack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (hout_valid && !hout_mig && bad_in_ready),
+      .in_ready (pack_in_ready),
+      .in_data  (hout_data),
+      .in_bytes (hout_bytes),
+      .in_last  (hout_last),
+      .out_valid(pack_valid),
+      .out_ready(pack_ready),
+      .out_data (pack_data),
+      .out_bytes(pack_bytes),
+      .out_last (pack_last)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) get_bad <= 1'b0;
+    else if (get_take) get_bad <= !hout_last && (get_bad || hout_bad);
+  end
+
+  en_fifo #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_get_bad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (get_take && hout_last),
+      .in_ready (bad_in_ready),
+      .in_data  (get_bad || hout_bad),
+      .out_valid(bad_valid),
+      .out_ready(gstr_valid && gstr_ready && gstr_last),
+      .out_data (bad_head),
+      .count    (bad_count)
+  );
+
+  assign pack_ready = gstr_ready && (!pack_last || bad_valid);
+  assign gstr_valid = pack_valid && (!pack_last || bad_valid);
+  assign gstr_data  = pack_data;
+  assign gstr_bytes = pack_bytes;
+  assign gstr_last  = pack_last;
+  assign gstr_bad   = pack_last && bad_head;
 
   // clen of the MIGRATE stream as it leaves the decoder, and whether a block of it was bad
   wire        mobj_take = mobj_valid && mobj_ready;
