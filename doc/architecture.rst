@@ -219,8 +219,8 @@ bstr            ctl -> arc      data[255:0], bytes[5:0] (1 to 32), last, mig, jo
                                 object of a GET or MIGRATE in byte order, cut at clen, last on
                                 its end
 gstr            arc -> out      data[255:0], bytes[5:0] (1 to 32), last, bad; the object of a
-                                GET after en_hfd, last on its end, bad on the final word of a
-                                block that en_hfd rejected
+                                GET after en_hfd in full words except the last, bad on the
+                                last word when en_hfd rejected one of its blocks
 gend            out -> ctl      job, status[7:0] (OK, DATA_CORRUPT); every destination write
                                 of the job has been done
 lblk[i]         get -> lzd i    clen[16:0], ulen[16:0]; stored payload length and the

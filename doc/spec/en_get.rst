@@ -509,9 +509,13 @@ MIGRATE to an archive tier  0        every block passed as stored, for en_hfc to
 
 The format of the new tier is ``mres_fmt``, kept per job from the ``mres`` of the MIGRATE, which
 always comes before its stream. The output of en_hfd is split by the MIGRATE flag of ``user``.
-The words of a GET go to the output part on ``gstr`` with ``bad``, and the words of a MIGRATE
-leave on ``mobj`` with the job of ``user`` and a clen counted from the bytes that en_hfd
-emitted, valid on the last word.
+en_hfd ends a word at every block boundary, while the realigner of the block parser needs full
+words inside an object, so the words of a GET pass an ``en_pack`` before they reach the output
+part on ``gstr``. Whether any block of the object was bad is kept beside the packer in a queue of
+two entries and given as ``bad`` with the object's last word. A MIGRATE object leaves only after
+the GET before it has left the packer, so objects keep their order. The words of a MIGRATE leave
+on ``mobj`` as en_hfd gives them, with the job of ``user`` and a clen counted from the bytes that
+en_hfd emitted, valid on the last word.
 
 A block marked bad by en_hfd fails its object. For a GET the parser marks the job DATA_CORRUPT,
 as for a block CRC mismatch. For a MIGRATE ``mgo`` is held until the last word of the object has
