@@ -42,13 +42,14 @@ treg            in    valid, write, addr[15:0], wdata[31:0], and the response do
 adm             in    valid/ready, job[3:0], queue[5:0], len[31:0], ctime[63:0], policy[5:0],
                       sgl[63:0], sglcnt[15:0], rec[63:0]
 madm            in    valid/ready, job[3:0], policy[5:0], len[31:0], ctime[63:0], clen[31:0],
-                      tier[1:0] (the record's tier), rec[63:0] (where the new record goes)
+                      tier[1:0] (the record's tier), rec[63:0] (where the new record goes), fmt
+                      (the record's format)
 tcpl            out   valid/ready, job[3:0], status[7:0]
 mres            out   valid/ready, job[3:0], status[7:0], tier[1:0], profile[2:0], unit[1:0],
-                      pool[3:0], k[4:0], m[2:0]
+                      pool[3:0], k[4:0], m[2:0], fmt
 splan           out   valid/ready, job, len, sgl, sglcnt
 wplan           out   valid/ready, job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                      tier[1:0], policy[5:0], len, ctime, rec, mig
+                      tier[1:0], policy[5:0], len, ctime, rec, mig, fmt
 whdl            out   valid/ready, handle[63:0], last
 jrel            in    valid, job[3:0], abort
 prof_busy       out   [7:0], one bit per coefficient profile
@@ -113,8 +114,8 @@ accepted. Unused field bits are not stored and read as zero. The macros are not 
 reset, so a bit per word in flops records whether the word has been written since reset, and an
 unwritten word reads as zero both for the admission and on ``treg``.
 
-The profile of a small object is chosen from REPL, while its pool and unit still come from the
-tier entry. ``prof_busy`` is set for the chosen profile from the cycle after the choice, and k,
+The profile of a small object is chosen from REPL, while its pool, unit and format still come
+from the tier entry. ``prof_busy`` is set for the chosen profile from the cycle after the choice, and k,
 m and valid are sampled from ``prof_cfg`` two cycles later, so a profile write accepted by en_rs
 after ``prof_busy`` rose cannot change k and m under the admission.
 
@@ -181,7 +182,8 @@ policy, len and ctime. It then differs in these points:
 - Otherwise the checks of the table above follow in the same order, except that TOO_LARGE
   compares clen itself with L, because the stored size of the object is known. This is exactly
   the largest clen whose shards, with the padding of the last stripe, fit k buffers of the new
-  pool.
+  pool. A record of the archive format (``madm_fmt`` = 1) is the exception, and is compared
+  as a PUT with W, because decoding can lengthen the object up to W.
 - Every answer goes to en_get on ``mres`` and none on ``tcpl``. With OK, the buffers are taken
   as for a PUT and ``mres`` is offered together with ``wplan``. The plan carries mig = 1 and
   rec = ``madm_rec``, and no ``splan`` is sent, because en_get supplies the object.
@@ -206,6 +208,25 @@ MIGRATE are held until its ``jrel`` and are then released or returned as for a P
 - REQ-TIER-055: the buffers of an admitted MIGRATE are held until its ``jrel``, which releases
   them to software or returns them to the store as for a PUT, and ``prof_busy`` holds its profile
   until then.
+
+Format
+~~~~~~
+
+Bit 12 (FORMAT) of each tier entry TIER0 to TIER3 is stored with the entry's other fields and
+selects the archive format for objects placed in that tier. It resets to 0, the LZ4 format, and
+reads back as written. The admission takes it from the chosen tier entry together with pool and
+unit, also when a small object takes its profile from REPL. The plan carries it as ``fmt``, and
+en_hfc codes the object's blocks when it is set. The ``mres`` of a MIGRATE carries the same bit,
+which tells en_get whether the new tier keeps archive blocks.
+
+- REQ-TIER-056: bit 12 of TIER0 to TIER3 reads back as written and reads 0 after reset and in a
+  policy page that has not been written. Bits 31:13, 11:10 and 7 of a tier entry read as 0.
+- REQ-TIER-057: the ``wplan`` of an admitted PUT or MIGRATE carries as ``fmt`` bit 12 of the
+  chosen tier entry, whether the profile comes from the entry or from REPL.
+- REQ-TIER-058: the ``mres`` of an admitted MIGRATE carries as ``fmt`` the same bit as its
+  ``wplan``.
+- REQ-TIER-059: a MIGRATE with ``madm_fmt`` = 1 is TOO_LARGE exactly when W > L, whatever its
+  clen, and one with ``madm_fmt`` = 0 exactly when clen > L.
 
 Pools
 -----
@@ -389,6 +410,11 @@ mig_too_large     clen at L, L + 1, L + 64 and L - 64 for unit codes 0 to 2, k o
                   16, three buffer sizes, with len equal to clen
 mig_arb           six PUTs and six MIGRATEs offered together: alternate service, plans in the
                   order taken, every buffer back after the ``jrel`` pulses
+format            FORMAT read back, unused bits dropped, PUTs of large and small objects to
+                  every tier under two policies of opposite formats, MIGRATEs into a tier of
+                  each format, a MIGRATE of len L and clen 1000 from each format (OK from LZ4,
+                  TOO_LARGE from the archive format) and one of the archive format at the
+                  largest len whose W fits
 clock             staged write, load, increment across bit 32, load in an admission's cycle
 reset_access      register accesses from the first cycle after reset
 ================= =========================================================================

@@ -77,6 +77,7 @@ module en_get_ctl (
     output wire [ 63:0] madm_ctime,
     output wire [ 31:0] madm_clen,
     output wire [  1:0] madm_tier,
+    output wire         madm_fmt,
     output wire [ 63:0] madm_rec,
     input  wire         mres_valid,
     output wire         mres_ready,
@@ -106,6 +107,7 @@ module en_get_ctl (
     output wire         mdone_ready,
     input  wire [  3:0] mdone_job,
     input  wire         mdone_ok,
+    input  wire [ 31:0] mdone_clen,
     output wire         mig_busy,
 
     // record fetch, read client ID 7
@@ -313,6 +315,7 @@ module en_get_ctl (
   wire [  7:0] slot_npool;
   wire [  9:0] slot_nk;
   wire [  5:0] slot_nm;
+  wire [ 63:0] slot_nclen;
   wire [  7:0] slot_job;
   wire [127:0] slot_sgl;
   wire [ 31:0] slot_sglcnt;
@@ -326,6 +329,7 @@ module en_get_ctl (
   wire [ 15:0] slot_tier;
   wire [ 15:0] slot_pool;
   wire [ 15:0] slot_unit;
+  wire [  1:0] slot_format;
   wire [127:0] slot_len;
   wire [127:0] slot_clen;
   wire [ 39:0] slot_erase;
@@ -394,6 +398,7 @@ module en_get_ctl (
       .mdone_valid       (mdone_valid),
       .mdone_job         (mdone_job),
       .mdone_ok          (mdone_ok),
+      .mdone_clen        (mdone_clen),
       .cpl_load          (cpl_load),
       .cpl_slot          (cpl_slot),
       .mgo_load          (mgo_load),
@@ -429,6 +434,7 @@ module en_get_ctl (
       .tab_npool         (slot_npool),
       .tab_nk            (slot_nk),
       .tab_nm            (slot_nm),
+      .tab_nclen         (slot_nclen),
       .tab_job           (slot_job),
       .tab_sgl           (slot_sgl),
       .tab_sglcnt        (slot_sglcnt),
@@ -442,6 +448,7 @@ module en_get_ctl (
       .tab_tier          (slot_tier),
       .tab_pool          (slot_pool),
       .tab_unit          (slot_unit),
+      .tab_format        (slot_format),
       .tab_len           (slot_len),
       .tab_clen          (slot_clen),
       .tab_erase         (slot_erase),
@@ -570,6 +577,7 @@ module en_get_ctl (
       .info_ctime    (slot_ctime[fin_slot*64+:64]),
       .info_clen     (slot_clen[fin_slot*64+:32]),
       .info_tier     (slot_tier[fin_slot*8+:2]),
+      .info_fmt      (slot_format[fin_slot]),
       .info_aux      (slot_aux[fin_slot*64+:64]),
       .job_err       (job_err),
       .eval_valid    (fin_eval),
@@ -596,6 +604,7 @@ module en_get_ctl (
       .madm_ctime    (madm_ctime),
       .madm_clen     (madm_clen),
       .madm_tier     (madm_tier),
+      .madm_fmt      (madm_fmt),
       .madm_rec      (madm_rec),
       .mres_valid    (mres_valid),
       .mres_ready    (mres_ready),
@@ -788,6 +797,7 @@ module en_get_ctl (
       .info_npool   (slot_npool[cpl_slot*4+:4]),
       .info_nk      (slot_nk[cpl_slot*5+:5]),
       .info_nm      (slot_nm[cpl_slot*3+:3]),
+      .info_nclen   (slot_nclen[cpl_slot*32+:32]),
       .info_erase   (slot_erase[cpl_slot*20+:20]),
       .info_fail    (slot_fail[cpl_slot*20+:20]),
       .info_count   (slot_count[cpl_slot*32+:32]),

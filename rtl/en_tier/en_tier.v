@@ -35,6 +35,7 @@ module en_tier #(
     input  wire [63:0] madm_ctime,
     input  wire [31:0] madm_clen,
     input  wire [ 1:0] madm_tier,
+    input  wire        madm_fmt,
     input  wire [63:0] madm_rec,
 
     output wire       mres_valid,
@@ -47,6 +48,7 @@ module en_tier #(
     output wire [3:0] mres_pool,
     output wire [4:0] mres_k,
     output wire [2:0] mres_m,
+    output wire       mres_fmt,
 
     output wire       tcpl_valid,
     input  wire       tcpl_ready,
@@ -74,6 +76,7 @@ module en_tier #(
     output wire [63:0] wplan_ctime,
     output wire [63:0] wplan_rec,
     output wire        wplan_mig,
+    output wire        wplan_fmt,
 
     output wire        whdl_valid,
     input  wire        whdl_ready,
@@ -308,6 +311,7 @@ module en_tier #(
       .madm_ctime    (madm_ctime),
       .madm_clen     (madm_clen),
       .madm_tier     (madm_tier),
+      .madm_fmt      (madm_fmt),
       .madm_rec      (madm_rec),
       .mres_valid    (mres_valid),
       .mres_ready    (mres_ready),
@@ -319,6 +323,7 @@ module en_tier #(
       .mres_pool     (mres_pool),
       .mres_k        (mres_k),
       .mres_m        (mres_m),
+      .mres_fmt      (mres_fmt),
       .tcpl_valid    (tcpl_valid),
       .tcpl_ready    (tcpl_ready),
       .tcpl_job      (tcpl_job),
@@ -343,6 +348,7 @@ module en_tier #(
       .wplan_ctime   (wplan_ctime),
       .wplan_rec     (wplan_rec),
       .wplan_mig     (wplan_mig),
+      .wplan_fmt     (wplan_fmt),
       .prof_cfg_k    (prof_cfg_k),
       .prof_cfg_m    (prof_cfg_m),
       .prof_cfg_valid(prof_cfg_valid),

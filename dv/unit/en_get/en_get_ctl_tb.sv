@@ -78,7 +78,7 @@ module en_get_ctl_tb;
   int prof_k[8], prof_m[8];
   int gend_of_job[16];
   job_t line_of_job[16];
-  longint madm_exp[$][7];
+  longint madm_exp[$][8];
   str_t mobjs[$];
   int mgo_exp[$][2];
   alt_t alt_of[int];
@@ -121,7 +121,7 @@ module en_get_ctl_tb;
     cmd_t cmd;
     par_t p;
     int g[4];
-    longint e[7];
+    longint e[8];
     int v0, v1;
     logic [127:0] r;
     alt_t alt;
@@ -172,8 +172,8 @@ module en_get_ctl_tb;
     close_hex(fd, "cpl.hex");
     fd = open_hex("madm.hex");
     while ($fscanf(
-        fd, "%h %h %h %h %h %h %h\n", e[0], e[1], e[2], e[3], e[4], e[5], e[6]
-    ) == 7)
+        fd, "%h %h %h %h %h %h %h %h\n", e[0], e[1], e[2], e[3], e[4], e[5], e[6], e[7]
+    ) == 8)
       madm_exp.push_back(e);
     close_hex(fd, "madm.hex");
     fd = open_hex("mobj.hex");
@@ -293,12 +293,14 @@ module en_get_ctl_tb;
   logic [31:0] madm_len, madm_clen, mobj_clen;
   logic [63:0] madm_ctime, madm_rec;
   logic [1:0] madm_tier, mres_tier, mres_unit;
+  logic madm_fmt;
   logic [7:0] mres_status;
   logic [2:0] mres_profile, mres_m;
   logic [  4:0] mres_k;
   logic [255:0] mobj_data;
   logic mgo_valid, mgo_ready, mgo_ok, mdone_valid, mdone_ready, mdone_ok, mig_busy;
   logic [3:0] mgo_job, mdone_job;
+  logic [31:0] mdone_clen;
   logic cmd_valid[4], cmd_ready[4], cmd_tagged[4], cmd_eop[4];
   logic [63:0] cmd_addr[4];
   logic [23:0] cmd_len [4];
@@ -384,6 +386,7 @@ module en_get_ctl_tb;
       .madm_ctime     (madm_ctime),
       .madm_clen      (madm_clen),
       .madm_tier      (madm_tier),
+      .madm_fmt       (madm_fmt),
       .madm_rec       (madm_rec),
       .mres_valid     (mres_valid),
       .mres_ready     (mres_ready),
@@ -410,6 +413,7 @@ module en_get_ctl_tb;
       .mdone_ready    (mdone_ready),
       .mdone_job      (mdone_job),
       .mdone_ok       (mdone_ok),
+      .mdone_clen     (mdone_clen),
       .mig_busy       (mig_busy),
       .rec_cmd_valid  (cmd_valid[0]),
       .rec_cmd_ready  (cmd_ready[0]),
@@ -509,6 +513,8 @@ module en_get_ctl_tb;
   int mres_due[$];
   int mdone_q[$][2];
   int mdone_due[$];
+  int mobj_count[16];
+  int mig_clen[16];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -528,7 +534,8 @@ module en_get_ctl_tb;
             madm_len !== madm_exp[madm_index][2][31:0] ||
             madm_ctime !== madm_exp[madm_index][3] ||
             madm_clen !== madm_exp[madm_index][4][31:0] ||
-            madm_tier !== madm_exp[madm_index][5][1:0] || madm_rec !== madm_exp[madm_index][6])
+            madm_tier !== madm_exp[madm_index][5][1:0] || madm_rec !== madm_exp[madm_index][6] ||
+            madm_fmt !== madm_exp[madm_index][7][0])
         begin
           $error("madm %0d of job %0d differs", madm_index, madm_job);
           errors++;
@@ -566,13 +573,18 @@ module en_get_ctl_tb;
           mask = e.bytes == 32 ? '1 : (256'd1 << (8 * e.bytes)) - 1;
           if ((mobj_data & mask) !== (e.data & mask) || mobj_bytes !== e.bytes[5:0] ||
               mobj_last !== e.last[0] || !line_of_job[mobj_job].op[1] ||
-              mobj_last && mobj_clen !== cpl_wait[mobj_job][0].clen[31:0]) begin
+              mobj_last && mobj_clen !== 32'(mobj_count[mobj_job] + e.bytes)) begin
             $error("mobj %0d: job %0d bytes %0d last %0d differs", mobj_index, mobj_job,
                    mobj_bytes, mobj_last);
             errors++;
           end
         end
         mobj_index++;
+        mobj_count[mobj_job] += int'(mobj_bytes);
+        if (mobj_last) begin
+          mig_clen[mobj_job]   = mobj_count[mobj_job];
+          mobj_count[mobj_job] = 0;
+        end
       end
 
       if (mgo_valid && mgo_ready) begin
@@ -598,6 +610,7 @@ module en_get_ctl_tb;
         mdone_valid <= 1'b1;
         mdone_job   <= d[0][3:0];
         mdone_ok    <= d[1][0];
+        mdone_clen  <= 32'(mig_clen[d[0]] + 4096 + 64 * d[0]);
       end
     end
   end

@@ -1,4 +1,4 @@
-// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081
+// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081 REQ-TIER-056 REQ-TIER-057 REQ-TIER-058 REQ-TIER-059 REQ-ARC-073
 module tb_en_tier;
 
   `include "en_defs.vh"
@@ -43,6 +43,7 @@ module tb_en_tier;
   logic [31:0] madm_len, madm_clen;
   logic [63:0] madm_ctime, madm_rec;
   logic [1:0] madm_tier;
+  logic madm_fmt;
   logic mres_valid, mres_ready;
   logic [3:0] mres_job;
   logic [7:0] mres_status;
@@ -50,7 +51,7 @@ module tb_en_tier;
   logic [2:0] mres_profile, mres_m;
   logic [3:0] mres_pool;
   logic [4:0] mres_k;
-  logic wplan_mig;
+  logic wplan_mig, wplan_fmt, mres_fmt;
   logic tcpl_valid, tcpl_ready;
   logic [3:0] tcpl_job;
   logic [7:0] tcpl_status;
@@ -146,6 +147,7 @@ module tb_en_tier;
     bit [3:0]  pool[4];
     bit [2:0]  prof[4];
     bit [1:0]  unit[4];
+    bit        fmt[4];
     bit [31:0] small_len;
     bit [2:0]  repl;
     bit        valid;
@@ -158,12 +160,16 @@ module tb_en_tier;
   bit pool_enabled[16];
   bit pool_failed[16];
 
+  function automatic bit [31:0] tier_word(policy_t v, int i);
+    return {19'd0, v.fmt[i], 2'd0, v.unit[i], 1'b0, v.prof[i], v.pool[i]};
+  endfunction
+
   task automatic set_policy(int p, policy_t v);
     pol[p] = v;
     for (int i = 0; i < 4; i++) begin
       reg_write(pol_addr(p, 8 * i), v.thr[i][31:0]);
       reg_write(pol_addr(p, 8 * i + 4), v.thr[i][63:32]);
-      reg_write(pol_addr(p, 32 + 4 * i), {22'd0, v.unit[i], 1'b0, v.prof[i], v.pool[i]});
+      reg_write(pol_addr(p, 32 + 4 * i), tier_word(v, i));
     end
     reg_write(pol_addr(p, 6'h30), v.small_len);
     reg_write(pol_addr(p, 6'h34), {29'd0, v.repl});
@@ -282,6 +288,7 @@ module tb_en_tier;
     bit [63:0] ctime;
     bit [63:0] rec;
     bit        mig;
+    bit        fmt;
   } plan_t;
 
   typedef struct {
@@ -310,6 +317,7 @@ module tb_en_tier;
     int pool;
     int k;
     int m;
+    int fmt;
   } mres_t;
   mres_t mresults[$];
 
@@ -334,6 +342,7 @@ module tb_en_tier;
         r.pool = mres_pool;
         r.k = mres_k;
         r.m = mres_m;
+        r.fmt = mres_fmt;
         mresults.push_back(r);
       end
       if (splan_valid && splan_ready) begin
@@ -358,6 +367,7 @@ module tb_en_tier;
         w.ctime = wplan_ctime;
         w.rec = wplan_rec;
         w.mig = wplan_mig;
+        w.fmt = wplan_fmt;
         wplans.push_back(w);
       end
       if (whdl_valid && whdl_ready) begin
@@ -379,6 +389,7 @@ module tb_en_tier;
     int pool;
     int k;
     int m;
+    int fmt;
   } expect_t;
 
   function automatic longint unsigned worst_size(longint unsigned len);
@@ -403,6 +414,7 @@ module tb_en_tier;
     is_small = (len < v.small_len);
     e.pool = v.pool[e.tier];
     e.unit = v.unit[e.tier];
+    e.fmt = v.fmt[e.tier];
     e.profile = is_small ? v.repl : v.prof[e.tier];
     e.k = cfg_k[e.profile];
     e.m = cfg_m[e.profile];
@@ -418,14 +430,15 @@ module tb_en_tier;
   // a MIGRATE: unchanged tier first, then the PUT checks with clen in place of the worst case
   function automatic expect_t model_mig(int p, longint unsigned now, longint unsigned ctime,
                                         longint unsigned len, longint unsigned clen, int old_tier,
-                                        int buffers);
+                                        int buffers, bit archive = 0);
     expect_t e = model(p, now, ctime, len, buffers);
     policy_t v = pol[p];
     bit is_small = (len < v.small_len);
     bit pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4);
     if (e.tier == old_tier) e.status = EN_ST_UNCHANGED;
     else if (!v.valid || e.unit == 3 || !pvalid || (is_small && e.k != 1)) e.status = EN_ST_INVALID;
-    else if (clen > fit_limit(bufsize[e.pool], e.unit, e.k)) e.status = EN_ST_TOO_LARGE;
+    else if ((archive ? worst_size(len) : clen) > fit_limit(bufsize[e.pool], e.unit, e.k))
+      e.status = EN_ST_TOO_LARGE;
     else if (!pool_enabled[e.pool] || pool_failed[e.pool]) e.status = EN_ST_POOL_ERROR;
     else if (buffers >= 0 && buffers < e.k + e.m) e.status = EN_ST_NO_BUFFER;
     else e.status = EN_ST_OK;
@@ -479,7 +492,7 @@ module tb_en_tier;
         if (tcpl_jobs.size() != ntcpl) fail($sformatf("job %0d: tcpl for an admitted job", job));
         if (w.job != job || w.tier != e.tier || w.profile != e.profile || w.unit != e.unit ||
             w.pool != e.pool || w.k != e.k || w.m != e.m || w.policy != p || w.len != 32'(len) ||
-            w.ctime != ctime || w.rec != 64'h9000_0000 + 64'(job) * 64'h140)
+            w.ctime != ctime || w.rec != 64'h9000_0000 + 64'(job) * 64'h140 || w.fmt != e.fmt)
           fail($sformatf(
                "job %0d: plan tier %0d prof %0d unit %0d pool %0d k %0d m %0d, expected %0d %0d %0d %0d %0d %0d",
                job,
@@ -523,8 +536,9 @@ module tb_en_tier;
 
   task automatic drive_madm_fields(input int job, input int p, input longint unsigned len,
                                    input longint unsigned ctime, input longint unsigned clen,
-                                   input int old_tier);
+                                   input int old_tier, input bit archive = 0);
     madm_valid <= 1'b1;
+    madm_fmt <= archive;
     madm_job <= 4'(job);
     madm_policy <= 6'(p);
     madm_len <= 32'(len);
@@ -536,8 +550,8 @@ module tb_en_tier;
 
   task automatic drive_madm(input int job, input int p, input longint unsigned len,
                             input longint unsigned ctime, input longint unsigned clen,
-                            input int old_tier);
-    drive_madm_fields(job, p, len, ctime, clen, old_tier);
+                            input int old_tier, input bit archive = 0);
+    drive_madm_fields(job, p, len, ctime, clen, old_tier, archive);
     do @(posedge clk); while (!madm_ready);
     madm_valid <= 1'b0;
   endtask
@@ -567,7 +581,7 @@ module tb_en_tier;
       mres_t r = mresults[nres];
       plan_t w = wplans[nplan];
       if (r.tier != e.tier || r.profile != e.profile || r.unit != e.unit || r.pool != e.pool ||
-          r.k != e.k || r.m != e.m)
+          r.k != e.k || r.m != e.m || r.fmt != e.fmt)
         fail($sformatf(
              "migrate job %0d: mres tier %0d prof %0d unit %0d pool %0d k %0d m %0d, expected %0d %0d %0d %0d %0d %0d",
              job,
@@ -584,7 +598,7 @@ module tb_en_tier;
              e.k,
              e.m
              ));
-      if (w.job != job || !w.mig || w.tier != e.tier || w.profile != e.profile ||
+      if (w.job != job || !w.mig || w.tier != e.tier || w.profile != e.profile || w.fmt != e.fmt ||
           w.unit != e.unit || w.pool != e.pool || w.k != e.k || w.m != e.m ||
           w.rec != aux_of(
               job
@@ -605,15 +619,16 @@ module tb_en_tier;
   endtask
 
   task automatic migrate(int job, int p, longint unsigned len, longint unsigned ctime,
-                         longint unsigned clen, int old_tier, int buffers = -1);
-    expect_t e = model_mig(p, now_value, ctime, len, clen, old_tier, buffers);
+                         longint unsigned clen, int old_tier, int buffers = -1,
+                         bit archive = 0);
+    expect_t e = model_mig(p, now_value, ctime, len, clen, old_tier, buffers, archive);
     int nres = mresults.size();
     int nplan = wplans.size();
     int nlist = hlists.size();
     int nsplan = splans.size();
     int ntcpl = tcpl_jobs.size();
     hlist_t got;
-    drive_madm(job, p, len, ctime, clen, old_tier);
+    drive_madm(job, p, len, ctime, clen, old_tier, archive);
     check_mig(job, e, nres, nplan, nlist, got);
     if (splans.size() != nsplan || tcpl_jobs.size() != ntcpl)
       fail($sformatf("migrate job %0d: source plan or tcpl sent", job));
@@ -786,7 +801,7 @@ module tb_en_tier;
       reg_read(pol_addr(1, 6'h3C), d, 1);
       reg_write(pol_addr(1, 6'h3C), 32'd1, 1);
       reg_read(pol_addr(1, 6'h24), d);
-      if (d != {22'd0, v.unit[1], 1'b0, v.prof[1], v.pool[1]})
+      if (d != tier_word(v, 1))
         fail($sformatf("TIER1 read back 0x%h", d));
       reg_read(pol_addr(1, 6'h0C), d);
       if (d != v.thr[1][63:32]) fail($sformatf("THR1_HI read back 0x%h", d));
@@ -1656,6 +1671,77 @@ module tb_en_tier;
     end
   endtask
 
+  task automatic case_format();
+    policy_t v = base_policy;
+    longint unsigned now = 64'h0000_0200_0000_0000;
+    longint unsigned ages[4];
+    bit [31:0] d;
+    int job = 0;
+    for (int f = 0; f < 4; f++) supply(f, 200);
+    set_clock(now, 32'd0);
+    drain_idle(200);
+
+    // format bit kept, other spare bits dropped
+    reg_read(pol_addr(9, 6'h2C), d);
+    if (d != 32'd0) fail($sformatf("TIER3 of an unwritten page read 0x%h", d));
+    reg_write(pol_addr(9, 6'h2C), 32'hFFFF_FFFF);
+    reg_read(pol_addr(9, 6'h2C), d);
+    if (d != 32'h0000_137F) fail($sformatf("TIER3 written with ones read back 0x%h", d));
+    reg_write(pol_addr(9, 6'h2C), 32'h0000_1000);
+    reg_read(pol_addr(9, 6'h2C), d);
+    if (d != 32'h0000_1000) fail($sformatf("TIER3 written 0x1000 read back 0x%h", d));
+
+    // each tier of two policies with opposite formats, large and small objects
+    for (int i = 0; i < 4; i++) ages[i] = v.thr[i];
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < 4; i++) v.fmt[i] = ((i + pass) % 2 == 1);
+      set_policy(10 + pass, v);
+      for (int i = 0; i < 4; i++) begin
+        put(job, 10 + pass, 20000, now - ages[i]);
+        release_job(job, 0);
+        put(job, 10 + pass, 100, now - ages[i]);
+        release_job(job, 0);
+        job = (job + 1) % 16;
+      end
+    end
+
+    // MIGRATE into a tier of each format, and the plan of a later PUT
+    for (int pass = 0; pass < 2; pass++) begin
+      int t = tier_of(10 + pass, now - ages[2]);
+      migrate(job, 10 + pass, 100000, now - ages[2], 60000, (t + 1) % 4);
+      release_job(job, 0);
+      release_sync();
+      job = (job + 1) % 16;
+      migrate(job, 10 + pass, 100, now - ages[1], 100, 3);
+      release_job(job, 1);
+      release_sync();
+      job = (job + 1) % 16;
+      put(job, 10 + pass, 30000, now - ages[3]);
+      release_job(job, 0);
+      job = (job + 1) % 16;
+    end
+    release_sync();
+
+    // a MIGRATE of an archive object is sized by the worst case of its len, not by its clen
+    begin
+      int t = tier_of(10, now - ages[2]);
+      expect_t e = model(10, now, now - ages[2], 100000, -1);
+      longint unsigned limit = fit_limit(bufsize[e.pool], e.unit, e.k);
+      expect_t e_lz4 = model_mig(10, now, now - ages[2], limit, 1000, (t + 1) % 4, -1, 0);
+      expect_t e_arc = model_mig(10, now, now - ages[2], limit, 1000, (t + 1) % 4, -1, 1);
+      if (e_lz4.status != EN_ST_OK || e_arc.status != EN_ST_TOO_LARGE)
+        fail($sformatf("format sizing case: statuses %0d and %0d", e_lz4.status, e_arc.status));
+      migrate(job, 10, limit, now - ages[2], 1000, (t + 1) % 4, -1, 0);
+      release_job(job, 1);
+      release_sync();
+      migrate(job, 10, limit, now - ages[2], 1000, (t + 1) % 4, -1, 1);
+      migrate(job, 10, limit - 8 * ((limit + 65535) / 65536), now - ages[2], 1000, (t + 1) % 4,
+              -1, 1);
+      release_job(job, 1);
+      release_sync();
+    end
+  endtask
+
   // ---------------------------------------------------------------- run
   string name;
 
@@ -1680,6 +1766,7 @@ module tb_en_tier;
     madm_ctime = 0;
     madm_clen = 0;
     madm_tier = 0;
+    madm_fmt = 0;
     madm_rec = 0;
     jrel_valid = 0;
     jrel_job = 0;
@@ -1720,6 +1807,7 @@ module tb_en_tier;
         "migrate": case_migrate();
         "mig_too_large": case_mig_too_large();
         "mig_arb": case_mig_arb();
+        "format": case_format();
         default: $fatal(1, "unknown case %s", name);
       endcase
     end
