@@ -8,16 +8,24 @@ dv/checkers/en_dma_chk.sv
 dv/checkers/en_dma_rd_buf_chk.sv
 dv/checkers/en_dma_tagq_chk.sv
 dv/checkers/en_fifo_chk.sv
+dv/checkers/en_get_arc_chk.sv
 dv/checkers/en_get_ctl_chk.sv
 dv/checkers/en_get_out_chk.sv
+dv/checkers/en_hfc_chk.sv
+dv/checkers/en_hfc_code_chk.sv
+dv/checkers/en_hfc_drain_chk.sv
+dv/checkers/en_hfc_enc_chk.sv
+dv/checkers/en_hfd_chk.sv
+dv/checkers/en_hfd_dec_chk.sv
+dv/checkers/en_hfd_rebuild_chk.sv
 dv/checkers/en_host_chk.sv
-dv/checkers/en_host_ctx_chk.sv
 dv/checkers/en_host_cpl_chk.sv
+dv/checkers/en_host_ctx_chk.sv
 dv/checkers/en_host_fetch_chk.sv
-dv/checkers/en_onehot_mux_chk.sv
 dv/checkers/en_lzc_chk.sv
 dv/checkers/en_lzd_chk.sv
 dv/checkers/en_merge_chk.sv
+dv/checkers/en_onehot_mux_chk.sv
 dv/checkers/en_pack_chk.sv
 dv/checkers/en_pipe_chk.sv
 dv/checkers/en_ram_1r1w_chk.sv
