@@ -397,7 +397,7 @@ Requirements
 en_hfc_class
 ------------
 
-en_hfc_class classifies a source form of LANES bytes per step (16 in en_hfc_code, 8 in the
+en_hfc_class classifies a source form of LANES bytes per step (16 in en_hfc_code and in the
 encoder) by the parse of the archive format. LANES must be a multiple of 4.
 
 ============ ===== ============================================================================
