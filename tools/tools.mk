@@ -6,7 +6,7 @@ ELAB_CMD    = gatesyn lint --top $(TOP) --rules chip --no-latches --ours syn/mac
               --empty-blackboxes -f $(TOP_F)
 
 # full-size synthesis at the slow corner, units kept apart so that the cell report splits by unit
-SYNTH_UNITS = en_host en_dma en_tier en_split en_lzc en_merge en_stripe en_rs en_get en_lzd
+SYNTH_UNITS = en_host en_dma en_tier en_split en_lzc en_merge en_hfc en_stripe en_rs en_get en_hfd en_lzd
 SYNTH_KEEP  = $(filter-out $(TOP),$(filter $(SYNTH_UNITS), \
                 $(basename $(notdir $(shell grep -h '\.s\?v$$' $(TOP_F))))))
 SYNTH_OUT   = build/synth/$(TOP)
@@ -16,7 +16,7 @@ SYNTH_CMD   = mkdir -p build/synth && gatesyn tools/synth.tcl $(TOP) $(TOP_F) $(
               > $(SYNTH_OUT).units && grep -h '^Note: \[FLOW-04[0-6]' $(SYNTH_OUT).log && cat $(SYNTH_OUT).units
 
 # layout of each unit: synthesis by the flow's variables, then the stock flow with the router
-PNR_UNITS  = en_host en_dma en_tier en_split en_lzc en_merge en_stripe en_rs en_get en_lzd
+PNR_UNITS  = en_host en_dma en_tier en_split en_lzc en_merge en_hfc en_stripe en_rs en_get en_hfd en_lzd
 PNR_CORES ?= 4
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) \
