@@ -467,3 +467,72 @@ reached, and the layout of every unit found the faults below.
      - The probes are left out when ``TB_NETLIST`` is defined, which ``make gate`` does.
      - make gate, top_gate_put_get and top_perf_get at RTL.
      - runs: make gate
+
+Review of the archive format
+----------------------------
+
+The plan's section on the archive format was reviewed in the same way before its units were built
+(AR-1, AR-2). AR-3 to AR-5 were found while the format's model, interfaces and unit tests were
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 26 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - AR-1
+     - MIGRATE of an RS(4,2) object into an archive tier with 3 shards failing their CRC. If the
+       plan were queued at en_hfc at admission, the verify pass would end UNRECOVERABLE with no
+       stream, and every later PUT and MIGRATE would queue behind that plan until the job slots
+       fill. An SLVERR in the verify pass gives the same.
+     - high
+     - A MIGRATE plan exists only after ``madm``, which en_get sends after a verify pass with at
+       most m erasures and no DMA error, and after an OK ``mres`` the object always streams to
+       its end (REQ-GET-053, REQ-GET-054). en_hfc takes plans in plan order and switches source
+       only at object boundaries (REQ-HFC-001).
+     - At top level a MIGRATE into an archive tier with m + 1 CRC failures followed by PUTs, and an
+       SLVERR in a MIGRATE's verify pass followed by PUTs, each within the drain bound.
+     - runs: top_arc_drain
+   * - AR-2
+     - 2:1 blocks of 32,776 B of source form encode in 4,097 cycles at 8 B/cycle. With one
+       output buffer the next block waits for the drain of about 26 KiB, so a block takes 4,917
+       cycles and a PUT runs at 13.3 input B/cycle, below 14. With the fill at 8 B/cycle the
+       code construction is exposed on every block as well.
+     - medium
+     - Two output buffers, so a block drains while the next is encoded; fill and classification at
+       16 B/cycle; code construction of both classes side by side within about 1,500 cycles; the
+       budget measured in the model first.
+     - make perf (top_arc_perf), the en_hfc rate test with per-stage counts, the model's budget.
+     - runs: top_arc_perf, hfc_rate, hfc_code_rate, ``python3 dv/model/arc_budget.py``
+   * - AR-3
+     - MIGRATE of an archive object into an LZ4 tier. Admission checked the stored clen against
+       the new buffers, but decoding lengthens the object up to len + 8 per block, so the new
+       shards could run past their buffers.
+     - high
+     - A MIGRATE whose record holds the archive format is admitted with the worst-case size W of a
+       PUT (REQ-ARC-073).
+     - Model self-test of the admission; MIGRATE from an archive tier to an LZ4 tier at top level.
+     - runs: arc_migrate_worst_case (model), top_arc_migrate
+   * - AR-4
+     - A stream of length 0 whose symbol count is not 0, or a stream with bytes and no symbols. A
+       symbol decoder cannot tell a stream that has not started from one that never will, so it
+       would wait for words that never come, or the stream reader would stall.
+     - high
+     - en_hfd finds both from the descriptor, releases the block's tables without decoding and
+       outputs the header and n bytes marked bad with kind 7 or 8.
+     - en_hfd rejection tests of every kind and random payloads under a valid header, each
+       within the cycle bound.
+     - runs: hfd_reject, hfd_fuzz
+   * - AR-5
+     - An encoder of 8 source bytes per cycle gave 7.93 bytes per cycle on 2:1 blocks, because
+       every block adds pipeline and table cycles to an encode that runs exactly at the budget.
+     - medium
+     - The encoder takes steps of 16 source bytes, with up to two codes for each literal stream and
+       four for each sequence stream in one cycle.
+     - en_hfc rate test on 2:1 blocks, at least 8 bytes of source form per cycle.
+     - runs: hfc_rate (10.44 bytes per cycle)
