@@ -951,6 +951,7 @@ def arc_dma():
 
     # a new shard write fails inside a block, in each direction, then the same MIGRATE again
     plans = [(gen.gen_logs(160000, 5504), 0, 0, 1), (gen.gen_logs(160000, 5505), 1, ARCHIVE, 2)]
+    migrated = []
     for data, policy, fmt, pool in plans:
         record = case.store(data, 0, 0, policy=policy, fmt=fmt)
         retry = case.store(data, 0, 0, policy=policy, fmt=fmt)
@@ -960,8 +961,15 @@ def arc_dma():
         case.migrate(GET_QUEUE, record, len(data))
         target = case.migrate(GET_QUEUE, retry, len(data))
         case.originals[target] = data
+        migrated.append(case.count[GET_QUEUE])
         case.get(GET_QUEUE, target, len(data))
+
+    # en_get fetches the record of its next job while the MIGRATE ahead of it still runs, so
+    # each GET of a new record is rung only once its MIGRATE has completed
     case.doorbell(0)
+    for upto in migrated:
+        case.doorbell(GET_QUEUE, upto)
+        case.wait_cq(GET_QUEUE)
     case.doorbell(GET_QUEUE)
     return case
 
