@@ -480,6 +480,9 @@ flight                                       (REQ-IF-035)
 a MIGRATE and PUTs waiting to be stored      stored one object at a time in admission order,
                                              each from its own source; a PUT admitted after the
                                              MIGRATE waits for the MIGRATE's object
+a GET, MIGRATE or SCRUB rung while the       its record may be read before it is written, so it
+command that writes its record (a PUT, or a  completes INVALID or sees the old record. Software
+MIGRATE with that aux) is in flight          rings it once that command's CQ entry has arrived
 a block passed behind a block being coded    it waits, so every object keeps its block order
 a job aborted in the middle of a block       the partial block is passed unchanged, the object
                                              ends there, and the job completes DMA_ERROR with
