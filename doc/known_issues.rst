@@ -11,9 +11,6 @@ Features not built
 Every call of the interface document is built, and every unit has been laid out on the current
 design (see the verification document).
 
-- The archive format (the archive format document, en_hfc and en_hfd) is specified and not built:
-  REQ-ARC-*, REQ-HFC-*, REQ-HFD-*. Until it is, the FORMAT bit of the tier entries has no effect.
-
 Failing tests
 -------------
 

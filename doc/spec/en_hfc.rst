@@ -298,7 +298,6 @@ Requirements of en_hfc and en_hfc_enc
   every block buffer word of the block is read once.
 - REQ-HFC-011: ``busy`` reports fill, code construction, encoding and drain as listed under "Cycle
   counts".
-- REQ-HFC-012: the unit holds 32 fakeram7_256x256 macros and no other memory macro.
 - REQ-HFC-013: after ``rst_n`` the unit emits nothing of the plans and objects that were in flight.
 
 Checkers

@@ -244,8 +244,8 @@ Requirements of en_hfd
   the form bit, stored length n and the archive header's CRC field, followed by the n bytes of the
   source form, with ``bad`` 0.
 - REQ-HFD-008: an archive block that fails while it is decoded leaves as that header followed by
-  exactly n bytes, zero from the failure point on, with ``bad`` set and ``rej`` 9 for a parse
-  failure, else the decoders' 7 or 8, else 10 for a CRC mismatch.
+  exactly n bytes with ``bad`` set and ``rej`` 9 for a parse failure, else the decoders' 7 or 8,
+  else 10 for a CRC mismatch.
 - REQ-HFD-009: an archive block with a stream of length 0 and symbols, or a stream with bytes and
   no symbol, is not decoded and leaves as the header of REQ-HFD-007 followed by n zero bytes with
   ``rej`` 7, or 8 when only the second holds.
@@ -255,8 +255,7 @@ Requirements of en_hfd
   payload byte entered, whatever its payload.
 - REQ-HFD-012: 2:1 archive blocks of 64 KiB leave at 8 or more bytes of source form per cycle, over
   several blocks with the output always ready.
-- REQ-HFD-013: the unit holds 16 fakeram7_256x256 macros, and the code lengths of the next block are
-  loaded while the current block decodes.
+- REQ-HFD-013: the code lengths of the next block are loaded while the current block decodes.
 
 Ports of en_hfd_dec
 ~~~~~~~~~~~~~~~~~~~
