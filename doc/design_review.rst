@@ -507,8 +507,8 @@ written.
      - Two output buffers, so a block drains while the next is encoded; fill and classification at
        16 B/cycle; code construction of both classes side by side within about 1,500 cycles; the
        budget measured in the model first.
-     - make perf (top_arc_perf), the en_hfc rate test with per-stage counts, the model's budget.
-     - runs: top_arc_perf, hfc_rate, hfc_code_rate, ``python3 dv/model/arc_budget.py``
+     - make perf (top_perf_arc), the en_hfc rate test with per-stage counts, the model's budget.
+     - runs: top_perf_arc, hfc_rate, hfc_code_rate, ``python3 dv/model/arc_budget.py``
    * - AR-3
      - MIGRATE of an archive object into an LZ4 tier. Admission checked the stored clen against
        the new buffers, but decoding lengthens the object up to len + 8 per block, so the new

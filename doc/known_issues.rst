@@ -8,8 +8,20 @@ entries. A release has none of the first three kinds and no known data corruptio
 Features not built
 ------------------
 
-Every call of the interface document is built, and every unit has been laid out on the current
-design (see the verification document).
+Every call of the interface document is built, the archive format included. The closure of the
+archive format is not done yet:
+
+- en_hfc and en_hfd have not been laid out, so ``make pnr``, ``make eqcheck`` and ``make gate``
+  have not been run on them, and the reset recovery and removal timing of the layouts is still cut
+  by a false path in every step. Every other unit was laid out before the archive format, and
+  en_tier, en_stripe and en_get have changed since.
+- No proof covers the order of blocks through en_hfc and en_hfd, and no mutant row has been drawn
+  in the two units.
+- The cover points of the archive format are counted by the unit testbenches (each test fails
+  when its point is missed), but ``make coverage`` has no goal of its own for the two units.
+
+Release 1.1 is therefore not declared, and the README's release statement stays at 1.0 for the
+LZ4 path.
 
 Failing tests
 -------------
@@ -21,6 +33,12 @@ These tests run in ``make test`` and are marked ``known=`` in their lists, so th
   gives 30.98, so this run has no customer target. Each compressor appears to wait one memory
   latency at the start of every block, because en_split issues a block's reads only once a
   compressor is free.
+
+- hfc_code_rate16: the fill of en_hfc (classification and histograms) takes 2:1 blocks at 15.84
+  bytes per cycle against the fill budget of 16. A 16-byte step with more than four sequences, or
+  a run of 255 in a literal length, takes a second cycle, and the measure includes the pipeline
+  latency of each block, while the fill port's peak is 16. hfc_code_rate checks a floor of 15.75.
+  The unit as a whole codes 2:1 blocks at 10.44 bytes per cycle (hfc_rate), above its budget of 8.
 
 Missed targets
 --------------
@@ -124,6 +142,28 @@ Design
 - The register-file macro models return unknown data on a read of the word written in the same
   cycle. For en_tier_pool and en_dma_wr a checker saw no such read in their unit tests and seven
   top-level tests, which shows the runs, not a proof.
+
+Archive format
+~~~~~~~~~~~~~~
+
+- en_hfd outputs the bytes it rebuilt before a failure of kind 7 to 10 and zeros after it, while
+  the model predicts zeros for the whole body. The tests compare only the header, the length and
+  the kind of such a block, as the archive format document requires.
+- The cycle bound of en_hfd (2,000 + stored length / 4 + n / 2) comes from analysis of the worst
+  rebuild rate and of one long stream draining after a failure. The worst block measured used 0.31
+  of it (hfd_fuzz).
+- The code construction of en_hfc stays within about 1,500 cycles by measurement and by a search
+  for deep histograms (worst 1,272 cycles), not by proof.
+- The ``busy`` outputs of en_hfc and en_hfd are connected to nothing at the top level, because no
+  counter register reads them.
+- en_hfd rebuilds at 8.47 bytes of source form per cycle on 2:1 blocks, because one step crosses
+  at most one sequence with four sequence decoders.
+- A GET, MIGRATE or SCRUB that is rung while the command writing its record is in flight can read
+  the record before it is written. The interface document asks software to wait for that
+  command's CQ entry.
+- top_migrate_shard_error fails the last line of a parity shard only, and its good MIGRATE goes to
+  another pool. A data-shard write error inside the object followed by an OK MIGRATE into the same
+  pool is run only by top_arc_dma, whose source object is in the archive format.
 
 Verification
 ~~~~~~~~~~~~

@@ -34,8 +34,9 @@ en_dma                   14       random clients against an AXI4 memory with reo
                                   interleaving, deep and slow memories, throughput, 64 read slots,
                                   a client that holds its credit, both list walker ports under
                                   contention and with 1-byte and 16-byte entries
-en_tier                  18       tier rule, admission checks, pools, refill, aborts, clock,
-                                  MIGRATE admission, TOO_LARGE on clen, arbitration with PUT
+en_tier                  20       tier rule, admission checks, pools, refill, aborts, clock,
+                                  MIGRATE admission, TOO_LARGE on clen, arbitration with PUT, the
+                                  FORMAT bit in plans and MIGRATE results
 en_split, en_merge       11       block cutting against a model, merge order with blocks finishing
                                   out of order (DR-2), backpressure
 en_lzc                   16       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
@@ -54,17 +55,31 @@ en_stripe, en_rs         15       layout, parity against galois, CRCs and record
                                   of a non-Cauchy profile, the inverse table over all 256 inputs,
                                   inverse cache and profile reload, bank borrowing by role,
                                   MIGRATE objects
-en_get                   23       control part against a memory model (record, verify, early
+en_get                   30       control part against a memory model (record, verify, early
                                   phase A, its restart and its bank wait, skipped early starts,
                                   singular results, phases, scrub and its report write errors,
                                   record and request faults, empty shards, overlap of jobs),
                                   output part with stand-in engines (parsing, order, faults,
                                   destination alignment and write errors, a slow destination,
-                                  rate)
-top level                64       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
+                                  rate), en_hfd in its place with objects coded by the model
+en_hfc                   15       fill side against the model (classes, histograms, codes of one,
+                                  none and 256 symbols, the 11-bit limit, sort ties), whole unit
+                                  against the model with every output block decoded again by the
+                                  second decoder and the lz4 library, forms kept and coded, blocks
+                                  already archived, bad framing, aborts, MIGRATE objects between
+                                  PUTs, a passing block behind a coded one, pass-through and rate
+en_hfd                   12       tables and symbol decoders (codes, kinds 3 to 5, 7 and 8, flush,
+                                  rate), whole unit against the model: round trips, a block of
+                                  every rejection kind, 1,000 random payloads under a valid
+                                  header within the cycle bound, mixed objects, framing, aborts
+                                  and rate
+top level                75       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
                                   MIGRATE with errors, resets and the throughput runs,
-                                  constrained-random traffic over all four calls, and the
-                                  gate-level case
+                                  constrained-random traffic over all four calls, the same for
+                                  archive tiers (PUT, GET clean, degraded and with CRC failures,
+                                  MIGRATE in both directions and between archive tiers, SCRUB,
+                                  DMA errors, AR-1's drain cases, stripe edges after coding,
+                                  reset, random traffic, throughput), and the gate-level case
 ======================== ======== ================================================================
 
 Every top-level test runs from one build of the top-level testbench, and takes its settings as
