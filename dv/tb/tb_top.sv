@@ -1292,13 +1292,18 @@ module tb_top;
            ));
     if (u_mem.w_gaps > 0) fail($sformatf("%0d gaps inside write bursts", u_mem.w_gaps));
 
-    if (perf_target > 0) begin
+    // a negative target reports the rate without a floor
+    if (perf_target != 0) begin
       bytes = 0;
       foreach (cq_expect[i]) bytes += longint'(cq_expect[i].data[223:192]);
       rate = real'(bytes) / real'(last_cq - first_doorbell);
-      $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (target %.1f)", bytes,
-               last_cq - first_doorbell, rate, perf_target);
-      if (rate < perf_target) fail("throughput below target");
+      if (perf_target > 0)
+        $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (target %.1f)",
+                 bytes, last_cq - first_doorbell, rate, perf_target);
+      else
+        $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (no target)", bytes,
+                 last_cq - first_doorbell, rate);
+      if (perf_target > 0 && rate < perf_target) fail("throughput below target");
 
       for (int q = 0; q < QUEUES; q++)
       for (int i = 0; i < cq_time[q].size(); i++)
