@@ -1040,6 +1040,40 @@ def arc_perf_get():
     return case
 
 
+def arc_perf_migrate(name, text, stored, target):
+    """Four 1 MiB perf objects stored in tier 0 with format stored, all of them MIGRATEd back to
+    back to tier 1 with format target."""
+    case = Case(name, text)
+    case.profile(0, 8, 3)
+    case.pool(0, 44, 147456)
+    case.policy(0, [(0, 0, 2, stored)] + [(0, 0, 2, target)] * 3,
+                thresholds=(0, PASSED, NEVER, NEVER))
+    case.queue(GET_QUEUE, size=5)
+    case.start()
+    moved = []
+    for index in range(4):
+        data = gen.gen_2to1(1 << 20, 5000 + index)
+        record = case.store(data, 0, 2, fmt=stored)
+        moved.append(case.migrate(GET_QUEUE, record, len(data)))
+        case.originals[moved[-1]] = data
+    case.doorbell(GET_QUEUE)
+
+    for address in moved:
+        placed = record_of(case, address)
+        assert placed.tier == 1 and placed.format == target
+    return case
+
+
+def arc_perf_migrate_in():
+    return arc_perf_migrate("arc_perf_migrate_in", "4 MIGRATEs of the 1 MiB perf objects from "
+                            "an LZ4 tier to an archive tier, RS(8,3) at 16 KiB", 0, ARCHIVE)
+
+
+def arc_perf_migrate_out():
+    return arc_perf_migrate("arc_perf_migrate_out", "4 MIGRATEs of the 1 MiB perf objects from "
+                            "an archive tier to an LZ4 tier, RS(8,3) at 16 KiB", ARCHIVE, 0)
+
+
 CASES = {
     "gate_put_get": gate_put_get,
     "get_clean": get_clean,
@@ -1066,6 +1100,8 @@ CASES = {
     "arc_drain": arc_drain,
     "arc_stripe_edges": arc_stripe_edges,
     "arc_perf_get": arc_perf_get,
+    "arc_perf_migrate_in": arc_perf_migrate_in,
+    "arc_perf_migrate_out": arc_perf_migrate_out,
 }
 
 LARGE = {"perf_get"}
