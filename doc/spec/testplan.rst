@@ -50,8 +50,8 @@ RESET_AFTER_CQ          reset once this many CQ entries are seen with bursts sti
                         run the whole case again from the same image
 FIRST_CYCLE             present a doorbell and a register read from the first cycle after reset
 SLOW_SOURCE             extra latency for the first source segment of queue 0, slot 0
-PERF_TARGET             input bytes per cycle below which the test fails (0 for none, may be a
-                        fraction)
+PERF_TARGET             object bytes per cycle below which the test fails (0 for none, may be a
+                        fraction); a negative value reports the rate with no floor
 PEAK_MIN                read or write bursts outstanding that the test must reach at least once
                         in one direction, so a test meant to load the memory fails when it does
                         not
