@@ -298,6 +298,46 @@ entries fetched on each queue from the read bursts into the ring, and at the res
 every queue of expect_reset.txt to have more entries fetched than completed. The whole case then
 runs again from the same image.
 
+Archive format tests
+--------------------
+
+The archive tests run the calls of the tests above on tier entries with FORMAT set. Their cases
+come from the same model, which codes and decodes every block as the archive format document
+defines, so every shard, record and CQ entry is predicted.
+
+================================== ================================================================
+Test                               Contents
+================================== ================================================================
+top_arc_get                        archive PUTs read back clean, with two data shards named, with
+                                   data shards failing their CRC, and with rejected blocks
+top_arc_migrate                    MIGRATE from an LZ4 tier to an archive tier and back, with shards
+                                   byte-identical to the original PUT, and between two archive tiers
+top_arc_scrub                      SCRUB of archive objects
+top_arc_dma                        a DMA error in mid-block in an archive PUT, an archive GET and
+                                   each MIGRATE direction, each followed by a clean repeat
+top_arc_drain                      a MIGRATE into an archive tier with m + 1 CRC failures followed by
+                                   PUTs, and an SLVERR in a MIGRATE's verify pass followed by PUTs
+                                   (AR-1)
+top_arc_stripe_edges               objects whose stored length after coding ends exactly on a stripe
+                                   boundary and one byte past it
+top_arc_reset                      reset in mid-traffic with archive traffic, then a doorbell and a
+                                   register access in the first cycle after reset
+top_arc_random_1, _2               constrained-random traffic over archive and LZ4 tiers
+top_perf_arc                       the 16 objects of top_perf into archive tiers, at least 14 input
+                                   bytes per cycle
+top_perf_arc_get                   the same objects stored in the archive format, read back with two
+                                   data shards erased, at least 12 output bytes per cycle
+top_perf_arc_migrate_in, _out      four of those objects migrated into and out of an archive tier,
+                                   with the rate reported and no floor
+================================== ================================================================
+
+The unit testbenches of en_hfc and en_hfd count the cover points of the archive format, and each
+test fails when a point that its ``+cover`` plusarg names is not hit: a class of one symbol and of
+none (hfc_classes), the 11-bit limit reached (hfc_limit), a block kept in its source form
+(hfc_forms), a passing block waiting behind a coded one (hfc_behind, hfd_mixed), an abort in
+mid-block (hfc_abort, hfd_abort), a bad framing header (hfc_framing, hfd_framing) and every
+rejection kind of en_hfd (hfd_reject).
+
 Cover points
 ------------
 
