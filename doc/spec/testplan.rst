@@ -313,8 +313,9 @@ top_arc_get                        archive PUTs read back clean, with two data s
 top_arc_migrate                    MIGRATE from an LZ4 tier to an archive tier and back, with shards
                                    byte-identical to the original PUT, and between two archive tiers
 top_arc_scrub                      SCRUB of archive objects
-top_arc_dma                        a DMA error in mid-block in an archive PUT, an archive GET and
-                                   each MIGRATE direction, each followed by a clean repeat
+top_arc_dma                        a DMA error inside a block of an archive PUT, of archive GETs (a
+                                   shard read and a destination write) and of a MIGRATE in each
+                                   direction, with the PUT and each MIGRATE then repeated cleanly
 top_arc_drain                      a MIGRATE into an archive tier with m + 1 CRC failures followed by
                                    PUTs, and an SLVERR in a MIGRATE's verify pass followed by PUTs
                                    (AR-1)
