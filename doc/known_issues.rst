@@ -50,7 +50,13 @@ misses it (see below).
 Checks not met
 --------------
 
-- The full-size synthesis with the units kept apart (``make synth``) misses 2,083 ps by 68 ps by
+- The full-size synthesis with both archive coders (``make synth``, 2,261,632 cells) misses
+  2,083 ps by 214 ps by its estimate of the layout, on a path of the classifier in en_hfc's encoder
+  (en_hfc_class at 16 lanes, from ``pos_near`` to ``lit_len``). Synthesized alone, en_hfc meets the
+  clock with 89 ps to spare and en_hfd with 41 ps (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``
+  and the same for en_hfd). The classifier's chain of token hops in one cycle is the cause, and it
+  has not been cut yet.
+- Before the archive coders, the full-size synthesis (``make synth``) missed 2,083 ps by 68 ps by
   its estimate of the layout, on a path in en_lzc's parser from ``parse_eq_cur`` to
   ``parse_start``. Two rounds of cuts took the miss from 84 to 34 ps while the ports were timed
   against a virtual clock. A change that removed an adder from the parser's path (68 ps),

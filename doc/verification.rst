@@ -258,28 +258,39 @@ its timing.
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         70,859    16,628    4      make synth
-en_dma     1         147,933   38,472    70     make synth
-en_tier    1         42,159    9,528     19     make synth
-en_split   1         23,497    6,388     0      make synth
-en_lzc     4         589,196   123,072   224    make synth
-en_merge   1         8,244     1,595     0      make synth
-en_stripe  1         34,105    7,446     8      make synth
-en_rs      1         124,528   20,077    16     make synth
-en_get     1         111,950   24,924    24     make synth
-en_lzd     2         223,104   27,530    16     make synth
-en_top     1         98        2         0      make synth
+en_host    1         71,160    16,628    4      make synth
+en_dma     1         148,106   38,472    70     make synth
+en_tier    1         41,434    9,535     19     make synth
+en_split   1         23,496    6,388     0      make synth
+en_lzc     4         589,632   123,072   224    make synth
+en_merge   1         7,413     1,375     0      make synth
+en_hfc     1         743,560   114,854   32     make synth
+en_stripe  1         33,968    7,447     8      make synth
+en_rs      1         125,308   20,077    16     make synth
+en_get     1         118,640   25,633    24     make synth
+en_hfd     1         134,939   27,495    16     make synth
+en_lzd     2         223,876   27,530    16     make synth
+en_top     1         100       2         0      make synth
 ========== ========= ========= ========= ====== ============
 
-The en_lzc and en_lzd rows count all their engines, and the en_top row holds the reset
-synchronizer and the glue between units. In all, en_top has 1,375,673 cells, 275,662 registers
-and 381 macros, and the estimate misses the clock by 68 ps. The latest path runs in the fourth
-en_lzc's parser, from ``parse_eq_cur`` to ``parse_start``. Two rounds of cuts took the miss from
-84 ps to 54 ps and then to 34 ps, when the ports were still timed against a virtual clock, and a
-change that only removed an adder from the parser's path gave 68 ps and was not kept. With the
-ports timed against a register's clock, as the layout does, the same design gives 68 ps, and
-synthesis with the goal of speed 57 ps (a path in en_lzc's output stage), which was not kept
-either. The layout of one en_lzc meets setup with 112.8 ps to spare at WC.
+The en_lzc and en_lzd rows count all their engines, en_get's row leaves out en_hfd, which sits in
+it, and the en_top row holds the reset synchronizer and the glue between units. In all, en_top has
+2,261,632 cells, 418,508 registers and 429 macros, and the estimate misses the clock by 214 ps.
+The latest path runs in the classifier of en_hfc's encoder (en_hfc_class at 16 lanes), from
+``pos_near`` to ``lit_len``. Synthesized alone (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``),
+en_hfc meets the clock with 89 ps to spare on a path of the same classifier, and en_hfd (the same
+with ``TOP=en_hfd``) with 41 ps on a path from the rebuild's sequence rotation to the credit of a
+literal decoder. en_hfc holds 744,599 cells alone, 114,835 of them registers, of which the 12
+stream histograms of its fill side take about 44,000.
+
+Before the archive coders, en_top had 1,375,673 cells, 275,662 registers and 381 macros, and the
+estimate missed the clock by 68 ps in the fourth en_lzc's parser, from ``parse_eq_cur`` to
+``parse_start``. Two rounds of cuts took that miss from 84 ps to 54 ps and then to 34 ps, when the
+ports were still timed against a virtual clock, and a change that only removed an adder from the
+parser's path gave 68 ps and was not kept. With the ports timed against a register's clock, as the
+layout does, the same design gave 68 ps, and synthesis with the goal of speed 57 ps (a path in
+en_lzc's output stage), which was not kept either. The layout of one en_lzc meets setup with
+112.8 ps to spare at WC.
 
 en_host keeps in flops only what its arbiter, enable, drain and completion logic read for every
 queue in every cycle, and holds the rest of the queue configuration in a context RAM:
