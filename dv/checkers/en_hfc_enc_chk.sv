@@ -27,10 +27,15 @@ module en_hfc_enc_chk (
   default disable iff (!rst_n);
 
   // table banks
+  // covers: REQ-HFC-009
   a_tab_idle :
   assert property (tab_valid |-> tab_free && !bank_loaded[bank_wr]);
   a_load_idle :
   assert property (bank_load |-> !bank_loaded[bank_wr]);
+  a_tab_free :
+  assert property (tab_free == !bank_loaded[bank_wr])
+  else $error("en_hfc_enc: tab_free %0d with the write bank loaded %0d", tab_free,
+              bank_loaded[bank_wr]);
 
   // block handshake and activity
   a_start_hold :
@@ -45,6 +50,7 @@ module en_hfc_enc_chk (
   assert property (done |-> !busy && $past(busy));
 
   // every word of the head and the streams is written once, and the source is read once
+  // covers: REQ-HFC-010
   bit [BUF_WORDS-1:0] written;
   int                 src_words;
   int                 dst_words;

@@ -76,6 +76,20 @@ module en_hfd_dec_chk (
   a_chk_pulse :
   assert property (chk_valid |=> !chk_valid);
 
+  // next block loaded while the current one decodes
+  // covers: REQ-HFD-013
+  int waiting;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) waiting <= 0;
+    else waiting <= waiting + int'(ld_valid && ld_ready && ld_last) - int'(st_valid && st_ready);
+  end
+
+  a_ld_overlap :
+  assert property (dec_active && waiting == 0 |-> ld_ready)
+  else $error("en_hfd_dec: no load taken while a block decodes and the other bank is free");
+  c_ld_overlap :
+  cover property (dec_active && ld_valid && ld_ready && ld_last);
+
 endmodule
 
 bind en_hfd_dec en_hfd_dec_chk u_en_hfd_dec_chk (.*);

@@ -234,6 +234,35 @@ def class_points(header, payload):
     return mask
 
 
+def slow_steps(payload, raw, lanes=16, hops=4):
+    """Second cycles of the 16-byte classifier: one more per four sequences in a step, and two
+    for a literal length run that holds a 255."""
+    if raw:
+        return 0
+    tokens = [0] * ((len(payload) + lanes - 1) // lanes)
+    runs = 0
+    p = 0
+    while p < len(payload):
+        token = payload[p]
+        tokens[p // lanes] += 1
+        p += 1
+        literals = token >> 4
+        if literals == 15:
+            if p < len(payload) and payload[p] == 255:
+                runs += 1
+            while p < len(payload) and payload[p] == 255:
+                literals += 255
+                p += 1
+            literals += payload[p] if p < len(payload) else 0
+            p += 1
+        p += literals + 2
+        if token & 15 == 15:
+            while p < len(payload) and payload[p] == 255:
+                p += 1
+            p += 1
+    return sum(max(0, (count + hops - 1) // hops - 1) for count in tokens) + 2 * runs
+
+
 def expected(item):
     obj = item["obj"]
     out = archive.encode_object(obj) if item["fmt"] else obj
@@ -267,7 +296,11 @@ def expected(item):
                 arccheck.unpack_header(obj[in_start:in_start + HEADER]))
             mask |= 1 << (FRAMING if framing else ABORT)
         previous_coded = coded
-        blocks.append((in_start, in_end, out_start, out_end, int(bool(coded)), mask))
+        slow = 0
+        if coded:
+            header = arccheck.unpack_header(obj[in_start:in_start + HEADER])
+            slow = slow_steps(obj[in_start + HEADER:in_end], header["raw"])
+        blocks.append((in_start, in_end, out_start, out_end, int(bool(coded)), mask, slow))
     return out, blocks
 
 

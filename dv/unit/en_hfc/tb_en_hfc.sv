@@ -1,5 +1,6 @@
 // covers: REQ-ARC-001 REQ-ARC-002 REQ-ARC-020 REQ-ARC-040 REQ-ARC-041 REQ-ARC-060 REQ-ARC-061
-// covers: REQ-ARC-062 REQ-HFC-001 REQ-HFC-002 REQ-HFC-004 REQ-HFC-005 REQ-HFC-007
+// covers: REQ-ARC-062 REQ-HFC-001 REQ-HFC-002 REQ-HFC-003 REQ-HFC-004 REQ-HFC-005 REQ-HFC-006
+// covers: REQ-HFC-007 REQ-HFC-008 REQ-HFC-011 REQ-HFC-013
 
 module tb_en_hfc;
 
@@ -168,6 +169,7 @@ module tb_en_hfc;
   int                           blk_out_end   [$ ];
   int                           blk_coded     [$ ];
   int                           blk_mask      [$ ];
+  int                           blk_slow      [$ ];
 
   // knobs
   string                        case_file;
@@ -215,7 +217,7 @@ module tb_en_hfc;
   task automatic load_case();
     int fd;
     int job, k, m, profile, unit, pool, tier, policy, mig, fmt, blocks;
-    int in_start, in_end, out_start, out_end, coded, mask;
+    int in_start, in_end, out_start, out_end, coded, mask, slow;
     logic [31:0] length;
     logic [63:0] ctime;
     logic [63:0] rec;
@@ -280,8 +282,8 @@ module tb_en_hfc;
       block_count[o] = blocks;
       for (int b = 0; b < blocks; b++) begin
         if ($fscanf(
-                fd, "%d %d %d %d %d %d", in_start, in_end, out_start, out_end, coded, mask
-            ) != 6)
+                fd, "%d %d %d %d %d %d %d", in_start, in_end, out_start, out_end, coded, mask, slow
+            ) != 7)
           $fatal(1, "%s: object %0d block %0d unreadable", case_file, o, b);
         blk_in_start.push_back(in_start);
         blk_in_end.push_back(in_end);
@@ -289,6 +291,7 @@ module tb_en_hfc;
         blk_out_end.push_back(out_end);
         blk_coded.push_back(coded);
         blk_mask.push_back(mask);
+        blk_slow.push_back(slow);
       end
       in_base[o]  = in_bytes.size();
       out_base[o] = out_bytes.size();
@@ -314,6 +317,20 @@ module tb_en_hfc;
   bit     mismatch    [    ];
   longint busy_cycles [     4];
   bit     measuring;
+  longint idle_take   [    ];
+  longint first_out   [    ];
+  longint busy_total  [     4];
+  longint busy_run    [     4];
+  longint busy_longest[     4];
+  int     busy_rises  [     4];
+  int     coded_list  [$ ];
+  int     latency;
+  int     latency_seen;
+  int     reset_after;
+  int     reset_count;
+  bit     reset_due;
+  bit     reset_done;
+  longint reset_release;
 
   // a point is hit in the cycle after its count moved
   cp_class_one :
@@ -408,6 +425,7 @@ module tb_en_hfc;
   // input progress marks the first byte of each block
   task automatic taken_in(int o, int offset, int size);
     if (offset == 0) object_start[o] = cycle;
+    if (offset == 0 && !plan_fmt[o] && unit_idle(o)) idle_take[o] = cycle;
     for (int b = first_block[o]; b < first_block[o] + block_count[o]; b++)
       if (blk_in_start[b] >= offset && blk_in_start[b] < offset + size) in_first[b] = cycle;
   endtask
@@ -416,6 +434,89 @@ module tb_en_hfc;
   int pout_index;
   int sobj_pos;
   int smobj_pos;
+
+  // idle: older objects out, plan queued, nothing offered or busy
+  function automatic bit unit_idle(int o);
+    return sobj_pos + smobj_pos == o && plan_index > o && busy === 4'd0 && !sobj_valid
+        && !smobj_valid;
+  endfunction
+
+  task automatic first_word(bit mig);
+    int o;
+    if (mig ? smobj_pos >= mig_list.size() : sobj_pos >= put_list.size()) return;
+    o = mig ? mig_list[smobj_pos] : put_list[sobj_pos];
+    if (out_pos[o] != 0 || first_out[o] != 0) return;
+    first_out[o] = cycle;
+    if (idle_take[o] != 0) latency_seen++;
+    if (latency > 0 && idle_take[o] != 0 && cycle - idle_take[o] != latency)
+      fail($sformatf("object %0d: first word out %0d cycles after it was taken, expected %0d", o,
+                     cycle - idle_take[o], latency));
+  endtask
+
+  // busy runs, and the encode bound of the coded block of each busy[2] run
+  // packer stops are not seen at the ports, and each one waits on a pending stream word. The
+  // second cycles of the classifier on dense sequences come from the case (blk_slow).
+  function automatic int stream_words(int b);
+    return (blk_out_end[b] - blk_out_start[b] - HEADER_BYTES - 296 + 31) / 32 + 12;
+  endfunction
+
+  task automatic track_busy();
+    int b;
+    int n;
+    int limit;
+    for (int i = 0; i < 4; i++) begin
+      if (busy[i] === 1'b1) begin
+        if (busy_run[i] == 0) busy_rises[i]++;
+        busy_run[i]++;
+        busy_total[i]++;
+        if (busy_run[i] > busy_longest[i]) busy_longest[i] = busy_run[i];
+      end else begin
+        if (i == 2 && busy_run[i] > 0) begin
+          if (busy_rises[2] > coded_list.size()) begin
+            fail($sformatf("encoder run %0d with %0d coded blocks", busy_rises[2],
+                           coded_list.size()));
+          end else begin
+            b = coded_list[busy_rises[2]-1];
+            n = blk_in_end[b] - blk_in_start[b] - HEADER_BYTES;
+            limit = (n + 15) / 16 + 40 + stream_words(b) + blk_slow[b];
+            if (busy_run[2] > limit || busy_run[2] < (n + 15) / 16)
+              fail($sformatf("block %0d of %0d bytes: encoder busy %0d cycles, bound %0d", b, n,
+                             busy_run[2], limit));
+          end
+        end
+        busy_run[i] = 0;
+      end
+    end
+  endtask
+
+  task automatic check_busy();
+    longint fill;
+    longint drain;
+    fill  = 0;
+    drain = 0;
+    foreach (coded_list[i]) begin
+      fill  += (blk_in_end[coded_list[i]] - blk_in_start[coded_list[i]] - HEADER_BYTES + 31) / 32;
+      drain += (blk_out_end[coded_list[i]] - blk_out_start[coded_list[i]] + 31) / 32;
+    end
+    $display("busy rises %0d %0d %0d %0d, cycles %0d %0d %0d %0d, longest %0d %0d %0d %0d",
+             busy_rises[0], busy_rises[1], busy_rises[2], busy_rises[3], busy_total[0],
+             busy_total[1], busy_total[2], busy_total[3], busy_longest[0], busy_longest[1],
+             busy_longest[2], busy_longest[3]);
+    if (busy_rises[2] != coded_list.size())
+      fail($sformatf("%0d encoder runs for %0d coded blocks", busy_rises[2], coded_list.size()));
+    if (busy_total[0] < fill)
+      fail($sformatf("fill busy %0d cycles, the coded blocks take %0d words", busy_total[0], fill));
+    if (coded_list.size() > 0 && busy_longest[1] < 527)
+      fail($sformatf("construction busy at most %0d cycles in a row, a code takes 527",
+                     busy_longest[1]));
+    if (busy_total[3] < drain)
+      fail($sformatf("drain busy %0d cycles, the coded blocks take %0d words", busy_total[3], drain
+           ));
+    if (busy !== 4'd0) fail($sformatf("busy %b after the last object", busy));
+    if (latency > 0 && latency_seen == 0) fail("no fmt = 0 object started on an idle unit");
+    if (latency > 0) $display("%0d objects started on an idle unit", latency_seen);
+    if (reset_after > 0 && !reset_done) fail("no reset was given");
+  endtask
 
   task automatic check_plan();
     logic [PLAN_BITS-1:0] seen;
@@ -617,6 +718,29 @@ module tb_en_hfc;
       progress = cycle;
     end
 
+    // reset in mid-block, counted in cycles of the encoder
+    if (rst_n && reset_after > 0 && !reset_done && busy[2] === 1'b1) begin
+      reset_count++;
+      if (reset_count == reset_after) reset_due = 1'b1;
+    end
+
+    // nothing of the dropped objects, and plans taken at once
+    if (rst_n && reset_done && plan_index == 0) begin
+      if (sobj_valid !== 1'b0 || smobj_valid !== 1'b0 || pout_valid !== 1'b0)
+        fail("output valid after reset before a new plan was taken");
+      if (pin_ready !== 1'b1) fail("pin_ready low after reset with empty queues");
+    end
+    if (reset_done && pin_take && plan_index == 1)
+      $display("first plan after reset taken %0d cycles after the release", cycle - reset_release);
+
+    // busy and first words
+    if (rst_n && cycle > 8) begin
+      if (plan_index == 0 && busy !== 4'd0) fail($sformatf("busy %b before the first plan", busy));
+      track_busy();
+    end
+    if (sobj_valid === 1'b1) first_word(1'b0);
+    if (smobj_valid === 1'b1) first_word(1'b1);
+
     // outputs
     if (pout_take) begin
       check_plan();
@@ -646,6 +770,47 @@ module tb_en_hfc;
     if (pout_index == object_count && sobj_pos == put_list.size() && smobj_pos == mig_list.size())
       done = 1'b1;
   end
+
+  // bench state back to the first plan, the unit's own state being dropped by the reset
+  task automatic restart();
+    plan_index = 0;
+    put_pos    = 0;
+    mig_pos    = 0;
+    put_offset = 0;
+    mig_offset = 0;
+    pout_index = 0;
+    sobj_pos   = 0;
+    smobj_pos  = 0;
+    pout_held  = 1'b0;
+    sobj_held  = 1'b0;
+    smobj_held = 1'b0;
+    foreach (out_pos[o]) begin
+      out_pos[o]      = 0;
+      mismatch[o]     = 1'b0;
+      idle_take[o]    = 0;
+      first_out[o]    = 0;
+      object_start[o] = 0;
+      object_end[o]   = 0;
+    end
+    foreach (in_first[b]) begin
+      in_first[b] = 0;
+      out_done[b] = 0;
+    end
+    foreach (busy_total[i]) begin
+      busy_total[i]   = 0;
+      busy_run[i]     = 0;
+      busy_longest[i] = 0;
+      busy_rises[i]   = 0;
+      busy_cycles[i]  = 0;
+    end
+    foreach (point_count[p]) point_count[p] = 0;
+    pin_valid   = 1'b0;
+    obj_valid   = 1'b0;
+    mobj_valid  = 1'b0;
+    pout_ready  = 1'b0;
+    sobj_ready  = 1'b0;
+    smobj_ready = 1'b0;
+  endtask
 
   task automatic report();
     longint source;
@@ -741,6 +906,12 @@ module tb_en_hfc;
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
     if (!$value$plusargs("min_pass_rate=%f", min_pass_rate)) min_pass_rate = 0.0;
     if (!$value$plusargs("cover=%s", want_points)) want_points = "";
+    if (!$value$plusargs("latency=%d", latency)) latency = 0;
+    latency_seen = 0;
+    if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 0;
+    reset_count = 0;
+    reset_due   = 1'b0;
+    reset_done  = 1'b0;
     load_case();
     blocks       = blk_in_start.size();
     in_first     = new[blocks];
@@ -749,6 +920,15 @@ module tb_en_hfc;
     object_end   = new[object_count];
     out_pos      = new[object_count];
     mismatch     = new[object_count];
+    idle_take    = new[object_count];
+    first_out    = new[object_count];
+    for (int b = 0; b < blocks; b++) if (blk_coded[b]) coded_list.push_back(b);
+    foreach (busy_total[i]) begin
+      busy_total[i]   = 0;
+      busy_run[i]     = 0;
+      busy_longest[i] = 0;
+      busy_rises[i]   = 0;
+    end
     foreach (point_count[p]) point_count[p] = 0;
     foreach (busy_cycles[i]) busy_cycles[i] = 0;
     errors = 0;
@@ -793,11 +973,25 @@ module tb_en_hfc;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
+    // the reset falls between clock edges and restarts the case from its first plan
+    if (reset_after > 0) begin
+      wait (reset_due || done);
+      if (!reset_due) fail("case ended before the reset point");
+      @(negedge clk) rst_n = 1'b0;
+      reset_done = 1'b1;
+      restart();
+      repeat (3) @(posedge clk);
+      @(negedge clk) rst_n = 1'b1;
+      reset_release = cycle;
+      done = 1'b0;
+    end
+
     wait (done);
     repeat (20) @(posedge clk);
     if (sobj_valid || smobj_valid || pout_valid) fail("output valid after the last object");
     if (plan_index != object_count || put_pos != put_list.size() || mig_pos != mig_list.size())
       fail("input left over at the end");
+    check_busy();
     report();
     if (dump_file.len() > 0) dump();
     $display("%0d objects, %0d blocks, %0d cycles, %0d errors", object_count, blocks, cycle,

@@ -1,6 +1,6 @@
 // covers: REQ-ARC-050 REQ-ARC-051 REQ-ARC-052 REQ-ARC-053 REQ-ARC-060 REQ-ARC-061 REQ-ARC-062
 // covers: REQ-HFD-002 REQ-HFD-003 REQ-HFD-004 REQ-HFD-005 REQ-HFD-006 REQ-HFD-007 REQ-HFD-010
-// covers: REQ-HFD-011 REQ-HFD-012
+// covers: REQ-HFD-011 REQ-HFD-012 REQ-HFD-001 REQ-HFD-008 REQ-HFD-009
 
 module tb_en_hfd;
 
@@ -409,6 +409,26 @@ module tb_en_hfd;
   logic [OUT_BITS-1:0] held_word;
   bit                  done;
 
+  // words of decode 0 objects, by the cycle they were taken, 0 when older objects were in flight
+  longint              through_taken[$];
+  longint              last_stall;
+  int                  latency;
+  int                  latency_seen;
+
+  task automatic through_out();
+    longint taken;
+    if (through_taken.size() == 0) begin
+      fail("bench: decode 0 word out that was never taken");
+      return;
+    end
+    taken = through_taken.pop_front();
+    if (latency == 0 || taken == 0 || last_stall >= taken) return;
+    latency_seen++;
+    if (cycle - taken != latency)
+      fail($sformatf("object %0d: decode 0 word out %0d cycles after it was taken, expected %0d",
+                     out_object, cycle - taken, latency));
+  endtask
+
   always @(posedge clk) begin
     bit in_take;
     bit out_take;
@@ -439,6 +459,12 @@ module tb_en_hfd;
     held      = rst_n && out_valid && !out_ready;
     held_word = now;
 
+    if (latency > 0 && rst_n && in_valid && !in_ready && in_offset > 0 && !decode[in_object]
+        && in_object == out_object && cycle - last_stall > 8)
+      fail($sformatf("object %0d: decode 0 word refused with the output ready", in_object));
+    if (in_take && !decode[in_object])
+      through_taken.push_back((in_object == out_object) ? cycle : 0);
+
     if (in_take) begin
       taken_in(int'(in_bytes));
       if (in_last) begin
@@ -451,13 +477,18 @@ module tb_en_hfd;
 
     if (out_take) begin
       if (out_object >= object_count) fail("out word after the last object");
-      else check_word();
+      else begin
+        if (!decode[out_object]) through_out();
+        check_word();
+      end
       progress = cycle;
     end
 
     if (min_rate > 0.0 && out_done.size() > 1 && out_done[0] != 0 &&
         out_done[out_done.size()-1] == 0)
       for (int i = 0; i < 3; i++) if (busy[i] === 1'b1) busy_cycles[i]++;
+
+    if (rst_n && out_valid && !out_ready) last_stall = cycle;
 
     if (rst_n) begin
       drive_in(in_take || !in_valid);
@@ -532,6 +563,9 @@ module tb_en_hfd;
     if (!$value$plusargs("stall=%d", stall_limit)) stall_limit = 50000;
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
     if (!$value$plusargs("cover=%s", want_points)) want_points = "";
+    if (!$value$plusargs("latency=%d", latency)) latency = 0;
+    latency_seen = 0;
+    last_stall   = 0;
     bound = $test$plusargs("bound");
     load_case();
     in_first = new[blk_in_start.size()];
@@ -570,6 +604,8 @@ module tb_en_hfd;
     repeat (20) @(posedge clk);
     if (out_valid) fail("out valid after the last object");
     if (in_object != object_count) fail("input left over at the end");
+    if (latency > 0 && latency_seen == 0) fail("no decode 0 word passed an idle output");
+    if (latency > 0) $display("%0d decode 0 words timed", latency_seen);
     report();
     $display("%0d objects, %0d blocks, %0d cycles, %0d errors", object_count, blk_in_start.size(),
              cycle, errors);
