@@ -4,20 +4,65 @@ include tools/tools.mk
 PYTHON   ?= python3
 TOP      ?= en_top
 TOP_F    ?= rtl/en_top.f
+# job slots: the CPUs that this make may use (its affinity mask), not the machine's count
 JOBS     ?= $(shell nproc)
 
 .PHONY: all lint test elab ratio perf formal mutants mutants-draw matrix synth coverage pnr pnr-report eqcheck gate clean
+.PHONY: runs test-regs test-selftest cov-runtime
 
 all: lint test elab
+
+# The checks run as one make: every test, coverage run, proof and mutant row is a job of its own,
+# so they all share the job slots. With several of test, coverage, formal and mutants asked for at
+# once, their jobs start longest first across all of them, by the seconds of
+# scripts/seconds.txt (a job not listed there starts first), and each one's report follows once
+# every job has ended. A job records its result and exits 0, so that one failure stops nothing;
+# the reports fail.
+CHECKS := all lint test elab matrix ratio perf coverage formal mutants clean
+ifeq ($(filter-out $(CHECKS),$(MAKECMDGOALS)),)
+MAKEFLAGS += -j$(JOBS) --output-sync=target
+endif
+
+RUN_TESTS  = $(PYTHON) scripts/run_tests.py
+RUN_FORMAL = $(PYTHON) scripts/run_formal.py
+MUTANTS    = $(PYTHON) scripts/mutants.py
+COVERAGE   = $(PYTHON) scripts/coverage.py
+COV_OBJ    = build/coverage/obj
+export SIM_CACHE := $(CURDIR)/build/sim-cache
+
+# rules of the tests, coverage runs, proofs and mutant rows, written from their lists, so that a
+# new tests.txt, test, testbench, proof or row is picked up
+RULES   = $(addprefix build/mk/,tests.mk coverage.mk formal.mk mutants.mk)
+SOURCES = $(shell find dv -name tests.txt) $(wildcard formal/*/*.sby) dv/mutants/table.tsv \
+          dv/mutants/units.txt scripts/seconds.txt $(wildcard scripts/*.py)
+build/mk/tests.mk: $(SOURCES)
+	@mkdir -p $(@D) && $(RUN_TESTS) --make > $@.tmp && mv $@.tmp $@
+build/mk/coverage.mk: $(SOURCES)
+	@mkdir -p $(@D) && $(COVERAGE) --make > $@.tmp && mv $@.tmp $@
+build/mk/formal.mk: $(SOURCES)
+	@mkdir -p $(@D) && $(RUN_FORMAL) --make > $@.tmp && mv $@.tmp $@
+build/mk/mutants.mk: $(SOURCES)
+	@mkdir -p $(@D) && $(MUTANTS) make > $@.tmp && mv $@.tmp $@
+ifeq ($(filter clean,$(MAKECMDGOALS)),)
+-include $(RULES)
+endif
+
+FLOWS = $(filter test coverage formal mutants,$(patsubst all,test,$(or $(MAKECMDGOALS),all)))
+longest_first = $(foreach job,$(sort $(1)),$(word 2,$(subst :, ,$(job))))
+runs: $(call longest_first,$(foreach flow,$(FLOWS),$(TIMED_$(flow))))
 
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME -f dv/macros.f -f $(TOP_F) --top-module $(TOP)
 	slang -q -f dv/macros.f -f $(TOP_F) --top $(TOP)
 
-test: matrix
+test: matrix test-regs test-selftest runs
+	@$(RUN_TESTS) --report
+
+test-regs:
 	$(CC) -fsyntax-only -Wall -Wextra -Isw dv/sw/regs_check.c
+
+test-selftest:
 	$(PYTHON) dv/model/selftest.py
-	$(PYTHON) scripts/run_tests.py -j $(JOBS)
 
 matrix:
 	$(PYTHON) scripts/req_matrix.py --check
@@ -28,20 +73,34 @@ elab:
 ratio:
 	$(PYTHON) dv/model/ratio.py
 
-perf:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) top_perf
+PERF_TESTS = $(filter top_perf%,$(TESTS))
+perf: $(addprefix test-run/,$(PERF_TESTS))
+	@$(RUN_TESTS) --report $(PERF_TESTS)
 
-formal:
-	$(PYTHON) scripts/run_formal.py
+formal: runs
+	@$(RUN_FORMAL) --report
 
-coverage:
-	$(PYTHON) scripts/coverage.py -j $(JOBS)
+coverage: runs
+	@$(COVERAGE)
 
-mutants:
-	$(PYTHON) scripts/mutants.py run -j $(JOBS)
+# coverage builds: each testbench is verilated, then compiled by its own makefile, which shares
+# the job slots, and links the run-time library that is compiled once for all of them
+cov-runtime:
+	@$(COVERAGE) --verilate runtime && $(MAKE) -C $(COV_OBJ)/runtime -f cover.mk runtime \
+	  > $(COV_OBJ)/runtime/compile.log 2>&1 || echo "FAILED the run-time library, log in $(COV_OBJ)/runtime"
+
+$(addprefix cov-verilate/,$(BENCHES)): cov-verilate/%:
+	@$(COVERAGE) --verilate $* $(FILES) || true
+
+$(addprefix cov-build/,$(BENCHES)): cov-build/%: cov-verilate/% cov-runtime
+	@cd $(COV_OBJ)/$* && ln -f ../runtime/verilated*.o . && $(MAKE) -f cover.mk > compile.log 2>&1; \
+	  rm -f *.o *.gch *.a; test -x V$* && echo "built  $*" || echo "FAILED $*: not built, logs in $(COV_OBJ)/$*"
+
+mutants: runs
+	@$(MUTANTS) report
 
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw
+	$(MUTANTS) draw
 
 synth:
 	$(SYNTH_CMD)

@@ -4,17 +4,19 @@
 draw: lists the candidate lines of rtl/ (a line that holds an operator of OPERATORS, outside
 comments and declarations), or of one unit with --unit, splits them into control and data lines,
 draws half of the rows from each with shuf on a fixed seed, and appends them to
-dv/mutants/table.tsv. Rows already in the table
-are kept, so later draws only add rows. run: applies every row whose unit is listed in
-dv/mutants/units.txt to a copy of the tree and runs the tests that the row's tests field names
-(patterns of scripts/run_tests.py) there, one at a time, rows in parallel. A row is killed when a
-test fails through a check, an assertion or the cycle watchdog, and its remaining tests are skipped. A row whose copy does not parse is
-reported as not building, and a wall-clock time-out is no kill. Survivors fail the run unless
-dv/mutants/waivers.txt names them with a reason (at most two) or dv/mutants/equivalent.txt names
-them as proved equivalent by `prove`, which runs eqy on the mutated module against the design.
+dv/mutants/table.tsv. Rows already in the table are kept, so later draws only add rows.
+
+make mutants (see the Makefile) runs one job per row whose unit dv/mutants/units.txt lists (the
+rules come from `make`): `row ID` applies the row to a copy of the tree and runs there the tests
+that the row's tests field names (test names or patterns of scripts/run_tests.py, in that order,
+so that a row may name the test that kills it first), one at a time. A row is killed when a test
+fails through a check, an assertion or the cycle watchdog, and its remaining tests are skipped. A
+row whose copy does not parse is reported as not building, and a wall-clock time-out is no kill.
+`report` fails on a survivor unless dv/mutants/waivers.txt names it with a reason (at most two)
+or dv/mutants/equivalent.txt names it as proved equivalent by `prove`, which runs eqy on the
+mutated module against the design.
 """
 import argparse
-import concurrent.futures
 import csv
 import glob
 import hashlib
@@ -23,6 +25,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -158,69 +161,96 @@ def apply(row, work):
 
 
 def run_row(row, timeout):
-    """Runs the row's tests one at a time in a mutated copy, and stops at the first kill."""
+    """Runs the row's tests one at a time in a mutated copy, in the order the row names them, and
+    stops at the first kill."""
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     problem = apply(row, work)
     if problem:
-        return row, problem
+        return problem
     names = [t["name"] for t in run_tests.load(row["tests"].split()) if "known" not in t]
     if not names:
-        return row, "names no test"
+        return "names no test"
     timed_out = []
     for name in names:
-        result = subprocess.run([sys.executable, "scripts/run_tests.py", "--exact", "-j", "1",
+        result = subprocess.run([sys.executable, "scripts/run_tests.py", "--exact",
                                  "--timeout", str(timeout), name],
                                 cwd=work, capture_output=True, text=True)
         failed = [line for line in result.stdout.splitlines() if line.startswith("FAIL")]
         if result.returncode != 0 and not failed:
-            return row, "test run broke: " + (result.stderr.strip().splitlines() or ["?"])[-1]
+            return "test run broke: " + (result.stderr.strip().splitlines() or ["?"])[-1]
         if any("wall-clock time-out" in line for line in failed):
             timed_out.append(name)
         elif failed:
             shutil.rmtree(work, ignore_errors=True)
-            return row, f"killed by {name}"
+            return f"killed by {name}"
     if timed_out:
-        return row, f"time-out in {' '.join(timed_out)} (no kill)"
+        return f"time-out in {' '.join(timed_out)} (no kill)"
     shutil.rmtree(work, ignore_errors=True)
-    return row, f"survived {len(names)} tests"
+    return f"survived {len(names)} tests"
 
 
-def run(options):
+def listed(path):
+    """Row ids of a list file with their notes."""
+    notes = {}
+    if os.path.exists(path):
+        for line in open(path):
+            if line.strip() and not line.startswith("#"):
+                ident, note = line.split(None, 1)
+                notes[ident] = note.strip()
+    return notes
+
+
+def rows_to_run(options):
     units = set(open(UNITS).read().split()) if os.path.exists(UNITS) else set()
     rows = [r for r in read_table() if r["unit"] in units
             and (not options.unit or r["unit"] == options.unit)]
     if not rows:
         sys.exit("mutants: no rows for the units in dv/mutants/units.txt")
-    waived = {}
-    if os.path.exists(WAIVERS):
-        for line in open(WAIVERS):
-            if line.strip() and not line.startswith("#"):
-                ident, reason = line.split(None, 1)
-                waived[ident] = reason.strip()
+    return rows
+
+
+def make(options):
+    """make's rules, one job for each row."""
+    ids = [r["id"] for r in rows_to_run(options)]
+    print("# generated by scripts/mutants.py make; do not edit")
+    print(f"TIMED_mutants := {run_tests.timed('mutant', ids, 'mutant-run')}")
+    for ident in ids:
+        print(f".PHONY: mutant-run/{ident}\nmutant-run/{ident}:\n\t@$(MUTANTS) row {ident}")
+
+
+def row(options):
+    """Runs one row and writes its outcome to build/mutants/ID.result."""
+    picked = next(r for r in read_table() if r["id"] == options.id)
+    start = time.time()
+    outcome = run_row(picked, options.timeout)
+    with open(os.path.join(ROOT, "build", "mutants", picked["id"] + ".result"), "w") as handle:
+        handle.write(outcome + "\n")
+    print(f"{picked['id']} {picked['file']}:{picked['line']} {outcome} ({time.time() - start:.0f} s)",
+          flush=True)
+
+
+def report(options):
+    """Sums up the outcome of every row; a survivor fails unless it is proved or waived."""
+    waived, proved = listed(WAIVERS), listed(EQUIVALENT)
     if len(waived) > 2:
         sys.exit("mutants: more than two waivers")
-    proved = {}
-    if os.path.exists(EQUIVALENT):
-        for line in open(EQUIVALENT):
-            if line.strip() and not line.startswith("#"):
-                ident, note = line.split(None, 1)
-                proved[ident] = note.strip()
     killed = survived = 0
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, options.timeout), rows):
-            note = ""
-            if outcome.startswith("killed"):
-                killed += 1
-            elif outcome in ("does not build", "line gone"):
-                note = " (leaves the table)"
-            elif row["id"] in proved:
-                killed += 1
-                note = f" (proved equivalent: {proved[row['id']]})"
-            elif row["id"] in waived:
-                note = f" (waived: {waived[row['id']]})"
-            else:
-                survived += 1
-            print(f"{row['id']} {row['file']}:{row['line']} {outcome}{note}", flush=True)
+    for entry in rows_to_run(options):
+        path = os.path.join(ROOT, "build", "mutants", entry["id"] + ".result")
+        outcome = open(path).read().strip() if os.path.exists(path) else "no result"
+        note = ""
+        if outcome.startswith("killed"):
+            killed += 1
+        elif outcome in ("does not build", "line gone"):
+            note = " (leaves the table)"
+        elif entry["id"] in proved:
+            killed += 1
+            note = f" (proved equivalent: {proved[entry['id']]})"
+        elif entry["id"] in waived:
+            note = f" (waived: {waived[entry['id']]})"
+        else:
+            survived += 1
+        print(f"{entry['id']} {entry['file']}:{entry['line']} {outcome}{note}")
     print(f"{killed} passed, {survived} failed")
     sys.exit(1 if survived else 0)
 
@@ -253,18 +283,20 @@ def prove(options):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["draw", "run", "prove"])
+    parser.add_argument("command", choices=["draw", "make", "row", "report", "prove"])
     parser.add_argument("id", nargs="?")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw every row of this kind, to replace a row that left the table")
     parser.add_argument("--unit", help="draw or run only the rows of this unit")
-    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="threads of eqy in prove")
     parser.add_argument("--timeout", type=int, default=900,
                         help="wall-clock seconds a test may take; a time-out is no kill")
     options = parser.parse_args()
-    {"draw": draw, "run": run, "prove": prove}[options.command](options)
+    {"draw": draw, "make": make, "row": row, "report": report,
+     "prove": prove}[options.command](options)
 
 
 if __name__ == "__main__":

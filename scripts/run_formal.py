@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Run every SymbiYosys proof under formal/ in parallel and fail unless each one ends in PASS.
+"""Run the SymbiYosys proofs under formal/, each task of each .sby file as one proof.
 
-A proof that runs past its wall limit is stopped and counts as failed, as does an undecided one.
+make formal (see the Makefile) runs one job per proof: --make prints those rules, --run NAME runs
+one proof and writes its result, and --report fails unless every proof ended in PASS. A proof that
+runs past its wall limit is stopped and counts as failed, as does an undecided one. Given proof
+names or parts of them, the script runs those proofs one after another.
 """
 import argparse
-import concurrent.futures
 import glob
 import os
 import shutil
@@ -13,7 +15,11 @@ import subprocess
 import sys
 import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+WORK = os.path.join(ROOT, "build", "formal")
 
 
 def tasks(sby):
@@ -27,8 +33,19 @@ def tasks(sby):
     return names
 
 
-def localize(sby, work):
-    """Copy an .sby file into the work folder with the paths of its [files] section made absolute."""
+def proofs():
+    """Name, .sby file and task of every proof."""
+    found = []
+    for sby in sorted(glob.glob(os.path.join(ROOT, "formal", "*", "*.sby"))):
+        base = os.path.splitext(os.path.basename(sby))[0]
+        found += [(f"{base}_{task}" if task else base, sby, task) for task in tasks(sby) or [None]]
+    if not found:
+        sys.exit("run_formal: no proofs found")
+    return found
+
+
+def localize(sby, copy):
+    """Copy an .sby file with the paths of its [files] section made absolute."""
     folder, out, inside = os.path.dirname(sby), [], False
     for line in open(sby):
         text = line.strip()
@@ -39,73 +56,84 @@ def localize(sby, work):
             words[-1] = os.path.normpath(os.path.join(folder, words[-1]))
             line = " ".join(words) + "\n"
         out.append(line)
-    copy = os.path.join(work, os.path.basename(sby))
     with open(copy, "w") as handle:
         handle.writelines(out)
-    return copy
 
 
-def run_one(copy, task, name, work, limit):
-    shutil.rmtree(os.path.join(work, name), ignore_errors=True)
-    command = ["sby", "-f", copy] + ([task] if task else [])
+def run_one(name, sby, task, limit):
+    """Runs one proof in build/formal/NAME; its status and wall seconds."""
+    folder = os.path.join(WORK, name)
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(WORK, exist_ok=True)
+    copy = folder + ".sby"
+    localize(sby, copy)
+    command = ["sby", "-f", "-d", folder, copy] + ([task] if task else [])
     start = time.monotonic()
-    process = subprocess.Popen(command, cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT,
+    process = subprocess.Popen(command, cwd=WORK, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT,
                                env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
     try:
         process.wait(timeout=limit)
-        timed_out = False
+        status = None
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
-        timed_out = True
-    seconds = time.monotonic() - start
-    path = os.path.join(work, name, "status")
-    if timed_out:
         status = f"TIMEOUT after {limit} s"
-    elif os.path.exists(path) and open(path).read().split():
-        status = open(path).read().split()[0]
-    else:
-        status = "ERROR"
-    return name, status, seconds
+    path = os.path.join(folder, "status")
+    if status is None:
+        words = open(path).read().split() if os.path.exists(path) else []
+        status = words[0] if words else "ERROR"
+    return status, time.monotonic() - start
+
+
+def line_of(name, status, seconds):
+    if status == "PASS":
+        return f"PASS  {name:24s} {seconds:7.1f} s"
+    return f"FAIL  {name:24s} {seconds:7.1f} s  {status}, log in build/formal/{name}/logfile.txt"
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--limit", type=int, default=600, help="wall limit of each proof in seconds")
-    parser.add_argument("patterns", nargs="*", help="run only proofs whose name holds one of these")
+    parser.add_argument("--make", action="store_true", help="print the make rules of the proofs")
+    parser.add_argument("--run", metavar="NAME", help="run one proof and write its result")
+    parser.add_argument("--report", action="store_true", help="fail unless every proof passed")
+    parser.add_argument("patterns", nargs="*", help="run the proofs whose name holds one of these")
     args = parser.parse_args()
+    found = proofs()
 
-    proofs = sorted(glob.glob(os.path.join(ROOT, "formal", "*", "*.sby")))
-    if not proofs:
-        sys.exit("run_formal: no proofs found")
-    work = os.path.join(ROOT, "build", "formal")
-    os.makedirs(work, exist_ok=True)
-
-    jobs = []
-    for sby in proofs:
-        base = os.path.splitext(os.path.basename(sby))[0]
-        copy = localize(sby, work)
-        for task in tasks(sby) or [None]:
-            name = f"{base}_{task}" if task else base
-            if not args.patterns or any(p in name for p in args.patterns):
-                jobs.append((copy, task, name))
-    if not jobs:
-        sys.exit("run_formal: no proof matches")
-
-    failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, copy, task, name, work, args.limit) for copy, task, name in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, status, seconds = future.result()
-            if status == "PASS":
-                print(f"PASS  {name:24s} {seconds:7.1f} s", flush=True)
-            else:
+    if args.make:
+        names = [name for name, _, _ in found]
+        print("# generated by scripts/run_formal.py --make; do not edit")
+        print(f"TIMED_formal := {run_tests.timed('formal', names, 'formal-run')}")
+        for name in names:
+            print(f".PHONY: formal-run/{name}\nformal-run/{name}:\n\t@$(RUN_FORMAL) --run {name}")
+    elif args.run:
+        name, sby, task = next(p for p in found if p[0] == args.run)
+        status, seconds = run_one(name, sby, task, args.limit)
+        with open(os.path.join(WORK, name + ".result"), "w") as handle:
+            handle.write(f"{status} {seconds:.1f}\n")
+        print(line_of(name, status, seconds), flush=True)
+    elif args.report:
+        failed = 0
+        for name, _, _ in found:
+            path = os.path.join(WORK, name + ".result")
+            status = open(path).read().split()[0] if os.path.exists(path) else "no result"
+            if status != "PASS":
                 failed += 1
-                print(f"FAIL  {name:24s} {seconds:7.1f} s  {status}, log in build/formal/{name}/logfile.txt",
-                      flush=True)
-    print(f"{len(jobs) - failed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+                print(line_of(name, status, 0))
+        print(f"{len(found) - failed} passed, {failed} failed")
+        sys.exit(1 if failed else 0)
+    else:
+        picked = [p for p in found if not args.patterns or any(x in p[0] for x in args.patterns)]
+        if not picked:
+            sys.exit("run_formal: no proof matches")
+        failed = 0
+        for name, sby, task in picked:
+            status, seconds = run_one(name, sby, task, args.limit)
+            failed += status != "PASS"
+            print(line_of(name, status, seconds), flush=True)
+        print(f"{len(picked) - failed} passed, {failed} failed")
+        sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":

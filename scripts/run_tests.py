@@ -9,24 +9,30 @@ top-level test under dv/tb/tests/, whose localparams are passed to the testbench
 (BUDGET as +budget=N, and so on) after the test's own args, which therefore take precedence. A
 filelist that lists such a file beside one -f line is read the same way.
 
-Every testbench is compiled once, by the first of its tests, and its other tests start from that
-build once the first has finished. A test passes when prep, the simulation and post exit 0 and
-the simulation printed "TEST PASSED". A test marked known= is a known issue: it is run and
-reported, and its failure does not fail the run.
+A test passes when prep, the simulation and post exit 0 and the simulation printed "TEST PASSED".
+A test marked known= is a known issue: it is run and reported, and its failure fails no run.
+
+make runs the tests (see the Makefile): --make writes its rules, one job for each test, each prep
+command and each testbench build, so that the tests share make's job slots with everything else.
+Tests whose prep commands are the same share one prep folder (build/prep/NAME, named after the
+first of them), which make test and make coverage both link into each run folder. --run runs one
+test, writes its result file and prints its line; --report sums up the result files and fails
+on a failed test that is not known, or on one that has no result. Given test names or patterns,
+the script runs those tests one after another in this process, as the mutant runs do.
 """
 import argparse
-import concurrent.futures
 import glob
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
-import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TEST_DIR = "dv/tb/tests/"
+SECONDS = os.path.join(ROOT, "scripts", "seconds.txt")
 KNOBS = ("BUDGET", "READY_PCT", "LATENCY", "JITTER", "RESET_AFTER_CQ", "FIRST_CYCLE",
          "SLOW_SOURCE", "PERF_TARGET", "PEAK_MIN")
 
@@ -70,7 +76,9 @@ def resolve(fields):
     fields["test_file"] = test_file
 
 
-def load(patterns, exact=False):
+def load(patterns=(), exact=False):
+    """The tests of every tests.txt, or those whose name holds (or with exact, is) a pattern, in
+    the order of the patterns."""
     tests = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.txt"), recursive=True)):
         with open(path) as handle:
@@ -86,18 +94,26 @@ def load(patterns, exact=False):
                 for key in ("name", "top", "files", "seed"):
                     if key not in fields:
                         sys.exit(f"{where}: missing {key}")
-                if not patterns or any(p == fields["name"] if exact else p in fields["name"]
-                                       for p in patterns):
-                    try:
-                        resolve(fields)
-                    except (OSError, ValueError) as error:
-                        sys.exit(f"{where}: {error}")
-                    tests.append(fields)
+                try:
+                    resolve(fields)
+                except (OSError, ValueError) as error:
+                    sys.exit(f"{where}: {error}")
+                tests.append(fields)
     names = [t["name"] for t in tests]
     doubled = sorted({n for n in names if names.count(n) > 1})
     if doubled:
         sys.exit(f"tests named twice: {' '.join(doubled)}")
-    return tests
+    benches = {}
+    for test in tests:
+        if benches.setdefault(test["top"], test["build_files"]) != test["build_files"]:
+            sys.exit(f"{test['top']} is built from two filelists")
+    if not patterns:
+        return tests
+    picked = []
+    for pattern in patterns:
+        picked += [t for t in tests if t not in picked
+                   and (pattern == t["name"] if exact else pattern in t["name"])]
+    return picked
 
 
 def knob_args(test):
@@ -109,103 +125,212 @@ def plusargs(test, build):
     return f"{args} {knob_args(test)}".strip()
 
 
-def run(test, sim, timeout, folder="test"):
-    build = os.path.join(ROOT, "build", folder, test["name"])
-    os.makedirs(build, exist_ok=True)
-    log_path = os.path.join(build, "sim.log")
-    start = time.time()
-    with open(log_path, "w") as log:
-        def step(command):
-            command = command.replace("{build}", build)
-            return subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout).returncode
-        try:
-            if "prep" in test and step(test["prep"]) != 0:
-                return test, False, "prep failed", time.time() - start
-            command = (f"{sim} {test['build_files']} {test['top']} {test['seed']} "
-                       f"{plusargs(test, build)}")
-            if step(command) != 0:
-                return test, False, "simulation failed", time.time() - start
-            if "post" in test and step(test["post"]) != 0:
-                return test, False, "post check failed", time.time() - start
-        except subprocess.TimeoutExpired:
-            return test, False, "wall-clock time-out", time.time() - start
-    with open(log_path) as log:
+def prep_folders(tests):
+    """The shared prep folder of each test with a prep command, named after its first user."""
+    first = {}
+    return {t["name"]: first.setdefault(t["prep"], t["name"]) for t in tests if "prep" in t}
+
+
+def expected_seconds(kind):
+    """The committed seconds of each job of a kind (test, coverage, formal, mutant)."""
+    seconds = {}
+    with open(SECONDS) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 3 and words[0] == kind:
+                seconds[words[1]] = float(words[2])
+    return seconds
+
+
+def timed(kind, jobs, target):
+    """Make's list of jobs with their order key, longest first; a job that is not in the table
+    counts as the longest, so that a new test starts first."""
+    seconds = expected_seconds(kind)
+    return " ".join(f"{99999 - min(99999, int(seconds.get(j, 99999))):05d}:{target}/{j}"
+                    for j in jobs)
+
+
+def step(command, log, timeout):
+    """Exit code of a shell command, its output into log; a time-out ends it all and raises."""
+    process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=log,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, 9)
+        process.wait()
+        raise
+
+
+def prepare(test, folder, timeout):
+    """Runs the test's prep command into folder; None, or why it failed."""
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    with open(os.path.join(folder, "prep.log"), "w") as log:
+        if step(test["prep"].replace("{build}", folder), log, timeout) != 0:
+            return "prep failed, log in " + os.path.relpath(log.name, ROOT)
+    return None
+
+
+def run(test, folder, coverage=False, timeout=1200, shared=None):
+    """Runs one test in folder, after linking the shared prep folder into it or running prep
+    there; returns (passed, why)."""
+    shutil.rmtree(folder, ignore_errors=True)
+    log_path = os.path.join(folder, "sim.log")
+    try:
+        if "prep" in test and shared:
+            failed = os.path.join(shared, "prep.failed")
+            if not os.path.isdir(shared) or os.path.exists(failed):
+                return False, "prep failed, log in " + os.path.relpath(shared, ROOT) + "/prep.log"
+            shutil.copytree(shared, folder, copy_function=os.link)
+            os.remove(os.path.join(folder, "prep.log"))
+        elif "prep" in test:
+            why = prepare(test, folder, timeout)
+            if why:
+                return False, why
+        os.makedirs(folder, exist_ok=True)
+        with open(log_path, "w") as log:
+            if coverage:
+                data = os.path.join(folder, "coverage.dat")
+                command = (f"build/coverage/obj/{test['top']}/V{test['top']} "
+                           f"{plusargs(test, folder)} +verilator+seed+{test['seed']} "
+                           f"+verilator+rand+reset+2 +verilator+coverage+file+{data}")
+            else:
+                sim = os.environ.get("SIM", os.path.join(ROOT, "tools", "sim"))
+                command = (f"{sim} {test['build_files']} {test['top']} {test['seed']} "
+                           f"{plusargs(test, folder)}")
+            if step(command, log, timeout) != 0:
+                return False, "simulation failed"
+            if "post" in test and step(test["post"].replace("{build}", folder), log, timeout):
+                return False, "post check failed"
+    except subprocess.TimeoutExpired:
+        return False, "wall-clock time-out"
+    with open(log_path, errors="replace") as log:
         if "TEST PASSED" not in log.read():
-            return test, False, "no TEST PASSED line", time.time() - start
-    return test, True, "", time.time() - start
+            return False, "no TEST PASSED line"
+    if coverage:
+        data = os.path.join(folder, "coverage.dat")
+        if not os.path.exists(data) or os.path.getsize(data) == 0:
+            return False, "no coverage data"
+        # a passing test keeps its log and data only, because the top-level cases take gigabytes
+        for name in os.listdir(folder):
+            if name not in ("sim.log", "coverage.dat"):
+                path = os.path.join(folder, name)
+                shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
+    return True, ""
 
 
-def run_all(tests, jobs, work, report):
-    """Runs work(test) over the tests, each testbench's first test alone before its others, and
-    hands every result to report as it arrives."""
-    groups = {}
+def line_of(test, ok, why, seconds, where):
+    if ok:
+        return f"PASS  {test['name']}  ({seconds:.0f} s)"
+    if "known" in test:
+        return f"KNOWN {test['name']}: {why}; known issue: {test['known']}"
+    return f"FAIL  {test['name']}: {why}, log in {where}/{test['name']}/sim.log"
+
+
+def make_rules(tests):
+    """The make rules of every test: the shared prep folders and the runs in both simulators.
+    Each testbench is compiled into the simulator's cache by its shortest test, which its other
+    tests wait for, and under Verilator by the coverage rules of the Makefile."""
+    preps = prep_folders(tests)
+    seconds = expected_seconds("test")
+    builder = {}
     for test in tests:
-        groups.setdefault((test["top"], test["build_files"]), []).append(test)
-    lock = threading.Condition()
-    left = [len(tests)]
-    def guarded(test):
-        try:
-            return work(test)
-        except Exception as error:  # noqa: BLE001 - reported as the test's failure
-            return test, False, f"runner error: {error}", 0.0
-
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        def finished(future, rest=()):
-            with lock:
-                report(*future.result())
-                for test in rest:
-                    pool.submit(guarded, test).add_done_callback(finished)
-                left[0] -= 1
-                lock.notify()
-
-        for group in groups.values():
-            pool.submit(guarded, group[0]).add_done_callback(
-                lambda future, rest=group[1:]: finished(future, rest))
-        with lock:
-            while left[0]:
-                lock.wait()
+        if seconds.get(test["name"], 1e9) < seconds.get(builder.get(test["top"]), 1e9):
+            builder[test["top"]] = test["name"]
+        builder.setdefault(test["top"], test["name"])
+    out = ["# generated by scripts/run_tests.py --make from dv/**/tests.txt; do not edit"]
+    out.append(f"TESTS := {' '.join(t['name'] for t in tests)}")
+    out.append(f"BENCHES := {' '.join(sorted(builder))}")
+    out.append(f"TIMED_test := {timed('test', [t['name'] for t in tests], 'test-run')}")
+    for name in sorted(set(preps.values())):
+        out += [f".PHONY: prep/{name}", f"prep/{name}:", f"\t@$(RUN_TESTS) --prep {name}"]
+    for test in tests:
+        name, top = test["name"], test["top"]
+        prep = f" prep/{preps[name]}" if name in preps else ""
+        first = f" test-run/{builder[top]}" if builder[top] != name else ""
+        out += [f".PHONY: test-run/{name} cov-run/{name}",
+                f"test-run/{name}:{prep}{first}", f"\t@$(RUN_TESTS) --run {name}",
+                f"cov-run/{name}:{prep} cov-build/{top}",
+                f"\t@$(RUN_TESTS) --coverage --run {name}"]
+    for top in sorted(builder):
+        files = next(t["build_files"] for t in tests if t["top"] == top)
+        out += [f"cov-verilate/{top}: FILES = {files}",
+                f".PHONY: cov-verilate/{top} cov-build/{top}"]
+    return "\n".join(out) + "\n"
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("patterns", nargs="*")
-    parser.add_argument("-j", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("patterns", nargs="*", help="run these tests one after another")
     parser.add_argument("--exact", action="store_true", help="patterns are whole test names")
-    parser.add_argument("--knobs", action="store_true", help="print one test's knobs as plusargs")
+    parser.add_argument("--timeout", type=int, help="wall-clock seconds of each step")
+    parser.add_argument("--coverage", action="store_true", help="--run and --report under "
+                        "Verilator, from the builds of make coverage")
+    group = parser.add_mutually_exclusive_group()
+    group.add_argument("--make", action="store_true", help="print the make rules of the tests")
+    group.add_argument("--prep", metavar="NAME", help="run the prep of a test into build/prep")
+    group.add_argument("--run", metavar="NAME", help="run one test and write its result")
+    group.add_argument("--report", action="store_true", help="sum up the results of the tests")
+    group.add_argument("--knobs", action="store_true", help="print one test's knobs as plusargs")
     options = parser.parse_args()
-    if options.knobs:
-        tests = load(options.patterns, exact=True)
-        if len(tests) != 1:
-            sys.exit("--knobs takes one test name")
-        print(knob_args(tests[0]))
-        return
-    sim = os.environ.get("SIM", os.path.join(ROOT, "tools", "sim"))
+    where = "build/coverage/run" if options.coverage else "build/test"
+    timeout = options.timeout or (1800 if options.coverage else 1200)
     os.environ.setdefault("SIM_CACHE", os.path.join(ROOT, "build", "sim-cache"))
-    tests = load(options.patterns, options.exact)
-    if not tests:
-        sys.exit("no tests matched")
-    counts = {"passed": 0, "failed": 0, "known": 0}
-    start = time.time()
+    tests = load()
+    by_name = {t["name"]: t for t in tests}
 
-    def report(test, ok, why, seconds):
-        if ok:
-            counts["passed"] += 1
-            print(f"PASS  {test['name']}  ({seconds:.0f} s)", flush=True)
-        elif "known" in test:
-            counts["known"] += 1
-            print(f"KNOWN {test['name']}: {why}; known issue: {test['known']}", flush=True)
-        else:
-            counts["failed"] += 1
-            print(f"FAIL  {test['name']}: {why}, log in build/test/{test['name']}/sim.log",
-                  flush=True)
-
-    run_all(tests, options.j, lambda t: run(t, sim, options.timeout), report)
-    passed, failed, known = counts["passed"], counts["failed"], counts["known"]
-    print(f"{passed} passed, {failed} failed" + (f", {known} known issues failed" if known else "")
-          + f", {time.time() - start:.0f} s")
-    sys.exit(1 if failed else 0)
+    if options.make:
+        print(make_rules(tests), end="")
+    elif options.knobs:
+        picked = load(options.patterns, exact=True)
+        if len(picked) != 1:
+            sys.exit("--knobs takes one test name")
+        print(knob_args(picked[0]))
+    elif options.prep:
+        # a failed prep is recorded for the tests that use it, which then fail
+        folder = os.path.join(ROOT, "build", "prep", options.prep)
+        why = prepare(by_name[options.prep], folder, timeout)
+        if why:
+            open(os.path.join(folder, "prep.failed"), "w").write(why + "\n")
+    elif options.run:
+        test = by_name[options.run]
+        folder = os.path.join(ROOT, where, test["name"])
+        shared = os.path.join(ROOT, "build", "prep", prep_folders(tests).get(test["name"], ""))
+        start = time.time()
+        ok, why = run(test, folder, options.coverage, timeout, shared)
+        seconds = time.time() - start
+        with open(os.path.join(folder, "result"), "w") as handle:
+            handle.write(f"PASS {seconds:.1f}\n" if ok else f"FAIL {why}\n")
+        print(line_of(test, ok, why, seconds, where), flush=True)
+    elif options.report:
+        picked = load(options.patterns, exact=True) if options.patterns else tests
+        counts = {"passed": 0, "failed": 0, "known": 0}
+        for test in picked:
+            path = os.path.join(ROOT, where, test["name"], "result")
+            result = open(path).read().split(None, 1) if os.path.exists(path) else ["FAIL", "no result"]
+            if result[0] == "PASS":
+                counts["passed"] += 1
+            elif "known" in test:
+                counts["known"] += 1
+            else:
+                counts["failed"] += 1
+                print(line_of(test, False, result[1].strip(), 0, where))
+        print(f"{counts['passed']} passed, {counts['failed']} failed"
+              + (f", {counts['known']} known issues failed" if counts["known"] else ""))
+        sys.exit(1 if counts["failed"] else 0)
+    else:
+        # one test after another in this process, each with its own prep
+        picked = load(options.patterns, options.exact)
+        if not picked:
+            sys.exit("no tests matched")
+        failed = 0
+        for test in picked:
+            start = time.time()
+            ok, why = run(test, os.path.join(ROOT, where, test["name"]), options.coverage, timeout)
+            failed += not ok and "known" not in test
+            print(line_of(test, ok, why, time.time() - start, where), flush=True)
+        sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":
