@@ -28,7 +28,6 @@ RUN_FORMAL = $(PYTHON) scripts/run_formal.py
 MUTANTS    = $(PYTHON) scripts/mutants.py
 COVERAGE   = $(PYTHON) scripts/coverage.py
 COV_OBJ    = build/coverage/obj
-export SIM_CACHE := $(CURDIR)/build/sim-cache
 
 # rules of the tests, coverage runs, proofs and mutant rows, written from their lists, so that a
 # new tests.txt, test, testbench, proof or row is picked up

@@ -172,9 +172,11 @@ def run_row(row, timeout):
         return "names no test"
     timed_out = []
     for name in names:
+        # the copy keeps its own simulator cache, whose images are named by path, not content
         result = subprocess.run([sys.executable, "scripts/run_tests.py", "--exact",
-                                 "--timeout", str(timeout), name],
-                                cwd=work, capture_output=True, text=True)
+                                 "--timeout", str(timeout), name], cwd=work, capture_output=True,
+                                text=True, env=dict(os.environ, SIM_CACHE=os.path.join(
+                                    work, "build", "sim-cache")))
         failed = [line for line in result.stdout.splitlines() if line.startswith("FAIL")]
         if result.returncode != 0 and not failed:
             return "test run broke: " + (result.stderr.strip().splitlines() or ["?"])[-1]
