@@ -196,9 +196,11 @@ def run(test, folder, coverage=False, timeout=1200, shared=None):
                            f"{plusargs(test, folder)} +verilator+seed+{test['seed']} "
                            f"+verilator+rand+reset+2 +verilator+coverage+file+{data}")
             else:
+                # one thread: make gives each job a CPU, and the simulator would otherwise start
+                # a thread for every CPU of its mask in every job
                 sim = os.environ.get("SIM", os.path.join(ROOT, "tools", "sim"))
                 command = (f"{sim} {test['build_files']} {test['top']} {test['seed']} "
-                           f"{plusargs(test, folder)}")
+                           f"{plusargs(test, folder)} --threads 1")
             if step(command, log, timeout) != 0:
                 return False, "simulation failed"
             if "post" in test and step(test["post"].replace("{build}", folder), log, timeout):
