@@ -76,8 +76,9 @@ which has no customer target). The known-issues document lists it.
 Proofs
 ------
 
-``make formal`` runs every proof under ``formal/``, four at a time, and fails on a proof that ends
-in anything but PASS or runs past ten minutes of wall time. Each proof property is an immediate
+``make formal`` runs every proof under ``formal/``, each task of an .sby file as a make job of its
+own (see "CI run time" below), and fails on a proof that ends in anything but PASS or runs past ten
+minutes of wall time. Each proof property is an immediate
 assertion in a formal wrapper and is also written as a concurrent assertion in the unit's bound
 checker, so it runs in every simulation too. In the en_rs proofs the inverter's singular flag is a
 free input, which over-approximates the design, so the inverter itself is checked only in
@@ -148,7 +149,11 @@ Mutants
 -------
 
 ``make mutants`` applies one-line faults to copies of the tree and runs each row against the tests
-its row names, eight rows at a time, one test at a time, stopping at the first kill.
+its row names, each row as a make job of its own, one test at a time in the order the row names
+them, stopping at the first kill. A row may name first the test that killed it in an earlier run
+(M04, M07, M13, M14, M17, M18, M23, M37, M39, M41 and M43 do), followed by the patterns that name
+all the tests of its unit, so that the row costs one test while that test still kills it and runs
+every test of its unit when it no longer does.
 ``scripts/mutants.py draw`` drew the lines once with shuf on a fixed seed, half of them from
 control logic, and picked each fault from a fixed operator list. The table
 ``dv/mutants/table.tsv`` was committed before any run, and it lists these deliberate test bugs with
@@ -175,9 +180,9 @@ Coverage
 --------
 
 ``make coverage`` builds each testbench once under Verilator with line and branch coverage and with
-its assertions, runs every unit and top-level test from that build with the seed, random initial
-state and plusargs that ``make test`` gives it, merges the data and reports lines and branches per
-unit of ``rtl/``. It fails on a failing test, below 90% of the lines or of the branches of the
+its assertions, runs every unit and top-level test but the five throughput runs below from that
+build with the seed, random initial state and plusargs that ``make test`` gives it, merges the data
+and reports lines and branches per unit of ``rtl/``. It fails on a failing test, below 90% of the lines or of the branches of the
 shipped RTL, and when a cover point of the test plan is never hit. The test plan lists what is left
 out and why: the testbenches, checkers and RAM macro models, two functions that only compute
 localparams at elaboration, and two checkers that Verilator cannot build.
