@@ -18,7 +18,8 @@ self-test, and runs every test listed in a ``tests.txt`` under ``dv/``. The runn
 test's fixed seed, with every bound checker active, and a test passes only when the simulator exits
 cleanly and the test printed ``TEST PASSED``. Every testbench holds a cycle watchdog that fails the
 test when it runs past its cycle budget. A test marked ``known=`` in its list is a known issue: it
-is run and reported, and does not fail the run.
+is run and reported, and does not fail the run. Each test is a make job of its own (see "CI run
+time"); ``scripts/run_tests.py NAME`` runs tests one after another outside make.
 
 ======================== ======== ================================================================
 Level                    Tests    Contents
@@ -182,14 +183,28 @@ Coverage
 ``make coverage`` builds each testbench once under Verilator with line and branch coverage and with
 its assertions, runs every unit and top-level test but the five throughput runs below from that
 build with the seed, random initial state and plusargs that ``make test`` gives it, merges the data
-and reports lines and branches per unit of ``rtl/``. It fails on a failing test, below 90% of the lines or of the branches of the
+and reports lines and branches per unit of ``rtl/``. It fails on a failing test, a test without
+data, a line of the data that does not parse, below 90% of the lines or of the branches of the
 shipped RTL, and when a cover point of the test plan is never hit. The test plan lists what is left
 out and why: the testbenches, checkers and RAM macro models, two functions that only compute
 localparams at elaboration, and two checkers that Verilator cannot build.
 
-In the last run (``make coverage JOBS=5``, 202 tests, 1,105 s wall and 5,391 s of CPU on 8 shared
-cores) every test passed but top_latency_1000, which is a known issue and whose data is left out.
-All 18 cover points of the test plan were hit.
+The five throughput runs, top_perf, top_perf_raw, top_perf_get, top_latency_400 and
+top_latency_1000, each a PUT or GET of 16 objects of 1 MiB, run in ``make test`` with their full
+objects and conditions and are left out of the coverage run (``LEFT_OUT`` in
+``scripts/coverage.py``, which the report names). The comparison that allows it was measured on the
+data of one coverage run of all 202 tests (``make coverage JOBS=8`` before the change, 1,226 s wall
+and 4,058 s of CPU on 8 shared cores): all tests but top_latency_1000, whose data a known failure
+always left out, reached 3,802 of the 3,813 line and branch points of ``rtl/`` (1,398 of 1,405
+lines, 2,404 of 2,408 branches) and all 18 cover points, and the other 197 tests alone reached the
+same 3,802 points and the same 18 cover points, so every unit's figure and the total are the same
+without the five. No point is reached by any of the five alone. The five took 1,024 s of the 2,944 s
+of CPU of the coverage runs of that measurement. A test whose unit gains code that only it reaches
+would show as a point missed in ``build/coverage/missed.txt``, and then belongs back in the run.
+
+In the CI run of this state (``.ci/run``, 197 tests under coverage) every test passed, with the
+figures below, the same as those of the run of all 202. All 18 cover points of the test plan were
+hit.
 
 ========== ================ ================ ==============
 Unit       Lines            Branches         Target name
@@ -340,6 +355,102 @@ en_get_out_buf                 0    stored in the row register the cycle after t
 en_rs parity banks             1    the odd word of a pair can arrive cycles after the even
                                     word's read, and every en_rs test fails without the copy
 ============================== ==== ============================================================
+
+CI run time
+-----------
+
+CI (``.ci/run``) must finish within 2 hours on a machine that may have only two cores. It runs the
+test command as one make, with as many jobs as the CPUs that the run may use: ``JOBS`` defaults to
+``nproc``, which reads the affinity mask, and no script keeps a job pool of its own. Every test of
+``make test``, every coverage build and run, every proof task and every mutant row is a make job,
+and each list writes its rules into ``build/mk/`` (``scripts/run_tests.py --make``,
+``scripts/coverage.py --make``, ``scripts/run_formal.py --make``, ``scripts/mutants.py make``), so
+a new ``tests.txt``, test line, testbench, proof or row is picked up without a change to the
+Makefile. A job writes its result (``build/test/NAME/result``, ``build/coverage/run/NAME/result``,
+``build/formal/NAME.result``, ``build/mutants/ID.result``) and exits 0, so that one failure stops
+nothing, and each target's report reads the results once every job has ended and fails as before:
+``make test`` on a test without ``TEST PASSED`` or with a failed prep, simulation or post check
+(a ``known=`` test is run and reported without failing), ``make coverage`` on a failed or missing
+run under Verilator, an unparsed line, a missed cover point or a figure under 90%, ``make formal``
+on a proof that is not PASS, ``make mutants`` on a survivor that is neither proved nor waived.
+
+The jobs of test, coverage, formal and mutants start longest first across all four, by the
+expected seconds of ``scripts/seconds.txt``, a committed table measured once (a job that is not in
+it, such as a new test, starts first). A testbench's coverage build is keyed by its build and its
+longest run, so tb_top's Verilator build, the longest chain of the run, starts at once. Tests whose
+prep commands are the same share one prep folder (``build/prep/``), which ``make test`` and
+``make coverage`` both link into each run folder. Each testbench is compiled for the simulator once,
+by its shortest test, before its other tests start, and the run-time library of Verilator is
+compiled once for all testbenches. Each simulation runs on one thread (``--threads 1``), because
+Poppy otherwise starts a thread for every CPU of its mask in every job.
+
+Where the CPU went, measured before the change on the 8-core machine shared with other work (load
+average 30 to 40), each target on its own:
+
+============================== ============ ========= ==================================================
+Command                        Wall         CPU       Largest parts
+============================== ============ ========= ==================================================
+``make test JOBS=8``           493 s        3,504 s   simulations 2,931 s, of which the five 16 x 1 MiB
+                                                      runs 733 s and top_random_1 to 3 350 s; the rest
+                                                      (573 s) mostly the prep of the cases, the perf
+                                                      case three times
+``make coverage JOBS=8``       1,226 s      4,058 s   runs 2,944 s with the prep of every case again
+                                                      (the five throughput runs 1,024 s); builds about
+                                                      1,100 s, tb_top 35 s to verilate and 335 s to
+                                                      compile
+``make formal``                240 s        592 s     en_rs_bmc 229 s, en_merge_bmc 134 s, en_rs_cover
+                                                      108 s, en_rs 81 s, en_tier_prove 71 s
+``make mutants JOBS=4``        443 s        659 s     rows that reach their killing test late (M39,
+                                                      M41 after all 15 get_ctl tests) and the four
+                                                      survivors, which run every test of their unit
+============================== ============ ========= ==================================================
+
+The mutant figure is of the same rows in the same order through the new per-row jobs; the old
+script ran them eight at a time in the same way. The CI runs of the state before took 32 to 43
+minutes on 8 cores with 12,950 to 15,450 s of CPU, partly because each simulation ran one thread for
+every core while the runners ran eight simulations at once.
+
+The cuts, none of which drops a test from ``make test``, shortens a test, eases a proof depth or a
+coverage goal, or removes a mutant row:
+
+- The five throughput runs are left out of the coverage run only, with the measured comparison in
+  "Coverage" above (1,024 s of CPU). They still run in ``make test`` with their 16 x 1 MiB objects.
+- The prep of each case runs once per make: ``make test`` and ``make coverage`` share it, and so do
+  top_perf, top_latency_400 and top_latency_1000 (the perf case, about 45 s each), top_rs42_u4k and
+  top_reset_first, top_back_to_back and top_reset_mid, top_rs83_u16k and top_rs83_u16k_stress, and
+  lzc_mixed and lzc_bubbles.
+- One simulator thread per job, and one pool for all targets, instead of up to eight pools of
+  eight threads.
+- Eleven mutant rows name first the test that killed them in the last run, then their unit's
+  patterns as before (see "Mutants").
+- Longest first across all targets, so that no long job starts last.
+
+No simulated cycle of a test was cut: the cycles of the unit tests in Poppy are seconds, and the
+long top-level tests are the throughput runs, which keep their objects, and the constrained-random
+cases, whose size is the case.
+
+Measured after the change, on the same shared machine (other workers ran syntheses and
+simulations at the same time, load average 30 to 50, so every wall time is an upper bound):
+
+================================================== ============ ========= =========================
+Command                                            Wall         CPU       Result
+================================================== ============ ========= =========================
+``.ci/run`` on 8 cores (clean clone, empty HOME)   24 min 16 s  6,722 s   passed
+``taskset -c 0,1 .ci/run`` (the same, 2 CPUs)      XXCI2        XXCPU2    XXRES2
+================================================== ============ ========= =========================
+
+Each target alone on two CPUs (``taskset -c 2,3 make TARGET`` on a clean clone, one after another,
+while the two-core CI run above used CPUs 0 and 1):
+
+============================== ============ =========
+Command                        Wall         CPU
+============================== ============ =========
+XXTARGETS
+============================== ============ =========
+
+In the 8-core CI run the jobs of each target took, summed: make test's simulations 2,747 s, the
+coverage runs 1,702 s, the proofs 927 s and the mutant rows 493 s (wall seconds of each job on the
+shared machine, without the preps and builds).
 
 What was run for this state
 ---------------------------

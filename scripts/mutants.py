@@ -224,7 +224,10 @@ def row(options):
     """Runs one row and writes its outcome to build/mutants/ID.result."""
     picked = next(r for r in read_table() if r["id"] == options.id)
     start = time.time()
-    outcome = run_row(picked, options.timeout)
+    try:
+        outcome = run_row(picked, options.timeout)
+    except Exception as error:  # noqa: BLE001 - reported as the row's outcome, which fails
+        outcome = f"run error: {error}"
     with open(os.path.join(ROOT, "build", "mutants", picked["id"] + ".result"), "w") as handle:
         handle.write(outcome + "\n")
     print(f"{picked['id']} {picked['file']}:{picked['line']} {outcome} ({time.time() - start:.0f} s)",

@@ -109,7 +109,10 @@ def main():
             print(f".PHONY: formal-run/{name}\nformal-run/{name}:\n\t@$(RUN_FORMAL) --run {name}")
     elif args.run:
         name, sby, task = next(p for p in found if p[0] == args.run)
-        status, seconds = run_one(name, sby, task, args.limit)
+        try:
+            status, seconds = run_one(name, sby, task, args.limit)
+        except OSError as error:
+            status, seconds = f"ERROR {error}".replace(" ", "_"), 0.0
         with open(os.path.join(WORK, name + ".result"), "w") as handle:
             handle.write(f"{status} {seconds:.1f}\n")
         print(line_of(name, status, seconds), flush=True)

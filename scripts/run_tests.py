@@ -227,7 +227,8 @@ def line_of(test, ok, why, seconds, where):
         return f"PASS  {test['name']}  ({seconds:.0f} s)"
     if "known" in test:
         return f"KNOWN {test['name']}: {why}; known issue: {test['known']}"
-    return f"FAIL  {test['name']}: {why}, log in {where}/{test['name']}/sim.log"
+    log = "" if "log in" in why else f", log in {where}/{test['name']}/sim.log"
+    return f"FAIL  {test['name']}: {why}{log}"
 
 
 def make_rules(tests):
@@ -300,8 +301,12 @@ def main():
         folder = os.path.join(ROOT, where, test["name"])
         shared = os.path.join(ROOT, "build", "prep", prep_folders(tests).get(test["name"], ""))
         start = time.time()
-        ok, why = run(test, folder, options.coverage, timeout, shared)
+        try:
+            ok, why = run(test, folder, options.coverage, timeout, shared)
+        except Exception as error:  # noqa: BLE001 - reported as the test's failure
+            ok, why = False, f"runner error: {error}"
         seconds = time.time() - start
+        os.makedirs(folder, exist_ok=True)
         with open(os.path.join(folder, "result"), "w") as handle:
             handle.write(f"PASS {seconds:.1f}\n" if ok else f"FAIL {why}\n")
         print(line_of(test, ok, why, seconds, where), flush=True)
