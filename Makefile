@@ -8,7 +8,7 @@ TOP_F    ?= rtl/en_top.f
 JOBS     ?= $(shell nproc)
 
 .PHONY: all lint test elab ratio perf formal mutants mutants-draw matrix synth coverage pnr pnr-report eqcheck gate clean
-.PHONY: runs test-regs test-selftest cov-runtime
+.PHONY: setup runs test-regs test-selftest
 
 all: lint test elab
 
@@ -48,7 +48,10 @@ endif
 
 FLOWS = $(filter test coverage formal mutants,$(patsubst all,test,$(or $(MAKECMDGOALS),all)))
 longest_first = $(foreach job,$(sort $(1)),$(word 2,$(subst :, ,$(job))))
-runs: $(call longest_first,$(foreach flow,$(FLOWS),$(TIMED_$(flow))))
+# the preps and builds end before any run starts (each run waits for setup), because make starts
+# a job whose prerequisites are not ready only after it has started all others it can
+setup: $(call longest_first,$(foreach flow,$(FLOWS),$(TIMED_setup_$(flow))))
+runs: setup $(call longest_first,$(foreach flow,$(FLOWS),$(TIMED_$(flow))))
 
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME -f dv/macros.f -f $(TOP_F) --top-module $(TOP)
@@ -83,17 +86,12 @@ coverage: runs
 	@$(COVERAGE)
 
 # coverage builds: each testbench is verilated, then compiled by its own makefile, which shares
-# the job slots, and links the run-time library that is compiled once for all of them
-cov-runtime:
-	@$(COVERAGE) --verilate runtime && $(MAKE) -C $(COV_OBJ)/runtime -f cover.mk runtime \
-	  > $(COV_OBJ)/runtime/compile.log 2>&1 || echo "FAILED the run-time library, log in $(COV_OBJ)/runtime"
-
-$(addprefix cov-verilate/,$(BENCHES)): cov-verilate/%:
-	@$(COVERAGE) --verilate $* $(FILES) || true
-
-$(addprefix cov-build/,$(BENCHES)): cov-build/%: cov-verilate/% cov-runtime
-	@cd $(COV_OBJ)/$* && ln -f ../runtime/verilated*.o . && $(MAKE) -f cover.mk > compile.log 2>&1; \
-	  rm -f *.o *.gch *.a; test -x V$* && echo "built  $*" || echo "FAILED $*: not built, logs in $(COV_OBJ)/$*"
+# the job slots, and links the run-time library that the first of them compiled for all
+$(addprefix cov-build/,$(BENCHES)): cov-build/%:
+	@$(COVERAGE) --verilate $* $(FILES) \
+	  && $(MAKE) -C $(COV_OBJ)/$* -f cover.mk > $(COV_OBJ)/$*/compile.log 2>&1; \
+	  rm -f $(COV_OBJ)/$*/*.o $(COV_OBJ)/$*/*.gch $(COV_OBJ)/$*/*.a; \
+	  test -x $(COV_OBJ)/$*/V$* && echo "built  $*" || echo "FAILED $*: not built, logs in $(COV_OBJ)/$*"
 
 mutants: runs
 	@$(MUTANTS) report
