@@ -7,8 +7,8 @@ rings (SQ) in host memory, announces them with doorbell writes, and collects 32-
 completion rings (CQ). Every byte the block reads or writes in host memory, including rings, lists,
 object data, shards, records, free rings and MSI messages, passes through ``m_axi``.
 
-This document describes release 1.0 with the archive format. All multi-byte fields in memory and in registers are
-little-endian. Requirements are numbered ``REQ-IF-nnn``.
+This document describes release 1.0 and the archive format added since. All multi-byte fields in
+memory and in registers are little-endian. Requirements are numbered ``REQ-IF-nnn``.
 
 Ports
 -----
