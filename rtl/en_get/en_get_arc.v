@@ -79,6 +79,10 @@ module en_get_arc (
   // verilator lint_on UNUSEDSIGNAL
   wire                  hout_mig = hout_user[HFD_USER_W-1];
 
+  wire                  pack_in_ready;
+  wire                  bad_in_ready;
+  wire                  bad_valid;
+
   assign bstr_ready = hin_ready;
   assign bmig_ready = hin_ready;
 
@@ -117,15 +121,12 @@ module en_get_arc (
   // an object, so a GET is packed again. whether a block of the object was bad travels beside
   // the packer, one entry per object, and is given with the object's last word.
   wire         get_take = hout_valid && !hout_mig && pack_in_ready && bad_in_ready;
-  wire         pack_in_ready;
   wire         pack_valid;
   wire         pack_ready;
   wire [255:0] pack_data;
   wire [  5:0] pack_bytes;
   wire         pack_last;
   reg          get_bad;
-  wire         bad_in_ready;
-  wire         bad_valid;
   wire         bad_head;
   // verilator lint_off UNUSEDSIGNAL
   wire [  1:0] bad_count;
