@@ -63,12 +63,6 @@ Checks not met
   synthesis at high effort (111 ps, on the older port model) and synthesis for speed (57 ps) were
   not kept. The layout of one en_lzc meets setup with 112.8 ps to spare at WC, so the estimate is
   the only figure that misses the clock.
-- Two CI runs (``.ci/run`` on a clean clone with an empty HOME) of this state took 33 minutes
-  33 seconds and 42 minutes 43 seconds on this 8-core machine, over the aim of 30 minutes, with
-  13,500 s and 15,450 s of CPU. In the first, make test took 14 minutes, make coverage 11, make
-  formal 5 and make mutants 3. On two cores the run would take 1 hour 53 minutes to 2 hours
-  9 minutes if that work divided evenly, so it may not finish within the 2-hour limit of a CI run.
-  It has not been run on two cores.
 
 Weaknesses
 ----------
@@ -183,6 +177,17 @@ Verification
   live within two cycles of its query, which no test times.
 - The constrained-random cases are each generated three times, so that they read back only records
   that the model saw written, and the random and larger GET tests take several minutes each.
+- CI run time: ``.ci/run`` on two CPUs (``taskset -c 0,1``, clean clone, empty HOME) took
+  51 minutes 48 seconds and 54 minutes 54 seconds in two runs on a machine shared with other work,
+  with 5,951 s and 6,435 s of CPU, against the limit of 2 hours (doc/verification.rst, "CI run
+  time"). The next features, such as the en_hfc and en_hfd units with their unit and top-level
+  tests, may therefore add up to about 65 minutes of two-core time, about 7,800 s of CPU, before a
+  CI run is at risk of the limit, and 20 minutes (2,400 s of CPU) within the aim of 75 minutes.
+  For scale, a top-level test of the size of top_random_1 costs about 2 minutes of CPU in
+  ``make test`` and 2 more under coverage, a throughput run of 16 x 1 MiB about 3 minutes in
+  ``make test`` only, and a new testbench up to 6 minutes of CPU for its coverage build. A job
+  missing from ``scripts/seconds.txt`` starts first, so a new long test does not end the run late,
+  but its figure should be added once measured.
 - ``make test`` runs in the simulator and ``make coverage`` under Verilator, so they share no
   simulation run.
 - Under Verilator a testbench process that forks sees the clock edge's updates already made, and

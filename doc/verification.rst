@@ -187,8 +187,8 @@ M43 and M44 for M16 and M21, whose lines moved to en_tier_pool_regs.v when en_ti
 The lines of M09 and M31 were moved with their statements, because the nearest line of the same
 text had become another statement.
 
-In the last run of every row (``make mutants`` in the CI run of this state, about 3 minutes on 8
-cores), 34 were killed, two are proved equivalent by eqy (``scripts/mutants.py prove``, recorded in
+In the last run of every row (the CI runs of this state, see "CI run time"), 34 were killed, two
+are proved equivalent by eqy (``scripts/mutants.py prove``, recorded in
 ``dv/mutants/equivalent.txt``) and two are waived (M26 and M44). M01 is killed by ``a_reset_ready``
 of the tag queue checker, which requires the queue to refuse a push while it is in reset.
 
@@ -402,13 +402,18 @@ on a proof that is not PASS, ``make mutants`` on a survivor that is neither prov
 
 The jobs of test, coverage, formal and mutants start longest first across all four, by the
 expected seconds of ``scripts/seconds.txt``, a committed table measured once (a job that is not in
-it, such as a new test, starts first). A testbench's coverage build is keyed by its build and its
-longest run, so tb_top's Verilator build, the longest chain of the run, starts at once. Tests whose
-prep commands are the same share one prep folder (``build/prep/``), which ``make test`` and
-``make coverage`` both link into each run folder. Each testbench is compiled for the simulator once,
-by its shortest test, before its other tests start, and the run-time library of Verilator is
-compiled once for all testbenches. Each simulation runs on one thread (``--threads 1``), because
-Poppy otherwise starts a thread for every CPU of its mask in every job.
+it, such as a new test, starts first). The setup comes first: the prep of every case, each
+testbench's build for Poppy (a run without plusargs, which leaves the image in the simulator's
+cache) and each testbench's coverage build (verilated and compiled in one job, keyed by its build
+and its longest run, so that tb_top's, the longest chain of the run, starts at once). No run starts
+before the setup has ended, because make starts a job whose prerequisites are not ready only after
+it has started every other job it can: in the first two-core run below, where the runs waited on
+their own prep only, the throughput runs started after 40 minutes. The proofs and mutant rows need
+no setup and fill the CPUs meanwhile. Tests whose prep commands are the same share one prep folder
+(``build/prep/``), which ``make test`` and ``make coverage`` both link into each run folder. The
+run-time library of Verilator is compiled once, by the first testbench that needs it, for all of
+them. Each simulation runs on one thread (``--threads 1``), because Poppy otherwise starts a thread
+for every CPU of its mask in every job.
 
 Where the CPU went, measured before the change on the 8-core machine shared with other work (load
 average 30 to 40), each target on its own:
@@ -433,8 +438,10 @@ Command                        Wall         CPU       Largest parts
 
 The mutant figure is of the same rows in the same order through the new per-row jobs; the old
 script ran them eight at a time in the same way. The CI runs of the state before took 32 to 43
-minutes on 8 cores with 12,950 to 15,450 s of CPU, partly because each simulation ran one thread for
-every core while the runners ran eight simulations at once.
+minutes on 8 cores with 12,950 to 15,450 s of CPU. Each target ran alone with a pool of its own,
+and each simulation started a thread for every core while the runner ran eight of them at once;
+``make test`` alone used 3,504 s of CPU that way on 8 CPUs, and 2,684 s on two CPUs with one
+thread per simulation (below).
 
 The cuts, none of which drops a test from ``make test``, shortens a test, eases a proof depth or a
 coverage goal, or removes a mutant row:
@@ -445,8 +452,8 @@ coverage goal, or removes a mutant row:
   top_perf, top_latency_400 and top_latency_1000 (the perf case, about 45 s each), top_rs42_u4k and
   top_reset_first, top_back_to_back and top_reset_mid, top_rs83_u16k and top_rs83_u16k_stress, and
   lzc_mixed and lzc_bubbles.
-- One simulator thread per job, and one pool for all targets, instead of up to eight pools of
-  eight threads.
+- One simulator thread per job, and one pool for all targets, instead of a pool for each target
+  and up to eight threads in each of its simulations.
 - Eleven mutant rows name first the test that killed them in the last run, then their unit's
   patterns as before (see "Mutants").
 - Longest first across all targets, so that no long job starts last.
@@ -455,42 +462,56 @@ No simulated cycle of a test was cut: the cycles of the unit tests in Poppy are 
 long top-level tests are the throughput runs, which keep their objects, and the constrained-random
 cases, whose size is the case.
 
-Measured after the change, on the same shared machine (other workers ran syntheses and
-simulations at the same time, load average 30 to 50, so every wall time is an upper bound):
+Measured after the change, each on a clean clone with an empty HOME, on the same shared machine
+(other workers ran syntheses and simulations at the same time, load average 15 to 50, so every wall
+time is an upper bound for a machine of our own):
 
-================================================== ============ ========= =========================
-Command                                            Wall         CPU       Result
-================================================== ============ ========= =========================
-``.ci/run`` on 8 cores (clean clone, empty HOME)   24 min 16 s  6,722 s   passed
-``taskset -c 0,1 .ci/run`` (the same, 2 CPUs)      XXCI2        XXCPU2    XXRES2
-================================================== ============ ========= =========================
+========================================= ======= ============ ========= =======================
+Command                                   Commit  Wall         CPU       Result
+========================================= ======= ============ ========= =======================
+``bash .ci/run`` (8 CPUs)                 893e0a3 24 min 16 s  6,722 s   passed
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  fbb65aa 51 min 48 s  5,951 s   passed
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  7bbd335 54 min 54 s  6,435 s   passed
+========================================= ======= ============ ========= =======================
 
-Each target alone on two CPUs (``taskset -c 2,3 make TARGET`` on a clean clone, one after another,
-while the two-core CI run above used CPUs 0 and 1):
+The first two-core run had the old order, in which the throughput runs started 40 minutes in (see
+above); 7bbd335 is the order described here, in which they started 21 to 25 minutes in, once the
+setup, the proofs and the mutant rows had started. On two CPUs the total CPU time sets the wall
+time, and the second run's 3 minutes more go with its 484 s more of CPU on the shared machine. The
+commits between them change only the order of the jobs, the coverage builds' sharing of the
+run-time library and the handling of a runner error, not what any job runs. The 8-core run of
+893e0a3 had the first order, with the same late start, and ran while the machine was more loaded
+than in the two-core runs, which may be why its CPU figure is higher.
+
+Each make target alone on two CPUs (``taskset -c 2,3 make TARGET``, on a clean clone of fbb65aa, one
+after another, while the first two-core CI run used CPUs 0 and 1):
 
 ============================== ============ =========
 Command                        Wall         CPU
 ============================== ============ =========
-XXTARGETS
+``make lint``                  22 s         22 s
+``make test``                  1,365 s      2,684 s
+``make elab``                  1 s          1 s
+``make coverage``              1,568 s      2,896 s
+``make formal``                235 s        460 s
+``make mutants``               128 s        246 s
 ============================== ============ =========
 
-In the 8-core CI run the jobs of each target took, summed: make test's simulations 2,747 s, the
-coverage runs 1,702 s, the proofs 927 s and the mutant rows 493 s (wall seconds of each job on the
-shared machine, without the preps and builds).
+The targets alone add up to more than the CI run, which preps each case once for both simulators
+and keeps both CPUs busy from start to end. In the 8-core CI run the jobs of each target took,
+summed: the runs of make test 2,747 s, the coverage runs 1,702 s, the proofs 927 s and the mutant
+rows 493 s (wall seconds of each job on the shared machine, without the preps and builds).
 
 What was run for this state
 ---------------------------
 
-The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on a clean
-clone of this state with an empty HOME and passed in 33 minutes 33 seconds on 8 cores: lint, 201
-tests of ``make test`` passed with top_latency_1000 failing as a known issue (829 s), elaboration,
-202 tests under coverage with the figures above (689 s), 11 of 11 proof and cover runs, and every
-mutant row as stated above. A second run, after the file lists of en_merge, en_split and en_tier
-gained the include folder, passed the same way in 42 minutes 43 seconds (``make test`` 1,214 s,
-``make coverage`` 767 s). ``make synth``, ``make gate``, ``make pnr``, ``make pnr-report`` and
+The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on clean
+clones of this state with an empty HOME, on 8 CPUs and on two (see "CI run time"), and passed each
+time: lint, 201 tests of ``make test`` with top_latency_1000 failing as a known issue, elaboration,
+197 tests under coverage with the figures above, 11 of 11 proof and cover runs, and every mutant
+row as stated above. ``make synth``, ``make gate``, ``make pnr``, ``make pnr-report`` and
 ``make eqcheck`` ran on the same RTL, outside CI, as stated in this document. ``make perf`` was not
 run on its own, because ``make test`` runs the same throughput tests and gave the README's figures.
-No run was made on a two-core machine.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

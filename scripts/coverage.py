@@ -54,8 +54,8 @@ COVER_KNOWN = {}
 
 # tests that run in make test only, with the reason. Each is a PUT or GET of 16 x 1 MiB objects
 # that measures throughput; with all five left out, the merged data of the other 197 tests hit the
-# same 3,802 of 3,813 line and branch points and the same 18 cover points as all 202 together
-# (doc/verification.rst), and the five took a third of the CPU time of the coverage runs.
+# same 3,802 of 3,813 line and branch points and the same 18 cover points as all the passing tests
+# together (doc/verification.rst), and the five took a third of the CPU time of the coverage runs.
 THROUGHPUT = "throughput run of 16 x 1 MiB objects; every point it reaches is reached by others"
 LEFT_OUT = {name: THROUGHPUT for name in ("top_perf", "top_perf_raw", "top_perf_get",
                                           "top_latency_400", "top_latency_1000")}
