@@ -469,21 +469,21 @@ time is an upper bound for a machine of our own):
 ========================================= ======= ============ ========= =======================
 Command                                   Commit  Wall         CPU       Result
 ========================================= ======= ============ ========= =======================
-``bash .ci/run`` (8 CPUs)                 893e0a3 24 min 16 s  6,722 s   passed
-``taskset -c 0,1 bash .ci/run`` (2 CPUs)  fbb65aa 51 min 48 s  5,951 s   passed
-``taskset -c 0,1 bash .ci/run`` (2 CPUs)  7bbd335 54 min 54 s  6,435 s   passed
+``bash .ci/run`` (8 CPUs)                 2a59d55 24 min 16 s  6,722 s   passed
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  469fe49 51 min 48 s  5,951 s   passed
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  32f3a2a 54 min 54 s  6,435 s   passed
 ========================================= ======= ============ ========= =======================
 
 The first two-core run had the old order, in which the throughput runs started 40 minutes in (see
-above); 7bbd335 is the order described here, in which they started 21 to 25 minutes in, once the
+above); 32f3a2a is the order described here, in which they started 21 to 25 minutes in, once the
 setup, the proofs and the mutant rows had started. On two CPUs the total CPU time sets the wall
 time, and the second run's 3 minutes more go with its 484 s more of CPU on the shared machine. The
 commits between them change only the order of the jobs, the coverage builds' sharing of the
 run-time library and the handling of a runner error, not what any job runs. The 8-core run of
-893e0a3 had the first order, with the same late start, and ran while the machine was more loaded
+2a59d55 had the first order, with the same late start, and ran while the machine was more loaded
 than in the two-core runs, which may be why its CPU figure is higher.
 
-Each make target alone on two CPUs (``taskset -c 2,3 make TARGET``, on a clean clone of fbb65aa, one
+Each make target alone on two CPUs (``taskset -c 2,3 make TARGET``, on a clean clone of 469fe49, one
 after another, while the first two-core CI run used CPUs 0 and 1):
 
 ============================== ============ =========

@@ -369,7 +369,8 @@ Coverage
 
 ``make coverage`` (``scripts/coverage.py``) builds every testbench of ``dv/**/tests.txt`` once under
 Verilator with line coverage, user coverage and assertions, and runs every unit and top-level test
-from that build with its own seed, a random initial state (``+verilator+rand+reset+2``) and the
+but the five throughput runs that ``LEFT_OUT`` names (see the verification document) from that
+build with its own seed, a random initial state (``+verilator+rand+reset+2``) and the
 same plusargs as ``make test``. All top-level tests run from one build of ``tb_top``, with their
 knobs as plusargs. A failing test, a testbench that does not build or a test without coverage data
 fails the run. The data of the passing tests is merged and reported per unit of ``rtl/``:
@@ -377,11 +378,10 @@ Verilator's line points on an arm of an if or case statement are counted as bran
 as lines. The run fails below 90% of the lines or of the branches of the RTL, and when a cover
 point is never hit unless ``COVER_KNOWN`` names it with its reason. It writes the report to
 ``build/coverage/report.txt``, every point never reached with its source line to
-``build/coverage/missed.txt``, and the build and run times of each testbench to
-``build/coverage/times.txt``. The object files are removed once a testbench is linked, and a
+``build/coverage/missed.txt``. The object files are removed once a testbench is linked, and a
 passing test keeps only its log and its data, because together they would take several gigabytes.
-``scripts/coverage.py --report`` reports the data of an earlier run again, and test names given
-as arguments restrict a run to those tests.
+``scripts/coverage.py --report`` reports again on the data of the runs that exist, and test names
+given as arguments restrict the report to those tests.
 
 Only code that is not shipped or cannot run in simulation is left out, each with its reason:
 
@@ -400,14 +400,10 @@ Left out                           Reason
                                    simulator
 ================================== ================================================================
 
-Verilation, compilation and simulation share the ``-j`` job slots (``JOBS``, every core by
-default). The script holds GNU make's jobserver, so the compile of a testbench takes the slots that
-are free and no more. The top level and the smallest testbench are verilated first. Verilator's
-run-time library is compiled once, in the smallest testbench's folder, and linked into every
-testbench. The top level is compiled first, with at most one other job beside it so that its
-compile takes the other slots. The tests of a testbench start as soon as it is built, the longest
-first by the times of the previous run (``build/coverage/times.json``) or else by their
-``BUDGET``.
+Verilation, compilation and simulation are make jobs of the one pool of the CI command (see "CI
+run time" in the verification document). Each testbench is verilated and compiled in one job, and
+Verilator's run-time library is compiled once and linked into every testbench. The runs start once
+every build has ended, longest first by ``scripts/seconds.txt``.
 
 Generated code is compiled at ``-O1``, cold code at ``-O0`` and the run-time library at ``-O1``. A
 generated file that holds a function of over 40,000 lines is compiled at ``-O0`` as well. A
