@@ -180,9 +180,14 @@ Verification
 - CI run time: ``.ci/run`` on two CPUs (``taskset -c 0,1``, clean clone, empty HOME) took
   51 minutes 48 seconds and 54 minutes 54 seconds in two runs on a machine shared with other work,
   with 5,951 s and 6,435 s of CPU, against the limit of 2 hours (doc/verification.rst, "CI run
-  time"). The next features, such as the en_hfc and en_hfd units with their unit and top-level
-  tests, may therefore add up to about 65 minutes of two-core time, about 7,800 s of CPU, before a
-  CI run is at risk of the limit, and 20 minutes (2,400 s of CPU) within the aim of 75 minutes.
+  time"). Those runs are of the state before the archive format, which left about 65 minutes of
+  two-core time (about 7,800 s of CPU) before the limit. The CI run with the archive format was
+  made on 8 CPUs only: 31 minutes 4 seconds with 14,650 s of CPU on the shared machine, of which
+  the four archive throughput runs under coverage (1,305 s) have since been left out. If that CPU
+  divided evenly over two cores, a run would take about 1 hour 50 minutes, so a two-core CI run of
+  this state is at risk of the 2-hour limit and above the aim of 75 minutes. It has not been
+  measured on two cores, and the CPU figures of the 8-CPU runs on the shared machine have run above
+  those of the two-core runs of the same work (6,722 s against 5,951 s before the archive format).
   For scale, a top-level test of the size of top_random_1 costs about 2 minutes of CPU in
   ``make test`` and 2 more under coverage, a throughput run of 16 x 1 MiB about 3 minutes in
   ``make test`` only, and a new testbench up to 6 minutes of CPU for its coverage build. A job

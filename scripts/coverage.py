@@ -60,6 +60,12 @@ THROUGHPUT = "throughput run of 16 x 1 MiB objects; every point it reaches is re
 LEFT_OUT = {name: THROUGHPUT for name in ("top_perf", "top_perf_raw", "top_perf_get",
                                           "top_latency_400", "top_latency_1000")}
 
+# the archive throughput runs likewise: without them the other tests hit the same 4,938 of 4,970
+# points and every cover point (doc/verification.rst)
+ARCHIVE = "archive throughput run of 1 MiB objects; every point it reaches is reached by others"
+LEFT_OUT.update({name: ARCHIVE for name in ("top_perf_arc", "top_perf_arc_get",
+                                            "top_perf_arc_migrate_in", "top_perf_arc_migrate_out")})
+
 VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
              "-Wno-lint", "-Wno-style"]
