@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Print one row per laid-out unit from the layout flow's reports, and fail unless each unit is
-fully routed, free of router DRC violations and without negative slack at either corner.
+fully routed, free of router DRC violations and without negative slack at either corner, the
+release of reset included (recovery as its max path, removal as its min path).
 
 A missing report, a missing section or a line that cannot be parsed is an error.
 """
@@ -11,7 +12,11 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CORNERS = ("WC", "BC")
-HEADER = re.compile(r"^corner (\S+) (max|min)$")
+SECTIONS = [(kind, corner, delay) for kind in ("corner", "reset") for corner in CORNERS
+            for delay in ("max", "min")]
+HEADER = re.compile(r"^(corner|reset) (\S+) (max|min)$")
+KINDS = {("corner", "max"): "setup", ("corner", "min"): "hold",
+         ("reset", "max"): "recovery", ("reset", "min"): "removal"}
 OPEN_NETS = re.compile(r"^unrouted nets (\d+)$")
 START = re.compile(r"^Startpoint: (\S+)")
 END = re.compile(r"^Endpoint: (\S+)")
@@ -45,7 +50,7 @@ def read_corners(path):
         text = line.strip()
         match = HEADER.match(text)
         if match:
-            section = (match.group(1), match.group(2))
+            section = (match.group(1), match.group(2), match.group(3))
             start = end = None
             continue
         match = OPEN_NETS.match(text)
@@ -78,10 +83,9 @@ def read_corners(path):
                 slack[section] = value
                 paths[section] = (start, end, value)
             start = end = None
-    for corner in CORNERS:
-        for delay in ("max", "min"):
-            if (corner, delay) not in slack:
-                raise ReportError(f"{path}: no {delay} path for corner {corner}")
+    for kind, corner, delay in SECTIONS:
+        if (kind, corner, delay) not in slack:
+            raise ReportError(f"{path}: no {KINDS[(kind, delay)]} path at {corner}")
     if open_nets is None:
         raise ReportError(f"{path}: no count of unrouted nets")
     return slack, paths, open_nets, missed
@@ -110,7 +114,7 @@ def unit_row(unit):
 def main():
     units = sys.argv[1:] or sorted(os.listdir(os.path.join(ROOT, "build", "pnr")))
     columns = ["unit", "cells", "macros", "area um2", "util %"]
-    columns += [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
+    columns += [f"{KINDS[(kind, delay)][:5]} {corner}" for kind, corner, delay in SECTIONS]
     columns += ["DRC", "unrouted"]
     print(("{:<10}" + "{:>9}" * (len(columns) - 1)).format(*columns))
     failures = []
@@ -122,17 +126,15 @@ def main():
             failures.append(unit)
             continue
         figures = [row["cells"], row["macros"], f"{row['area']:.0f}", f"{row['util']:.1f}"]
-        figures += [f"{slack[(corner, delay)]:.1f}" for corner in CORNERS for delay in ("max", "min")]
+        figures += [f"{slack[section]:.1f}" for section in SECTIONS]
         figures += [row["drc"], row["open"]]
         print(("{:<10}" + "{:>9}" * len(figures)).format(unit, *figures))
         bad = row["drc"] > 0 or row["open"] > 0
-        for corner in CORNERS:
-            for delay in ("max", "min"):
-                if slack[(corner, delay)] < 0 or (corner, delay) in missed:
-                    bad = True
-                    start, end, value = paths.get((corner, delay), ("?", "?", slack[(corner, delay)]))
-                    check = "setup" if delay == "max" else "hold"
-                    print(f"{'':<10} {check} at {corner}: {start} -> {end}, slack {value:.1f} ps")
+        for kind, corner, delay in SECTIONS:
+            if slack[(kind, corner, delay)] < 0 or (kind, corner, delay) in missed:
+                bad = True
+                start, end, value = paths[(kind, corner, delay)]
+                print(f"{'':<10} {KINDS[(kind, delay)]} at {corner}: {start} -> {end}, slack {value:.1f} ps")
         if bad:
             failures.append(unit)
     if failures:

@@ -13,6 +13,9 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
     break
   }
 }
+if { $io_reference eq {} } {
+  error "constraints.sdc: no register that is not a memory macro to time the ports against"
+}
 
 # io budget: 40% of the cycle outside the unit, at least 20 ps of hold margin
 set io_inputs [all_inputs -no_clocks]
@@ -24,6 +27,9 @@ set_output_delay -clock clk -reference_pin $io_reference -max $io_max $io_output
 set_output_delay -clock clk -reference_pin $io_reference -min 20 $io_outputs
 
 # The reset of every unit comes from the top's reset synchronizer, which releases it on a clock
-# edge, so only its assertion is asynchronous. Its release is not timed here because the net is
-# not buffered before placement.
+# edge, so only its assertion is asynchronous. Its release is timed (recovery at WC, removal at BC)
+# from the clock tree on, once placement has buffered the net: syn/reset_timing.tcl takes this
+# exception away before the clock tree is built, and every later step reads the constraints that
+# the clock tree step writes. Before that the unbuffered net of thousands of loads would only
+# mislead synthesis and placement.
 set_false_path -from [get_ports rst_n]

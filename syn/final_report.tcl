@@ -1,4 +1,5 @@
-# worst paths of each corner, and nets that the router left open
+# worst paths of each corner, the worst release of reset (recovery and removal) at each corner,
+# and nets that the router left open
 set corner_report $::env(REPORTS_DIR)/6_corners.rpt
 set channel [open $corner_report w]
 close $channel
@@ -9,6 +10,10 @@ foreach corner $::env(CORNERS) {
     puts $channel "corner $corner $delay"
     close $channel
     report_checks -path_delay $delay -corner $corner -digits 2 >> $corner_report
+    set channel [open $corner_report a]
+    puts $channel "reset $corner $delay"
+    close $channel
+    report_checks -from [get_ports rst_n] -path_delay $delay -corner $corner -digits 2 >> $corner_report
   }
 }
 
