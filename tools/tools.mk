@@ -5,13 +5,17 @@ SIM        ?= tools/sim
 ELAB_CMD    = gatesyn lint --top $(TOP) --rules chip --no-latches --ours syn/macros.v \
               --empty-blackboxes -f $(TOP_F)
 
+# Synthesis reads an SDC command that fails, the constraints' own error included, as a warning
+# (SDC-002) and goes on; any such warning but the reading of -reference_pin fails the step.
+SDC_CHECK   = ! grep 'SDC-002' $(1) | grep -v 'reference_pin is read as the clock at that pin'
+
 # full-size synthesis at the slow corner, units kept apart so that the cell report splits by unit
 SYNTH_UNITS = en_host en_dma en_tier en_split en_lzc en_merge en_hfc en_stripe en_rs en_get en_hfd en_lzd
 SYNTH_KEEP  = $(filter-out $(TOP),$(filter $(SYNTH_UNITS), \
                 $(basename $(notdir $(shell grep -h '\.s\?v$$' $(TOP_F))))))
 SYNTH_OUT   = build/synth/$(TOP)
 SYNTH_CMD   = mkdir -p build/synth && gatesyn tools/synth.tcl $(TOP) $(TOP_F) $(SYNTH_OUT) $(JOBS) \
-              $(SYNTH_KEEP) > $(SYNTH_OUT).log 2>&1 \
+              $(SYNTH_KEEP) > $(SYNTH_OUT).log 2>&1 && $(call SDC_CHECK,$(SYNTH_OUT).log) \
               && awk -v units='$(SYNTH_UNITS)' -f tools/synth_units.awk $(SYNTH_OUT).log \
               > $(SYNTH_OUT).units && grep -h '^Note: \[FLOW-04[0-6]' $(SYNTH_OUT).log && cat $(SYNTH_OUT).units
 
@@ -26,7 +30,7 @@ PNR_RESULT = $(CURDIR)/build/pnr/$(1)/results/asap7/enna_ec_$(1)/base
 PNR_SYNTH  = rm -rf build/pnr/$(1) && mkdir -p $(call PNR_RESULT,$(1)) \
              && $(call PNR_FLOW,$(1)) run-yosys YOSYS_EXE=$(shell command -v gatesyn) \
                 SYNTH_GATESYN_STAGES=$(CURDIR)/build/pnr/$(1)/stages RUN_YOSYS_ARGS=--orfs \
-                > build/pnr/$(1)/synth.log 2>&1 \
+                > build/pnr/$(1)/synth.log 2>&1 && $(call SDC_CHECK,build/pnr/$(1)/synth.log) \
              && cp syn/constraints.sdc $(call PNR_RESULT,$(1))/1_2_yosys.sdc
 PNR_LAYOUT = $(call PNR_FLOW,$(1)) -o $(call PNR_RESULT,$(1))/1_2_yosys.v \
              -o $(call PNR_RESULT,$(1))/1_2_yosys.sdc finish > build/pnr/$(1)/flow.log 2>&1
