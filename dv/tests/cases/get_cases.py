@@ -1033,6 +1033,27 @@ def arc_stripe_edges():
     return case
 
 
+def gate_arc():
+    case = arc_setup("gate_arc", "an archive PUT of one object, then a GET of it with data shard 0 "
+                     "named lost", [(4, 2)], [(16, 1 << 20)],
+                     [([(0, 0, 0, ARCHIVE)] * 4, (0, NEVER, NEVER, NEVER))])
+    data = gen.gen_logs(12000, 5800)
+    records = put_then_get(case, [(data, 0)])
+    destination = case.destination(len(data))
+    case.get(GET_QUEUE, records[0], len(data), destination, erase=shards_of([0]))
+    case.doorbell(0)
+    case.wait_cq(0)
+    case.doorbell(GET_QUEUE)
+
+    # the block must stay in the archive form and reach both data shards
+    stored = record_of(case, records[0])
+    header = case.dev.mem.read(stored.handles[0], HEADER_BYTES)
+    _, coded, raw, _ = archive.header_fields(header)
+    assert stored.format == ARCHIVE and coded and not raw
+    assert stored.lengths()[1] > 0
+    return case
+
+
 def arc_perf_get():
     case = Case("arc_perf_get", "16 degraded GETs of the 1 MiB perf objects stored in the archive "
                 "format, data shards 0 and 5 lost")
@@ -1084,6 +1105,7 @@ def arc_perf_migrate_out():
 
 CASES = {
     "gate_put_get": gate_put_get,
+    "gate_arc": gate_arc,
     "get_clean": get_clean,
     "get_degraded": get_degraded,
     "get_unrecoverable": get_unrecoverable,
