@@ -42,7 +42,10 @@ EQ_REF = mkdir -p build/pnr/$(1)/eq/ref && $(call PNR_FLOW,$(1)) run-yosys \
 EQ_STEPS ?=
 EQ_CMD = EQ_THREADS=$(JOBS) EQ_STEPS='$(EQ_STEPS)' tools/eqcheck.sh $(1)
 
-# synthesized top level in the simulator, from unknown register values, with the kit's cell models
+# synthesized top level in the simulator, from unknown register values, with the kit's cell models;
+# GATE_SIM takes the case folder and the knobs, and every case after the first starts from the
+# image that the first one compiled
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_SIM   = poppy sim -f build/gate/files.f --top tb_top --seed 1 -nospecify +case=build/gate/case $(GATE_KNOBS)
+GATE_SIM   = poppy sim -f build/gate/files.f --top tb_top --seed 1 -nospecify --cache build/gate/cache \
+             +case=$(1) $(2)
