@@ -125,20 +125,31 @@ eqcheck:
 	done; \
 	if [ -n "$$failed" ]; then echo "eqcheck failed:$$failed"; exit 1; fi
 
-# synthesized top level: a PUT and a degraded GET of one object, started from unknown state
+# synthesized top level from unknown state: a PUT and a degraded GET of one object, once into an
+# LZ4 tier and once into an archive tier; each case runs with the knobs of its test top_CASE
 GATE_NETLIST ?= build/synth/en_top.v
-GATE_KNOBS    = $(shell $(PYTHON) scripts/run_tests.py --knobs top_gate_put_get)
+GATE_CASES    = gate_put_get gate_arc
 
 gate:
 	test -s $(GATE_NETLIST) || $(MAKE) synth
-	rm -rf build/gate && mkdir -p build/gate/case
-	$(PYTHON) dv/model/get_case.py --case gate_put_get --out build/gate/case
+	rm -rf build/gate && mkdir -p build/gate
 	{ echo +incdir+rtl/include; echo +define+TB_NETLIST; \
 	  echo dv/tb/tb_axi_mem.sv; echo dv/tb/tb_top.sv; echo dv/tb/tb_reset_known.sv; \
 	  echo $(GATE_NETLIST); cat dv/macros.f; ls $(GATE_CELLS); } > build/gate/files.f
-	$(GATE_SIM) > build/gate/sim.log 2>&1; status=$$?; tail -n 5 build/gate/sim.log; \
-	test $$status -eq 0 && grep -q "TEST PASSED" build/gate/sim.log \
-	  && grep -q "reset check: control outputs known" build/gate/sim.log
+	@failed=""; \
+	for case in $(GATE_CASES); do \
+	  folder=build/gate/$$case; mkdir -p $$folder/case; start=$$(date +%s); \
+	  knobs=$$($(PYTHON) scripts/run_tests.py --knobs top_$$case) \
+	    && $(PYTHON) dv/model/get_case.py --case $$case --out $$folder/case > $$folder/prep.log 2>&1 \
+	    && { $(call GATE_SIM,$$folder/case,$$knobs) > $$folder/sim.log 2>&1; status=$$?; \
+	         tail -n 5 $$folder/sim.log; \
+	         test $$status -eq 0 && grep -q "TEST PASSED" $$folder/sim.log \
+	           && grep -q "reset check: control outputs known" $$folder/sim.log \
+	           && ! grep -q "control output unknown" $$folder/sim.log; } \
+	    && echo "gate $$case: passed in $$(( $$(date +%s) - start )) s" \
+	    || { echo "gate $$case: FAILED, logs in $$folder"; failed="$$failed $$case"; }; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate failed:$$failed"; exit 1; fi
 
 clean:
 	rm -rf build
