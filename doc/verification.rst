@@ -606,8 +606,27 @@ en_lzd was also proved in two steps through the netlist that synthesis handed to
 attempt, probably because the RTL of that time read past the end of the parser view, which the
 padding of the view removed. That older netlist was not checked again.
 
-``make gate`` ran the synthesized en_top of ``make synth`` on top_gate_put_get from unknown
-register values with the kit's cell models: the test passed at cycle 2,819 with all 325 expected
-memory lines, and every control output of both ports was known on all 2,801 cycles after reset
-(37 s). The testbench leaves its probes of names inside en_get out of this run
-(``TB_NETLIST``), because the netlist does not keep them.
+``make gate`` ran the synthesized en_top of ``make synth`` (2,261,632 cells, en_hfc and en_hfd
+included) from unknown register values with the kit's cell models and without cell delays, on two
+cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in an LZ4 tier with
+RS(4,2) and 4 KiB units, and reads them back with data shard 1 named lost. top_gate_arc stores
+12,000 bytes of log text with the same code in a tier with FORMAT set, where en_hfc recodes its one
+block from 6,438 to 4,853 bytes of payload and sets the archive bit of its header. Its GET names
+data shard 0 lost, so the header and descriptor that en_hfd reads inside en_get are rebuilt from
+parity. Both cases passed with every expected memory line matched, and every control output of
+both ports was known on every cycle after reset.
+
+=================== ============ ============= =================== ==========
+Test                Passed at    Memory lines  Cycles after reset  Wall (s)
+                    cycle                      with known outputs
+=================== ============ ============= =================== ==========
+top_gate_put_get    2,802        325 of 325    2,784               155
+top_gate_arc        7,835        401 of 401    7,817               366
+=================== ============ ============= =================== ==========
+
+The target fails when either case fails. The first case compiles the netlist and keeps its image,
+from which the second one starts, so only the first time includes the compile. A rerun of
+top_gate_put_get from the image took 103 s. The whole run took 521 s with a peak of 5,057 MB, on a
+machine shared with other jobs at a load of about 22 on 8 cores, and an earlier run of the same
+netlist and cases at lighter load took 150 s and 272 s. The testbench leaves its probes of names
+inside en_get out of this run (``TB_NETLIST``), because the netlist does not keep them.
