@@ -55,8 +55,9 @@ OPERATORS = [
     ("!", ""),
 ]
 # the tests that run against a mutant of each unit, as name patterns of scripts/run_tests.py
-TESTS = {"common": "common_", "en_get": "get_ctl_ get_out_", "en_lzc": "lzc_", "en_lzd": "lzd_",
-         "en_tier": "tier_", "top": "top_rs42_u4k"}
+TESTS = {"common": "common_", "en_get": "get_ctl_ get_out_", "en_hfc": "hfc_",
+         "en_hfd": "hfd_ get_arc_", "en_lzc": "lzc_", "en_lzd": "lzd_", "en_tier": "tier_",
+         "top": "top_rs42_u4k"}
 CONTROL = re.compile(r"valid|ready|state|count|cnt|ptr|busy|err|last|grant|req|full|empty|"
                      r"credit|stall|done|start|pending|abort|_en\b|enable")
 SKIP = re.compile(r"^\s*(//|input|output|inout|localparam|parameter|`|wire\s|reg\s|integer\s|"
