@@ -14,12 +14,15 @@ fails through a check, an assertion or the cycle watchdog, and its remaining tes
 row whose copy does not parse is reported as not building, and a wall-clock time-out is no kill.
 `report` fails on a survivor unless dv/mutants/waivers.txt names it with a reason (at most two)
 or dv/mutants/equivalent.txt names it as proved equivalent by `prove`, which runs eqy on the
-mutated module against the design.
+mutated module against the design. eqy matches registers by name, so it cannot prove a row that
+changes a value a register takes while nothing reads it; `prove --register --when` covers that
+case with a one-cycle check of the two modules (see prove_step).
 """
 import argparse
 import csv
 import glob
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -261,14 +264,137 @@ def report(options):
     sys.exit(1 if survived else 0)
 
 
+def prove_step(row, work, top, options):
+    """Proves the mutated module equal to the design from any common state, one cycle at a time.
+    Both copies are flattened, their flip-flops turned into inputs (the state) and outputs (the
+    next state), and both are fed the same inputs and the same state, except that the register
+    named by --register has a value of its own in each copy. One combinational check then shows
+    that the outputs and the next state agree, and that the register's two values agree in the
+    next state whenever --when holds for it, given that they agree when --when holds now. Two
+    copies that start in the same state therefore never differ at their outputs."""
+    text = open(os.path.join(work, "tree", row["file"])).read()
+    with open(os.path.join(work, "mutant.v"), "w") as handle:
+        handle.write(re.sub(rf"^module\s+{top}\b", f"module {top}_mutant", text, flags=re.M))
+    words = open(os.path.join(ROOT, "rtl", row["unit"] + ".f")).read().split()
+    includes = " ".join(f"-I {os.path.join(ROOT, w[len('+incdir+'):])}" for w in words
+                        if w.startswith("+incdir+"))
+    files = " ".join(os.path.join(ROOT, w) for w in words if w.endswith(".v") and w != row["file"])
+    mutant = top + "_mutant"
+
+    # both copies, flattened, with the asynchronous resets made synchronous
+    def side(name, path):
+        return (f"read_slang {includes} {files} {path} --top {name}; hierarchy -top {name}; proc; "
+                f"flatten; hierarchy -top {name}; design -stash {name}")
+    read = "; ".join([side(top, os.path.join(ROOT, row["file"])), side(mutant, "mutant.v"),
+                      f"design -copy-from {top} -as {top} {top}",
+                      f"design -copy-from {mutant} -as {mutant} {mutant}",
+                      "async2sync", "opt_clean -purge", "write_json flat.json"])
+    subprocess.run(["yosys", "-q", "-p", read], cwd=work, check=True)
+
+    # the registers whose output async2sync left unnamed get a name, so that expose keeps them
+    flat = json.load(open(os.path.join(work, "flat.json")))["modules"]
+    script = [read.replace("; write_json flat.json", "")]
+    bases = {}
+    for name, module in flat.items():
+        wires = {}
+        for wire, net in module["netnames"].items():
+            wires.setdefault(tuple(net["bits"]), []).append(wire)
+        script.append(f"cd {name}")
+        for cell, body in module["cells"].items():
+            if body["type"] != "$dff":
+                continue
+            register = cell.split("$driver$")[-1]
+            named = [w for w in wires.get(tuple(body["connections"]["Q"]), [])
+                     if not w.startswith("$")]
+            if named:
+                bases[register] = named
+            else:
+                script.append(f"rename {wires[tuple(body['connections']['Q'])][0]} "
+                              f"{register}_state")
+                bases[register] = [register + "_state"]
+        script.append("cd ..")
+    script += ["expose -evert-dff", "opt_clean", "write_rtlil step.il", "write_json step.json"]
+    with open(os.path.join(work, "step.ys"), "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    subprocess.run(["yosys", "-q", "-s", "step.ys"], cwd=work, check=True)
+
+    step = json.load(open(os.path.join(work, "step.json")))["modules"]
+    left = sorted({cell["type"] for module in step.values() for cell in module["cells"].values()
+                   if re.search(r"dff|dlatch|mem", cell["type"])})
+    if left:
+        sys.exit(f"mutants: {row['id']} keeps state that the check cannot share: {' '.join(left)}")
+    ports = {name: module["ports"] for name, module in step.items()}
+    if set(ports[top]) != set(ports[mutant]):
+        sys.exit(f"mutants: {row['id']} the two copies have different registers")
+    outputs = flat[top]["ports"]
+    state = {}
+    for register, names in bases.items():
+        found = [n for n in names if n + ".q" in ports[top]]
+        if found:
+            state[register] = found[0].replace(".", "_")
+    if options.register not in state:
+        sys.exit(f"mutants: {row['id']} has no register {options.register}")
+
+    # the check, with every register of --when read as its state now and in the next cycle
+    def when(suffix):
+        return re.sub(r"\b(\w+)\b", lambda m: state[m.group(1)] + suffix
+                      if m.group(1) in state else m.group(1), options.when)
+    kept = state[options.register]
+    inputs, wires, design, copy, same = [], [], [], [], []
+    for port, body in ports[top].items():
+        width = len(body["bits"])
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        local = port.replace(".", "_")
+        if port.endswith(".c") or port == "clk":
+            continue
+        if body["direction"] == "input":
+            if local == kept + "_q":
+                inputs += [f"input {vector}{local}", f"input {vector}{local}_mutant"]
+                copy.append(f".\\{port} ({local}_mutant)")
+            else:
+                inputs.append(f"input {vector}{local}")
+                copy.append(f".\\{port} ({local})")
+            design.append(f".\\{port} ({local})")
+        else:
+            wires.append(f"  wire {vector}{local}, {local}_mutant;")
+            design.append(f".\\{port} ({local})")
+            copy.append(f".\\{port} ({local}_mutant)")
+            if local != kept + "_d" and (port.endswith(".d") or port in outputs):
+                same.append(f"({local} == {local}_mutant)")
+    same.append(f"(!({when('_d')}) || ({kept}_d == {kept}_d_mutant))")
+    agreed = f"!({when('_q')}) || ({kept}_q == {kept}_q_mutant)"
+    check = "\n".join([f"module step_{row['id']} (", ",\n".join("    " + i for i in inputs), ");"]
+                      + wires + [f"  {top} u_design ({', '.join(design)});",
+                                 f"  {mutant} u_mutant ({', '.join(copy)});",
+                                 f"  always @* if ({agreed})",
+                                 "    assert (" + " &&\n      ".join(same) + ");", "endmodule", ""])
+    with open(os.path.join(work, "step_check.v"), "w") as handle:
+        handle.write(check)
+    config = os.path.join(work, "step.sby")
+    with open(config, "w") as handle:
+        handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil step.il\n"
+                     f"read_verilog -formal step_check.v\nprep -top step_{row['id']}\n\n"
+                     "[files]\nstep.il\nstep_check.v\n")
+    return subprocess.run(["sby", "-f", config], cwd=work).returncode
+
+
 def prove(options):
-    """Try to prove a surviving row equivalent to the design with eqy, on the mutated module."""
+    """Try to prove a surviving row equivalent to the design with eqy, on the mutated module, or
+    with the one-cycle check of prove_step where --register names the register that the row
+    changes."""
     row = next(r for r in read_table() if r["id"] == options.id)
     work = os.path.join(ROOT, "build", "mutants", "prove_" + row["id"])
     problem = apply(row, os.path.join(work, "tree"))
     if problem:
         sys.exit(f"mutants: {row['id']} {problem}")
     top = re.search(r"^module\s+(\w+)", open(os.path.join(ROOT, row["file"])).read(), re.M).group(1)
+    if options.register:
+        if not options.when:
+            sys.exit("mutants: --register needs --when")
+        code = prove_step(row, work, top, options)
+        print(f"mutants: {row['id']} " + ("proved equivalent" if code == 0 else
+                                         "not proved equivalent"))
+        sys.exit(code)
     files = [f for f in open(os.path.join(ROOT, "rtl", "en_top.f")).read().split()
              if f.endswith(".v") and f != row["file"]]
     def side(folder):
@@ -298,6 +424,10 @@ def main():
     parser.add_argument("--unit", help="draw or run only the rows of this unit")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="threads of eqy in prove")
+    parser.add_argument("--register", help="prove: the register whose two values need to agree "
+                        "only where --when holds")
+    parser.add_argument("--when", help="prove: the condition on the registers of the module, in "
+                        "Verilog, under which --register is read")
     parser.add_argument("--timeout", type=int, default=900,
                         help="wall-clock seconds a test may take; a time-out is no kill")
     options = parser.parse_args()
