@@ -178,19 +178,59 @@ does not build or its line is gone, and later draws only add rows. An edit above
 line, and the nearest line with the same text stands for it. A mutant is killed when one of its
 tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no kill.
 A survivor needs a new test or a proof of equivalence, and at most two may be waived, each with a
-reason in ``dv/mutants/waivers.txt``.
+reason in ``dv/mutants/waivers.txt``. ``scripts/mutants.py prove`` runs eqy on the mutated module,
+which matches registers by name. A mutant that only changes a value a register holds while nothing
+reads it is proved with ``--register`` and ``--when`` instead. Both modules are flattened, their
+flip-flops become inputs and outputs, and one cycle is checked with the same inputs and state in
+both copies, except that the named register may differ where the condition does not hold. The
+outputs and the next state must agree, the named register included wherever the condition holds in
+the next cycle, so two copies that start in the same state never differ.
 
-The table holds 38 rows, 19 in control logic and 19 in data logic: 26 of the first draw of 30, the
-shares of en_lzd (M32 to M35) and en_get (M38 to M41) drawn when their tests first passed, and
-replacements for rows whose lines are gone (M31 for M22, M36 for M30, M37 for M12, M42 for M06, and
-M43 and M44 for M16 and M21, whose lines moved to en_tier_pool_regs.v when en_tier_pool was split).
-The lines of M09 and M31 were moved with their statements, because the nearest line of the same
-text had become another statement.
+The table holds 44 rows, 22 in control logic and 22 in data logic: 26 of the first draw of 30, the
+shares of en_lzd (M32 to M35), en_get (M38 to M41), en_hfc (M45 to M48) and en_hfd (M49 and M50)
+drawn when their tests first passed, and replacements for rows whose lines are gone (M31 for M22,
+M36 for M30, M37 for M12, M42 for M06, and M43 and M44 for M16 and M21, whose lines moved to
+en_tier_pool_regs.v when en_tier_pool was split). The lines of M09 and M31 were moved with their
+statements, because the nearest line of the same text had become another statement. The en_hfc
+rows were drawn on seed 20261222, because the default seed and 20261221 both drew lines of
+en_hfc_class.v, which was kept out of the draw while its timing was reworked. The en_hfd rows use
+the default seed. Each of the six rows names only tests whose testbench holds the mutated module:
+M45 the 15 tests of ``hfc_`` that are not known issues (en_hfc_build_code is in both en_hfc
+testbenches), M46 to M48 the 12 tests of tb_en_hfc, M49 the tests of ``hfd_`` and ``get_arc_``,
+and M50 the eight tests of tb_en_hfd and those of ``get_arc_``.
 
-In the last run of every row (the CI runs of this state, see "CI run time"), 34 were killed, two
+In the last run of M01 to M44 (the CI runs of that state, see "CI run time"), 34 were killed, two
 are proved equivalent by eqy (``scripts/mutants.py prove``, recorded in
 ``dv/mutants/equivalent.txt``) and two are waived (M26 and M44). M01 is killed by ``a_reset_ready``
 of the tag queue checker, which requires the queue to refuse a push while it is in reset.
+
+M45 to M50 have not yet run in CI. Each was run once with ``scripts/mutants.py row``, at most two
+rows at a time on the shared 8-core machine, with the results below. The time is that of the whole
+row, its copy of the tree and testbench builds included.
+
+=== ======================= ======= ============================================ ============== ====
+Row Line                    Kind    Change                                       Killed by      Time
+=== ======================= ======= ============================================ ============== ====
+M45 en_hfc_build_code.v:336 control ``hold_valid`` set, not cleared, in S_LIMIT  hfc_code_mix   12 s
+M46 en_hfc.v:595            control CRC advances on ``fill_valid || fill_ready`` hfc_basic      11 s
+M47 en_hfc.v:455            data    ``!obj_end`` inverted in FRAME_HDR           hfc_archived   33 s
+M48 en_hfc_drain.v:135      data    drain read address starts at all ones        hfc_basic      13 s
+M49 en_hfd_table.v:72       control ``ld_ready`` outside ST_LOAD                 hfd_dec_random 4 s
+M50 en_hfd_rebuild.v:447    data    ``rb_match15`` set, not cleared, on a start  survived       86 s
+=== ======================= ======= ============================================ ============== ====
+
+M45 and M49 hang their testbench, which the cycle watchdog of tb_en_hfc_code and the transfer
+watchdog of tb_en_hfd_dec stop. M46 and M47 corrupt output bytes that the testbench compares with
+the model, and M48 also fails ``en_hfc_drain_chk``. M50 survived all 13 of its tests.
+
+M50 is equivalent to the design. ``rb_match15`` is read only in the literal and extension phases,
+and every path from a start into those phases takes a token, which writes the flag again. eqy
+proved 408 partitions of en_hfd_rebuild, failed on the partition of ``rb_match15`` and was stopped
+at a limit of 20 minutes. The one-cycle check (``scripts/mutants.py prove M50 --register rb_match15
+--when "rb_phase == 4'd2 || rb_phase == 4'd4 || rb_phase == 4'd5"``) passed with abc pdr in 17 s
+of CPU, and the same check with the condition left out (``--when "1'b0"``) fails, as it must.
+
+Across the table that makes 39 killed, three proved equivalent and two waived.
 
 Coverage
 --------
