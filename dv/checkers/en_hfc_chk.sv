@@ -199,6 +199,159 @@ module en_hfc_chk (
   a_plan_count :
   assert property (count_ok);
 
+  // block order: every output byte is an input byte of its object in order, or a byte of the
+  // coded form of a whole coded candidate, and every input byte is accounted for at the end
+  typedef struct {
+    bit  fmt;
+    bit  done;
+    byte unsigned data[$];
+  } stream_t;
+
+  localparam int WALK_HDR = 0;
+  localparam int WALK_COPY = 1;
+  localparam int WALK_CODED = 2;
+
+  stream_t      streams    [$];
+  bit           walk_first;
+  int           walk_mode;
+  int           walk_left;
+  int           walk_at;
+  int           walk_coded_at;
+  logic  [63:0] walk_in_hdr;
+  logic  [63:0] walk_out_hdr;
+  int           walk_hdr_count;
+  byte unsigned walk_hdr_bytes[8];
+  bit           stream_ok;
+  bit           stream_end_ok;
+  string        stream_why;
+
+  function automatic bit hdr_broken(logic [63:0] hdr);
+    return hdr[16:0] == 17'd0 || hdr[16:0] > 17'd65536 || (hdr[30] && hdr[31]);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streams.delete();
+      walk_first    = 1'b1;
+      stream_ok     = 1'b1;
+      stream_end_ok = 1'b1;
+    end else begin
+      stream_ok     = 1'b1;
+      stream_end_ok = 1'b1;
+      if (pin_valid && pin_ready) begin
+        automatic stream_t st;
+        st.fmt  = pin_fmt;
+        st.done = 1'b0;
+        streams.push_back(st);
+      end
+      for (int k = 0; k < streams.size(); k++) begin
+        if (!streams[k].done) begin
+          automatic bit m = mobj_valid && mobj_ready;
+          if (obj_valid && obj_ready || m) begin
+            for (int i = 0; i < (m ? mobj_bytes : obj_bytes); i++) begin
+              streams[k].data.push_back(m ? mobj_data[8*i+:8] : obj_data[8*i+:8]);
+            end
+            if (m ? mobj_last : obj_last) streams[k].done = 1'b1;
+          end
+          break;
+        end
+      end
+
+      if ((sobj_valid && sobj_ready || smobj_valid && smobj_ready) && streams.size() > 0) begin
+        automatic bit m = smobj_valid && smobj_ready;
+        automatic int n = m ? smobj_bytes : sobj_bytes;
+        if (walk_first) begin
+          walk_mode = streams[0].fmt ? WALK_HDR : WALK_COPY;
+          walk_left = -1;
+          walk_at = 0;
+          walk_hdr_count = 0;
+        end
+        for (int i = 0; i < n; i++) begin
+          automatic byte unsigned value = m ? smobj_data[8*i+:8] : sobj_data[8*i+:8];
+          if (walk_mode == WALK_HDR) begin
+            walk_hdr_bytes[walk_hdr_count] = value;
+            walk_out_hdr[8*walk_hdr_count+:8] = value;
+            walk_hdr_count++;
+            if (walk_hdr_count == 8) begin
+              walk_hdr_count = 0;
+              if (walk_at + 8 > streams[0].data.size()) begin
+                stream_ok = 1'b0;
+                stream_why = "output header ahead of its input";
+              end else begin
+                for (int j = 0; j < 8; j++) walk_in_hdr[8*j+:8] = streams[0].data[walk_at+j];
+                if (walk_out_hdr == walk_in_hdr) begin
+                  walk_at += 8;
+                  walk_mode = WALK_COPY;
+                  walk_left = hdr_broken(walk_in_hdr) ? -1 : int'(walk_in_hdr[16:0]);
+                  if (walk_left == 0) walk_mode = WALK_HDR;
+                end else if (hdr_broken(walk_in_hdr) || walk_in_hdr[30] ||
+                             walk_out_hdr[31:17] != 15'b010_0000_0000_0000 ||
+                             walk_out_hdr[63:32] != walk_in_hdr[63:32] ||
+                             int'(walk_out_hdr[16:0]) + 512 > int'(walk_in_hdr[16:0]) ||
+                             walk_at + 8 + int'(walk_in_hdr[16:0]) > streams[0].data.size()) begin
+                  stream_ok = 1'b0;
+                  $sformat(stream_why, "header %h left as %h", walk_in_hdr, walk_out_hdr);
+                end else begin
+                  walk_at += 8 + int'(walk_in_hdr[16:0]);
+                  walk_mode = WALK_CODED;
+                  walk_left = int'(walk_out_hdr[16:0]);
+                  walk_coded_at = 0;
+                end
+              end
+            end
+          end else if (walk_mode == WALK_COPY) begin
+            if (walk_at >= streams[0].data.size() || streams[0].data[walk_at] != value) begin
+              stream_ok = 1'b0;
+              $sformat(stream_why, "byte %0d of the object differs or was never taken", walk_at);
+            end
+            walk_at++;
+            if (walk_left > 0) begin
+              walk_left--;
+              if (walk_left == 0) walk_mode = WALK_HDR;
+            end
+          end else begin
+            // the form bit and n of the descriptor follow from the block that was coded
+            if (walk_coded_at == 0 && value[0] != walk_in_hdr[31]) stream_ok = 1'b0;
+            if (walk_coded_at >= 1 && walk_coded_at <= 3 &&
+                value != 8'(({15'd0, walk_in_hdr[16:0]} >> (8 * (walk_coded_at - 1))))) begin
+              stream_ok = 1'b0;
+            end
+            if (!stream_ok) stream_why = "descriptor of a coded block does not match its block";
+            walk_coded_at++;
+            walk_left--;
+            if (walk_left == 0) walk_mode = WALK_HDR;
+          end
+        end
+
+        // at the object's end every input byte has left, in a block cut short only by the end
+        if (m ? smobj_last : sobj_last) begin
+          if (!streams[0].done || walk_at + walk_hdr_count != streams[0].data.size() ||
+              walk_mode == WALK_CODED) begin
+            stream_end_ok = 1'b0;
+            $sformat(stream_why, "object ended after %0d of %0d input bytes", walk_at + walk_hdr_count,
+                     streams[0].data.size());
+          end
+          for (int j = 0; j < walk_hdr_count; j++) begin
+            if (walk_at + j >= streams[0].data.size() || walk_hdr_bytes[j] != streams[0].data[walk_at+j]) begin
+              stream_end_ok = 1'b0;
+              stream_why = "cut header left changed";
+            end
+          end
+          void'(streams.pop_front());
+        end
+        walk_first = m ? smobj_last : sobj_last;
+      end
+    end
+  end
+
+  a_obj_stream :
+  assert property (stream_ok)
+  else $error("en_hfc: %s", stream_why);
+  a_obj_end :
+  assert property (stream_end_ok)
+  else $error("en_hfc: %s", stream_why);
+
 endmodule
+
 
 bind en_hfc en_hfc_chk u_en_hfc_chk (.*);

@@ -225,7 +225,146 @@ module en_hfd_chk #(
     end
   end
 
+  // block order: every output byte is an input byte of its object in order, or a byte of the
+  // decoded form of a whole archive block, and every input byte is accounted for at the end
+  typedef struct {
+    bit  decode;
+    bit  done;
+    byte unsigned data[$];
+  } stream_t;
+
+  localparam int WALK_HDR = 0;
+  localparam int WALK_COPY = 1;
+  localparam int WALK_DECODED = 2;
+
+  stream_t      streams    [$];
+  bit           walk_first;
+  bit           walk_in_first;
+  int           walk_mode;
+  int           walk_left;
+  int           walk_at;
+  logic  [63:0] walk_in_hdr;
+  logic  [63:0] walk_out_hdr;
+  int           walk_hdr_count;
+  byte unsigned walk_hdr_bytes[8];
+  bit           stream_ok;
+  bit           stream_end_ok;
+  string        stream_why;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streams.delete();
+      walk_first    = 1'b1;
+      walk_in_first = 1'b1;
+      stream_ok     = 1'b1;
+      stream_end_ok = 1'b1;
+    end else begin
+      stream_ok     = 1'b1;
+      stream_end_ok = 1'b1;
+      if (in_valid && in_ready) begin
+        if (walk_in_first) begin
+          automatic stream_t st;
+          st.decode = in_decode;
+          st.done   = 1'b0;
+          streams.push_back(st);
+        end
+        for (int i = 0; i < in_bytes; i++) streams[$].data.push_back(in_data[8*i+:8]);
+        streams[$].done = in_last;
+        walk_in_first = in_last;
+      end
+
+      if (out_valid && out_ready && streams.size() > 0) begin
+        if (walk_first) begin
+          walk_mode = streams[0].decode ? WALK_HDR : WALK_COPY;
+          walk_left = -1;
+          walk_at = 0;
+          walk_hdr_count = 0;
+        end
+        for (int i = 0; i < out_bytes; i++) begin
+          automatic byte unsigned value = out_data[8*i+:8];
+          if (walk_mode == WALK_HDR) begin
+            walk_hdr_bytes[walk_hdr_count] = value;
+            walk_out_hdr[8*walk_hdr_count+:8] = value;
+            walk_hdr_count++;
+            if (walk_hdr_count == 8) begin
+              walk_hdr_count = 0;
+              if (walk_at + 8 > streams[0].data.size()) begin
+                stream_ok = 1'b0;
+                stream_why = "output header ahead of its input";
+              end else begin
+                automatic int slen;
+                automatic int at;
+                for (int j = 0; j < 8; j++) walk_in_hdr[8*j+:8] = streams[0].data[walk_at+j];
+                slen = int'(walk_in_hdr[16:0]);
+                at = walk_at + 8;
+                if (walk_out_hdr == walk_in_hdr) begin
+                  walk_at += 8;
+                  walk_mode = WALK_COPY;
+                  walk_left = frame_bad(walk_in_hdr) ? -1 : slen;
+                  if (walk_left == 0) walk_mode = WALK_HDR;
+                end else if (frame_bad(walk_in_hdr) || !walk_in_hdr[30] || walk_in_hdr[31] ||
+                             slen < 4 || at + slen > streams[0].data.size() ||
+                             walk_out_hdr[30] || walk_out_hdr[29:17] != 13'd0 ||
+                             walk_out_hdr[31] != streams[0].data[at][0] ||
+                             walk_out_hdr[63:32] != walk_in_hdr[63:32] ||
+                             int'(walk_out_hdr[16:0]) != (int'(streams[0].data[at+1]) |
+                                 (int'(streams[0].data[at+2]) << 8) |
+                                 (int'(streams[0].data[at+3]) << 16))) begin
+                  stream_ok = 1'b0;
+                  $sformat(stream_why, "header %h left as %h", walk_in_hdr, walk_out_hdr);
+                end else begin
+                  walk_at += 8 + slen;
+                  walk_left = int'(walk_out_hdr[16:0]);
+                  walk_mode = (walk_left == 0) ? WALK_HDR : WALK_DECODED;
+                end
+              end
+            end
+          end else if (walk_mode == WALK_COPY) begin
+            if (walk_at >= streams[0].data.size() || streams[0].data[walk_at] != value) begin
+              stream_ok = 1'b0;
+              $sformat(stream_why, "byte %0d of the object differs or was never taken", walk_at);
+            end
+            walk_at++;
+            if (walk_left > 0) begin
+              walk_left--;
+              if (walk_left == 0) walk_mode = WALK_HDR;
+            end
+          end else begin
+            walk_left--;
+            if (walk_left == 0) walk_mode = WALK_HDR;
+          end
+        end
+
+        // at the object's end every input byte has left, in a block cut short only by the end
+        if (out_last) begin
+          if (!streams[0].done || walk_at + walk_hdr_count != streams[0].data.size() ||
+              walk_mode == WALK_DECODED) begin
+            stream_end_ok = 1'b0;
+            $sformat(stream_why, "object ended after %0d of %0d input bytes", walk_at + walk_hdr_count,
+                     streams[0].data.size());
+          end
+          for (int j = 0; j < walk_hdr_count; j++) begin
+            if (walk_at + j >= streams[0].data.size() || walk_hdr_bytes[j] != streams[0].data[walk_at+j]) begin
+              stream_end_ok = 1'b0;
+              stream_why = "cut header left changed";
+            end
+          end
+          void'(streams.pop_front());
+        end
+        walk_first = out_last;
+      end
+    end
+  end
+
+  a_obj_stream :
+  assert property (stream_ok)
+  else $error("en_hfd: %s", stream_why);
+  a_obj_end :
+  assert property (stream_end_ok)
+  else $error("en_hfd: %s", stream_why);
+
 endmodule
+
 
 bind en_hfd en_hfd_chk #(
     .USER_W(USER_W)
