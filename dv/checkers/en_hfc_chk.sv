@@ -351,7 +351,32 @@ module en_hfc_chk (
   assert property (stream_end_ok)
   else $error("en_hfc: %s", stream_why);
 
+  // no deadlock: while the output of the oldest object still to leave is ready and that object is
+  // taken whole or offered by its source, a word is taken or leaves within STALL_MAX cycles, which
+  // holds two 64 KiB blocks coded one after the other
+  localparam int STALL_MAX = 32768;
+
+  int stall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall <= 0;
+    end else if (sobj_valid && sobj_ready || smobj_valid && smobj_ready || obj_valid && obj_ready ||
+                 mobj_valid && mobj_ready || plans.size() == 0 ||
+                 !(plans[0].mig ? smobj_ready : sobj_ready) ||
+                 !(streams.size() > 0 && streams[0].done || (plans[0].mig ? mobj_valid : obj_valid))) begin
+      stall <= 0;
+    end else begin
+      stall <= stall + 1;
+    end
+  end
+
+  a_no_stall :
+  assert property (stall < STALL_MAX)
+  else $error("en_hfc: nothing taken or emitted for %0d cycles with the outputs ready", stall);
+
 endmodule
+
 
 
 bind en_hfc en_hfc_chk u_en_hfc_chk (.*);

@@ -363,7 +363,30 @@ module en_hfd_chk #(
   assert property (stream_end_ok)
   else $error("en_hfd: %s", stream_why);
 
+  // no deadlock: while the output is ready and the oldest object still to leave is taken whole or
+  // offered, a word is taken or leaves within STALL_MAX cycles, twice the cycle bound of the
+  // largest archive block
+  localparam int STALL_MAX = 131072;
+
+  int stall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall <= 0;
+    end else if (out_valid && out_ready || in_valid && in_ready || !out_ready ||
+                 !(streams.size() > 0 && streams[0].done || in_valid)) begin
+      stall <= 0;
+    end else begin
+      stall <= stall + 1;
+    end
+  end
+
+  a_no_stall :
+  assert property (stall < STALL_MAX)
+  else $error("en_hfd: nothing taken or emitted for %0d cycles with the output ready", stall);
+
 endmodule
+
 
 
 bind en_hfd en_hfd_chk #(
