@@ -11,7 +11,9 @@ module en_hfc_formal #(
     parameter logic [23:0] SLEN   = {4{6'd1}},
     parameter logic [31:0] CTRL   = 32'h0,
     parameter logic [11:0] REST   = 12'd0,
-    parameter logic [13:0] CUTPOS = 14'd0
+    parameter logic [13:0] CUTPOS = 14'd0,
+    // longest wait for a word taken or emitted
+    parameter integer      STALL_MAX = 40
 ) (
     input logic       clk,
     input logic       watch_obj_sel,
@@ -32,7 +34,6 @@ module en_hfc_formal #(
   localparam integer POS_W = 10;
   localparam integer IN_W = 7;
   localparam integer HEAD_BYTES = 304;
-  localparam integer STALL_MAX = 40;
   localparam [1:0] KIND_LZ4 = 2'd0;
   localparam [1:0] KIND_RAW = 2'd1;
   localparam [1:0] KIND_ARC = 2'd2;
@@ -198,7 +199,8 @@ module en_hfc_formal #(
     if (pin_valid && pin_ready) plans_in <= plans_in + 2'd1;
   end
 
-  // each source sends its own objects in plan order, in words of 1 to 32 bytes held until taken
+  // each source sends its own objects in plan order, each word held until taken: full words but
+  // the last for a format bit of 1, else 1 to 32 bytes
   logic [1:0] src_obj[2];
   logic [IN_W-1:0] src_pos[2];
   logic src_valid[2];
@@ -395,12 +397,16 @@ module en_hfc_formal #(
     end
   end
 
-  // bounded liveness: once an object is wholly taken and the outputs stay ready, a word leaves
-  // at least every STALL_MAX cycles until the object ends
+  // bounded liveness: while the output of the oldest object still to leave stays ready and that
+  // object is planned and taken whole or offered by its source, a word is taken or leaves at least
+  // every STALL_MAX cycles
   logic [5:0] stall = 6'd0;
 
+  wire src_take = src_valid[0] && src_ready[0] || src_valid[1] && src_ready[1];
+  wire owed = out_obj < plans_in && (in_done[out_idx] || src_valid[obj_mig[out_idx]]);
+
   always @(posedge clk) begin
-    if (!started || out_fire || !sobj_ready || !smobj_ready || out_obj >= 2'd2 || !in_done[out_idx]) begin
+    if (!started || out_fire || src_take || !(obj_mig[out_idx] ? smobj_ready : sobj_ready) || !owed) begin
       stall <= 6'd0;
     end else begin
       stall <= stall + 6'd1;
