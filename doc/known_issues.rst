@@ -15,8 +15,7 @@ archive format is not done yet:
   have not been run on them, and the reset recovery and removal timing of the layouts is still cut
   by a false path in every step. Every other unit was laid out before the archive format, and
   en_tier, en_stripe and en_get have changed since.
-- No proof covers the order of blocks through en_hfc and en_hfd, and no mutant row has been drawn
-  in the two units.
+- No mutant row has been drawn in en_hfc and en_hfd.
 - The cover points of the archive format are counted by the unit testbenches (each test fails
   when its point is missed), but ``make coverage`` has no goal of its own for the two units.
 
@@ -193,6 +192,24 @@ Verification
   ``make test`` only, and a new testbench up to 6 minutes of CPU for its coverage build. A job
   missing from ``scripts/seconds.txt`` starts first, so a new long test does not end the run late,
   but its figure should be added once measured.
+- The proofs of block order through en_hfc and en_hfd (``formal/en_hfc``, ``formal/en_hfd``) are
+  bounded, except the task of a MIGRATE that never streams, and their depths were set by the
+  180 s of CPU that each task may take. The coded task of en_hfc ends at cycle 22, before the
+  first word of its coded block (cycle 30 at the earliest) and the end of its case (cycle 59), so
+  it shows only that nothing leaves ahead of the coded block. The framing task ends one cycle
+  before the last word of its case can leave, and the tasks of en_hfd end before the last word of
+  theirs. The bounded liveness property is checked by no task of en_hfc but pass, because its
+  bound of 40 cycles exceeds their depth, and no planted fault was shown to fail it in a proof. The end of a coded block, the block
+  behind it and the second object of those cases are checked in simulation only (a_obj_stream,
+  a_obj_end and a_no_stall in en_hfc_chk and en_hfd_chk). PDR did not close any task but the
+  silent one within a few minutes.
+- The proofs replace the code side and the encoder of en_hfc, and the descriptor read, the stream
+  readers, the decoders and the rebuild of en_hfd, by models of their handshakes, and the buffers
+  by a model that keeps one byte of each of 16 words. The cases are fixed at elaboration, so the
+  proofs cover five cases of en_hfc and three of en_hfd under every timing up to their depth, not
+  every block shape. Objects of a format bit of 1, and every object of en_hfd, are given in full
+  words but the last. The coded form itself, the buffer port sharing and the content of a decoded
+  block are not part of them.
 - ``make test`` runs in the simulator and ``make coverage`` under Verilator, so they share no
   simulation run.
 - Under Verilator a testbench process that forks sees the clock edge's updates already made, and

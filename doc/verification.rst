@@ -109,6 +109,71 @@ cover run reaches an allocation, a release, an abort, a move back to the store a
 returned buffer, the last at step 37. A copy in which an abort does not return a job's buffers fails
 the induction.
 
+The en_hfc and en_hfd proofs keep the RTL of the framing, the queues, the buffer records, the
+sequencing and the drain of en_hfc, and of the framing, the block records, the output order, the
+replay and the packer of en_hfd. The code side and the encoder of en_hfc, and the descriptor read,
+the stream readers, the decoders and the rebuild of en_hfd, are replaced by models of their
+handshakes in the proof folders, and the block and output buffers by a RAM model that keeps the
+first byte of each of its first 16 words. Each task is one case of two objects of at most two
+blocks with 1 to 40 payload bytes, fixed when the wrapper is elaborated, while the timing of every
+handshake is free and every model waits a free 0 to 2 cycles at each step. Every payload byte of a
+block holds the block's tag, from which the models take their results: parse, keep and the two
+stream lengths of a coded candidate in en_hfc, and the outcome, kind, form and n of an archive block
+in en_hfd. The RAM model is exact for such payloads. Objects of a format bit of 1 arrive in full
+words but the last, and the other objects of en_hfc in words of a free 1 to 32 bytes.
+
+The wrapper works out the expected output of its case and checks every output word for its
+object, port or user, job, byte count and ``last``, the clen of the last word and one byte position
+of each object chosen freely at reset. In en_hfd it also checks that ``bad`` and ``rej`` mark
+exactly the last word of each bad block and that this word holds no other block. In en_hfc an object
+may be read only after its plan and the whole object of every older plan. The liveness property is
+bounded: while the output of the oldest object still to leave is ready and that object is planned
+and taken whole or offered, a word is taken or leaves within STALL_MAX cycles (8 in the pass task of en_hfc,
+16 in en_hfd, 40 in the other tasks of en_hfc, where it exceeds the depth and is therefore not
+checked).
+
+============== ================================================================ ========= ========
+Task           Case                                                             Depth     Earliest
+                                                                                          end
+============== ================================================================ ========= ========
+en_hfc_coded   PUT: a block coded, then an archive block that waits behind it;  22        59
+               PUT: an archive block
+en_hfc_framing PUT: a block that does not parse, then a bad header and 30       21        21
+               bytes; PUT cut inside its first header
+en_hfc_abort   MIGRATE: a raw block to be coded, cut after 20 of its 36         22        21
+               bytes; PUT: an archive block
+en_hfc_pass    MIGRATE and PUT with a format bit of 0, the PUT cut              15        14
+en_hfc_silent  MIGRATE plan whose object never comes, then a PUT                unbounded -
+en_hfd_decode  a decoded block, then a passing block; a block that fails while  24        over 26
+               decoded, then one whose stream lengths disagree
+en_hfd_reject  a block rejected by its descriptor, then a bad header and 10     24        over 26
+               bytes; an archive block cut after 7 of its 20 bytes
+en_hfd_pass    an object with decode 0 holding an archive block; an archive     16        over 21
+               block of 1 byte (kind 6)
+============== ================================================================ ========= ========
+
+The depths keep each task inside the 180 s of one core that it may take. The framing task took
+186 s at depth 22, and runs of the en_hfd tasks at 30, 30 and 24 over six minutes on the shared
+machine. The earliest end is the first cycle in which the case's last word can leave, found by a
+bounded run with that word as the failing property, and those runs of the en_hfd cases were
+stopped before they reached it. The abort and pass tasks, whose depth passes the earliest end,
+check at least one whole run of their case and every other run up to the depth, and the framing
+task all but the last word of its fastest run. The coded task stops before the first word of its
+coded block, which leaves at cycle 30 at the earliest, so it shows only that nothing leaves ahead
+of the coded block and that the block behind it waits (doc/known_issues.rst). The silent task is
+proved by PDR: no word of either object is taken or emitted.
+
+A copy of the RTL with one planted fault failed each task: a drain that takes a block ticket
+without its command (coded), a block length one chunk short (framing and abort), MIGRATE data
+taken from ``obj`` (pass), ``obj_ready`` without the order head's source (silent), passing words
+released while an archive block is held (decode), ``last`` on every replayed block (reject) and no
+``last`` on passing words (pass of en_hfd). In the simulator, a cut block taken as whole failed
+a_obj_stream of en_hfc_chk (hfc_abort), ``last`` at the end of every pass segment its a_obj_end
+(hfc_archived), and a drain that never reads an output buffer its a_no_stall (hfc_rate). The
+fault of the decode task failed a_obj_stream of en_hfd_chk (hfd_mixed), the one of the reject task
+its a_obj_end (hfd_reject), and a buffer of a decoded block never released its a_no_stall
+(hfd_rate, with the testbench's own hang limit of 50,000 cycles raised in the copy).
+
 The wall times below are those of one ``make formal`` run on 8 cores shared with simulations
 (load average about 40), 6 minutes 18 seconds in all.
 
@@ -132,9 +197,20 @@ en_host     a queue with DRAIN set has no job in flight 28 cycles later  abc bmc
             (8 queues, 2 job slots, PUT and read-path requests answered
             after one cycle)
 en_common   FIFO, arbiter, packer and realigner invariants               smtbmc     24          13 s
+en_hfc      every byte of every block of two objects leaves once and in  abc bmc3   22, 21, 22, 588 s
+            order, as itself or in the coded form of its whole block,    and abc    15;
+            with first and last word, job, port and clen of its object,  pdr        unbounded
+            a PUT behind a MIGRATE that never streams is never read, and
+            a word is taken or leaves in bounded time (tasks coded,
+            framing, abort, pass, silent, see below)
+en_hfd      the same through en_hfd, in decoded or unchanged form, with  abc bmc3   24, 24, 16  150 s
+            ``bad`` and ``rej`` on the last word of a bad block only
+            (tasks decode, reject, pass)
 =========== ============================================================ ========== =========== ========
 
-The cover runs of en_dma, en_merge, en_rs and en_tier pass in the same run. Each proof property has
+The times of en_hfc and en_hfd are the CPU seconds of their tasks summed, from runs of their own on
+the shared machine (``python3 scripts/run_formal.py en_hfc_coded`` and so on), and not from the run
+above. The cover runs of en_dma, en_merge, en_rs and en_tier pass in the same run. Each proof property has
 a concurrent assertion of the same name or content in the unit's checker:
 
 =========== ===================================================== =================================
@@ -155,6 +231,15 @@ en_host     p_drain_bound                                         en_host_chk: a
 en_common   count range, no overflow, one-hot grant, grant        en_fifo_chk, en_arb_rr_chk,
             requested, work conserving, full words                en_arb_wrr_chk, en_pack_chk,
                                                                   en_realign_chk
+en_hfc      a_obj_order, a_obj_bytes, a_obj_end, a_obj_clen,      en_hfc_chk: a_order, a_sobj_bytes,
+            a_obj_stream, a_plan_order, a_read_order,             a_smobj_bytes, a_obj_end, a_clen,
+            a_mread_order, a_no_stall                             a_obj_stream, a_plan_count,
+                                                                  a_no_stall
+en_hfd      a_obj_order, a_obj_bytes, a_obj_end, a_obj_stream,    en_hfd_chk: a_out_bytes, a_obj_end,
+            a_bad, a_no_stall                                     a_obj_stream, a_bad_rej,
+                                                                  a_no_stall, and immediate errors
+                                                                  for the user and for ``bad``
+                                                                  outside the last word of a block
 =========== ===================================================== =================================
 
 The pairs were matched by name and content. Helper invariants of the en_tier wrapper that depend

@@ -6,13 +6,14 @@ pass
 silent
 
 [options]
-# the depths keep each task inside 180 s of one core; framing, abort and pass reach the earliest
-# end of their case (cycles 21, 21 and 14), coded stops before the first word of its coded block
-# (cycle 30 at the earliest, case end at 59), and silent is proved unbounded by pdr
+# the depths keep each task inside 180 s of one core; abort and pass reach the earliest end of
+# their case (cycles 21 and 14), framing stops one cycle before it (21), coded stops before the
+# first word of its coded block (cycle 30 at the earliest, case end at 59), and silent is proved
+# unbounded by pdr
 coded: mode bmc
 coded: depth 22
 framing: mode bmc
-framing: depth 22
+framing: depth 21
 abort: mode bmc
 abort: depth 22
 pass: mode bmc
