@@ -76,6 +76,33 @@ module en_hfc_class #(
     end
   endfunction
 
+  // lanes of the step that an entry moves the cursor to, token lookups low and match lookups high
+  function [2*LANES-1:0] reach;
+    input [E_W-1:0] value;
+    input [CNT_W-1:0] bytes;
+    integer target;
+    begin
+      reach = {2 * LANES{1'b0}};
+      for (target = 0; target < LANES; target = target + 1)
+      if (value[E_KIND+:2] == K_TOKEN && value[E_NEXT+:NEXT_W] == target[NEXT_W-1:0]
+          && target < {{(32 - CNT_W) {1'b0}}, bytes})
+        reach[(value[E_MATCH] ? LANES : 0)+target] = 1'b1;
+    end
+  endfunction
+
+  // sequence bytes of a lookup at a lane reached in the chain: the two offset bytes in front of it
+  // up to the end of the element
+  function [LANES-1:0] span;
+    input integer from;
+    input [IDX_W-1:0] last;
+    integer target;
+    begin
+      span = {LANES{1'b0}};
+      for (target = 0; target < LANES; target = target + 1)
+      if (target + 2 >= from && target <= {{(32 - IDX_W) {1'b0}}, last}) span[target] = 1'b1;
+    end
+  endfunction
+
   // block state
   reg              active;
   reg              raw;
@@ -111,6 +138,10 @@ module en_hfc_class #(
   reg  [    E_W-1:0] in_token [0:LANES-1];
   reg  [    E_W-1:0] in_match [0:LANES-1];
   reg  [ NEXT_W-1:0] in_ext   [0:LANES-1];
+  reg  [2*LANES-1:0] in_reach_token [0:LANES-1];
+  reg  [2*LANES-1:0] in_reach_match [0:LANES-1];
+  reg  [  LANES-1:0] in_span_token  [0:LANES-1];
+  reg  [  LANES-1:0] in_span_match  [0:LANES-1];
   reg  [        7:0] in_byte;
   reg  [        7:0] in_follow;
   reg  [  IDX_W-1:0] in_after;
@@ -145,6 +176,12 @@ module en_hfc_class #(
       else
         in_match[lane] = in_token[in_after[LANE_W-1:0]];
     end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      in_reach_token[lane] = reach(in_token[lane], pipe_bytes);
+      in_reach_match[lane] = reach(in_match[lane], pipe_bytes);
+      in_span_token[lane]  = span(lane, in_token[lane][E_END+:IDX_W]);
+      in_span_match[lane]  = span(lane, in_match[lane][E_END+:IDX_W]);
+    end
   end
 
   // two word slots with their lane decodes. A slot is filled while the other is parsed, so that
@@ -159,6 +196,10 @@ module en_hfc_class #(
   reg  [    E_W-1:0] slot_match  [0:2*LANES-1];
   reg  [ NEXT_W-1:0] slot_ext    [0:2*LANES-1];
   reg  [  IDX_W-1:0] slot_run    [0:2*LANES-1];
+  reg  [2*LANES-1:0] slot_reach_token [0:2*LANES-1];
+  reg  [2*LANES-1:0] slot_reach_match [0:2*LANES-1];
+  reg  [  LANES-1:0] slot_span_token  [0:2*LANES-1];
+  reg  [  LANES-1:0] slot_span_match  [0:2*LANES-1];
 
   // word under classification
   wire               word_valid = slot_full[slot_cur];
@@ -171,6 +212,10 @@ module en_hfc_class #(
   reg  [ NEXT_W-1:0] ext_next    [0:LANES-1];
   reg  [ NEAR_W-1:0] ext_near    [0:LANES-1];
   reg  [  IDX_W-1:0] run_end     [0:LANES-1];
+  reg  [2*LANES-1:0] reach_token [0:LANES-1];
+  reg  [2*LANES-1:0] reach_match [0:LANES-1];
+  reg  [  LANES-1:0] span_token  [0:LANES-1];
+  reg  [  LANES-1:0] span_match  [0:LANES-1];
   integer view;
 
   always @* begin
@@ -180,6 +225,10 @@ module en_hfc_class #(
       ext_next[view] = slot_ext[slot_cur*LANES+view];
       ext_near[view] = near({{(POS_W - NEXT_W) {1'b0}}, ext_next[view]});
       run_end[view]  = slot_run[slot_cur*LANES+view];
+      reach_token[view] = slot_reach_token[slot_cur*LANES+view];
+      reach_match[view] = slot_reach_match[slot_cur*LANES+view];
+      span_token[view]  = slot_span_token[slot_cur*LANES+view];
+      span_match[view]  = slot_span_match[slot_cur*LANES+view];
     end
   end
 
@@ -195,110 +244,145 @@ module en_hfc_class #(
   wire [ POS_W-1:0] limit = {{(POS_W - CNT_W) {1'b0}}, word_bytes};
   wire [NEAR_W-1:0] limit_near = {{(NEAR_W - CNT_W) {1'b0}}, word_bytes};
 
-  // hop chain
-  reg [       1:0] hop_kind     [0:HOPS];
-  reg [NEAR_W-1:0] hop_near     [0:HOPS];
-  reg [ POS_W-1:0] hop_pos      [0:HOPS];
-  reg [       1:0] hop_gap      [0:HOPS];
-  reg              hop_match_ext[0:HOPS];
-  reg [ LEN_W-1:0] hop_lit_len  [0:HOPS];
-  reg [ LANES-1:0] hop_mark;
-  reg [   E_W-1:0] hop_entry;
-  reg [NEAR_W-1:0] mark_from;
+  // first hop, from the cursor registers
+  reg [       1:0] first_kind;
+  reg [NEAR_W-1:0] first_near;
+  reg [ POS_W-1:0] first_pos;
+  reg [       1:0] first_gap;
+  reg              first_match_ext;
+  reg [ LEN_W-1:0] first_lit_len;
+  reg [ LANES-1:0] first_mark;
+  reg [   E_W-1:0] first_entry;
   reg [NEAR_W-1:0] mark_to;
   reg [ IDX_W-1:0] run;
-  reg              stop;
   reg [ LEN_W+1:0] lit_sum;
+
+  wire [LANE_W-1:0] pos_lane = pos_near[LANE_W-1:0];
+  wire              pos_in = pos_near < limit_near;
+
+  always @* begin
+    first_kind      = kind;
+    first_near      = pos_near;
+    first_pos       = pos;
+    first_gap       = gap;
+    first_match_ext = match_ext;
+    first_lit_len   = lit_len;
+    first_entry     = match_ext ? match_at[pos_lane] : token_at[pos_lane];
+    mark_to         = {NEAR_W{1'b0}};
+    run             = run_end[pos_lane];
+    lit_sum         = {(LEN_W + 2) {1'b0}};
+
+    // offset bytes, any match length bytes and the next token
+    if (kind == K_TOKEN && pos_in) begin
+      first_kind      = first_entry[E_KIND+:2];
+      first_pos       = {{(POS_W - NEXT_W) {1'b0}}, first_entry[E_NEXT+:NEXT_W]};
+      first_near      = first_entry[E_NEAR+:NEAR_W];
+      first_gap       = first_entry[E_GAP+:2];
+      first_match_ext = first_entry[E_MATCH];
+      if (first_entry[E_KIND+:2] == K_LITEXT) first_lit_len = LEN_TOKEN;
+      mark_to = {{(NEAR_W - IDX_W) {1'b0}}, first_entry[E_END+:IDX_W]} + 1'b1;
+    end
+
+    // literal length bytes. The one byte after a token at the end of the last word is taken here,
+    // while a run of 255 takes this cycle and its literals the next, to keep the 17-bit sums off
+    // the chain.
+    if (kind == K_LITEXT && pos_in) begin
+      mark_to = pos_near + 1'b1;
+      if (lit_len == LEN_TOKEN && run == pos_near[IDX_W-1:0]) begin
+        first_kind = K_TOKEN;
+        first_gap  = 2'd2;
+        first_pos  = {{(POS_W - NEXT_W) {1'b0}}, ext_next[pos_lane]};
+        first_near = ext_near[pos_lane];
+      end else if ({1'b0, run} < limit_near) begin
+        lit_sum = {2'b00, lit_len}
+            + ({{(LEN_W + 2 - IDX_W) {1'b0}}, run - pos_near[IDX_W-1:0]} * 8'd255)
+            + {{(LEN_W - 6) {1'b0}}, word_data[run[LANE_W-1:0]*8+:8]};
+        first_lit_len = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
+        first_kind    = K_SKIP;
+        first_pos     = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1;
+        first_near    = {{(NEAR_W - IDX_W) {1'b0}}, run} + 1'b1;
+        mark_to       = {{(NEAR_W - IDX_W) {1'b0}}, run} + 1'b1;
+      end else begin
+        lit_sum = {2'b00, lit_len}
+            + ({{(LEN_W + 2 - IDX_W) {1'b0}}, limit[IDX_W-1:0] - pos_near[IDX_W-1:0]} * 8'd255);
+        first_lit_len = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
+        first_pos     = limit;
+        first_near    = limit_near;
+        mark_to       = limit_near;
+      end
+    end
+
+    // literals after a run of length bytes, alone in their cycle
+    if (kind == K_SKIP) begin
+      first_kind = K_TOKEN;
+      first_gap  = 2'd2;
+      first_pos  = pos + {1'b0, lit_len} + 18'd2;
+      first_near = near(first_pos);
+    end
+
+    first_mark = {LANES{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1)
+    if (lane + {30'd0, gap} >= pos_near && lane < mark_to) first_mark[lane] = 1'b1;
+  end
+
+  // Later hops run on one-hot cursors, token lookups in the low lanes and match lookups in the
+  // high ones, so that each hop is an and-or over the lanes and not a chain of muxes. Only a
+  // token lookup of the first hop goes on, because a literal length byte moves the cursor by 18
+  // or more, out of the step.
+  reg [2*LANES-1:0] cursor    [1:HOPS-1];
+  reg [    E_W-1:0] hop_entry [1:HOPS-1];
+  reg [  LANES-1:0] hop_mark;
   integer h;
 
   always @* begin
-    hop_kind[0]      = kind;
-    hop_near[0]      = pos_near;
-    hop_pos[0]       = pos;
-    hop_gap[0]       = gap;
-    hop_match_ext[0] = match_ext;
-    hop_lit_len[0]   = lit_len;
-    hop_mark         = {LANES{1'b0}};
-    hop_entry        = {E_W{1'b0}};
-    mark_from        = {NEAR_W{1'b0}};
-    mark_to          = {NEAR_W{1'b0}};
-    run              = {IDX_W{1'b0}};
-    stop             = 1'b0;
-    lit_sum          = {(LEN_W + 2) {1'b0}};
-    for (h = 0; h < HOPS; h = h + 1) begin
-      hop_kind[h+1]      = hop_kind[h];
-      hop_near[h+1]      = hop_near[h];
-      hop_pos[h+1]       = hop_pos[h];
-      hop_gap[h+1]       = hop_gap[h];
-      hop_match_ext[h+1] = hop_match_ext[h];
-      hop_lit_len[h+1]   = hop_lit_len[h];
-      mark_from          = hop_near[h];
-      mark_to            = {NEAR_W{1'b0}};
-
-      // offset bytes, any match length bytes and the next token
-      if (hop_kind[h] == K_TOKEN && !stop && hop_near[h] < limit_near) begin
-        hop_entry = hop_match_ext[h] ? match_at[hop_near[h][LANE_W-1:0]]
-            : token_at[hop_near[h][LANE_W-1:0]];
-        hop_kind[h+1]      = hop_entry[E_KIND+:2];
-        hop_pos[h+1]       = {{(POS_W - NEXT_W) {1'b0}}, hop_entry[E_NEXT+:NEXT_W]};
-        hop_near[h+1]      = hop_entry[E_NEAR+:NEAR_W];
-        hop_gap[h+1]       = hop_entry[E_GAP+:2];
-        hop_match_ext[h+1] = hop_entry[E_MATCH];
-        if (hop_entry[E_KIND+:2] == K_LITEXT) hop_lit_len[h+1] = LEN_TOKEN;
-        mark_to = {{(NEAR_W - IDX_W) {1'b0}}, hop_entry[E_END+:IDX_W]} + 1'b1;
-      end
-
-      // literal length bytes. The one byte after a token at the end of the last word goes on the
-      // chain, while a run of 255 takes this cycle and its literals the next, to keep the 17-bit
-      // sums off the chain.
-      if (hop_kind[h] == K_LITEXT && h == 0 && hop_near[h] < limit_near) begin
-        run = run_end[hop_near[h][LANE_W-1:0]];
-        mark_to = hop_near[h] + 1'b1;
-        if (hop_lit_len[h] == LEN_TOKEN && run == hop_near[h][IDX_W-1:0]) begin
-          hop_kind[h+1] = K_TOKEN;
-          hop_gap[h+1]  = 2'd2;
-          hop_pos[h+1]  = {{(POS_W - NEXT_W) {1'b0}}, ext_next[hop_near[h][LANE_W-1:0]]};
-          hop_near[h+1] = ext_near[hop_near[h][LANE_W-1:0]];
-        end else if ({1'b0, run} < limit_near) begin
-          stop = 1'b1;
-          lit_sum = {2'b00, hop_lit_len[h]}
-              + ({{(LEN_W + 2 - IDX_W) {1'b0}}, run - hop_near[h][IDX_W-1:0]} * 8'd255)
-              + {{(LEN_W - 6) {1'b0}}, word_data[run[LANE_W-1:0]*8+:8]};
-          hop_lit_len[h+1] = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
-          hop_kind[h+1]    = K_SKIP;
-          hop_pos[h+1]     = {{(POS_W - IDX_W) {1'b0}}, run} + 1'b1;
-          hop_near[h+1]    = {{(NEAR_W - IDX_W) {1'b0}}, run} + 1'b1;
-          mark_to          = {{(NEAR_W - IDX_W) {1'b0}}, run} + 1'b1;
-        end else begin
-          stop = 1'b1;
-          lit_sum = {2'b00, hop_lit_len[h]}
-              + ({{(LEN_W + 2 - IDX_W) {1'b0}}, limit[IDX_W-1:0] - hop_near[h][IDX_W-1:0]} * 8'd255);
-          hop_lit_len[h+1] = (lit_sum > {2'b00, LEN_MAX}) ? LEN_MAX : lit_sum[LEN_W-1:0];
-          hop_pos[h+1]     = limit;
-          hop_near[h+1]    = limit_near;
-          mark_to          = limit_near;
+    cursor[1] = {2 * LANES{1'b0}};
+    if (kind == K_TOKEN && pos_in) cursor[1] = match_ext ? reach_match[pos_lane] : reach_token[pos_lane];
+    hop_mark = first_mark;
+    for (h = 1; h < HOPS; h = h + 1) begin
+      hop_entry[h] = {E_W{1'b0}};
+      if (h + 1 < HOPS) cursor[h+1] = {2 * LANES{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (cursor[h][lane]) begin
+          hop_entry[h] = hop_entry[h] | token_at[lane];
+          hop_mark     = hop_mark | span_token[lane];
+          if (h + 1 < HOPS) cursor[h+1] = cursor[h+1] | reach_token[lane];
+        end
+        if (cursor[h][LANES+lane]) begin
+          hop_entry[h] = hop_entry[h] | match_at[lane];
+          hop_mark     = hop_mark | span_match[lane];
+          if (h + 1 < HOPS) cursor[h+1] = cursor[h+1] | reach_match[lane];
         end
       end
+    end
+  end
 
-      // literals after a run of length bytes, alone in their cycle
-      if (hop_kind[h] == K_SKIP && h == 0) begin
-        stop          = 1'b1;
-        hop_kind[h+1] = K_TOKEN;
-        hop_gap[h+1]  = 2'd2;
-        hop_pos[h+1]  = hop_pos[h] + {1'b0, hop_lit_len[h]} + 18'd2;
-        hop_near[h+1] = near(hop_pos[h+1]);
-      end
+  // cursor after the last hop taken
+  reg [       1:0] end_kind;
+  reg [ POS_W-1:0] end_pos;
+  reg [NEAR_W-1:0] end_near;
+  reg [       1:0] end_gap;
+  reg              end_match_ext;
+  reg [ LEN_W-1:0] end_lit_len;
 
-      for (lane = 0; lane < LANES; lane = lane + 1)
-      if (lane + {30'd0, hop_gap[h]} >= mark_from && lane < mark_to) hop_mark[lane] = 1'b1;
+  always @* begin
+    end_kind      = first_kind;
+    end_pos       = first_pos;
+    end_near      = first_near;
+    end_gap       = first_gap;
+    end_match_ext = first_match_ext;
+    end_lit_len   = first_lit_len;
+    for (h = 1; h < HOPS; h = h + 1)
+    if (|cursor[h]) begin
+      end_kind      = hop_entry[h][E_KIND+:2];
+      end_pos       = {{(POS_W - NEXT_W) {1'b0}}, hop_entry[h][E_NEXT+:NEXT_W]};
+      end_near      = hop_entry[h][E_NEAR+:NEAR_W];
+      end_gap       = hop_entry[h][E_GAP+:2];
+      end_match_ext = hop_entry[h][E_MATCH];
+      end_lit_len   = (hop_entry[h][E_KIND+:2] == K_LITEXT) ? LEN_TOKEN : first_lit_len;
     end
   end
 
   // word done when the cursor left it
-  wire [1:0] end_kind = hop_kind[HOPS];
-  wire [POS_W-1:0] end_pos = hop_pos[HOPS];
-  wire [NEAR_W-1:0] end_near = hop_near[HOPS];
-  wire [1:0] end_gap = hop_gap[HOPS];
   wire word_done = raw || (end_kind != K_SKIP && end_near >= limit_near);
   wire [POS_W-1:0] carry_pos = end_pos - LANES_POS;
 
@@ -339,6 +423,10 @@ module en_hfc_class #(
         slot_match[lane] <= {E_W{1'b0}};
         slot_ext[lane]   <= {NEXT_W{1'b0}};
         slot_run[lane]   <= {IDX_W{1'b0}};
+        slot_reach_token[lane] <= {2 * LANES{1'b0}};
+        slot_reach_match[lane] <= {2 * LANES{1'b0}};
+        slot_span_token[lane]  <= {LANES{1'b0}};
+        slot_span_match[lane]  <= {LANES{1'b0}};
       end
     end else begin
       if (st_valid && st_ready) begin
@@ -365,6 +453,10 @@ module en_hfc_class #(
           slot_match[slot_fill*LANES+lane] <= in_match[lane];
           slot_ext[slot_fill*LANES+lane]   <= in_ext[lane];
           slot_run[slot_fill*LANES+lane]   <= in_run[lane];
+          slot_reach_token[slot_fill*LANES+lane] <= in_reach_token[lane];
+          slot_reach_match[slot_fill*LANES+lane] <= in_reach_match[lane];
+          slot_span_token[slot_fill*LANES+lane]  <= in_span_token[lane];
+          slot_span_match[slot_fill*LANES+lane]  <= in_span_match[lane];
         end
       end
     end
@@ -391,8 +483,8 @@ module en_hfc_class #(
     end else if (word_valid && !raw && (!word_done || word_take)) begin
       kind      <= end_kind;
       gap       <= end_gap;
-      match_ext <= hop_match_ext[HOPS];
-      lit_len   <= hop_lit_len[HOPS];
+      match_ext <= end_match_ext;
+      lit_len   <= end_lit_len;
       word_seq  <= word_seq | hop_mark;
       pos       <= end_pos;
       pos_near  <= end_near;
