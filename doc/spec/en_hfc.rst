@@ -397,7 +397,7 @@ en_hfc_class
 ------------
 
 en_hfc_class classifies a source form of LANES bytes per step (16 in en_hfc_code and in the
-encoder) by the parse of the archive format. LANES must be a multiple of 4.
+encoder) by the parse of the archive format. LANES must be a multiple of 4 and at most 16.
 
 ============ ===== ============================================================================
 Port         Dir   Fields
@@ -418,14 +418,22 @@ gets two decode entries, each giving the cursor after an element that starts at 
 first is for a token at the lane, decoded with its literal length byte when that byte is in the
 step and is not 255. The second is for a run of match length bytes from the lane, up to and
 including the token after it. A lane also keeps the first lane at or after it that is not 255 and
-the cursor after a single literal length byte at the lane.
+the cursor after a single literal length byte at the lane. Each entry is stored as well in one-hot
+form, as the lane of the step its cursor points to and the sequence bytes that a lookup at the lane
+marks, from the two offset bytes in front of the lane to the end of the element. The lane is left
+empty when the cursor leaves the step or stops at a literal length byte.
 
 The parse cursor holds the position of the next token relative to the step, the number of offset
 bytes in front of it, whether match length bytes come first, and the literal length so far. In one
 cycle the cursor makes up to four hops, each a lookup of one decode entry at the cursor, so one
-sequence takes one hop. A literal length byte that opens a step is taken at the start of the
-chain. A run of literal length bytes that holds a 255 takes a cycle of its own, and its literals
-one more. Positions inside the hop chain are kept to LANE_W + 2 bits and saturate. A step leaves
+sequence takes one hop. The first hop starts from the cursor registers and takes any element. A
+literal length byte that opens a step is taken there. A run of literal length bytes that holds a
+255 takes a cycle of its own, and its literals one more. The three later hops follow only tokens
+and match length runs inside the step. They carry the cursor as two one-hot vectors of lanes, one
+for token and one for match lookups, so each hop is an and-or over the lanes of the stored one-hot
+entries, and the cursor of the next cycle is the binary entry of the last hop taken. Because a
+literal length byte moves the cursor by 18 bytes or more, no later hop follows it within the
+step. Positions inside the hop chain are kept to LANE_W + 2 bits and saturate. A step leaves
 when the cursor has passed its last byte, so a step with more than four sequences takes a second
 cycle. The output fields load whenever the output register is free, and only ``out_valid`` waits
 on the parse.
