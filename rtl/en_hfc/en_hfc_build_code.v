@@ -166,25 +166,64 @@ module en_hfc_build_code (
   reg  [    4:0] hold_depth;
   reg  [    1:0] hold_children;
 
-  // limit loop
+  // limit loop. The levels below level - 1 are kept as a mask in flops, and the donor is found
+  // one-hot, so that its count is an and-or and not a priority encoder followed by a mux.
   reg  [    4:0] level;
+  reg  [LEVELS-1:0] under;
+  reg  [LEVELS-1:0] donor_hot;
+  reg  [LEVELS-1:0] donor_cand;
   reg  [    4:0] donor;
+  reg  [    8:0] donor_bits;
   wire [4:0] level_less1 = level - 5'd1;
   integer d;
   always @* begin
-    donor = 5'd0;
-    for (d = 1; d < DEPTH_MAX; d = d + 1) if (d[4:0] < level_less1 && bits[d] != 9'd0) donor = d[4:0];
+    donor_cand = {LEVELS{1'b0}};
+    for (d = 1; d < DEPTH_MAX; d = d + 1) donor_cand[d] = under[d] && bits[d] != 9'd0;
+    donor      = 5'd0;
+    donor_bits = 9'd0;
+    for (d = 0; d < LEVELS; d = d + 1) begin
+      donor_hot[d] = donor_cand[d] && (donor_cand >> (d + 1)) == {LEVELS{1'b0}};
+      if (donor_hot[d]) begin
+        donor      = donor | d[4:0];
+        donor_bits = donor_bits | bits[d];
+      end
+    end
   end
 
   // passes of the loop taken at once: all those with the donor just below the level, or the
   // climb of the donor up to there, one level per pass, and the two passes that follow it
   wire [8:0] pairs = {1'b0, bits[level][8:1]};
-  wire [8:0] batch = (pairs < bits[donor]) ? pairs : bits[donor];
+  wire [8:0] batch = (pairs < donor_bits) ? pairs : donor_bits;
   wire [4:0] gap_up = level - 5'd2 - donor;
   wire [4:0] climb = (pairs < {4'd0, gap_up}) ? pairs[4:0] : gap_up;
   wire [4:0] climb_top = donor + climb;
   wire [8:0] pairs_left = pairs - {4'd0, climb};
   wire [1:0] after = (climb != gap_up) ? 2'd0 : (pairs_left > 9'd2) ? 2'd2 : pairs_left[1:0];
+
+  // what a pass adds to and takes from each level. The terms of either side never meet on one
+  // level, so each side is a mux and the update a single add.
+  wire [8:0] batch_two = {batch[7:0], 1'b0};
+  wire [8:0] batch_three = batch_two + batch;
+  reg  [8:0] pass_add [0:DEPTH_MAX];
+  reg  [8:0] pass_sub [0:DEPTH_MAX];
+  integer p;
+  always @* begin
+    for (p = 0; p <= DEPTH_MAX; p = p + 1) begin
+      pass_add[p] = 9'd0;
+      pass_sub[p] = 9'd0;
+      if (gap_up == 5'd0) begin
+        if (p[4:0] == level_less1) pass_add[p] = batch_three;
+        if (p[4:0] == level) pass_sub[p] = batch_two;
+        else if (donor_hot[p]) pass_sub[p] = batch;
+      end else begin
+        if (p[4:0] == level_less1) pass_add[p] = {4'd0, climb} + {7'd0, after} + {6'd0, after, 1'b0};
+        else if (p[4:0] > donor && p[4:0] < climb_top) pass_add[p] = 9'd1;
+        else if (p[4:0] == climb_top) pass_add[p] = 9'd2 - {7'd0, after};
+        if (p[4:0] == level) pass_sub[p] = {3'd0, climb, 1'b0} + {6'd0, after, 1'b0};
+        else if (donor_hot[p]) pass_sub[p] = 9'd1;
+      end
+    end
+  end
 
   // code length of the head symbol
   wire [8:0] from_top = m - 9'd1 - {1'b0, rank[0]};
@@ -215,6 +254,7 @@ module en_hfc_build_code (
       node_w1   <= {WEIGHT_W{1'b0}};
       node_at   <= 8'd0;
       level     <= 5'd0;
+      under     <= {LEVELS{1'b0}};
       late      <= 1'b0;
       hold_valid    <= 1'b0;
       hold_depth    <= 5'd0;
@@ -326,6 +366,7 @@ module en_hfc_build_code (
           if (node_at == 8'd0) begin
             state <= S_LIMIT;
             level <= DEPTH_MAX[4:0];
+            under <= {{(LEVELS - DEPTH_MAX + 1) {1'b0}}, {(DEPTH_MAX - 1) {1'b1}}};
           end
         end
 
@@ -340,21 +381,12 @@ module en_hfc_build_code (
               table_level <= 4'd1;
               table_total <= 9'd0;
               table_code  <= 12'd0;
-            end else level <= level - 5'd1;
-          end else if (gap_up == 5'd0) begin
-            for (e = 0; e <= DEPTH_MAX; e = e + 1)
-            bits[e] <= bits[e]
-                - ((e[4:0] == level) ? {batch[7:0], 1'b0} : 9'd0)
-                + ((e[4:0] == level_less1) ? {batch[7:0], 1'b0} + batch : 9'd0)
-                - ((e[4:0] == donor) ? batch : 9'd0);
+            end else begin
+              level <= level - 5'd1;
+              under <= under >> 1;
+            end
           end else begin
-            for (e = 0; e <= DEPTH_MAX; e = e + 1)
-            bits[e] <= bits[e]
-                - ((e[4:0] == level) ? {3'd0, climb, 1'b0} + {6'd0, after, 1'b0} : 9'd0)
-                + ((e[4:0] == level_less1) ? {4'd0, climb} + {7'd0, after} + {6'd0, after, 1'b0} : 9'd0)
-                - ((e[4:0] == donor) ? 9'd1 : 9'd0)
-                + ((e[4:0] > donor && e[4:0] < climb_top) ? 9'd1 : 9'd0)
-                + ((e[4:0] == climb_top) ? 9'd2 - {7'd0, after} : 9'd0);
+            for (e = 0; e <= DEPTH_MAX; e = e + 1) bits[e] <= bits[e] + pass_add[e] - pass_sub[e];
           end
         end
 
