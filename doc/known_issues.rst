@@ -176,22 +176,19 @@ Verification
   live within two cycles of its query, which no test times.
 - The constrained-random cases are each generated three times, so that they read back only records
   that the model saw written, and the random and larger GET tests take several minutes each.
-- CI run time: ``.ci/run`` on two CPUs (``taskset -c 0,1``, clean clone, empty HOME) took
-  51 minutes 48 seconds and 54 minutes 54 seconds in two runs on a machine shared with other work,
-  with 5,951 s and 6,435 s of CPU, against the limit of 2 hours (doc/verification.rst, "CI run
-  time"). Those runs are of the state before the archive format, which left about 65 minutes of
-  two-core time (about 7,800 s of CPU) before the limit. The CI run with the archive format was
-  made on 8 CPUs only: 31 minutes 4 seconds with 14,650 s of CPU on the shared machine, of which
-  the four archive throughput runs under coverage (1,305 s) have since been left out. If that CPU
-  divided evenly over two cores, a run would take about 1 hour 50 minutes, so a two-core CI run of
-  this state is at risk of the 2-hour limit and above the aim of 75 minutes. It has not been
-  measured on two cores, and the CPU figures of the 8-CPU runs on the shared machine have run above
-  those of the two-core runs of the same work (6,722 s against 5,951 s before the archive format).
-  For scale, a top-level test of the size of top_random_1 costs about 2 minutes of CPU in
-  ``make test`` and 2 more under coverage, a throughput run of 16 x 1 MiB about 3 minutes in
-  ``make test`` only, and a new testbench up to 6 minutes of CPU for its coverage build. A job
-  missing from ``scripts/seconds.txt`` starts first, so a new long test does not end the run late,
-  but its figure should be added once measured.
+- CI run time: the limit of 2 hours on a two-core machine is at risk. Before the archive format,
+  ``.ci/run`` on two CPUs (``taskset -c 0,1``, clean clone, empty HOME) took 51 minutes 48 seconds
+  and 54 minutes 54 seconds on a machine shared with other work. A two-core run with the archive
+  format was stopped after 103 minutes with 59 of 254 tests and 53 of 245 coverage runs ended,
+  while the other six CPUs were loaded (load average 20 to 40), and its rate points to about
+  2 hours 30 minutes at that load (doc/verification.rst, "CI run time"). The 8-CPU run of the same
+  state took 31 minutes 4 seconds. The aim of 75 minutes on two CPUs is not met, no headroom is
+  left for later features, and the coverage runs, which repeat every test under Verilator, are the
+  part to cut next. For scale, a top-level test of the size of top_random_1 costs about 2 minutes
+  of CPU in ``make test`` and 2 more under coverage, a throughput run of 16 x 1 MiB 3 to 7 minutes
+  in ``make test`` only, and a coverage build up to 14 minutes of CPU (tb_top's took 832 s on the
+  loaded machine). A job missing from ``scripts/seconds.txt`` starts first, so a new long
+  test does not end the run late, but its figure should be added once measured.
 - The proofs of block order through en_hfc and en_hfd (``formal/en_hfc``, ``formal/en_hfd``) are
   bounded, except the task of a MIGRATE that never streams, and their depths were set by the
   180 s of CPU that each task may take. The coded task of en_hfc ends at cycle 22, before the

@@ -641,6 +641,36 @@ and keeps both CPUs busy from start to end. In the 8-core CI run the jobs of eac
 summed: the runs of make test 2,747 s, the coverage runs 1,702 s, the proofs 927 s and the mutant
 rows 493 s (wall seconds of each job on the shared machine, without the preps and builds).
 
+The archive format made the run far longer. A two-core run of the state with the archive format
+(``taskset -c 0,1 bash .ci/run`` on a clean clone of a389416 with an empty HOME) was stopped after
+103 minutes, while the other six CPUs of the machine ran layouts, syntheses and simulations (load
+average 20 to 40). By then:
+
+============================================= ======= ===========================================
+Part                                          Ended   Seconds (sum of the jobs' wall times)
+============================================= ======= ===========================================
+setup (prep of 175 cases, 31 coverage builds) all     about 2,700 s of wall, tb_top's coverage
+                                                      build 832 s, tb_en_hfc's 177 s,
+                                                      tb_en_hfc_code's 167 s
+runs of ``make test``                         59/254  3,797 s, top_perf_arc 408 s and
+                                                      top_perf_arc_get 354 s among them
+coverage runs                                 53/245  2,213 s, top_arc_random_2 211 s and
+                                                      top_arc_get 196 s among them
+proof tasks                                   11/11   990 s
+mutant rows                                   38/38   511 s
+============================================= ======= ===========================================
+
+The jobs still to run held 1,342 s of tests and 2,467 s of coverage runs by the 8-core seconds of
+``scripts/seconds.txt``, and the 14 finished jobs listed there took 1.54 times their listed
+seconds, which puts the whole run near 2 hours 30 minutes at that load. A machine of its own would
+be faster, but no two-core run of the archive format has been measured under the 2-hour limit,
+and the eight proof tasks and six mutant rows of the coders add about 740 s and 160 s of CPU to it.
+The largest cut left is in the coverage runs: every test runs in the simulator for ``make test``
+and again under Verilator for ``make coverage``, and a test whose every point and cover point some
+other test reaches adds nothing to the figure. A choice of the cheapest tests that reach the same
+points, taken from the per-test data of a complete coverage run and checked by a report of the same
+data, has not been made yet.
+
 What was run for this state
 ---------------------------
 
