@@ -337,8 +337,9 @@ next block's fill can therefore run while the previous block writes its tables a
 ``res_ready``, and its build starts once that ``res`` is taken.
 
 en_hfc_code meets the 2.083 ns clock in synthesis at the slow corner by the estimate of the layout,
-with 76 ps to spare, in about 422,000 cells of which 80,000 are registers. The 12 histograms take
-44,000 of the registers. The latest path is the classifier's hop chain.
+with 69 ps to spare, in about 427,000 cells of which 82,000 are registers. The 12 histograms take
+44,000 of the registers. The latest path runs from the classifier's slot select to its sequence
+marks.
 
 Decisions where the archive format leaves the interface open:
 
