@@ -57,7 +57,9 @@ export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_hold.tcl
 export HOLD_SLACK_MARGIN = 20
 
 # en_rs takes its encode and decode data inputs into registers far from their pins, and routing
-# brought those paths in up to 23 ps faster at BC than the global route estimate
-ifeq ($(DESIGN_NAME),en_rs)
+# brought those paths in up to 23 ps faster at BC than the global route estimate. en_get takes its
+# record data inputs (rec_dat_data) into its slot table the same way, and routing brought those
+# paths in at least 25 ps faster.
+ifneq ($(filter $(DESIGN_NAME),en_rs en_get),)
 export HOLD_SLACK_MARGIN = 40
 endif
