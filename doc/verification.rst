@@ -710,56 +710,53 @@ and up to 121 ps in en_dma (99th percentile 40 to 45 ps), against at most 11 to 
 between registers. The third repair therefore adds 50 ps of hold uncertainty on the macro clock
 pins, repairs, and removes it again before the constraints are written. Every unit repairs hold to
 20 ps beyond the check, and en_rs to 40 ps, because its input data paths moved by up to 23 ps in
-routing. ``scripts/pnr_report.py`` reads the flow's reports and fails on a missing report or a line
-it cannot parse.
+routing.
 
-The table is the third layout attempt, on the current design, from ``make pnr`` and
-``make pnr-report``. Every unit routes every net with no DRC violation and has positive setup and
-hold slack at both corners. Cell counts include fill and tap cells, and en_rs has parity buffers of
-64 words instead of 256.
+The reset port ``rst_n`` carries a false path in ``syn/constraints.sdc`` up to placement, because
+the unbuffered net to thousands of registers would only mislead synthesis and placement. Before
+the clock tree is built, ``syn/reset_timing.tcl`` removes the exception, so the release of reset is
+timed and repaired from the clock tree on like any other input, as recovery and removal checks at
+both corners. Routing and the final report read the constraints without the exception, and
+``syn/final_report.tcl`` reports the worst reset path of each check at each corner.
+``scripts/pnr_report.py`` reads the flow's reports and fails a unit on a negative slack in any of
+its eight columns, a router DRC violation, an unrouted net, a missing report section or a line it
+cannot parse.
 
-================= ========= ====== ======== ====== ======== ======= ======== ======= === ======== ====
-Unit              Cells     Macros Area     Util.  Setup WC Hold WC Setup BC Hold BC DRC Unrouted Time
-                                   (um2)    (%)    (ps)     (ps)    (ps)     (ps)                 (min)
-================= ========= ====== ======== ====== ======== ======= ======== ======= === ======== ====
-en_host           225,929   4      15,348   49.8   275.8    66.5    828.2    15.1    0   0        8
-en_dma            547,544   46     59,689   47.5   259.3    20.7    788.8    7.8     0   0        17
-en_tier           153,855   19     14,148   48.1   32.1     55.4    279.6    16.4    0   0        13
-en_split          71,320    0      4,789    56.3   117.2    70.2    279.2    18.6    0   0        7
-en_lzc (one)      717,957   56     84,942   44.2   112.8    36.0    653.0    11.9    0   0        32
-en_merge          25,887    0      1,615    55.8   23.1     72.2    196.6    18.1    0   0        4
-en_stripe         112,413   10     8,991    49.8   276.5    34.3    762.3    16.7    0   0        14
-en_rs             629,559   16     70,485   44.9   109.0    49.9    238.3    16.8    0   0        29
-en_get            469,970   24     49,500   45.9   29.2     24.6    618.0    13.2    0   0        11
-en_lzd (one)      420,094   8      40,772   43.9   226.5    63.0    731.9    14.4    0   0        17
-================= ========= ====== ======== ====== ======== ======= ======== ======= === ======== ====
+The table is from ``make pnr`` and ``make pnr-report`` on the current design with the release of
+reset timed. Every unit in it routes every net with no DRC violation and has positive slack in all
+eight columns. The setup and hold columns give the worst path of each corner over every path group,
+reset paths included, and the recovery and removal columns the worst reset path alone. Cell counts
+include fill and tap cells, and en_rs has parity buffers of 64 words instead of 256.
 
-The times are wall minutes of ``make pnr`` for the unit, synthesis included, on 1 to 4 cores of a
-shared 8-core machine. No unit needed more than 4 GB. en_merge was laid out before the third hold
-repair was added, which does nothing in a unit without macros.
+============ ======= ====== ====== ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
+Unit         Cells   Macros Area   Util. Setup   Hold    Recov.  Remov.  Setup   Hold    Recov.  Remov.  DRC Unrouted Time  Memory
+                            (um2)  (%)   WC (ps) WC (ps) WC (ps) WC (ps) BC (ps) BC (ps) BC (ps) BC (ps)              (min) (GB)
+============ ======= ====== ====== ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
+en_tier      151,237 19     14,248 48.5  86.5    47.2    319.9   154.0   290.0   16.1    744.4   49.8    0   0        7     1.1
+en_lzc (one) 716,960 56     84,914 44.2  130.6   27.8    325.6   377.0   659.5   10.5    734.8   198.4   0   0        44    3.6
+en_rs        629,920 16     70,452 44.8  112.7   48.2    321.9   116.6   240.4   15.0    778.2   50.2    0   0        41    3.8
+en_hfd       606,668 16     69,895 43.9  192.8   39.8    575.0   151.8   819.5   7.9     875.2   68.1    0   0        58    3.1
+============ ======= ====== ====== ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
+
+The times are wall minutes of ``make pnr`` for the unit, synthesis included, with ``PNR_CORES=2``
+and two units at a time on a shared 8-core machine whose load average stood between 9 and 46, so
+several are longer than those of release 1.0 (en_lzc 32 min, en_rs 29). Memory is the peak resident
+size of the largest process of the run.
+
+PLACEHOLDER
 
 ``make eqcheck`` proved every routed netlist of the table equal to its RTL, in mode replace with
 the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
+Each check ran with ``JOBS=2`` beside a layout, and its time and memory are the checker's own.
 
-========== ======= ========== ==========================
-Unit       Boxes   Check (s)  Registers (RTL / netlist)
-========== ======= ========== ==========================
-en_host    4       50         17,873 / 17,276
-en_dma     46      122        35,726 / 34,770
-en_tier    19      66         9,845 / 9,525
-en_split   0       14         6,444 / 6,444
-en_lzc     56      145        31,486 / 30,800
-en_merge   0       5          1,675 / 1,609
-en_stripe  10      39         7,676 / 7,455
-en_rs      16      102        20,060 / 20,049
-en_get     24      145        27,370 / 24,957
-en_lzd     8       291        13,916 / 13,764
-========== ======= ========== ==========================
-
-en_lzd was also proved in two steps through the netlist that synthesis handed to the layout
-(``EQ_STEPS``), 277 s and 17 s. Its check had given no answer within 1,800 s in the second layout
-attempt, probably because the RTL of that time read past the end of the parser view, which the
-padding of the view removed. That older netlist was not checked again.
+======= ===== ========= ========================= ===========
+Unit    Boxes Check (s) Registers (RTL / netlist) Memory (GB)
+======= ===== ========= ========================= ===========
+en_tier 19    54        9,853 / 9,532             1.0
+en_lzc  56    735       31,486 / 30,800           3.5
+en_rs   16    545       20,060 / 20,049           2.6
+en_hfd  16    161       27,808 / 27,492           2.6
+======= ===== ========= ========================= ===========
 
 ``make gate`` ran the synthesized en_top of ``make synth`` (2,261,632 cells, en_hfc and en_hfd
 included) from unknown register values with the kit's cell models and without cell delays, on two

@@ -56,10 +56,9 @@ export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_hold.tcl
 # repair hold to 20 ps beyond the check, because routing after the last repair takes a few ps back
 export HOLD_SLACK_MARGIN = 20
 
-# en_rs takes its encode and decode data inputs into registers far from their pins, and routing
-# brought those paths in up to 23 ps faster at BC than the global route estimate. en_get takes its
-# record data inputs (rec_dat_data) into its slot table the same way, and routing brought those
-# paths in at least 25 ps faster.
-ifneq ($(filter $(DESIGN_NAME),en_rs en_get),)
+# en_rs, en_get and en_dma take wide data inputs straight into registers (encode and decode data,
+# record data, read data). Routing brought those paths in up to 23 ps faster at BC than the global
+# route estimate in en_rs, and by more than 25 ps in en_get and en_dma.
+ifneq ($(filter $(DESIGN_NAME),en_rs en_get en_dma),)
 export HOLD_SLACK_MARGIN = 40
 endif
