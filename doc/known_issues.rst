@@ -11,11 +11,13 @@ Features not built
 Every call of the interface document is built, the archive format included. The closure of the
 archive format is not done yet:
 
-- en_hfc and en_hfd have not been laid out, so ``make pnr``, ``make eqcheck`` and ``make gate``
-  have not been run on them, and the reset recovery and removal timing of the layouts is still cut
-  by a false path in every step. Every other unit was laid out before the archive format, and
-  en_tier, en_stripe and en_get have changed since.
-- No mutant row has been drawn in en_hfc and en_hfd.
+- The eqcheck of the routed netlists of en_hfc and en_get gave no answer within their budgets
+  (see "Layout, equivalence and gate level" in doc/verification.rst).
+- The layouts of en_get and en_dma with 40 ps of hold margin were made from the clock tree on,
+  from the synthesis and placement of their first run with 20 ps, which the margin does not
+  change. A full ``make pnr`` of the two units with the margin has not been run.
+- The proofs of block order through the coders are bounded short of their cases (see "Checks not
+  met").
 - The cover points of the archive format are counted by the unit testbenches (each test fails
   when its point is missed), but ``make coverage`` has no goal of its own for the two units.
 

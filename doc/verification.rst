@@ -728,35 +728,55 @@ eight columns. The setup and hold columns give the worst path of each corner ove
 reset paths included, and the recovery and removal columns the worst reset path alone. Cell counts
 include fill and tap cells, and en_rs has parity buffers of 64 words instead of 256.
 
-============ ======= ====== ====== ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
-Unit         Cells   Macros Area   Util. Setup   Hold    Recov.  Remov.  Setup   Hold    Recov.  Remov.  DRC Unrouted Time  Memory
-                            (um2)  (%)   WC (ps) WC (ps) WC (ps) WC (ps) BC (ps) BC (ps) BC (ps) BC (ps)              (min) (GB)
-============ ======= ====== ====== ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
-en_tier      151,237 19     14,248 48.5  86.5    47.2    319.9   154.0   290.0   16.1    744.4   49.8    0   0        7     1.1
-en_lzc (one) 716,960 56     84,914 44.2  130.6   27.8    325.6   377.0   659.5   10.5    734.8   198.4   0   0        44    3.6
-en_rs        629,920 16     70,452 44.8  112.7   48.2    321.9   116.6   240.4   15.0    778.2   50.2    0   0        41    3.8
-en_hfd       606,668 16     69,895 43.9  192.8   39.8    575.0   151.8   819.5   7.9     875.2   68.1    0   0        58    3.1
-============ ======= ====== ====== ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
+============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
+Unit         Cells     Macros Area    Util. Setup   Hold    Recov.  Remov.  Setup   Hold    Recov.  Remov.  DRC Unrouted Time  Memory
+                              (um2)   (%)   WC (ps) WC (ps) WC (ps) WC (ps) BC (ps) BC (ps) BC (ps) BC (ps)              (min) (GB)
+============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
+en_host      226,538   4      15,408  50.0  78.0    72.5    78.0    90.9    214.0   16.5    214.0   33.3    0   0        6     1.5
+en_dma       557,734   46     63,167  50.2  215.9   54.6    553.2   126.0   745.5   16.1    881.2   46.2    0   0        14    3.5
+en_tier      151,237   19     14,248  48.5  86.5    47.2    319.9   154.0   290.0   16.1    744.4   49.8    0   0        7     1.1
+en_lzc (one) 716,960   56     84,914  44.2  130.6   27.8    325.6   377.0   659.5   10.5    734.8   198.4   0   0        44    3.6
+en_stripe    112,027   10     8,997   49.7  340.7   46.8    677.4   79.4    784.1   17.3    941.7   21.5    0   0        5     0.9
+en_rs        629,920   16     70,452  44.8  112.7   48.2    321.9   116.6   240.4   15.0    778.2   50.2    0   0        41    3.8
+en_get       1,106,053 40     126,222 47.0  13.6    12.8    227.6   103.2   588.3   12.2    695.5   35.7    0   0        74    5.5
+en_hfd       606,668   16     69,895  43.9  192.8   39.8    575.0   151.8   819.5   7.9     875.2   68.1    0   0        58    3.1
+============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
 
 The times are wall minutes of ``make pnr`` for the unit, synthesis included, with ``PNR_CORES=2``
-and two units at a time on a shared 8-core machine whose load average stood between 9 and 46, so
+and two units at a time on a shared 8-core machine whose load average stood between 6 and 46, so
 several are longer than those of release 1.0 (en_lzc 32 min, en_rs 29). Memory is the peak resident
-size of the largest process of the run.
+size of the largest process of the run. The release of reset is now the worst setup-type path of
+en_host at both corners (78.0 ps at WC), through a chain of 14 buffers to the completion queue.
 
-PLACEHOLDER
+en_get and en_dma failed their first layout on hold alone, with slacks of -5.8 ps at WC and
+-4.8 ps at BC from the record data inputs of en_get (rec_dat_data) into its slot table, and
+-7.4 ps at BC from the read data inputs of en_dma (m_axi_rdata) into its read buffer. Routing had
+taken more than 25 ps from those paths after the last repair on the global routes, so both units
+now repair hold to 40 ps, as en_rs does. They were laid out again from their placement, which the
+hold margin does not change, by the flow's own steps from the clock tree on, and their times are
+those of the first ``make pnr`` run.
 
-``make eqcheck`` proved every routed netlist of the table equal to its RTL, in mode replace with
+en_lzd, en_split and en_merge were not laid out again. Their last layouts are those of release
+1.0, in which the reset was cut by a false path in every step.
+
+``make eqcheck`` proved every routed netlist of the table but en_get's equal to its RTL, in mode replace with
 the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
 Each check ran with ``JOBS=2`` beside a layout, and its time and memory are the checker's own.
 
-======= ===== ========= ========================= ===========
-Unit    Boxes Check (s) Registers (RTL / netlist) Memory (GB)
-======= ===== ========= ========================= ===========
-en_tier 19    54        9,853 / 9,532             1.0
-en_lzc  56    735       31,486 / 30,800           3.5
-en_rs   16    545       20,060 / 20,049           2.6
-en_hfd  16    161       27,808 / 27,492           2.6
-======= ===== ========= ========================= ===========
+========= ===== ========= ========================= ===========
+Unit      Boxes Check (s) Registers (RTL / netlist) Memory (GB)
+========= ===== ========= ========================= ===========
+en_host   4     43        17,873 / 17,276           1.5
+en_dma    46    80        35,726 / 34,770           2.4
+en_tier   19    54        9,853 / 9,532             1.0
+en_lzc    56    735       31,486 / 30,800           3.5
+en_stripe 10    35        7,677 / 7,456             0.9
+en_rs     16    545       20,060 / 20,049           2.6
+en_hfd    16    161       27,808 / 27,492           2.6
+========= ===== ========= ========================= ===========
+
+The check of en_get was stopped unfinished after 840 s of its 1,800 s budget, with its certificate
+being checked, so the routed netlist of en_get is not proved.
 
 ``make gate`` ran the synthesized en_top of ``make synth`` (2,261,632 cells, en_hfc and en_hfd
 included) from unknown register values with the kit's cell models and without cell delays, on two
