@@ -775,8 +775,8 @@ en_rs     16    545       20,060 / 20,049           2.6
 en_hfd    16    161       27,808 / 27,492           2.6
 ========= ===== ========= ========================= ===========
 
-The check of en_get was stopped unfinished after 840 s of its 1,800 s budget, with its certificate
-being checked, so the routed netlist of en_get is not proved.
+The check of en_get was stopped unfinished after 1,020 s of its 1,800 s budget, so the routed
+netlist of en_get is not proved.
 
 ``make gate`` ran the synthesized en_top of ``make synth`` (2,261,632 cells, en_hfc and en_hfd
 included) from unknown register values with the kit's cell models and without cell delays, on two
