@@ -740,12 +740,19 @@ en_stripe    112,027   10     8,997   49.7  340.7   46.8    677.4   79.4    784.
 en_rs        629,920   16     70,452  44.8  112.7   48.2    321.9   116.6   240.4   15.0    778.2   50.2    0   0        41    3.8
 en_get       1,106,053 40     126,222 47.0  13.6    12.8    227.6   103.2   588.3   12.2    695.5   35.7    0   0        74    5.5
 en_hfd       606,668   16     69,895  43.9  192.8   39.8    575.0   151.8   819.5   7.9     875.2   68.1    0   0        58    3.1
+en_hfc       2,642,771 32     220,497 44.6  163.0   70.5    266.5   191.9   703.1   6.6     703.1   76.5    0   0        86    12.1
+en_lzd (one) 419,951   8      40,771  43.9  214.8   63.6    740.5   63.6    737.9   14.1    985.6   14.1    0   0        14    -
+en_split     71,349    0      4,789   56.3  118.4   70.2    948.7   90.7    279.2   17.3    1,077.6 28.0    0   0        3     -
+en_merge     25,896    0      1,616   55.9  21.5    75.5    964.2   101.6   195.9   18.2    1,079.2 31.9    0   0        2     -
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
 
-The times are wall minutes of ``make pnr`` for the unit, synthesis included, with ``PNR_CORES=2``
-and two units at a time on a shared 8-core machine whose load average stood between 6 and 46, so
-several are longer than those of release 1.0 (en_lzc 32 min, en_rs 29). Memory is the peak resident
-size of the largest process of the run. The release of reset is now the worst setup-type path of
+The times are wall minutes of ``make pnr`` for the unit, synthesis included, on a shared 8-core
+machine whose load average stood between 6 and 46, so several are longer than those of release 1.0
+(en_lzc 32 min, en_rs 29). The first eight units ran with ``PNR_CORES=2``, two at a time, en_hfc
+with ``PNR_CORES=3`` beside them, and en_lzd, en_split and en_merge one after another on two CPUs
+of their own. Memory is the peak resident size of the largest process of the run, where it was
+measured. en_hfc holds 1,583,938 fill cells of its 2,642,771, and its detailed route took
+12.1 GB. The release of reset is now the worst setup-type path of
 en_host at both corners (78.0 ps at WC), through a chain of 14 buffers to the completion queue.
 
 en_get and en_dma failed their first layout on hold alone, with slacks of -5.8 ps at WC and
@@ -755,9 +762,6 @@ taken more than 25 ps from those paths after the last repair on the global route
 now repair hold to 40 ps, as en_rs does. They were laid out again from their placement, which the
 hold margin does not change, by the flow's own steps from the clock tree on, and their times are
 those of the first ``make pnr`` run.
-
-en_lzd, en_split and en_merge were not laid out again. Their last layouts are those of release
-1.0, in which the reset was cut by a false path in every step.
 
 ``make eqcheck`` proved every routed netlist of the table but en_get's equal to its RTL, in mode replace with
 the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
@@ -773,10 +777,15 @@ en_lzc    56    735       31,486 / 30,800           3.5
 en_stripe 10    35        7,677 / 7,456             0.9
 en_rs     16    545       20,060 / 20,049           2.6
 en_hfd    16    161       27,808 / 27,492           2.6
+en_lzd    8     153       13,916 / 13,764           2.8
+en_split  0     11        6,444 / 6,444             0.5
+en_merge  0     6         1,675 / 1,609             0.3
 ========= ===== ========= ========================= ===========
 
-The check of en_get was stopped unfinished after 1,020 s of its 1,800 s budget, so the routed
-netlist of en_get is not proved.
+The check of en_get was stopped unfinished after 1,020 s of its 1,800 s budget, and that of
+en_hfc after 960 s, each beside other layouts and checks, so the routed netlists of en_get and
+en_hfc are not proved. Both were started again in two steps through the netlist that synthesis
+handed to the layout (``EQ_STEPS``, with ``EQ_WALL=3600``).
 
 ``make gate`` ran the synthesized en_top of ``make synth`` (2,261,632 cells, en_hfc and en_hfd
 included) from unknown register values with the kit's cell models and without cell delays, on two
