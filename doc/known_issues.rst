@@ -8,16 +8,17 @@ entries. A release has none of the first three kinds and no known data corruptio
 Features not built
 ------------------
 
-Every call of the interface document is built, the archive format included. The closure of the
-archive format is not done yet:
+Every call of the interface document is built, the archive format included. Its units are laid
+out, drawn for mutants, proved in part and run at gate level, but its closure is not done:
 
 - The eqcheck of the routed netlists of en_hfc and en_get gave no answer within their budgets
   (see "Layout, equivalence and gate level" in doc/verification.rst).
 - The layouts of en_get and en_dma with 40 ps of hold margin were made from the clock tree on,
   from the synthesis and placement of their first run with 20 ps, which the margin does not
   change. A full ``make pnr`` of the two units with the margin has not been run.
-- The proofs of block order through the coders are bounded short of their cases (see "Checks not
-  met").
+- The proofs of block order through the coders are bounded short of their cases (see
+  "Verification" below).
+- CI on two CPUs is not within its bound (see "Verification" below).
 - The cover points of the archive format are counted by the unit testbenches (each test fails
   when its point is missed), but ``make coverage`` has no goal of its own for the two units.
 
@@ -36,10 +37,13 @@ These tests run in ``make test`` and are marked ``known=`` in their lists, so th
   compressor is free.
 
 - hfc_code_rate16: the fill of en_hfc (classification and histograms) takes 2:1 blocks at 15.84
-  bytes per cycle against the fill budget of 16. A 16-byte step with more than four sequences, or
-  a run of 255 in a literal length, takes a second cycle, and the measure includes the pipeline
-  latency of each block, while the fill port's peak is 16. hfc_code_rate checks a floor of 15.75.
-  The unit as a whole codes 2:1 blocks at 10.44 bytes per cycle (hfc_rate), above its budget of 8.
+  bytes per cycle against the fill budget of 16. The four blocks of the case take 8,287 steps of
+  16 bytes, 53 second cycles for steps with more than four sequences (none for runs of 255 in a
+  literal length) and 8 cycles of pipeline latency each, 8,372 cycles in all. Because the blocks
+  end in partial steps, even a fill without second cycles or latency would give 15.998, so only a
+  classifier wider than 16 bytes a step could meet the figure. hfc_code_rate checks a floor of
+  15.75, and the unit as a whole codes 2:1 blocks at 10.55 bytes per cycle (hfc_rate), above its
+  budget of 8.
 
 Missed targets
 --------------
@@ -51,12 +55,14 @@ misses it (see below).
 Checks not met
 --------------
 
-- The full-size synthesis with both archive coders (``make synth``, 2,261,632 cells) misses
-  2,083 ps by 214 ps by its estimate of the layout, on a path of the classifier in en_hfc's encoder
-  (en_hfc_class at 16 lanes, from ``pos_near`` to ``lit_len``). Synthesized alone, en_hfc meets the
-  clock with 89 ps to spare and en_hfd with 41 ps (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``
-  and the same for en_hfd). The classifier's chain of token hops in one cycle is the cause, and it
-  has not been cut yet.
+- The full-size synthesis with both archive coders (``make synth``, 2,273,213 cells) misses
+  2,083 ps by 89 ps by its estimate of the layout, on a path in en_lzc's parser from
+  ``parse_cmp_s8`` to ``parse_start``. The classifier of en_hfc's encoder, which missed by 214 ps
+  before its later hops were carried on one-hot cursors, and then en_hfc's length limit (92 ps)
+  are no longer the latest paths. The log gives only the latest path of the whole, so it shows that
+  no path of the coders misses by more than 89 ps, not that none misses. Synthesized alone, en_hfc
+  meets the clock with 70 ps to spare and en_hfd with 41 ps (``make synth TOP=en_hfc
+  TOP_F=rtl/en_hfc.f`` and the same for en_hfd), and the layout of each meets it at both corners.
 - Before the archive coders, the full-size synthesis (``make synth``) missed 2,083 ps by 68 ps by
   its estimate of the layout, on a path in en_lzc's parser from ``parse_eq_cur`` to
   ``parse_start``. Two rounds of cuts took the miss from 84 to 34 ps while the ports were timed
@@ -82,8 +88,16 @@ Timing and layout
   area in that layout.
 - The 50 ps of extra hold margin at the macro inputs in layout is a measured figure, not a bound.
   The largest shift from the global route estimate to the routed wire was 121 ps, on a pin that had
-  slack to spare. en_rs alone repairs hold to 40 ps, and en_dma's smallest hold slack at BC is
-  7.8 ps, on a path between registers where routing took 12 ps of the 20 ps margin.
+  slack to spare. en_rs, en_dma and en_get repair hold to 40 ps, because routing took more than
+  25 ps from their input data paths after the last repair, and en_get still came out at 12.2 to
+  12.8 ps of hold. en_hfc's smallest hold slack is 6.6 ps at BC and en_hfd's 7.9 ps.
+- The extra hold buffers of en_get took its WC setup slack from 51.6 to 13.6 ps. In en_host the
+  release of reset is now the worst setup-type path at both corners (78.0 ps at WC, through 14
+  buffers), and every layout inserts as many hold buffers as the flow's cap allows and relies on
+  ``syn/cts_hold.tcl`` to finish the repair.
+- The reset tree is built by the flow's repair of the placed design, and its removal slack at BC
+  is as low as 14.1 ps (en_lzd). The margin of the hold repair covers it, but no separate margin is
+  set for the reset.
 - The layout times a unit's ports against the clock at one of its own registers. Port paths get no
   clock reconvergence credit against that register, which costs up to about 18 ps at WC, and the
   ports of neighbouring units are not timed together, because the block is not laid out whole.
