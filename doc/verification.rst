@@ -698,7 +698,10 @@ of its first register that is not a memory macro), which stands for the register
 the neighbouring unit. Every port check therefore follows the unit's built clock tree at each
 corner, with 40% of the cycle outside the unit for setup and 20 ps for hold on every port. Port
 paths get no clock reconvergence credit against that register, which cost about 18 ps at WC on
-en_merge's port-to-port paths and errs on the safe side. Cells keep 10 um off the memory macros,
+en_merge's port-to-port paths and errs on the safe side. The constraints stop with an error where they
+find no such register, and because synthesis reads a failing constraint command as a warning and
+goes on, ``make synth`` and ``make pnr`` fail on any such warning of their log but the reading of
+``-reference_pin``. Cells keep 10 um off the memory macros,
 and the macros are placed so that the router reaches the register file pins on the M3 and M5
 tracks.
 
