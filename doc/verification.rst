@@ -766,8 +766,8 @@ now repair hold to 40 ps, as en_rs does. They were laid out again from their pla
 hold margin does not change, by the flow's own steps from the clock tree on, and their times are
 those of the first ``make pnr`` run.
 
-``make eqcheck`` proved every routed netlist of the table but en_get's equal to its RTL, in mode replace with
-the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
+``make eqcheck`` proved every routed netlist of the table but en_hfc's equal to its RTL, in mode
+replace with the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
 Each check ran with ``JOBS=2`` beside a layout, and its time and memory are the checker's own.
 
 ========= ===== ========= ========================= ===========
@@ -783,12 +783,16 @@ en_hfd    16    161       27,808 / 27,492           2.6
 en_lzd    8     153       13,916 / 13,764           2.8
 en_split  0     11        6,444 / 6,444             0.5
 en_merge  0     6         1,675 / 1,609             0.3
+en_get    40    467 + 29  55,945 / 53,222 / 53,142  4.7
 ========= ===== ========= ========================= ===========
 
-The check of en_get was stopped unfinished after 1,020 s of its 1,800 s budget, and that of
-en_hfc after 960 s, each beside other layouts and checks, so the routed netlists of en_get and
-en_hfc are not proved. Both were started again in two steps through the netlist that synthesis
-handed to the layout (``EQ_STEPS``, with ``EQ_WALL=3600``).
+The first checks of en_get and en_hfc, in one step, were stopped unfinished after 1,020 s and
+960 s, each beside other layouts and checks. en_get was then proved in two steps through the
+netlist that synthesis handed to the layout (``make eqcheck UNIT=en_get EQ_STEPS=en_get
+EQ_WALL=3600``): the RTL against that netlist in mode replace in 467 s, and that netlist against
+the routed one in mode strict, register by register, in 29 s. Its row gives both times and the
+registers of the RTL, the synthesized and the routed netlist. The same two-step check of en_hfc
+had not ended when this was written, so the routed netlist of en_hfc is not proved.
 
 ``make gate`` ran the synthesized en_top of ``make synth`` (2,261,632 cells, en_hfc and en_hfd
 included) from unknown register values with the kit's cell models and without cell delays, on two
