@@ -794,8 +794,8 @@ the routed one in mode strict, register by register, in 29 s. Its row gives both
 registers of the RTL, the synthesized and the routed netlist. The same two-step check of en_hfc
 had not ended when this was written, so the routed netlist of en_hfc is not proved.
 
-``make gate`` ran the synthesized en_top of ``make synth`` (2,261,632 cells, en_hfc and en_hfd
-included) from unknown register values with the kit's cell models and without cell delays, on two
+``make gate`` ran the synthesized en_top of ``make synth`` (2,273,213 cells, en_hfc and en_hfd
+included, after the change to en_hfc's classifier and length limit) from unknown register values with the kit's cell models and without cell delays, on two
 cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in an LZ4 tier with
 RS(4,2) and 4 KiB units, and reads them back with data shard 1 named lost. top_gate_arc stores
 12,000 bytes of log text with the same code in a tier with FORMAT set, where en_hfc recodes its one
@@ -808,13 +808,13 @@ both ports was known on every cycle after reset.
 Test                Passed at    Memory lines  Cycles after reset  Wall (s)
                     cycle                      with known outputs
 =================== ============ ============= =================== ==========
-top_gate_put_get    2,802        325 of 325    2,784               155
-top_gate_arc        7,835        401 of 401    7,817               366
+top_gate_put_get    2,802        325 of 325    2,784               96
+top_gate_arc        7,835        401 of 401    7,817               167
 =================== ============ ============= =================== ==========
 
 The target fails when either case fails. The first case compiles the netlist and keeps its image,
-from which the second one starts, so only the first time includes the compile. A rerun of
-top_gate_put_get from the image took 103 s. The whole run took 521 s with a peak of 5,057 MB, on a
-machine shared with other jobs at a load of about 22 on 8 cores, and an earlier run of the same
-netlist and cases at lighter load took 150 s and 272 s. The testbench leaves its probes of names
+from which the second one starts, so only the first time includes the compile. The whole run took
+264 s on two CPUs of its own (``taskset -c 0,1 make gate``). On the netlist before the change to
+en_hfc (2,261,632 cells) the same cases had passed at the same cycles, in 521 s with a peak of
+5,057 MB on the loaded machine. The testbench leaves its probes of names
 inside en_get out of this run (``TB_NETLIST``), because the netlist does not keep them.
