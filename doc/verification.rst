@@ -792,7 +792,10 @@ netlist that synthesis handed to the layout (``make eqcheck UNIT=en_get EQ_STEPS
 EQ_WALL=3600``): the RTL against that netlist in mode replace in 467 s, and that netlist against
 the routed one in mode strict, register by register, in 29 s. Its row gives both times and the
 registers of the RTL, the synthesized and the routed netlist. The same two-step check of en_hfc
-had not ended when this was written, so the routed netlist of en_hfc is not proved.
+(``make eqcheck UNIT=en_hfc EQ_STEPS=en_hfc EQ_WALL=3600``, three threads) was still in its
+first step, the RTL against the synthesized netlist, when it was stopped after 2,820 s to free the
+machine for CI, so the routed netlist of en_hfc is not proved. en_hfc holds about 118,000
+registers, twice as many as en_get.
 
 ``make gate`` ran the synthesized en_top of ``make synth`` (2,273,213 cells, en_hfc and en_hfd
 included, after the change to en_hfc's classifier and length limit) from unknown register values with the kit's cell models and without cell delays, on two
