@@ -535,4 +535,4 @@ written.
      - The encoder takes steps of 16 source bytes, with up to two codes for each literal stream and
        four for each sequence stream in one cycle.
      - en_hfc rate test on 2:1 blocks, at least 8 bytes of source form per cycle.
-     - runs: hfc_rate (10.44 bytes per cycle)
+     - runs: hfc_rate (10.55 bytes per cycle)

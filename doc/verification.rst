@@ -362,7 +362,7 @@ Unit       Lines            Branches         Target name
 common     69/69 (100%)     138/138 (100%)   make coverage
 en_dma     86/86 (100%)     206/206 (100%)   make coverage
 en_get     200/206 (97.1%)  555/556 (99.8%)  make coverage
-en_hfc     214/219 (97.7%)  397/406 (97.8%)  make coverage
+en_hfc     228/233 (97.9%)  429/438 (97.9%)  make coverage
 en_hfd     165/167 (98.8%)  333/338 (98.5%)  make coverage
 en_host    161/161 (100%)   251/252 (99.6%)  make coverage
 en_lzc     238/238 (100%)   313/314 (99.7%)  make coverage
@@ -675,18 +675,17 @@ What was run for this state
 ---------------------------
 
 The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on a clean
-clone of this state with an empty HOME on 8 CPUs and passed in 31 minutes 4 seconds, with
-14,650 s of CPU (13,888 s user and 762 s system) on the shared machine: lint, the matrix of 392
-requirements, 253 tests of ``make test`` of which 251 passed and top_latency_1000 and
-hfc_code_rate16 failed as known issues, elaboration, 248 tests under coverage with the figures
-above, 11 of 11 proof and
-cover runs, and every mutant row as stated above. The only changes after that run are the four
-archive throughput runs left out of coverage, from the comparison above, and documents. No
-two-core run was made of this state. The two-core runs of "CI run time" are of the state before the
-archive format. ``make synth`` ran on the same RTL, with en_hfc and en_hfd also synthesized alone.
-``make gate``, ``make pnr``, ``make pnr-report`` and ``make eqcheck`` were not run again after the
-archive format, and their figures below are of release 1.0. ``make perf`` was not run on its own,
-because ``make test`` runs the same throughput tests and gave the README's figures.
+clone of this state's RTL and tests with an empty HOME on 8 CPUs and passed in 55 minutes 53 seconds,
+with 22,775 s of CPU (21,754 s user and 1,021 s system), while an equivalence check took one to two
+CPUs of the machine for its first 41 minutes: lint, the matrix of 392 requirements, 254 tests of
+``make test`` of which 252 passed and top_latency_1000 and hfc_code_rate16 failed as known issues,
+elaboration, 245 tests under coverage (lines 99.2%, branches 99.4%, en_hfc 97.9% and 97.9%,
+en_hfd 98.8% and 98.5%, 44 of 44 cover points), 19 of 19 proof and cover runs, and 44 mutant rows
+(39 killed, 3 proved equivalent, 2 waived). Only documents and log excerpts changed after that run.
+``make synth`` and ``make gate`` ran on the same RTL, ``make pnr`` and ``make eqcheck`` as stated
+below, the layouts of the first eight units of the table on the RTL before the change to en_hfc,
+which touches no other unit. No two-core run was made of this state. ``make perf`` was not run on
+its own, because ``make test`` runs the same throughput tests and gave the README's figures.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
