@@ -200,7 +200,9 @@ Verification
   format was stopped after 103 minutes with 59 of 254 tests and 53 of 245 coverage runs ended,
   while the other six CPUs were loaded (load average 20 to 40), and its rate points to about
   2 hours 30 minutes at that load (doc/verification.rst, "CI run time"). The 8-CPU run of the same
-  state took 31 minutes 4 seconds. The aim of 75 minutes on two CPUs is not met, no headroom is
+  state took 31 minutes 4 seconds, and that of the current state, with the coders' proofs and
+  mutant rows and top_gate_arc added, 55 minutes 53 seconds with 22,775 s of CPU on the loaded
+  machine, more than three hours of CPU time for two cores. The aim of 75 minutes on two CPUs is not met, no headroom is
   left for later features, and the coverage runs, which repeat every test under Verilator, are the
   part to cut next. For scale, a top-level test of the size of top_random_1 costs about 2 minutes
   of CPU in ``make test`` and 2 more under coverage, a throughput run of 16 x 1 MiB 3 to 7 minutes
