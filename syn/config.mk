@@ -48,10 +48,10 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
 
 # second hold repair behind the clock tree, and a third at the macro inputs on the global routes
 export POST_CTS_TCL = $(SYN_DIR)/cts_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_hold.tcl
 
 # release of reset timed from the clock tree on, after placement has buffered the net
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
-export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_hold.tcl
 
 # repair hold to 20 ps beyond the check, because routing after the last repair takes a few ps back
 export HOLD_SLACK_MARGIN = 20
