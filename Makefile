@@ -30,14 +30,17 @@ COVERAGE   = $(PYTHON) scripts/coverage.py
 COV_OBJ    = build/coverage/obj
 
 # rules of the tests, coverage runs, proofs and mutant rows, written from their lists, so that a
-# new tests.txt, test, testbench, proof or row is picked up
-RULES   = $(addprefix build/mk/,tests.mk coverage.mk formal.mk mutants.mk)
+# new tests.txt, test, testbench, proof or row is picked up. COVERAGE_ALL=1 runs every test under
+# coverage instead of the list of dv/coverage.txt, for scripts/coverage.py --choose.
+COV_ALL = $(if $(COVERAGE_ALL),--all)
+COV_MK  = build/mk/coverage$(if $(COVERAGE_ALL),_all).mk
+RULES   = $(addprefix build/mk/,tests.mk formal.mk mutants.mk) $(COV_MK)
 SOURCES = $(shell find dv -name tests.txt) $(wildcard formal/*/*.sby) dv/mutants/table.tsv \
-          dv/mutants/units.txt scripts/seconds.txt $(wildcard scripts/*.py)
+          dv/mutants/units.txt dv/coverage.txt scripts/seconds.txt $(wildcard scripts/*.py)
 build/mk/tests.mk: $(SOURCES)
 	@mkdir -p $(@D) && $(RUN_TESTS) --make > $@.tmp && mv $@.tmp $@
-build/mk/coverage.mk: $(SOURCES)
-	@mkdir -p $(@D) && $(COVERAGE) --make > $@.tmp && mv $@.tmp $@
+$(COV_MK): $(SOURCES)
+	@mkdir -p $(@D) && $(COVERAGE) --make $(COV_ALL) > $@.tmp && mv $@.tmp $@
 build/mk/formal.mk: $(SOURCES)
 	@mkdir -p $(@D) && $(RUN_FORMAL) --make > $@.tmp && mv $@.tmp $@
 build/mk/mutants.mk: $(SOURCES)
@@ -83,7 +86,7 @@ formal: runs
 	@$(RUN_FORMAL) --report
 
 coverage: runs
-	@$(COVERAGE)
+	@$(COVERAGE) $(COV_ALL)
 
 # coverage builds: each testbench is verilated, then compiled by its own makefile, which shares
 # the job slots, and links the run-time library that the first of them compiled for all

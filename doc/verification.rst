@@ -352,6 +352,22 @@ figure for every unit, the same 32 points never reached and the same 44 cover po
 took 1,305 s of the 4,758 s of the coverage runs of that CI run (top_perf_arc_get 571 s,
 top_perf_arc 446 s).
 
+The coverage run holds only the tests of ``dv/coverage.txt``, 56 of the 245 tests that the two
+lists above leave in, on 20 of the 33 testbenches. ``scripts/coverage.py --choose`` wrote that list
+from the per-test data of a complete coverage run (``make coverage COVERAGE_ALL=1``, which runs
+every test but the nine throughput runs) by a greedy set cover: the next test is the one that
+reaches new line, branch or cover points at the least cost per point, its cost being its run's
+seconds and, for a testbench not yet built, that build's seconds, and a test that the others make
+redundant is then dropped. The data was that of the CI run of this state on 8 CPUs (244 tests with
+data, hfc_code_rate16 a known failure). Its report over all 244 tests and the report of the same
+data over the 56 (``scripts/coverage.py --report --all`` and ``--report``) both give 1,800 of 1,814
+lines and 3,184 of 3,202 branches, the same figure for every unit, the same 32 points never
+reached and all 44 cover points hit. The 56 runs took 707 s of the 5,005 s of the coverage runs of
+that CI run and their 20 builds 2,852 s of the 3,493 s of builds (wall seconds of each job on the
+loaded machine). Every test of the 189 left out still runs in ``make test``. A change of the RTL or
+of the tests can reach a point that only a test outside the list reaches, so after one the complete
+run and ``--choose`` are run again and the new list is committed.
+
 In that CI run every test passed under coverage with the figures below. The 44 cover points are the
 18 of the test plan's table, the archive points of the unit testbenches and the checkers' cover
 statements, and every one was hit.

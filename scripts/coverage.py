@@ -8,9 +8,14 @@ cover points of tb_top. It fails on a test that failed and is not known, a test 
 line of the merged data that does not parse, a cover point never hit that COVER_KNOWN does not
 name, and below TARGET percent of the lines or of the branches.
 
---make prints the coverage runs for make, without the tests of LEFT_OUT; --verilate TOP FILELIST
-verilates one testbench into build/coverage/obj/TOP with the settings below and writes the
-makefile that compiles it; --report, or test names, report again on the data of an earlier run.
+The coverage run holds the tests of dv/coverage.txt, which --choose writes from the data of a
+complete run (make coverage COVERAGE_ALL=1, every test but those of LEFT_OUT): the cheapest tests
+found, by their run and build seconds, that together reach every point and cover point that all
+of them reach. --all takes every test instead of the list.
+
+--make prints the coverage runs for make; --verilate TOP FILELIST verilates one testbench into
+build/coverage/obj/TOP with the settings below and writes the makefile that compiles it;
+--report, or test names, report again on the data of an earlier run.
 """
 import argparse
 import fcntl
@@ -65,6 +70,8 @@ LEFT_OUT = {name: THROUGHPUT for name in ("top_perf", "top_perf_raw", "top_perf_
 ARCHIVE = "archive throughput run of 1 MiB objects; every point it reaches is reached by others"
 LEFT_OUT.update({name: ARCHIVE for name in ("top_perf_arc", "top_perf_arc_get",
                                             "top_perf_arc_migrate_in", "top_perf_arc_migrate_out")})
+
+CHOSEN = os.path.join(ROOT, "dv", "coverage.txt")
 
 VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
@@ -159,11 +166,70 @@ def verilate(top, filelist):
             os.link(os.path.join(runtime, name), os.path.join(folder, name))
 
 
-def make_rules():
-    tests = [t for t in run_tests.load() if t["name"] not in LEFT_OUT]
-    unknown = sorted(set(LEFT_OUT) - {t["name"] for t in run_tests.load()})
+def selected(every, patterns=()):
+    """The tests of the coverage run: those of dv/coverage.txt, or with every set all but
+    LEFT_OUT."""
+    tests = run_tests.load()
+    names = {t["name"] for t in tests}
+    unknown = sorted(set(LEFT_OUT) - names)
+    if not every:
+        with open(CHOSEN) as handle:
+            chosen = [w for w in handle.read().split("\n") if w and not w.startswith("#")]
+        unknown += sorted(set(chosen) - names)
+        tests = [t for t in tests if t["name"] in chosen]
     if unknown:
-        sys.exit(f"coverage: LEFT_OUT names no test {' '.join(unknown)}")
+        sys.exit(f"coverage: no such test {' '.join(unknown)}")
+    if patterns:
+        picked = {t["name"] for t in run_tests.load(patterns)}
+        tests = [t for t in tests if t["name"] in picked]
+    return [t for t in tests if t["name"] not in LEFT_OUT]
+
+
+def choose():
+    """Greedy set cover over the per-test data of a complete run: the test that reaches new
+    points at the least cost per point comes next, where its cost is its run's seconds and, if
+    its testbench is not yet built, that build's seconds; then a test that the others make
+    redundant is dropped, the dearest first."""
+    reach, cost, bench, builds = {}, {}, {}, {}
+    for test in selected(True):
+        name, folder = test["name"], os.path.join(BUILD, "run", test["name"])
+        result = open(os.path.join(folder, "result")).read().split()
+        if result[0] != "PASS":
+            if "known" not in test:
+                sys.exit(f"coverage: {name} did not pass, so the choice cannot be made")
+            continue
+        points, covers = read_points(os.path.join(folder, "coverage.dat"))
+        reach[name] = ({p for p, count in points.items() if count}
+                       | {("cover", c) for c, count in covers.items() if count})
+        cost[name], bench[name] = float(result[1]), test["top"]
+        obj = os.path.join(BUILD, "obj", test["top"])
+        builds[test["top"]] = (os.path.getmtime(os.path.join(obj, "compile.log"))
+                               - os.path.getmtime(os.path.join(obj, "cover.vlt")))
+    every = set().union(*reach.values())
+    chosen, have = [], set()
+    while have != every:
+        built = {bench[n] for n in chosen}
+        best = min((n for n in reach if reach[n] - have), key=lambda n: (
+            cost[n] + (0 if bench[n] in built else builds[bench[n]])) / len(reach[n] - have))
+        chosen.append(best)
+        have |= reach[best]
+    for name in sorted(chosen, key=lambda n: -cost[n]):
+        rest = [n for n in chosen if n != name]
+        if set().union(*(reach[n] for n in rest)) == every:
+            chosen = rest
+    benches = {bench[n] for n in chosen}
+    with open(CHOSEN, "w") as handle:
+        handle.write("# tests of the coverage run, written by scripts/coverage.py --choose from the "
+                     "data of\n# make coverage COVERAGE_ALL=1; do not edit\n")
+        handle.write("".join(f"{n}\n" for n in sorted(chosen)))
+    print(f"{len(chosen)} of {len(reach)} tests on {len(benches)} of {len(builds)} testbenches "
+          f"reach all {len(every)} points and cover points; runs {sum(cost[n] for n in chosen):.0f} s "
+          f"of {sum(cost.values()):.0f} s, builds {sum(builds[b] for b in benches):.0f} s of "
+          f"{sum(builds.values()):.0f} s")
+
+
+def make_rules(every):
+    tests = selected(every)
     names = [t["name"] for t in tests]
     benches = sorted({t["top"] for t in tests})
     print("# generated by scripts/coverage.py --make; do not edit")
@@ -322,15 +388,21 @@ def main():
     parser.add_argument("--report", action="store_true", help="report on the data of the runs "
                         "(what the script does without --make or --verilate)")
     parser.add_argument("--make", action="store_true", help="print the coverage runs for make")
+    parser.add_argument("--all", action="store_true", help="every test but LEFT_OUT, not the "
+                        "list of dv/coverage.txt")
+    parser.add_argument("--choose", action="store_true", help="write dv/coverage.txt from the "
+                        "data of a run with --all")
     parser.add_argument("--verilate", nargs=2, metavar=("TOP", "FILELIST"),
                         help="verilate one testbench into build/coverage/obj/TOP")
     options = parser.parse_args()
     if options.make:
-        return make_rules()
+        return make_rules(options.all)
+    if options.choose:
+        return choose()
     if options.verilate:
         return verilate(*options.verilate)
 
-    tests = [t for t in run_tests.load(options.patterns) if t["name"] not in LEFT_OUT]
+    tests = selected(options.all, options.patterns)
     if not tests:
         sys.exit("coverage: no tests matched")
     measured, failed, known = [], [], []
@@ -346,6 +418,10 @@ def main():
     ok = report_file(measured, failed + known)
     for name, reason in LEFT_OUT.items():
         print(f"left out of the coverage run: {name}: {reason}")
+    if not options.all:
+        rest = len(selected(True)) - len(selected(False))
+        print(f"left out of the coverage run: {rest} more tests, whose every point and cover point "
+              "the tests of dv/coverage.txt reach")
     print(f"{len(tests)} tests, {len(failed)} failed" + (f", {len(known)} known issues failed"
                                                          if known else ""))
     sys.exit(0 if ok and not failed else 1)
