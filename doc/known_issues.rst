@@ -21,8 +21,6 @@ out, drawn for mutants, proved in part and run at gate level, but its closure is
 - The proofs of block order through the coders are bounded short of their cases (see
   "Verification" below).
 - CI on two CPUs is not within its bound (see "Verification" below).
-- The cover points of the archive format are counted by the unit testbenches (each test fails
-  when its point is missed), but ``make coverage`` has no goal of its own for the two units.
 
 Release 1.1 is therefore not declared, and the README's release statement stays at 1.0 for the
 LZ4 path.

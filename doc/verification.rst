@@ -325,8 +325,8 @@ its assertions, runs every unit and top-level test but the five throughput runs 
 build with the seed, random initial state and plusargs that ``make test`` gives it, merges the data
 and reports lines and branches per unit of ``rtl/``. It fails on a failing test, a test without
 data, a line of the data that does not parse, below 90% of the lines or of the branches of the
-shipped RTL, and when a cover point of the test plan is never hit. The test plan lists what is left
-out and why: the testbenches, checkers and RAM macro models, two functions that only compute
+shipped RTL in total or in any unit, and when a cover point of the test plan is never hit. The test
+plan lists what is left out and why: the testbenches, checkers and RAM macro models, two functions that only compute
 localparams at elaboration, and two checkers that Verilator cannot build.
 
 The five throughput runs, top_perf, top_perf_raw, top_perf_get, top_latency_400 and

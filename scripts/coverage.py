@@ -6,7 +6,7 @@ runs each test from its build (scripts/run_tests.py --coverage --run), and then 
 which merges the data of the passing tests and reports lines and branches per unit of rtl/ and the
 cover points of tb_top. It fails on a test that failed and is not known, a test without data, a
 line of the merged data that does not parse, a cover point never hit that COVER_KNOWN does not
-name, and below TARGET percent of the lines or of the branches.
+name, and below TARGET percent of the lines or of the branches, in total or in any unit.
 
 The coverage run holds the tests of dv/coverage.txt, which --choose writes from the data of a
 complete run (make coverage COVERAGE_ALL=1, every test but those of LEFT_OUT): the cheapest tests
@@ -359,9 +359,13 @@ def report(points, covers, out):
         missing.append("no cover point in the data")
 
     line_total, branch_total = percent(total[1], total[0]), percent(total[3], total[2])
-    met = line_total >= TARGET and branch_total >= TARGET
-    out(f"\nlines {line_total:.1f}%, branches {branch_total:.1f}%, target {TARGET:.0f}%: "
-        + ("met" if met else "not met"))
+    short = [name for name, (lines, lines_hit, branches, branches_hit) in sorted(units.items())
+             if min(percent(lines_hit, lines), percent(branches_hit, branches)) < TARGET]
+    met = line_total >= TARGET and branch_total >= TARGET and not short
+    out(f"\nlines {line_total:.1f}%, branches {branch_total:.1f}%, target {TARGET:.0f}% in total "
+        "and in every unit: " + ("met" if met else "not met"))
+    if short:
+        out(f"units below the target: {' '.join(short)}")
     if missing:
         out(f"cover points never hit: {' '.join(missing)}")
     return met and not missing
