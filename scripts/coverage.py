@@ -85,6 +85,17 @@ OPT = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 LONG_FUNCTION = 40000
 
 
+def optimized(top):
+    """Whether a testbench is compiled at -O1. Without optimization a build takes about half the
+    time and its runs about three times as long, so a testbench whose coverage runs take less than
+    a quarter of its build (by scripts/seconds.txt) is compiled at -O0 throughout."""
+    runs = run_tests.expected_seconds("coverage")
+    tops = {t["name"]: t["top"] for t in run_tests.load()}
+    seconds = [runs[name] for name in runs if tops.get(name) == top]
+    build = run_tests.expected_seconds("build").get(top)
+    return build is None or not seconds or sum(seconds) >= 0.25 * (build - max(seconds))
+
+
 def flatten(filelist):
     words = []
     with open(os.path.join(ROOT, filelist)) as handle:
@@ -126,7 +137,8 @@ def verilate(top, filelist):
     prefix = "V" + top
     with open(os.path.join(folder, "cover.mk"), "w") as out:
         out.write(f"include {prefix}.mk\n")
-        out.writelines(f"{name} = {value}\n" for name, value in OPT.items())
+        fast = optimized(top)
+        out.writelines(f"{name} = {value if fast else '-O0'}\n" for name, value in OPT.items())
         out.write("runtime: $(addsuffix .o,$(VM_GLOBAL_FAST) $(VM_GLOBAL_SLOW))\n")
         for name in sorted(os.listdir(folder)):
             if not name.endswith(".cpp") or "__Slow" in name or name.endswith("__main.cpp"):
