@@ -397,6 +397,13 @@ module en_hfc_formal #(
     end
   end
 
+  // last word of the case
+  wire case_end_now = started && out_fire && out_last && out_obj == 2'd1;
+
+  always @(posedge clk) begin
+    c_case_end : cover (case_end_now);
+  end
+
   // bounded liveness: while the output of the oldest object still to leave stays ready and that
   // object is planned and taken whole or offered by its source, a word is taken or leaves at least
   // every STALL_MAX cycles

@@ -303,6 +303,13 @@ module en_hfd_formal #(
     end
   end
 
+  // last word of the case
+  wire case_end_now = started && out_fire && out_last && out_obj == 2'd1;
+
+  always @(posedge clk) begin
+    c_case_end : cover (case_end_now);
+  end
+
   // bounded liveness: while the output stays ready and the oldest object still to leave is taken
   // whole or offered, a word is taken or leaves at least every STALL_MAX cycles
   logic [5:0] stall = 6'd0;
