@@ -18,7 +18,7 @@ out, drawn for mutants, proved in part and run at gate level, but its closure is
 - The layouts of en_get and en_dma with 40 ps of hold margin were made from the clock tree on,
   from the synthesis and placement of their first run with 20 ps, which the margin does not
   change. A full ``make pnr`` of the two units with the margin has not been run.
-- The proofs of block order through the coders are bounded short of their cases (see
+- The proof of block order through en_hfc stops inside the coded block of its coded task (see
   "Verification" below).
 - CI on two CPUs is not within its bound (see "Verification" below).
 
@@ -208,20 +208,22 @@ Verification
   loaded machine). A job missing from ``scripts/seconds.txt`` starts first, so a new long
   test does not end the run late, but its figure should be added once measured.
 - The proofs of block order through en_hfc and en_hfd (``formal/en_hfc``, ``formal/en_hfd``) are
-  bounded, except the task of a MIGRATE that never streams, and their depths were set by the
-  180 s of CPU that each task may take. The coded task of en_hfc ends at cycle 22, before the
-  first word of its coded block (cycle 30 at the earliest) and the end of its case (cycle 59), so
-  it shows only that nothing leaves ahead of the coded block. The framing task ends one cycle
-  before the last word of its case can leave, and the tasks of en_hfd end before the last word of
-  theirs. The bounded liveness property is checked by no task of en_hfc but pass, because its
-  bound of 40 cycles exceeds their depth, and no planted fault was shown to fail it in a proof. The end of a coded block, the block
-  behind it and the second object of those cases are checked in simulation only (a_obj_stream,
-  a_obj_end and a_no_stall in en_hfc_chk and en_hfd_chk). PDR did not close any task but the
-  silent one within a few minutes.
+  bounded, except the task of a MIGRATE that never streams, which PDR proves. Every bounded task
+  but coded runs one cycle past the end of its case in the fastest run, so each shows every block
+  of its case delivered in at least one run and every run up to its depth, but not the slower runs
+  that end later. The coded task of en_hfc stops at depth 33, after the first words of its coded
+  block (cycle 29) and before the end of its case (cycle 57), because each frame past 30 costs 25
+  to 60 s of one core and the nine tasks may take 1,200 s together. The rest of the coded block,
+  the archive block behind it and the second object of that case are checked in simulation only
+  (a_obj_stream, a_obj_end and a_no_stall in en_hfc_chk). The bounded liveness property of en_hfc
+  is checked only by its pass task (bound 8), because the bound of 40 of the other tasks exceeds
+  their depth, and no planted fault was shown to fail it in a proof. PDR did not close the pass
+  task of the earlier set within 7 minutes, and an inductive proof would need invariants of the
+  window, the queues and the drain that are not written.
 - The proofs replace the code side and the encoder of en_hfc, and the descriptor read, the stream
   readers, the decoders and the rebuild of en_hfd, by models of their handshakes, and the buffers
   by a model that keeps one byte of each of 16 words. The cases are fixed at elaboration, so the
-  proofs cover five cases of en_hfc and three of en_hfd under every timing up to their depth, not
+  proofs cover five cases of en_hfc and four of en_hfd under every timing up to their depth, not
   every block shape. Objects of a format bit of 1, and every object of en_hfd, are given in full
   words but the last. The coded form itself, the buffer port sharing and the content of a decoded
   block are not part of them.

@@ -128,51 +128,75 @@ of each object chosen freely at reset. In en_hfd it also checks that ``bad`` and
 exactly the last word of each bad block and that this word holds no other block. In en_hfc an object
 may be read only after its plan and the whole object of every older plan. The liveness property is
 bounded: while the output of the oldest object still to leave is ready and that object is planned
-and taken whole or offered, a word is taken or leaves within STALL_MAX cycles (8 in the pass task of en_hfc,
-16 in en_hfd, 40 in the other tasks of en_hfc, where it exceeds the depth and is therefore not
-checked).
+and taken whole or offered, a word is taken or leaves within STALL_MAX cycles (8 in the pass task
+of en_hfc, 16 in en_hfd and 40 in the other tasks of en_hfc). The bound of 40 exceeds the depth of
+the coded, framing and abort tasks, so those three do not check it.
 
-============== ================================================================ ========= ========
-Task           Case                                                             Depth     Earliest
-                                                                                          end
-============== ================================================================ ========= ========
-en_hfc_coded   PUT: a block coded, then an archive block that waits behind it;  22        59
-               PUT: an archive block
-en_hfc_framing PUT: a block that does not parse, then a bad header and 30       21        21
-               bytes; PUT cut inside its first header
-en_hfc_abort   MIGRATE: a raw block to be coded, cut after 20 of its 36         22        21
+The cover c_case_end of each wrapper marks the last word of the case's second object. Its cycle
+in the fastest run of the case (every go and ready high, every model step taken at once) is the
+case end below, found by a simulation of the wrapper in that run. A bounded run that reaches one
+cycle past that end has seen every block of the case delivered and the object's end in at least
+one run, and every run up to its depth. Bounded runs with the cover turned into an assertion
+confirmed the relation: the pass task of en_hfc failed it at depth 12 and passed at depth 11, and
+the decode task of en_hfd failed it at depth 25.
+
+============== ============================================================ ========= ====== ======
+Task           Case                                                         Depth     Case   CPU
+                                                                                      end
+============== ============================================================ ========= ====== ======
+en_hfc_coded   PUT: a coded block of 1 byte, then an archive block of 1     33        57     282 s
+               byte that waits behind it; PUT: an archive block
+en_hfc_framing PUT: a block of 1 byte that does not parse, then a header of 22        21     86 s
+               a stored length over 65,536 and 2 bytes; PUT cut inside its
+               first header
+en_hfc_abort   MIGRATE: a raw block to be coded, cut after 20 of its 36     22        21     114 s
                bytes; PUT: an archive block
-en_hfc_pass    MIGRATE and PUT with a format bit of 0, the PUT cut              15        14
-en_hfc_silent  MIGRATE plan whose object never comes, then a PUT                unbounded -
-en_hfd_decode  a decoded block, then a passing block; a block that fails while  24        over 26
-               decoded, then one whose stream lengths disagree
-en_hfd_reject  a block rejected by its descriptor, then a bad header and 10     24        over 26
-               bytes; an archive block cut after 7 of its 20 bytes
-en_hfd_pass    an object with decode 0 holding an archive block; an archive     16        over 21
+en_hfc_pass    MIGRATE and PUT with a format bit of 0, 18 and 10 bytes, the 12        11     42 s
+               PUT cut inside its block
+en_hfc_silent  MIGRATE plan whose object never comes, then a PUT            unbounded -      47 s
+                                                                            (PDR)
+en_hfd_decode  a decoded block, then a passing block; a passing block       25        24     55 s
+en_hfd_fault   a block that fails while decoded, then one whose stream      28        27     76 s
+               lengths disagree; a passing block
+en_hfd_reject  a block rejected by its descriptor, then a bad header and 2  33        32     342 s
+               bytes; an archive block cut after 2 of its 3 bytes
+en_hfd_pass    an object with decode 0 holding an archive block; an archive 23        22     61 s
                block of 1 byte (kind 6)
-============== ================================================================ ========= ========
+============== ============================================================ ========= ====== ======
 
-The depths keep each task inside the 180 s of one core that it may take. The framing task took
-186 s at depth 22, and runs of the en_hfd tasks at 30, 30 and 24 over six minutes on the shared
-machine. The earliest end is the first cycle in which the case's last word can leave, found by a
-bounded run with that word as the failing property, and those runs of the en_hfd cases were
-stopped before they reached it. The abort and pass tasks, whose depth passes the earliest end,
-check at least one whole run of their case and every other run up to the depth, and the framing
-task all but the last word of its fastest run. The coded task stops before the first word of its
-coded block, which leaves at cycle 30 at the earliest, so it shows only that nothing leaves ahead
-of the coded block and that the block behind it waits (doc/known_issues.rst). The silent task is
-proved by PDR: no word of either object is taken or emitted.
+Every task but silent is a bounded run of abc bmc3. The CPU figures are the seconds of one core from
+``python3 scripts/run_formal.py --run NAME`` under ``taskset``, one task on each of two cores of the
+shared machine, 1,105 s for the nine tasks. The decode task of the earlier set was split into decode
+and fault, because its second object, the two blocks that fail, moved the end of its case from cycle
+22 to cycle 39, and the payloads were cut to 1 to 4 bytes where the feature did not need more. The
+silent task is proved by PDR: no word of either object is taken or emitted.
 
-A copy of the RTL with one planted fault failed each task: a drain that takes a block ticket
-without its command (coded), a block length one chunk short (framing and abort), MIGRATE data
-taken from ``obj`` (pass), ``obj_ready`` without the order head's source (silent), passing words
-released while an archive block is held (decode), ``last`` on every replayed block (reject) and no
-``last`` on passing words (pass of en_hfd). In the simulator, a cut block taken as whole failed
-a_obj_stream of en_hfc_chk (hfc_abort), ``last`` at the end of every pass segment its a_obj_end
-(hfc_archived), and a drain that never reads an output buffer its a_no_stall (hfc_rate). The
-fault of the decode task failed a_obj_stream of en_hfd_chk (hfd_mixed), the one of the reject task
-its a_obj_end (hfd_reject), and a buffer of a decoded block never released its a_no_stall
-(hfd_rate, with the testbench's own hang limit of 50,000 cycles raised in the copy).
+The coded task stops short of its case. Its coded block leaves from cycle 29 and its drain takes 22
+cycles (10 head words, one per stream word and one per empty stream), so the case ends at cycle 57
+at the earliest. Each frame of the bounded run past 30 costs 25 to 60 s of one core, and the run
+reached frame 32 after 240 s, so depth 33 is what the 400 s per task and the 1,200 s of the coders'
+proofs allow. It checks the first words of the coded block and everything ahead of it. The rest of
+the coded block, the block behind it and the second object are checked in simulation only
+(doc/known_issues.rst). PDR ran for 7 minutes on the pass task of the earlier set without closing
+it, and a run of the coded task with every model wait removed was no faster.
+
+A copy of the RTL with one planted fault failed each task, run once by hand and not kept: a drain
+that takes a block ticket without its command (coded, a_obj_clen), every pass segment ended at its
+first word (framing, a_obj_order), a cut block that counts its padding as received (abort,
+a_obj_end), MIGRATE data taken from ``obj`` (pass, a_obj_stream), ``obj_ready`` without the order
+head's source (silent, a_read_order), ``last`` on every decoded block (decode, a_obj_end), ``bad``
+never set on a word from the packer (fault, a_bad), ``last`` on every replayed block (reject,
+a_obj_end) and no ``last`` on passing words (pass of en_hfd, a_obj_end). Three other faults passed
+their task and were replaced: a stored length over 65,536 taken as a coded candidate (framing) and
+``bad`` never set on a replayed word (fault), whose reasons were not followed up, and a frame count
+that includes the padding (abort), which the recorded length of the block does not use.
+
+In the simulator, a cut block taken as whole failed a_obj_stream of en_hfc_chk (hfc_abort), ``last``
+at the end of every pass segment its a_obj_end (hfc_archived), and a drain that never reads an
+output buffer its a_no_stall (hfc_rate). The fault of the old decode task failed a_obj_stream of
+en_hfd_chk (hfd_mixed), the one of the reject task its a_obj_end (hfd_reject), and a buffer of a
+decoded block never released its a_no_stall (hfd_rate, with the testbench's own hang limit of 50,000
+cycles raised in the copy). These simulator runs were not repeated with the new cases.
 
 The wall times below are those of one ``make formal`` run on 8 cores shared with simulations
 (load average about 40), 6 minutes 18 seconds in all.
@@ -197,20 +221,20 @@ en_host     a queue with DRAIN set has no job in flight 28 cycles later  abc bmc
             (8 queues, 2 job slots, PUT and read-path requests answered
             after one cycle)
 en_common   FIFO, arbiter, packer and realigner invariants               smtbmc     24          13 s
-en_hfc      every byte of every block of two objects leaves once and in  abc bmc3   22, 21, 22, 588 s
-            order, as itself or in the coded form of its whole block,    and abc    15;
+en_hfc      every byte of every block of two objects leaves once and in  abc bmc3   33, 22, 22, 571 s
+            order, as itself or in the coded form of its whole block,    and abc    12;
             with first and last word, job, port and clen of its object,  pdr        unbounded
             a PUT behind a MIGRATE that never streams is never read, and
             a word is taken or leaves in bounded time (tasks coded,
             framing, abort, pass, silent, see below)
-en_hfd      the same through en_hfd, in decoded or unchanged form, with  abc bmc3   24, 24, 16  150 s
-            ``bad`` and ``rej`` on the last word of a bad block only
-            (tasks decode, reject, pass)
+en_hfd      the same through en_hfd, in decoded or unchanged form, with  abc bmc3   25, 28, 33, 534 s
+            ``bad`` and ``rej`` on the last word of a bad block only                23
+            (tasks decode, fault, reject, pass)
 =========== ============================================================ ========== =========== ========
 
-The times of en_hfc and en_hfd are the CPU seconds of their tasks summed, from runs of their own on
-the shared machine (``python3 scripts/run_formal.py en_hfc_coded`` and so on), and not from the run
-above. The cover runs of en_dma, en_merge, en_rs and en_tier pass in the same run. Each proof property has
+The times of en_hfc and en_hfd are the CPU seconds of their tasks summed, from runs of their own
+(``python3 scripts/run_formal.py --run en_hfc_coded`` and so on, one task per core), and not from
+the run above. The cover runs of en_dma, en_merge, en_rs and en_tier pass in the same run. Each proof property has
 a concurrent assertion of the same name or content in the unit's checker:
 
 =========== ===================================================== =================================
