@@ -208,18 +208,20 @@ Verification
   loaded machine). A job missing from ``scripts/seconds.txt`` starts first, so a new long
   test does not end the run late, but its figure should be added once measured.
 - The proofs of block order through en_hfc and en_hfd (``formal/en_hfc``, ``formal/en_hfd``) are
-  bounded, except the task of a MIGRATE that never streams, which PDR proves. Every bounded task
-  but coded runs one cycle past the end of its case in the fastest run, so each shows every block
-  of its case delivered in at least one run and every run up to its depth, but not the slower runs
-  that end later. The coded task of en_hfc stops at depth 33, after the first words of its coded
-  block (cycle 29) and before the end of its case (cycle 57), because each frame past 30 costs 25
-  to 60 s of one core and the nine tasks may take 1,200 s together. The rest of the coded block,
-  the archive block behind it and the second object of that case are checked in simulation only
-  (a_obj_stream, a_obj_end and a_no_stall in en_hfc_chk). The bounded liveness property of en_hfc
-  is checked only by its pass task (bound 8), because the bound of 40 of the other tasks exceeds
-  their depth, and no planted fault was shown to fail it in a proof. PDR did not close the pass
-  task of the earlier set within 7 minutes, and an inductive proof would need invariants of the
-  window, the queues and the drain that are not written.
+  bounded, except the task of a MIGRATE that never streams, which PDR proves. Every bounded task but
+  coded runs one cycle past the end of its case in the fastest run, so each shows every block of its
+  case delivered in at least one run and every run up to its depth, but not the slower runs that end
+  later. The coded task of en_hfc stops at depth 33, after the first words of its coded block (cycle
+  29) and before the end of its case (cycle 57), because each frame past 30 costs 25 to 60 s of one
+  core and the nine tasks may take 1,200 s together. The rest of the coded block, the archive block
+  behind it and the second object of that case are checked in simulation only (a_obj_stream,
+  a_obj_end and a_no_stall in en_hfc_chk). The bounded liveness property of en_hfc is checked only
+  by its pass task (bound 8), because the bound of 40 of the other tasks exceeds their depth, and a
+  copy whose framing never takes a word of a format bit of 0 still passed that task, so a stall does
+  not reach 8 cycles within its depth of 12. In en_hfd a copy that never selects the pass words
+  failed a_no_stall in the pass task. PDR did not close the pass task of the earlier set within 7
+  minutes, and an inductive proof would need invariants of the window, the queues and the drain that
+  are not written.
 - The proofs replace the code side and the encoder of en_hfc, and the descriptor read, the stream
   readers, the decoders and the rebuild of en_hfd, by models of their handshakes, and the buffers
   by a model that keeps one byte of each of 16 words. The cases are fixed at elaboration, so the

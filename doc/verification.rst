@@ -189,7 +189,10 @@ never set on a word from the packer (fault, a_bad), ``last`` on every replayed b
 a_obj_end) and no ``last`` on passing words (pass of en_hfd, a_obj_end). Three other faults passed
 their task and were replaced: a stored length over 65,536 taken as a coded candidate (framing) and
 ``bad`` never set on a replayed word (fault), whose reasons were not followed up, and a frame count
-that includes the padding (abort), which the recorded length of the block does not use.
+that includes the padding (abort), which the recorded length of the block does not use. For the
+bounded liveness property, a copy that never selects the pass words failed a_no_stall in the pass
+task of en_hfd at step 21, and a copy whose framing never takes a word of a format bit of 0 passed
+the pass task of en_hfc, so a stall does not reach its bound of 8 within the depth of 12.
 
 In the simulator, a cut block taken as whole failed a_obj_stream of en_hfc_chk (hfc_abort), ``last``
 at the end of every pass segment its a_obj_end (hfc_archived), and a drain that never reads an
