@@ -228,7 +228,10 @@ Verification
   proofs cover five cases of en_hfc and four of en_hfd under every timing up to their depth, not
   every block shape. Objects of a format bit of 1, and every object of en_hfd, are given in full
   words but the last. The coded form itself, the buffer port sharing and the content of a decoded
-  block are not part of them.
+  block are not part of them. The cases were made smaller so that the bounded tasks reach their
+  ends: the payloads are 1 to 4 bytes, so the bytes behind the bad header of framing went from 30
+  to 2, and the rest and the cut archive block of reject from 10 and 20 bytes to 2 and 3. Only the
+  abort case still holds a block of more than one word.
 - ``make test`` runs in the simulator and ``make coverage`` under Verilator, so they share no
   simulation run.
 - Under Verilator a testbench process that forks sees the clock edge's updates already made, and
