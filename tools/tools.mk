@@ -39,8 +39,9 @@ PNR_LAYOUT = $(call PNR_FLOW,$(1)) -o $(call PNR_RESULT,$(1))/1_2_yosys.v \
 EQ_REF = mkdir -p build/pnr/$(1)/eq/ref && $(call PNR_FLOW,$(1)) run-yosys \
          YOSYS_EXE=$(shell command -v gatesyn) \
          RUN_YOSYS_ARGS="--orfs -ref $(CURDIR)/build/pnr/$(1)/eq/ref/ref.v" > build/pnr/$(1)/eq/ref.log 2>&1
-EQ_STEPS ?=
-EQ_CMD = EQ_THREADS=$(JOBS) EQ_STEPS='$(EQ_STEPS)' tools/eqcheck.sh $(1)
+EQ_STEPS ?= en_get en_hfc
+EQ_WALL  ?= 7200
+EQ_CMD = EQ_THREADS=$(JOBS) EQ_STEPS='$(EQ_STEPS)' EQ_WALL=$(EQ_WALL) tools/eqcheck.sh $(1)
 
 # synthesized top level in the simulator, from unknown register values, with the kit's cell models;
 # GATE_SIM takes the case folder and the knobs, and every case after the first starts from the
