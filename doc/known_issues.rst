@@ -11,10 +11,6 @@ Features not built
 Every call of the interface document is built, the archive format included. Its units are laid
 out, drawn for mutants, proved in part and run at gate level, but its closure is not done:
 
-- The routed netlist of en_hfc is not proved equal to its RTL: a check in one step was stopped
-  after 960 s and one in two steps after 2,820 s of its first step, both without an answer (see
-  "Layout, equivalence and gate level" in doc/verification.rst). It needs a run of its own of
-  an hour or more.
 - The layouts of en_get and en_dma with 40 ps of hold margin were made from the clock tree on,
   from the synthesis and placement of their first run with 20 ps, which the margin does not
   change. A full ``make pnr`` of the two units with the margin has not been run.
