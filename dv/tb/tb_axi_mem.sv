@@ -70,8 +70,9 @@ module tb_axi_mem #(
     logic [1:0]  resp;
   } range_t;
 
-  // storage, one entry per 64-byte line
+  // storage, one entry per 64-byte line, and a count of the writes into it
   logic [511:0] lines[logic [57:0]];
+  longint generation = 0;
 
   // settings, changed by the testbench
   int ready_pct = 0;
@@ -89,6 +90,7 @@ module tb_axi_mem #(
   wburst_t aw_q[$];
   int rd_outstanding = 0;
   int wr_outstanding = 0;
+  int b_pending = 0;
   int rd_peak = 0;
   int wr_peak = 0;
   int r_id = 0;
@@ -119,6 +121,7 @@ module tb_axi_mem #(
 
   function automatic void poke(logic [63:0] addr, logic [7:0] value);
     logic [511:0] line;
+    generation++;
     line = lines.exists(addr[63:6]) ? lines[addr[63:6]] : '0;
     line[8*addr[5:0]+:8] = value;
     lines[addr[63:6]] = line;
@@ -130,12 +133,18 @@ module tb_axi_mem #(
 
   function automatic void write_line(logic [63:0] addr, logic [63:0] mask, logic [511:0] data);
     logic [511:0] line;
+    generation++;
+    if (mask === '1) begin
+      lines[addr[63:6]] = data;
+      return;
+    end
     line = lines.exists(addr[63:6]) ? lines[addr[63:6]] : '0;
     for (int b = 0; b < 64; b++) if (mask[b]) line[8*b+:8] = data[8*b+:8];
     lines[addr[63:6]] = line;
   endfunction
 
   function automatic void clear();
+    generation++;
     lines.delete();
   endfunction
 
@@ -197,11 +206,19 @@ module tb_axi_mem #(
   endfunction
 
   // pick a random id whose oldest response is due
-  function automatic int pick(ref burst_t q[16][$]);
-    int ids[$];
-    for (int i = 0; i < 16; i++) if (q[i].size() > 0 && q[i][0].due <= cycle) ids.push_back(i);
-    if (ids.size() == 0) return -1;
-    return ids[$urandom_range(0, ids.size()-1)];
+  function automatic int pick(ref burst_t q[16][$], input int pending);
+    int ids[16];
+    int count;
+    if (pending == 0) return -1;
+    count = 0;
+    for (int i = 0; i < 16; i++) begin
+      if (q[i].size() > 0 && q[i][0].due <= cycle) begin
+        ids[count] = i;
+        count++;
+      end
+    end
+    if (count == 0) return -1;
+    return ids[$urandom_range(0, count-1)];
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -214,6 +231,7 @@ module tb_axi_mem #(
       aw_q.delete();
       rd_outstanding = 0;
       wr_outstanding = 0;
+      b_pending = 0;
       settle = 0;
       awready <= 1'b0;
       wready <= 1'b0;
@@ -288,6 +306,7 @@ module tb_axi_mem #(
             b.due   = due_of(b.addr, b.beats);
             b.resp  = aw_q[0].resp;
             b_q[aw_q[0].id].push_back(b);
+            b_pending++;
             void'(aw_q.pop_front());
           end
         end
@@ -300,9 +319,10 @@ module tb_axi_mem #(
       if (!bvalid || bready) begin
         if (bvalid) begin
           void'(b_q[b_id].pop_front());
+          b_pending--;
           wr_outstanding--;
         end
-        b_id = pick(b_q);
+        b_id = pick(b_q, b_pending);
         if (b_id >= 0) begin
           bvalid <= 1'b1;
           bid <= b_id[3:0];
@@ -326,7 +346,7 @@ module tb_axi_mem #(
             rd_outstanding--;
           end
         end
-        r_id = pick(rd_q);
+        r_id = pick(rd_q, rd_outstanding);
         if (r_id >= 0) begin
           burst_t r;
           r = rd_q[r_id][0];
