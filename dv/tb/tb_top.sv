@@ -309,6 +309,7 @@ module tb_top;
   // queue shadow, kept from the writes this testbench makes
   logic   [ 63:0] sq_base             [QUEUES];
   logic   [ 63:0] cq_base             [QUEUES];
+  longint         cq_polled           [QUEUES];
   int             ring_log            [QUEUES];
   longint         first_doorbell = -1;
 
@@ -316,6 +317,7 @@ module tb_top;
     int q;
     if (addr < 16'h1000 || addr >= 16'h2000) return;
     q = int'(addr[11:6]);
+    cq_polled[q] = -1;
     case (addr[5:0])
       6'h00:   sq_base[q][31:0] = data;
       6'h04:   sq_base[q][63:32] = data;
@@ -486,6 +488,7 @@ module tb_top;
       msi_seen[q] = 0;
       cq_slot[q]  = 0;
       cq_phase[q] = 1'b1;
+      cq_polled[q] = -1;
       sq_base[q]  = '0;
       cq_base[q]  = '0;
       ring_log[q] = 0;
@@ -524,13 +527,16 @@ module tb_top;
     return line[256*addr[5]+:256];
   endfunction
 
+  // a ring is read again only once the memory has been written since its last empty read
   always @(posedge clk) begin
     if (rst_n) begin
       for (int q = 0; q < QUEUES; q++) begin
-        if (cq_base[q] != 0 && ring_log[q] != 0) begin
+        if (cq_base[q] != 0 && ring_log[q] != 0 && cq_polled[q] != u_mem.generation) begin
           logic [255:0] entry;
           entry = cq_entry(q, cq_slot[q]);
+          cq_polled[q] = u_mem.generation;
           if (entry[24] == cq_phase[q]) begin
+            cq_polled[q] = -1;
             if (entry[23:16] < 9) status_count[entry[19:16]]++;
             if (!entry[24]) wrap_count++;
             cq_seen[q].push_back(entry);
@@ -1177,6 +1183,7 @@ module tb_top;
       if ($sscanf(text[i], "%h %h %h", addr, mask, data) != 3) bad_line("expect_mem.txt", text[i]);
       lines++;
       got = u_mem.read_line(addr);
+      if (mask === '1 && got === data) continue;
       for (int b = 0; b < 64; b++) begin
         if (mask[b] && got[8*b+:8] !== data[8*b+:8]) begin
           bad++;
