@@ -1,6 +1,9 @@
 """Block header, raw rule and CRC32C of the stored object."""
 
+import math
 import struct
+
+import numpy as np
 
 BLOCK_BYTES = 65536
 HEADER_BYTES = 8
@@ -35,9 +38,7 @@ def _slice_tables():
 T0, T1, T2, T3 = _slice_tables()
 
 
-def crc32c_update(crc, data):
-    """Raw register update, no inversion."""
-    data = memoryview(bytes(data))
+def _serial_update(crc, data):
     count = len(data)
     head = count & ~3
     t0, t1, t2, t3 = T0, T1, T2, T3
@@ -47,6 +48,49 @@ def crc32c_update(crc, data):
     for byte in data[head:]:
         crc = (crc >> 8) ^ t0[(crc ^ byte) & 0xFF]
     return crc
+
+
+# The data is cut into lanes that numpy runs side by side, and the lane registers are then
+# folded together. This holds because the update is linear: crc(x, A + B) is crc(x, A) carried
+# over |B| zero bytes, xor crc(0, B).
+_lanes = {}
+
+
+def _lane_tables(width):
+    """Byte table as an array, and the tables that carry a register over width zero bytes."""
+    if width not in _lanes:
+        table = np.array(T0, dtype=np.uint32)
+        shifts = 8 * np.arange(4, dtype=np.uint32)
+        values = (np.arange(256, dtype=np.uint32)[None, :] << shifts[:, None]).ravel()
+        for _ in range(width):
+            values = (values >> 8) ^ table[values & 0xFF]
+        _lanes[width] = table, [values[256 * i:256 * i + 256].tolist() for i in range(4)]
+    return _lanes[width]
+
+
+def crc32c_update(crc, data):
+    """Raw register update, no inversion."""
+    data = memoryview(bytes(data))
+    if len(data) < 4096:
+        return _serial_update(crc, data)
+
+    # lane width near the square root of a sixteenth of the length, a power of two
+    width = 1 << max(4, round(math.log2(len(data) / 16) / 2))
+    lanes = len(data) // width
+    body = lanes * width
+    table, (s0, s1, s2, s3) = _lane_tables(width)
+    columns = np.frombuffer(data[:body], dtype=np.uint8).reshape(lanes, width).T.copy()
+    registers = np.zeros(lanes, dtype=np.uint32)
+    registers[0] = crc
+    for column in columns:
+        registers = (registers >> 8) ^ table[(registers ^ column) & 0xFF]
+
+    # fold
+    folded = 0
+    for value in registers.tolist():
+        folded = (s0[folded & 0xFF] ^ s1[(folded >> 8) & 0xFF] ^ s2[(folded >> 16) & 0xFF]
+                  ^ s3[folded >> 24] ^ value)
+    return _serial_update(folded, data[body:])
 
 
 def crc32c(data, crc=0):
