@@ -2,6 +2,8 @@
 
 import struct
 
+import numpy as np
+
 from .block import HEADER_BYTES, crc32c
 
 BLOCK_BYTES = 65536
@@ -106,16 +108,13 @@ def classify(payload, raw):
 
 
 def split_classes(payload, classes):
-    literals = bytes(b for b, c in zip(payload, classes) if c == LITERAL)
-    sequence = bytes(b for b, c in zip(payload, classes) if c == SEQUENCE)
-    return literals, sequence
+    data = np.frombuffer(bytes(payload), dtype=np.uint8)[:len(classes)]
+    kind = np.frombuffer(bytes(classes), dtype=np.uint8)[:len(data)]
+    return data[kind == LITERAL].tobytes(), data[kind == SEQUENCE].tobytes()
 
 
 def histogram(data):
-    counts = [0] * 256
-    for value in data:
-        counts[value] += 1
-    return counts
+    return np.bincount(np.frombuffer(bytes(data), dtype=np.uint8), minlength=256).tolist()
 
 
 def build_code(hist, stats=None):
@@ -204,10 +203,20 @@ def kraft(lengths):
 
 
 def pack_stream(symbols, lengths, codes):
-    words = [format(codes[s], "0%db" % lengths[s]) if lengths[s] else "" for s in range(256)]
-    bits = "".join(words[symbol] for symbol in symbols)
-    bits += "0" * (-len(bits) % 8)
-    return int(bits, 2).to_bytes(len(bits) // 8, "big") if bits else b""
+    """Codewords first bit first, the last byte padded with zeros."""
+    symbols = np.frombuffer(bytes(symbols), dtype=np.uint8)
+    width = np.array(lengths, dtype=np.int64)[symbols]
+    code = np.array(codes, dtype=np.int64)[symbols]
+    total = int(width.sum())
+    if total == 0:
+        return b""
+    start = np.cumsum(width) - width
+    place = np.arange(MAXLEN)
+    used = place[None, :] < width[:, None]
+    value = (code[:, None] >> np.maximum(width[:, None] - 1 - place[None, :], 0)) & 1
+    bits = np.zeros(total + (-total % 8), dtype=np.uint8)
+    bits[(start[:, None] + place[None, :])[used]] = value[used]
+    return np.packbits(bits).tobytes()
 
 
 def nibbles(lengths):
@@ -327,24 +336,32 @@ def decode_table(lengths, codes):
     for s in range(256):
         if lengths[s]:
             shift = MAXLEN - lengths[s]
-            for low in range(1 << shift):
-                table[codes[s] << shift | low] = (s, lengths[s])
+            low = codes[s] << shift
+            table[low:low + (1 << shift)] = [(s, lengths[s])] * (1 << shift)
     return table
 
 
 def read_stream(data, count, table):
     """Symbols of one stream and the kinds 7 and 8 that hold for it."""
     bits = len(data) * 8
-    padded = data + bytes(3)
+    padded = np.frombuffer(bytes(data) + bytes(3), dtype=np.uint8).astype(np.int64)
+
+    # symbol and length of a codeword starting at every bit position
+    positions = np.arange(bits + 1)
+    index = positions >> 3
+    window = padded[index] << 16 | padded[index + 1] << 8 | padded[index + 2]
+    key = window >> (13 - (positions & 7)) & (KRAFT - 1)
+    entries = np.array(table, dtype=np.int64).reshape(KRAFT, 2)
+    found = entries[key, 0].tolist()
+    widths = entries[key, 1].tolist()
+
     position = 0
     symbols = []
     for _ in range(count):
-        index = position >> 3
-        window = padded[index] << 16 | padded[index + 1] << 8 | padded[index + 2]
-        symbol, length = table[window >> (13 - (position & 7)) & (KRAFT - 1)]
+        length = widths[position]
         if length == 0 or position + length > bits:
             return symbols, {REJ_SHORT}
-        symbols.append(symbol)
+        symbols.append(found[position])
         position += length
     rest = bits - position
     if rest >= 8 or (rest and data[-1] & ((1 << rest) - 1)):
@@ -354,6 +371,69 @@ def read_stream(data, count, table):
 
 def rebuild(literal_streams, sequence_streams, n):
     """Source form merged by the parse; None when the parse does not end at n."""
+    literals = interleave(literal_streams, LIT_STREAMS)
+    sequence = interleave(sequence_streams, SEQ_STREAMS)
+    if literals is None or sequence is None:
+        return rebuild_by_symbol(literal_streams, sequence_streams, n)
+    lit_total = len(literals)
+    seq_total = len(sequence)
+    out = bytearray()
+    lit = seq = 0
+
+    def extension(seq):
+        added = 0
+        while True:
+            if seq >= seq_total:
+                return None, seq
+            value = sequence[seq]
+            seq += 1
+            added += value
+            if value != 255:
+                return added, seq
+
+    while True:
+        mark = seq
+        if seq >= seq_total:
+            return None
+        token = sequence[seq]
+        seq += 1
+        count = token >> 4
+        if count == 15:
+            added, seq = extension(seq)
+            if added is None:
+                return None
+            count += added
+        out += sequence[mark:seq]
+        if lit + count > lit_total:
+            return None
+        out += literals[lit:lit + count]
+        lit += count
+        if len(out) == n:
+            return bytes(out) if lit == lit_total and seq == seq_total else None
+        if seq + 2 > seq_total:
+            return None
+        mark = seq
+        seq += 2
+        if token & 15 == 15:
+            added, seq = extension(seq)
+            if added is None:
+                return None
+        out += sequence[mark:seq]
+
+
+def interleave(streams, count):
+    """Bytes of streams taken in turn, or None when their lengths do not allow it."""
+    total = sum(len(s) for s in streams)
+    if any(len(streams[s]) != (total + count - 1 - s) // count for s in range(count)):
+        return None
+    out = bytearray(total)
+    for s in range(count):
+        out[s::count] = bytes(streams[s])
+    return bytes(out)
+
+
+def rebuild_by_symbol(literal_streams, sequence_streams, n):
+    """Source form merged by the parse, one symbol at a time."""
     lit_total = sum(len(s) for s in literal_streams)
     seq_total = sum(len(s) for s in sequence_streams)
     out = bytearray()
