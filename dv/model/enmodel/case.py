@@ -476,5 +476,5 @@ class Table:
 
 
 def write_line(out, address, mask, data):
-    value = int.from_bytes(bytes(data).ljust(64, b"\0"), "little")
-    out.write(f"{address:016x} {mask:016x} {value:0128x}\n")
+    value = bytes(data).ljust(64, b"\0")[::-1].hex()
+    out.write(f"{address:016x} {mask:016x} {value}\n")

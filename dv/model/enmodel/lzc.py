@@ -46,23 +46,31 @@ def chain_offsets(block):
     accepted = (before >= 0) & (winners < size - 12)
     accepted &= keys[np.maximum(before, 0)] == keys[winners]
 
-    candidate_windows = (winners[accepted] >> 3).tolist()
+    candidate_windows = winners[accepted] >> 3
     candidate_offsets = (winners[accepted] - before[accepted]).tolist()
+    if not candidate_offsets:
+        return chain
+
+    # the offset stays while any candidate of a window repeats it
+    firsts = np.flatnonzero(np.diff(candidate_windows, prepend=-1)).tolist()
+    ends = firsts[1:] + [len(candidate_offsets)]
+    group_windows = candidate_windows[firsts].tolist()
     current = 0
-    index = 0
-    changes = []
-    while index < len(candidate_windows):
-        window = candidate_windows[index]
-        end = index
-        while end < len(candidate_windows) and candidate_windows[end] == window:
-            end += 1
-        offsets = candidate_offsets[index:end]
-        if current not in offsets:
-            current = offsets[0]
-            changes.append((window, current))
-        index = end
-    for window, offset in changes:
-        chain[window:] = offset
+    changed = []
+    values = []
+    for window, first, end in zip(group_windows, firsts, ends):
+        if end - first == 1:
+            if candidate_offsets[first] == current:
+                continue
+        elif current in candidate_offsets[first:end]:
+            continue
+        current = candidate_offsets[first]
+        changed.append(window)
+        values.append(current)
+
+    # each window holds the offset of the last change at or before it
+    last = np.searchsorted(np.array(changed), np.arange(windows), side="right") - 1
+    chain = np.where(last >= 0, np.array(values, dtype=np.int64)[np.maximum(last, 0)], 0)
     return chain
 
 
