@@ -344,24 +344,15 @@ def decode_table(lengths, codes):
 def read_stream(data, count, table):
     """Symbols of one stream and the kinds 7 and 8 that hold for it."""
     bits = len(data) * 8
-    padded = np.frombuffer(bytes(data) + bytes(3), dtype=np.uint8).astype(np.int64)
-
-    # symbol and length of a codeword starting at every bit position
-    positions = np.arange(bits + 1)
-    index = positions >> 3
-    window = padded[index] << 16 | padded[index + 1] << 8 | padded[index + 2]
-    key = window >> (13 - (positions & 7)) & (KRAFT - 1)
-    entries = np.array(table, dtype=np.int64).reshape(KRAFT, 2)
-    found = entries[key, 0].tolist()
-    widths = entries[key, 1].tolist()
-
+    padded = np.frombuffer(bytes(data) + bytes(3), dtype=np.uint8).astype(np.uint32)
+    windows = (padded[:-2] << 16 | padded[1:-1] << 8 | padded[2:]).tolist()
     position = 0
     symbols = []
     for _ in range(count):
-        length = widths[position]
+        symbol, length = table[windows[position >> 3] >> (13 - (position & 7)) & (KRAFT - 1)]
         if length == 0 or position + length > bits:
             return symbols, {REJ_SHORT}
-        symbols.append(found[position])
+        symbols.append(symbol)
         position += length
     rest = bits - position
     if rest >= 8 or (rest and data[-1] & ((1 << rest) - 1)):
