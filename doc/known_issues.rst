@@ -11,9 +11,6 @@ Features not built
 Every call of the interface document is built, the archive format included. Its units are laid
 out, drawn for mutants, proved in part and run at gate level, but its closure is not done:
 
-- The layouts of en_get and en_dma with 40 ps of hold margin were made from the clock tree on,
-  from the synthesis and placement of their first run with 20 ps, which the margin does not
-  change. A full ``make pnr`` of the two units with the margin has not been run.
 - The proof of block order through en_hfc stops inside the coded block of its coded task (see
   "Verification" below).
 - CI on two CPUs is not within its bound (see "Verification" below).

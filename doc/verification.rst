@@ -804,9 +804,13 @@ en_get and en_dma failed their first layout on hold alone, with slacks of -5.8 p
 -4.8 ps at BC from the record data inputs of en_get (rec_dat_data) into its slot table, and
 -7.4 ps at BC from the read data inputs of en_dma (m_axi_rdata) into its read buffer. Routing had
 taken more than 25 ps from those paths after the last repair on the global routes, so both units
-now repair hold to 40 ps, as en_rs does. They were laid out again from their placement, which the
-hold margin does not change, by the flow's own steps from the clock tree on, and their times are
-those of the first ``make pnr`` run.
+now repair hold to 40 ps, as en_rs does. They were first laid out again from their placement by
+the flow's own steps from the clock tree on. A full ``make pnr`` of each with the margin then gave
+the same figure in every column of the table: en_get in 24 minutes with ``PNR_CORES=2`` (5.8 GB)
+and en_dma in 16 minutes on one core (3.6 GB), beside other work, and ``make eqcheck`` proved
+both routed netlists again, en_get in its two steps by the make target's defaults in 185 s and
+19 s on three threads, en_dma in 105 s. The times in the table are those of the first ``make pnr``
+runs.
 
 ``make eqcheck`` proved every routed netlist of the table equal to its RTL, in mode replace with
 the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
