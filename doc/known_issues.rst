@@ -214,7 +214,12 @@ Verification
   not reach 8 cycles within its depth of 12. In en_hfd a copy that never selects the pass words
   failed a_no_stall in the pass task. PDR did not close the pass task of the earlier set within 7
   minutes, and an inductive proof would need invariants of the window, the queues and the drain that
-  are not written.
+  are not written. Other engines on the coded task did no better within 400 s of one core: abc
+  bmc3 with CaDiCaL, Satoko or Glucose, smtbmc with yices or bitwuzla, and PDR (4 of its 14
+  properties closed) each stopped short, and abc's ``&bmcs``, which the proof runner cannot call,
+  reached frame 40 in 549 s on a smaller coded case that ends at cycle 44. A copy whose coded
+  block drops its last stream word fails a_obj_stream only at step 38, so the task at depth 33 does
+  not catch it, and the unit tests of en_hfc are what checks that part.
 - The proofs replace the code side and the encoder of en_hfc, and the descriptor read, the stream
   readers, the decoders and the rebuild of en_hfd, by models of their handshakes, and the buffers
   by a model that keeps one byte of each of 16 words. The cases are fixed at elaboration, so the
