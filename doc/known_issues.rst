@@ -219,7 +219,8 @@ Verification
   properties closed) each stopped short, and abc's ``&bmcs``, which the proof runner cannot call,
   reached frame 40 in 549 s on a smaller coded case that ends at cycle 44. A copy whose coded
   block drops its last stream word fails a_obj_stream only at step 38, so the task at depth 33 does
-  not catch it, and the unit tests of en_hfc are what checks that part.
+  not catch it. That part is left to simulation (a_obj_stream in en_hfc_chk and the unit tests'
+  comparison of en_hfc's output with the model), where this copy was not run.
 - The proofs replace the code side and the encoder of en_hfc, and the descriptor read, the stream
   readers, the decoders and the rebuild of en_hfd, by models of their handshakes, and the buffers
   by a model that keeps one byte of each of 16 words. The cases are fixed at elaboration, so the
