@@ -13,7 +13,8 @@ out, drawn for mutants, proved in part and run at gate level, but its closure is
 
 - The proof of block order through en_hfc stops inside the coded block of its coded task (see
   "Verification" below).
-- CI on two CPUs is not within its bound (see "Verification" below).
+- CI on two CPUs took 104 minutes, within its limit of 2 hours but over the aim of 75 minutes (see
+  "Verification" below).
 
 Release 1.1 is therefore not declared, and the README's release statement stays at 1.0 for the
 LZ4 path.
@@ -185,21 +186,20 @@ Verification
   live within two cycles of its query, which no test times.
 - The constrained-random cases are each generated three times, so that they read back only records
   that the model saw written, and the random and larger GET tests take several minutes each.
-- CI run time: the limit of 2 hours on a two-core machine is at risk. Before the archive format,
-  ``.ci/run`` on two CPUs (``taskset -c 0,1``, clean clone, empty HOME) took 51 minutes 48 seconds
-  and 54 minutes 54 seconds on a machine shared with other work. A two-core run with the archive
-  format was stopped after 103 minutes with 59 of 254 tests and 53 of 245 coverage runs ended,
-  while the other six CPUs were loaded (load average 20 to 40), and its rate points to about
-  2 hours 30 minutes at that load (doc/verification.rst, "CI run time"). The 8-CPU run of the same
-  state took 31 minutes 4 seconds, and that of the current state, with the coders' proofs and
-  mutant rows and top_gate_arc added, 55 minutes 53 seconds with 22,775 s of CPU on the loaded
-  machine, more than three hours of CPU time for two cores. The aim of 75 minutes on two CPUs is not met, no headroom is
-  left for later features, and the coverage runs, which repeat every test under Verilator, are the
-  part to cut next. For scale, a top-level test of the size of top_random_1 costs about 2 minutes
-  of CPU in ``make test`` and 2 more under coverage, a throughput run of 16 x 1 MiB 3 to 7 minutes
-  in ``make test`` only, and a coverage build up to 14 minutes of CPU (tb_top's took 832 s on the
-  loaded machine). A job missing from ``scripts/seconds.txt`` starts first, so a new long
-  test does not end the run late, but its figure should be added once measured.
+- CI run time: ``.ci/run`` on two CPUs (``taskset -c 0,1``, clean clone, empty HOME) took 104
+  minutes 21 seconds (doc/verification.rst, "CI run time"), within the limit of 2 hours but over the
+  aim of 75 minutes, on the 8-core machine with other work on two to six of its other CPUs for most
+  of its first 75 minutes. The next features may add about 15 minutes of two-core time, about 1,800
+  s of CPU, before the limit is at risk, while the aim is missed already. The largest parts left are
+  the top-level simulations of ``make test`` (5,136 s; without the checkers two of them took 34% and
+  43% less time), the proofs (1,962 s, en_hfd_reject, en_rs_bmc and en_hfc_coded about 850 s of it),
+  the coverage builds (1,854 s, tb_top's 716 s), and the preps (768 s, about 3 s of each put or get
+  case in the start-up of the galois package). The coverage run holds a list chosen from the data of
+  one complete run, so a change of the RTL or the tests can leave a point that only a test off the
+  list reaches: it then shows as missed, and ``make coverage COVERAGE_ALL=1`` followed by
+  ``scripts/coverage.py --choose`` renews the list. A job missing from ``scripts/seconds.txt``
+  starts first, so a new long test does not end the run late, but its figure should be added once
+  measured.
 - The proofs of block order through en_hfc and en_hfd (``formal/en_hfc``, ``formal/en_hfd``) are
   bounded, except the task of a MIGRATE that never streams, which PDR proves. Every bounded task but
   coded runs one cycle past the end of its case in the fastest run, so each shows every block of its

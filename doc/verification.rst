@@ -583,152 +583,112 @@ run under Verilator, an unparsed line, a missed cover point or a figure under 90
 on a proof that is not PASS, ``make mutants`` on a survivor that is neither proved nor waived.
 
 The jobs of test, coverage, formal and mutants start longest first across all four, by the
-expected seconds of ``scripts/seconds.txt``, a committed table measured once (a job that is not in
-it, such as a new test, starts first). The setup comes first: the prep of every case, each
+expected seconds of ``scripts/seconds.txt``, a committed table measured in one CI run (a job that
+is not in it, such as a new test, starts first). The setup comes first: the prep of every case, each
 testbench's build for Poppy (a run without plusargs, which leaves the image in the simulator's
 cache) and each testbench's coverage build (verilated and compiled in one job, keyed by its build
 and its longest run, so that tb_top's, the longest chain of the run, starts at once). No run starts
 before the setup has ended, because make starts a job whose prerequisites are not ready only after
-it has started every other job it can: in the first two-core run below, where the runs waited on
-their own prep only, the throughput runs started after 40 minutes. The proofs and mutant rows need
-no setup and fill the CPUs meanwhile. Tests whose prep commands are the same share one prep folder
+it has started every other job it can: in an earlier two-core run, where the runs waited on their
+own prep only, the throughput runs started after 40 minutes. The proofs and mutant rows need no
+setup and fill the CPUs meanwhile where the setup leaves some free. Tests whose prep commands are the same share one prep folder
 (``build/prep/``), which ``make test`` and ``make coverage`` both link into each run folder. The
 run-time library of Verilator is compiled once, by the first testbench that needs it, for all of
 them. Each simulation runs on one thread (``--threads 1``), because Poppy otherwise starts a thread
 for every CPU of its mask in every job.
 
-Where the CPU went, measured before the change on the 8-core machine shared with other work (load
-average 30 to 40), each target on its own:
+Where the CPU goes
+~~~~~~~~~~~~~~~~~~
 
-============================== ============ ========= ==================================================
-Command                        Wall         CPU       Largest parts
-============================== ============ ========= ==================================================
-``make test JOBS=8``           493 s        3,504 s   simulations 2,931 s, of which the five 16 x 1 MiB
-                                                      runs 733 s and top_random_1 to 3 350 s; the rest
-                                                      (573 s) mostly the prep of the cases, the perf
-                                                      case three times
-``make coverage JOBS=8``       1,226 s      4,058 s   runs 2,944 s with the prep of every case again
-                                                      (the five throughput runs 1,024 s); builds about
-                                                      1,100 s, tb_top 35 s to verilate and 335 s to
-                                                      compile
-``make formal``                240 s        592 s     en_rs_bmc 229 s, en_merge_bmc 134 s, en_rs_cover
-                                                      108 s, en_rs 81 s, en_tier_prove 71 s
-``make mutants JOBS=4``        443 s        659 s     rows that reach their killing test late (M39,
-                                                      M41 after all 15 get_ctl tests) and the four
-                                                      survivors, which run every test of their unit
-============================== ============ ========= ==================================================
+On two CPUs the wall time is the CPU time of all jobs over two, so the parts are given as the sum
+of their jobs' seconds. The figures are of the two-core run of 56c67aa below (``taskset -c 0,1
+bash .ci/run`` on a clean clone with an empty HOME), in which each job had one CPU:
 
-The mutant figure is of the same rows in the same order through the new per-row jobs; the old
-script ran them eight at a time in the same way. The CI runs of the state before took 32 to 43
-minutes on 8 cores with 12,950 to 15,450 s of CPU. Each target ran alone with a pool of its own,
-and each simulation started a thread for every core while the runner ran eight of them at once;
-``make test`` alone used 3,504 s of CPU that way on 8 CPUs, and 2,684 s on two CPUs with one
-thread per simulation (below).
+================================== ====== =========== ==============================================
+Part                               Jobs   Seconds     Largest
+================================== ====== =========== ==============================================
+Runs of ``make test``              254    5,496       top_perf_arc 417 s, top_perf_arc_get 279 s,
+                                                      top_arc_random_2 255 s; the 78 on tb_top
+                                                      5,136 s
+Coverage runs                      56     947         top_arc_stripe_edges 121 s, top_arc_migrate
+                                                      115 s, en_stripe_stall 102 s (at -O0)
+Coverage builds                    20     1,854       tb_top 716 s, tb_en_hfc 155 s, tb_en_hfc_code
+                                                      130 s
+Preps of the cases                 176    768         top_perf_arc_get 41 s, top_perf_arc 39 s
+Simulator builds                   33     35          tb_top 5 s
+Proof tasks                        20     1,962       en_hfd_reject 323 s, en_rs_bmc 271 s,
+                                                      en_hfc_coded 257 s
+The rest                           -      1,375       mutant rows, lint, the model's self-test, the
+                                                      reports and the two known failures
+Total (CPU of the run)             -      12,437      11,971 s user, 465 s system
+================================== ====== =========== ==============================================
 
-The cuts, none of which drops a test from ``make test``, shortens a test, eases a proof depth or a
-coverage goal, or removes a mutant row:
+The setup took the first 26 minutes. On two CPUs it fills both, so the proofs and mutant rows
+ran after it, and the tests and coverage runs after them from minute 46 on.
 
-- The five throughput runs are left out of the coverage run only, with the measured comparison in
-  "Coverage" above (1,024 s of CPU). They still run in ``make test`` with their 16 x 1 MiB objects.
-- The prep of each case runs once per make: ``make test`` and ``make coverage`` share it, and so do
-  top_perf, top_latency_400 and top_latency_1000 (the perf case, about 45 s each), top_rs42_u4k and
-  top_reset_first, top_back_to_back and top_reset_mid, top_rs83_u16k and top_rs83_u16k_stress, and
-  lzc_mixed and lzc_bubbles.
-- One simulator thread per job, and one pool for all targets, instead of a pool for each target
-  and up to eight threads in each of its simulations.
-- Eleven mutant rows name first the test that killed them in the last run, then their unit's
-  patterns as before (see "Mutants").
-- Longest first across all targets, so that no long job starts last.
+The cuts of this state, none of which drops a test from ``make test``, shortens a case, eases a
+proof depth or a coverage goal, or removes a mutant row:
 
-No simulated cycle of a test was cut: the cycles of the unit tests in Poppy are seconds, and the
-long top-level tests are the throughput runs, which keep their objects, and the constrained-random
-cases, whose size is the case.
+- The coverage run holds the 56 tests of ``dv/coverage.txt`` on 20 testbenches instead of 245 on
+  33, with the same figure on the same data (see "Coverage"). In the CI run of the state before,
+  the 189 tests left out took 4,298 s of the 5,005 s of coverage runs and their 13 testbenches 641 s
+  of the 3,493 s of builds.
+- A testbench whose coverage runs take less than a quarter of its build by ``scripts/seconds.txt``
+  is compiled at ``-O0`` throughout (every chosen testbench but tb_top and en_rs_dec_tb). tb_en_hfc
+  built in 137 s instead of 302 s on one core, and its three chosen runs took 37 s instead of 11 s.
+- The memory model of tb_top writes a full line in one step and picks a due response without
+  building a queue, the testbench reads a completion ring again only after the memory has been
+  written, and the final memory check compares whole lines first. A warm comparison of
+  top_rs83_u16k gave 6.2 to 6.8 s against 7.5 to 7.9 s before. The checkers are about 34% to 43%
+  of a top-level simulation (top_rs83_u16k and top_arc_get without them), and the archive
+  checkers cost nothing measurable.
+- The reference model computes the CRC32C of long buffers in numpy lanes, and splits, counts,
+  packs and decodes archive streams with numpy, with every file of all 176 preps byte-identical
+  to before. The 176 preps took 1,121 s before and 1,048 s after on a loaded machine.
+- ``scripts/seconds.txt`` holds every test and coverage run with its seconds from the CI run of
+  the archive format, so that the archive tests no longer count as new jobs and start first.
 
-Measured after the change, each on a clean clone with an empty HOME, on the same shared machine
-(other workers ran syntheses and simulations at the same time, load average 15 to 50, so every wall
-time is an upper bound for a machine of our own):
+The simulator's cache speeds a second run of the same test far more than a run of another test:
+on one CPU top_rs83_u16k took 36, 24 and 10 s in three runs one after another, but 29 and 29 s
+with top_gate_arc run between them, and top_sizes took 76 s from an empty cache and 79 s after
+four short runs. A warm-up of the cache before the tests was therefore not added.
 
-========================================= ======= ============ ========= =======================
-Command                                   Commit  Wall         CPU       Result
-========================================= ======= ============ ========= =======================
-``bash .ci/run`` (8 CPUs)                 2a59d55 24 min 16 s  6,722 s   passed
-``taskset -c 0,1 bash .ci/run`` (2 CPUs)  469fe49 51 min 48 s  5,951 s   passed
-``taskset -c 0,1 bash .ci/run`` (2 CPUs)  32f3a2a 54 min 54 s  6,435 s   passed
-========================================= ======= ============ ========= =======================
+Measured runs
+~~~~~~~~~~~~~
 
-The first two-core run had the old order, in which the throughput runs started 40 minutes in (see
-above); 32f3a2a is the order described here, in which they started 21 to 25 minutes in, once the
-setup, the proofs and the mutant rows had started. On two CPUs the total CPU time sets the wall
-time, and the second run's 3 minutes more go with its 484 s more of CPU on the shared machine. The
-commits between them change only the order of the jobs, the coverage builds' sharing of the
-run-time library and the handling of a runner error, not what any job runs. The 8-core run of
-2a59d55 had the first order, with the same late start, and ran while the machine was more loaded
-than in the two-core runs, which may be why its CPU figure is higher.
+Each on a clean clone with an empty HOME, on the 8-core machine shared with other work, so every
+wall time is an upper bound for a machine of its own:
 
-Each make target alone on two CPUs (``taskset -c 2,3 make TARGET``, on a clean clone of 469fe49, one
-after another, while the first two-core CI run used CPUs 0 and 1):
+========================================= ======= ============ ========== =====================
+Command                                   Commit  Wall         CPU        Result
+========================================= ======= ============ ========== =====================
+``bash .ci/run`` (8 CPUs)                 ef7f69c 55 min 53 s  22,775 s   passed, before the cuts
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  56c67aa 104 min 21 s 12,437 s   passed
+========================================= ======= ============ ========== =====================
 
-============================== ============ =========
-Command                        Wall         CPU
-============================== ============ =========
-``make lint``                  22 s         22 s
-``make test``                  1,365 s      2,684 s
-``make elab``                  1 s          1 s
-``make coverage``              1,568 s      2,896 s
-``make formal``                235 s        460 s
-``make mutants``               128 s        246 s
-============================== ============ =========
-
-The targets alone add up to more than the CI run, which preps each case once for both simulators
-and keeps both CPUs busy from start to end. In the 8-core CI run the jobs of each target took,
-summed: the runs of make test 2,747 s, the coverage runs 1,702 s, the proofs 927 s and the mutant
-rows 493 s (wall seconds of each job on the shared machine, without the preps and builds).
-
-The archive format made the run far longer. A two-core run of the state with the archive format
-(``taskset -c 0,1 bash .ci/run`` on a clean clone of a389416 with an empty HOME) was stopped after
-103 minutes, while the other six CPUs of the machine ran layouts, syntheses and simulations (load
-average 20 to 40). By then:
-
-============================================= ======= ===========================================
-Part                                          Ended   Seconds (sum of the jobs' wall times)
-============================================= ======= ===========================================
-setup (prep of 175 cases, 31 coverage builds) all     about 2,700 s of wall, tb_top's coverage
-                                                      build 832 s, tb_en_hfc's 177 s,
-                                                      tb_en_hfc_code's 167 s
-runs of ``make test``                         59/254  3,797 s, top_perf_arc 408 s and
-                                                      top_perf_arc_get 354 s among them
-coverage runs                                 53/245  2,213 s, top_arc_random_2 211 s and
-                                                      top_arc_get 196 s among them
-proof tasks                                   11/11   990 s
-mutant rows                                   38/38   511 s
-============================================= ======= ===========================================
-
-The jobs still to run held 1,342 s of tests and 2,467 s of coverage runs by the 8-core seconds of
-``scripts/seconds.txt``, and the 14 finished jobs listed there took 1.54 times their listed
-seconds, which puts the whole run near 2 hours 30 minutes at that load. A machine of its own would
-be faster, but no two-core run of the archive format has been measured under the 2-hour limit,
-and the eight proof tasks and six mutant rows of the coders add about 740 s and 160 s of CPU to it.
-The largest cut left is in the coverage runs: every test runs in the simulator for ``make test``
-and again under Verilator for ``make coverage``, and a test whose every point and cover point some
-other test reaches adds nothing to the figure. A choice of the cheapest tests that reach the same
-points, taken from the per-test data of a complete coverage run and checked by a report of the same
-data, has not been made yet.
+The two-core run had layouts, an equivalence check and proofs of other work on two to six of the
+other CPUs for most of its first 75 minutes. It is within the 2-hour limit by about 15 minutes and over the
+aim of 75 minutes by 29. The per-job seconds of the same tests in the 8-CPU run were about 1.9
+times those of the two-core run, so its CPU figure and the two-core one are not comparable as they
+stand. No 8-CPU run was made of this state, so the aim of 30 minutes on eight cores is not
+measured. The seconds of the first table are wall seconds of each job, every one of which ran on
+a CPU of its own, and "the rest" is the CPU of the run less their sum.
 
 What was run for this state
 ---------------------------
 
 The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on a clean
-clone of this state's RTL and tests with an empty HOME on 8 CPUs and passed in 55 minutes 53 seconds,
-with 22,775 s of CPU (21,754 s user and 1,021 s system), while an equivalence check took one to two
-CPUs of the machine for its first 41 minutes: lint, the matrix of 392 requirements, 254 tests of
-``make test`` of which 252 passed and top_latency_1000 and hfc_code_rate16 failed as known issues,
-elaboration, 245 tests under coverage (lines 99.2%, branches 99.4%, en_hfc 97.9% and 97.9%,
-en_hfd 98.8% and 98.5%, 44 of 44 cover points), 19 of 19 proof and cover runs, and 44 mutant rows
-(39 killed, 3 proved equivalent, 2 waived). Only documents and log excerpts changed after that run.
-``make synth`` and ``make gate`` ran on the same RTL, ``make pnr`` and ``make eqcheck`` as stated
-below, the layouts of the first eight units of the table on the RTL before the change to en_hfc,
-which touches no other unit. No two-core run was made of this state. ``make perf`` was not run on
-its own, because ``make test`` runs the same throughput tests and gave the README's figures.
+clone of 56c67aa with an empty HOME on two CPUs (``taskset -c 0,1``) and passed in 104 minutes 21
+seconds with 12,437 s of CPU: lint, the matrix of 392 requirements, 254 tests of ``make test`` of
+which 252 passed and top_latency_1000 and hfc_code_rate16 failed as known issues, elaboration, the
+56 tests of the coverage run (lines 99.2%, branches 99.4%, en_hfc 97.9% and 97.9%, en_hfd 98.8% and
+98.5%, every unit at 90% or more, 44 of 44 cover points), 20 of 20 proof and cover runs, and 44
+mutant rows (39 killed, 3 proved equivalent, 2 waived). Only documents changed after that run. No
+8-CPU run was made of this state. The RTL and the layout settings are those of the previous state,
+so ``make synth``, ``make gate`` and the layouts of the table below stand, and this state ran
+``make pnr`` again for en_get and en_dma only and ``make eqcheck`` for en_hfc (its two jobs by hand),
+en_get and en_dma. ``make perf`` was not run on its own, because ``make test`` runs the same
+throughput tests and gave the README's figures.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
