@@ -29,7 +29,9 @@ module en_get_ctl_chk (
     input logic         gjob_valid,
     input logic         gjob_ready,
     input logic [  3:0] gjob_job,
-    input logic [ 31:0] gjob_clen,
+    input logic [ 63:0] gjob_sgl,
+    input logic [ 15:0] gjob_sglcnt,
+    input logic [ 31:0] gjob_len,
     input logic         gstr_valid,
     input logic         gstr_ready,
     input logic [255:0] gstr_data,
@@ -125,7 +127,7 @@ module en_get_ctl_chk (
   a_gjob_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       gjob_valid && !gjob_ready |=> gjob_valid && $stable(
-      {gjob_job, gjob_clen}
+      {gjob_job, gjob_sgl, gjob_sglcnt, gjob_len}
   ))
   else $error("en_get_ctl: gjob changed while stalled");
 
@@ -380,7 +382,9 @@ bind en_get_ctl en_get_ctl_chk u_chk (
     .gjob_valid     (gjob_valid),
     .gjob_ready     (gjob_ready),
     .gjob_job       (gjob_job),
-    .gjob_clen      (gjob_clen),
+    .gjob_sgl       (gjob_sgl),
+    .gjob_sglcnt    (gjob_sglcnt),
+    .gjob_len       (gjob_len),
     .gstr_valid     (gstr_valid),
     .gstr_ready     (gstr_ready),
     .gstr_data      (gstr_data),

@@ -232,10 +232,6 @@ module en_get (
   wire [ 63:0] gjob_sgl;
   wire [ 15:0] gjob_sglcnt;
   wire [ 31:0] gjob_len;
-  // verilator lint_off UNUSEDSIGNAL
-  // the parser ends an object at its last word, because decoding changes its length
-  wire [ 31:0] gjob_clen;
-  // verilator lint_on UNUSEDSIGNAL
   wire         gstr_valid;
   wire         gstr_ready;
   wire [255:0] gstr_data;
@@ -428,7 +424,6 @@ module en_get (
       .gjob_sgl       (gjob_sgl),
       .gjob_sglcnt    (gjob_sglcnt),
       .gjob_len       (gjob_len),
-      .gjob_clen      (gjob_clen),
       .gstr_valid     (bstr_valid),
       .gstr_ready     (bstr_ready),
       .gstr_data      (bstr_data),

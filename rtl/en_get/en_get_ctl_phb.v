@@ -56,7 +56,6 @@ module en_get_ctl_phb (
     output wire [ 63:0] gjob_sgl,
     output wire [ 15:0] gjob_sglcnt,
     output wire [ 31:0] gjob_len,
-    output wire [ 31:0] gjob_clen,
     output wire         gstr_valid,
     input  wire         gstr_ready,
     output wire [255:0] gstr_data,
@@ -168,7 +167,6 @@ module en_get_ctl_phb (
   assign gjob_sgl       = info_sgl;
   assign gjob_sglcnt    = info_sglcnt;
   assign gjob_len       = info_len;
-  assign gjob_clen      = info_clen;
   assign phb_cmd_valid  = walk_state == W_PUSH && !walk_skip && need_read && unit_in_ready;
   assign phb_cmd_addr   = {walk_addr[63:12] + {32'd0, walk_pages}, walk_addr[11:0]};
   assign phb_cmd_len    = {9'd0, walk_nread, 5'd0};

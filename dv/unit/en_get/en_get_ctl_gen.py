@@ -373,7 +373,7 @@ def main():
 
         # get, or the rebuild of a migrate
         if not mig and not sing_final:
-            gjobs.append((job, number, length, clen))
+            gjobs.append((job, number, length))
         data_erased = [j for j in range(k) if erase >> j & 1]
         degraded = bool(data_erased)
         surv = 0
@@ -467,8 +467,8 @@ def main():
         for job, ok in mgos:
             out.write("%x %x\n" % (job, ok))
     with open(os.path.join(build, "gjob.hex"), "w") as out:
-        for job, number, length, clen in gjobs:
-            out.write("%x %x %x %x\n" % (job, number, length, clen))
+        for job, number, length in gjobs:
+            out.write("%x %x %x\n" % (job, number, length))
     with open(os.path.join(build, "str.hex"), "w") as out:
         for last, count_bytes, piece in strs:
             out.write("%x %x %s\n" % (int(last), count_bytes, hexword(piece)))

@@ -67,7 +67,7 @@ module en_get_ctl_tb;
   job_t jobs[$];
   cpl_t cpls[$];
   cpl_t cpl_wait[16][$];
-  int gjob_exp[$][4];
+  int gjob_exp[$][3];
   str_t strs[$];
   col_t cols[$];
   cmd_t cmds[$];
@@ -120,7 +120,7 @@ module en_get_ctl_tb;
     str_t s;
     cmd_t cmd;
     par_t p;
-    int g[4];
+    int g[3];
     longint e[8];
     int v0, v1;
     logic [127:0] r;
@@ -183,7 +183,7 @@ module en_get_ctl_tb;
     while ($fscanf(fd, "%h %h\n", v0, v1) == 2) mgo_exp.push_back('{v0, v1});
     close_hex(fd, "mgo.hex");
     fd = open_hex("gjob.hex");
-    while ($fscanf(fd, "%h %h %h %h\n", g[0], g[1], g[2], g[3]) == 4) gjob_exp.push_back(g);
+    while ($fscanf(fd, "%h %h %h\n", g[0], g[1], g[2]) == 3) gjob_exp.push_back(g);
     close_hex(fd, "gjob.hex");
     fd = open_hex("str.hex");
     while ($fscanf(fd, "%h %h %h\n", s.last, s.bytes, s.data) == 3) strs.push_back(s);
@@ -318,7 +318,7 @@ module en_get_ctl_tb;
   logic [3:0] gjob_job, gend_job;
   logic [63:0] gjob_sgl;
   logic [15:0] gjob_sglcnt;
-  logic [31:0] gjob_len, gjob_clen;
+  logic [31:0] gjob_len;
   logic [255:0] gstr_data;
   logic [  5:0] gstr_bytes;
   logic [  7:0] gend_status;
@@ -485,7 +485,6 @@ module en_get_ctl_tb;
       .gjob_sgl       (gjob_sgl),
       .gjob_sglcnt    (gjob_sglcnt),
       .gjob_len       (gjob_len),
-      .gjob_clen      (gjob_clen),
       .gstr_valid     (gstr_valid),
       .gstr_ready     (gstr_ready),
       .gstr_data      (gstr_data),
@@ -961,10 +960,8 @@ module en_get_ctl_tb;
             gjob_job !== gjob_exp[gjob_index][0][3:0] ||
             gjob_sgl !== 64'(gjob_exp[gjob_index][1]) ||
             gjob_sglcnt !== 16'(gjob_exp[gjob_index][1] + 1) ||
-            gjob_len !== 32'(gjob_exp[gjob_index][2]) ||
-            gjob_clen !== 32'(gjob_exp[gjob_index][3])) begin
-          $error("gjob %0d: job %0d len %0d clen %0d differs", gjob_index, gjob_job, gjob_len,
-                 gjob_clen);
+            gjob_len !== 32'(gjob_exp[gjob_index][2])) begin
+          $error("gjob %0d: job %0d len %0d differs", gjob_index, gjob_job, gjob_len);
           errors++;
         end
         cur_gjob = gjob_job;
