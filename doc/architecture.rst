@@ -213,8 +213,8 @@ dec_chk         rs -> get       bad[3:0]; check only: one entry per stripe, the 
                                 whose sum is not zero
 dec_solve       rs -> get       singular; a valid pulse without ready at the end of the setup
                                 of every command, before the next command is taken
-gjob            ctl -> out      job, sgl[63:0], sglcnt[15:0], len[31:0], clen[31:0]; one per
-                                GET that passed its verify pass
+gjob            ctl -> out      job, sgl[63:0], sglcnt[15:0], len[31:0]; one per GET that
+                                passed its verify pass
 bstr            ctl -> arc      data[255:0], bytes[5:0] (1 to 32), last, mig, job; the stored
                                 object of a GET or MIGRATE in byte order, cut at clen, last on
                                 its end

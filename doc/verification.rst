@@ -431,11 +431,11 @@ Point                               Reason it is not reached
 en_get_ctl_fin.v:163, else arm      both decode queues hold two entries and there are two slots
                                     with at most one entry each, so a queue is never full
 en_get_ctl_pha.v:214,               default arms of state machines that use all eight codes
-en_get_ctl_phb.v:221,
+en_get_ctl_phb.v:219,
 en_get_ctl_ver.v:159
 en_get_ctl_fin.v:167,               default arms of state registers that are reset and loaded
 en_get_ctl_rec.v:157,               only with named states
-en_get_ctl_phb.v:444
+en_get_ctl_phb.v:442
 en_host_regs.v:263, false arm       with 64 queues a six-bit queue field is always below QUEUES
 en_lzc_parse.v:613, saturation      a 64 KiB block has at most 65,794 bytes of LZ4, far below the
                                     saturation point of the 18-bit size estimate
