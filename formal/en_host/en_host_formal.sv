@@ -255,6 +255,8 @@ module en_host_formal (
       .scpl_clen      (32'd64),
       .job_busy       (16'd0),
       .job_err        (any_job_err),
+      .hfc_busy       (4'd0),
+      .hfd_busy       (3'd0),
       .jrel_valid     (jrel_valid),
       .jrel_job       (jrel_job),
       .jrel_abort     (jrel_abort),

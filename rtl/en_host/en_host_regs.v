@@ -68,6 +68,7 @@ module en_host_regs #(
     input wire [   QUEUES-1:0] sts_q_pending,
     input wire [          4:0] sts_jobs,
     input wire                 sts_msi_error,
+    input wire [          6:0] sts_arc_busy,
 
     // queue context
     output wire        ctx_rd_req,
@@ -143,6 +144,7 @@ module en_host_regs #(
   reg  [31:0] acc_global_rdata_s2;
   reg         acc_global_ok_s2;
   reg         acc_global_ro_s2;
+  reg  [ 6:0] arc_busy_r;
 
   // selected queue fields
   reg  [ 3:0] sel_size_s2;
@@ -218,6 +220,13 @@ module en_host_regs #(
       w_strb <= s_axil_wstrb;
     end
     if (s_axil_arvalid && s_axil_arready) ar_addr <= s_axil_araddr;
+  end
+
+  // the archive coders can be placed far from here, so their activity gets a flop of its own
+  // and the read mux starts from it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arc_busy_r <= 7'd0;
+    else arc_busy_r <= sts_arc_busy;
   end
 
   // access sequencer
@@ -301,6 +310,10 @@ module en_host_regs #(
         };
         EN_R_JOBS[7:0]: begin
           acc_global_rdata_s2 <= {27'd0, sts_jobs};
+          acc_global_ro_s2    <= 1'b1;
+        end
+        EN_R_ARC_BUSY[7:0]: begin
+          acc_global_rdata_s2 <= {25'd0, arc_busy_r};
           acc_global_ro_s2    <= 1'b1;
         end
         default: begin

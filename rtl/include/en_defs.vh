@@ -142,6 +142,7 @@ localparam [15:0] EN_R_JOBS       = 16'h000C;
 localparam [15:0] EN_R_CLK_LO     = 16'h0010;
 localparam [15:0] EN_R_CLK_HI     = 16'h0014;
 localparam [15:0] EN_R_CLK_INC    = 16'h0018;
+localparam [15:0] EN_R_ARC_BUSY   = 16'h001C;
 
 // register map, queue pages (base + queue * 0x40)
 localparam [15:0] EN_R_Q_BASE     = 16'h1000;

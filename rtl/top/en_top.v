@@ -288,11 +288,9 @@ module en_top (
   wire                             smobj_last;
   wire [                      3:0] smobj_job;
   wire [                     31:0] smobj_clen;
-  // verilator lint_off UNUSEDSIGNAL
-  // activity of the archive coders, for counters
+  // activity of the archive coders, read in ARC_BUSY
   wire [                      3:0] hfc_busy;
   wire [                      2:0] hfd_busy;
-  // verilator lint_on UNUSEDSIGNAL
 
   // object stream
   wire                             obj_valid;
@@ -546,6 +544,8 @@ module en_top (
       .gcpl_rel       (gcpl_rel),
       .job_busy       (job_busy),
       .job_err        (job_err),
+      .hfc_busy       (hfc_busy),
+      .hfd_busy       (hfd_busy),
       .jrel_valid     (jrel_valid),
       .jrel_job       (jrel_job),
       .jrel_abort     (jrel_abort),
