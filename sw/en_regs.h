@@ -14,6 +14,14 @@
 #define EN_CLK_LO         0x0010u
 #define EN_CLK_HI         0x0014u
 #define EN_CLK_INC        0x0018u
+#define EN_ARC_BUSY       0x001Cu
+#define EN_ARC_HFC_FILL   (1u << 0)
+#define EN_ARC_HFC_BUILD  (1u << 1)
+#define EN_ARC_HFC_ENCODE (1u << 2)
+#define EN_ARC_HFC_DRAIN  (1u << 3)
+#define EN_ARC_HFD_FILL   (1u << 4)
+#define EN_ARC_HFD_DECODE (1u << 5)
+#define EN_ARC_HFD_OUTPUT (1u << 6)
 
 /* queue pages */
 #define EN_Q(q)           (0x1000u + 0x40u * (q))

@@ -359,6 +359,13 @@ module tb_top;
     end
   endtask
 
+  // reads back to back until a bit under the mask is set
+  task automatic wait_any(input logic [15:0] addr, input logic [31:0] mask);
+    logic [31:0] data;
+    do read_reg(addr, data); while ((data & mask) == 0);
+    $display("register %04h reads %08h at cycle %0d", addr, data, cycle);
+  endtask
+
   // register programming
   function automatic logic [15:0] queue_reg(int q, int offset);
     return 16'(32'h1000 + 32'h40 * q + offset);
@@ -687,6 +694,7 @@ module tb_top;
   typedef enum {
     STEP_WRITE,
     STEP_WAIT,
+    STEP_ANY,
     STEP_READ,
     STEP_READS,
     STEP_POKE
@@ -806,6 +814,13 @@ module tb_top;
         s.value = c;
         s.resp  = 0;
         list.push_back(s);
+      end else if ($sscanf(line, "any %h %h", a, b) == 2) begin
+        s.kind  = STEP_ANY;
+        s.addr  = 16'(a);
+        s.mask  = b;
+        s.value = '0;
+        s.resp  = 0;
+        list.push_back(s);
       end else if ($sscanf(line, "rd %h %h %h", a, b, c) == 3) begin
         s.kind  = STEP_READ;
         s.addr  = 16'(a);
@@ -909,6 +924,7 @@ module tb_top;
     foreach (steps[i]) begin
       case (steps[i].kind)
         STEP_WAIT:  wait_reg(steps[i].addr, steps[i].mask, steps[i].value);
+        STEP_ANY:   wait_any(steps[i].addr, steps[i].mask);
         STEP_READ:  check_reg(steps[i].addr, steps[i].mask, steps[i].value);
         STEP_READS: wait_reads(int'(steps[i].value));
         STEP_POKE:  u_mem.write_line(steps[i].line_addr, steps[i].line_mask, steps[i].line_data);
@@ -975,6 +991,7 @@ module tb_top;
     table_.push_back('{16'h0018, 32'hFFFFFFFF, 32'h0});
     table_.push_back('{16'h0010, 32'hFFFFFFFF, 32'h0});
     table_.push_back('{16'h0014, 32'hFFFFFFFF, 32'h0});
+    table_.push_back('{16'h001C, 32'hFFFFFFFF, 32'h0});
     for (int q = 0; q < 4; q++) begin
       for (int offset = 0; offset < 16'h38; offset += 4)
       table_.push_back('{queue_reg(q, offset), 32'hFFFFFFFF, 32'h0});

@@ -313,6 +313,10 @@ class Case:
     def wait(self, address, mask, value):
         self.steps.append(("wait", address, mask, value))
 
+    def wait_any(self, address, mask):
+        """Reads the register until a bit under mask is set."""
+        self.steps.append(("any", address, mask))
+
     def check(self, address, mask, value):
         """Reads the register once and compares it under mask."""
         self.steps.append(("rd", address, mask, value))
@@ -406,6 +410,8 @@ class Case:
                     out.write(f"poke {step[1]:016x} {step[2]:016x} {value:0128x}\n")
                 elif step[0] == "rd":
                     out.write(f"rd {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
+                elif step[0] == "any":
+                    out.write(f"any {step[1]:04x} {step[2]:08x}\n")
                 else:
                     out.write(f"wait {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
         with Table(directory, "errors.txt") as out:

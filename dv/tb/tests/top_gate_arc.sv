@@ -1,4 +1,4 @@
-// covers: REQ-ARC-040 REQ-ARC-050 REQ-ARC-071
+// covers: REQ-ARC-040 REQ-ARC-050 REQ-ARC-071 REQ-IF-023
 package tb_test;
   localparam longint BUDGET = 400000;
   localparam int READY_PCT = 0;

@@ -741,6 +741,7 @@ def gate_put_get():
 
 # archive tiers
 ARCHIVE = 1
+ARC_BUSY = 0x01C
 
 
 def arc_setup(name, text, codes, pools, policies):
@@ -1041,9 +1042,15 @@ def gate_arc():
     records = put_then_get(case, [(data, 0)])
     destination = case.destination(len(data))
     case.get(GET_QUEUE, records[0], len(data), destination, erase=shards_of([0]))
+
+    # ARC_BUSY shows en_hfc during the PUT and en_hfd during the GET, and is clear at the end
     case.doorbell(0)
+    case.wait_any(ARC_BUSY, 0x0F)
     case.wait_cq(0)
     case.doorbell(GET_QUEUE)
+    case.wait_any(ARC_BUSY, 0x70)
+    case.wait(0x00C, 0x1F, 0)
+    case.check(ARC_BUSY, 0x7F, 0)
 
     # the block must stay in the archive form and reach both data shards
     stored = record_of(case, records[0])

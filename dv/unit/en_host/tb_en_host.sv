@@ -1,4 +1,4 @@
-// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019
+// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-023 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019
 module tb_en_host;
 
   `include "en_defs.vh"
@@ -113,6 +113,8 @@ module tb_en_host;
   logic [31:0] scpl_clen;
   logic [15:0] job_busy;
   logic [15:0] job_err;
+  logic [3:0] hfc_busy;
+  logic [2:0] hfd_busy;
   logic jrel_valid;
   logic [3:0] jrel_job;
   logic jrel_abort;
@@ -229,6 +231,8 @@ module tb_en_host;
       .gcpl_rel       (gcpl_rel),
       .job_busy       (job_busy),
       .job_err        (job_err),
+      .hfc_busy       (hfc_busy),
+      .hfd_busy       (hfd_busy),
       .jrel_valid     (jrel_valid),
       .jrel_job       (jrel_job),
       .jrel_abort     (jrel_abort),
@@ -1057,6 +1061,7 @@ module tb_en_host;
     reg_check(EN_R_CTRL, 0);
     reg_check(EN_R_STATUS, 32'h2);
     reg_check(EN_R_JOBS, 0);
+    reg_check(EN_R_ARC_BUSY, 0);
     for (int q = 0; q < 64; q += 21) begin
       for (int o = 0; o < 'h3C; o += 4) begin
         if (o == EN_RQ_STATUS) reg_check(qreg(q, o), 32'h6);
@@ -1100,7 +1105,19 @@ module tb_en_host;
     reg_write(qreg(5, EN_RQ_CQ_TAIL), 1, EN_RESP_SLVERR);
     reg_write(EN_R_VERSION, 1, EN_RESP_SLVERR);
     reg_write(EN_R_JOBS, 1, EN_RESP_SLVERR);
+    reg_write(EN_R_ARC_BUSY, 32'h7F, EN_RESP_SLVERR);
     reg_check(EN_R_VERSION, EN_VERSION);
+    reg_check(EN_R_ARC_BUSY, 0);
+    // archive coder activity, each bit in its place
+    hfc_busy = 4'b0101;
+    hfd_busy = 3'b010;
+    reg_check(EN_R_ARC_BUSY, 32'h25);
+    hfc_busy = 4'b1010;
+    hfd_busy = 3'b101;
+    reg_check(EN_R_ARC_BUSY, 32'h5A);
+    hfc_busy = 4'b0000;
+    hfd_busy = 3'b000;
+    reg_check(EN_R_ARC_BUSY, 0);
     // enabled queue refuses base and size writes
     reg_write(qreg(5, EN_RQ_CTRL), 32'h0000_0301);
     reg_check(qreg(5, EN_RQ_CTRL), 32'h0000_0301);
@@ -1787,6 +1804,8 @@ module tb_en_host;
       q_coal_time[q] = 0;
       q_size[q] = 1;
     end
+    hfc_busy = 4'b0000;
+    hfd_busy = 3'b000;
     if (!$value$plusargs("case=%s", name)) name = "regs";
     do_reset(1);
     case (name)
