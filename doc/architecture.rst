@@ -281,7 +281,9 @@ A MIGRATE plan reaches en_hfc only after the MIGRATE's verify pass has passed, a
 then always streamed, so no plan can wait in en_hfc for an object that never comes. A block that
 en_hfd rejects makes a GET complete DATA_CORRUPT, and a MIGRATE complete DATA_CORRUPT with ``mgo``
 ok = 0, so no new record is written. Objects of LZ4 tiers pass both coders at 32 bytes per cycle
-with a few cycles of latency.
+with a few cycles of latency. The activity vectors of both coders (``busy`` of en_hfc and
+``hfd_busy`` of en_get) go to en_host, which registers them and shows them in the read-only
+register ARC_BUSY.
 
 The rebuild uses only the data shards. With erasure set E, the survivors are the k lowest-index
 shards not in E, so a stripe with e erased data shards is rebuilt from k - e data units and the

@@ -134,11 +134,29 @@ Offset Name      Acc  Reset    Description
 0x014  CLK_HI    RW   0        clock bits 63:32; a write loads both staged halves at once, a read
                                returns the value captured by the last CLK_LO read
 0x018  CLK_INC   RW   0        clock increment per cycle in 2^-16 ns (16.16 fixed point)
+0x01C  ARC_BUSY  RO   0        bits 6:0 activity of the archive coders (table below), other bits 0
 ====== ========= ==== ======== ==================================================================
 
 The clock counts nanoseconds. It holds a 16-bit fraction below bit 0 that software cannot see and
 that a clock write clears. Every cycle the 48.16 sum of the clock and CLK_INC becomes the new clock.
 At 480 MHz CLK_INC is 136533.
+
+ARC_BUSY shows what the archive encoder (en_hfc, bits 3:0) and the archive decoder (en_hfd, bits
+6:4) are doing. A read returns their status three cycles before its RVALID rises. The register is
+meant for monitoring, not for flow control.
+
+=== ========== ===============================================================================
+Bit Name       Set while
+=== ========== ===============================================================================
+0   HFC_FILL   a payload is framed into a block buffer of the encoder or its fill queue holds a
+               word
+1   HFC_BUILD  a filled block waits for the result of its code construction
+2   HFC_ENCODE the encoder codes a block
+3   HFC_DRAIN  a coded block or a passed segment is drained from the encoder
+4   HFD_FILL   a block fills an input buffer of the decoder
+5   HFD_DECODE the decoder decodes or rebuilds a block
+6   HFD_OUTPUT the decoder holds a word for its output or outputs a block
+=== ========== ===============================================================================
 
 - REQ-IF-020: a CLK_HI write loads the staged low half and the written high half in one cycle, so an
   evaluation sees either the old or the new 64-bit value. An evaluation in the same cycle as the
@@ -146,6 +164,10 @@ At 480 MHz CLK_INC is 136533.
 - REQ-IF-021: the clock advances by CLK_INC every cycle, with the fraction carried.
 - REQ-IF-022: STATUS.IDLE is set when no job is in flight and no queue that could be fetched has
   unfetched entries (a queue stopped by RING_ERROR counts as idle).
+- REQ-IF-023: ARC_BUSY reads 0 after reset and once every job has completed, and bits 31:7 always
+  read 0. While a PUT to an archive tier is coded, bits 3:0 show the encoder's work, and while a GET
+  decodes an archive object, bits 6:4 show the decoder's work. A write to ARC_BUSY is refused with
+  SLVERR.
 
 Queue pages
 ~~~~~~~~~~~

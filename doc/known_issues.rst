@@ -163,8 +163,6 @@ Archive format
   of it (hfd_fuzz).
 - The code construction of en_hfc stays within about 1,500 cycles by measurement and by a search
   for deep histograms (worst 1,272 cycles), not by proof.
-- The ``busy`` outputs of en_hfc and en_hfd are connected to nothing at the top level, because no
-  counter register reads them.
 - en_hfd rebuilds at 8.47 bytes of source form per cycle on 2:1 blocks, because one step crosses
   at most one sequence with four sequence decoders.
 - A GET, MIGRATE or SCRUB that is rung while the command writing its record is in flight can read

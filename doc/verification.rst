@@ -436,7 +436,7 @@ en_get_ctl_ver.v:159
 en_get_ctl_fin.v:167,               default arms of state registers that are reset and loaded
 en_get_ctl_rec.v:157,               only with named states
 en_get_ctl_phb.v:442
-en_host_regs.v:263, false arm       with 64 queues a six-bit queue field is always below QUEUES
+en_host_regs.v:272, false arm       with 64 queues a six-bit queue field is always below QUEUES
 en_lzc_parse.v:613, saturation      a 64 KiB block has at most 65,794 bytes of LZ4, far below the
                                     saturation point of the 18-bit size estimate
 en_rs.v:564, empty take             the decoder's drain takes only banks of rebuild stripes, which

@@ -63,7 +63,7 @@ dst_*               both  write client 3 (ID 3), destination writes, output part
 rpt_*               both  write client 4 (ID 4), scrub report entries
 lblk, ldin, ldout   both  the two en_lzd instances, output part
 job_err             in    failed jobs of en_dma
-hfd_busy            out   [2:0] activity of en_hfd (for counters)
+hfd_busy            out   [2:0] activity of en_hfd, read in ARC_BUSY of en_host
 =================== ===== =========================================================================
 
 ``madm`` carries ``madm_rec[63:0]`` beside the fields of the architecture document, the aux

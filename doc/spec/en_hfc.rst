@@ -21,7 +21,7 @@ obj         in    valid/ready, data[255:0], bytes[5:0], last, job[3:0], clen[31:
 mobj        in    the same fields; from en_get
 sobj        out   the same fields, to ``obj`` of en_stripe for a plan with mig = 0
 smobj       out   the same fields, to ``mobj`` of en_stripe for a plan with mig = 1
-busy        out   [3:0] fill, code construction, encoding and drain in progress (for counters)
+busy        out   [3:0] fill, code construction, encoding and drain in progress, read in ARC_BUSY
 =========== ===== ==============================================================================
 
 ``data`` is low byte first and ``bytes`` counts the valid bytes (1 to 32) from lane 0. ``clen`` of

@@ -15,7 +15,7 @@ Port        Dir   Fields
 =========== ===== ==============================================================================
 in          in    valid/ready, data[255:0], bytes[5:0], last, decode, user[USER_W-1:0]
 out         out   valid/ready, data[255:0], bytes[5:0], last, user[USER_W-1:0], bad, rej[3:0]
-busy        out   [2:0] fill, decode, output in progress (for counters)
+busy        out   [2:0] fill, decode, output in progress, read in ARC_BUSY
 =========== ===== ==============================================================================
 
 ``data`` is low byte first and ``bytes`` counts the valid bytes (1 to 32) from lane 0. ``decode``

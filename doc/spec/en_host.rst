@@ -95,6 +95,17 @@ jrel_job        out   4      the released job
 jrel_abort      out   1      return the buffers to the pool instead of releasing
 =============== ===== ====== =====================================================
 
+Archive coder activity
+~~~~~~~~~~~~~~~~~~~~~~
+
+=============== ===== ====== =====================================================
+Port            Dir   Width  Description
+=============== ===== ====== =====================================================
+hfc_busy        in    4      ``busy`` of en_hfc, read as ARC_BUSY bits 3:0
+hfd_busy        in    3      ``hfd_busy`` of en_get (``busy`` of en_hfd), read as
+                             ARC_BUSY bits 6:4
+=============== ===== ====== =====================================================
+
 DMA clients
 ~~~~~~~~~~~
 
@@ -159,9 +170,9 @@ queue can be reprogrammed after a ring error.
   writable field reads back what was written, with the low address bits of SQ_LO (5:0), CQ_LO (4:0)
   and MSI_LO (1:0) reading as zero.
 - REQ-HOST-002: the following are refused with SLVERR and change nothing: a read or write of an
-  unmapped address (reads return zero), a write to VERSION, JOBS, SQ_HEAD or CQ_TAIL, a write with a
-  strobe other than 4'hF, a write that REQ-IF-033 or REQ-IF-034 refuses, and a SIZE value outside 2
-  to 12.
+  unmapped address (reads return zero), a write to VERSION, JOBS, ARC_BUSY, SQ_HEAD or CQ_TAIL, a
+  write with a strobe other than 4'hF, a write that REQ-IF-033 or REQ-IF-034 refuses, and a SIZE
+  value outside 2 to 12.
 - REQ-HOST-003: an access to a forwarded range produces exactly one request pulse with the access's
   address, direction and data, no second request is issued before the done pulse, and the response
   carries the owner's read data and error.
@@ -208,11 +219,16 @@ Field                    Value
 ======================== ===================================================================
 global STATUS.IDLE       no job in flight and no queue pending
 global JOBS              number of occupied job slots
+global ARC_BUSY          ``hfd_busy`` and ``hfc_busy`` as registered in en_host_regs
 queue STATUS.IDLE        no job of the queue in flight and the queue not pending
 queue STATUS.DRAINED     DRAIN set or ENABLE clear, and no job of the queue in flight
 queue STATUS jobs        jobs of the queue from slot allocation until the slot is freed
 queue STATUS lost index  SQ index of the first lost completion, kept until the next error
 ======================== ===================================================================
+
+The activity vectors come from en_hfc and en_get, which can be placed far from en_host, so
+en_host_regs registers them once at its input and the read multiplexer starts from that register.
+A read of ARC_BUSY therefore returns the vectors of the cycle before its decode cycle.
 
 Fetch
 -----
@@ -465,7 +481,7 @@ cases are:
 Case        Checks
 =========== =====================================================================
 regs        reset values, read-back, refusals, strobes, forwarding, write and
-            read together, first cycle after reset
+            read together, first cycle after reset, each bit of ARC_BUSY
 basic       three queues of different sizes, out-of-order ends, phase on wrap,
             tcpl and scpl ends, DMA errors, jrel
 wrr         fetch order against a reference arbiter with five weights
