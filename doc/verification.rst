@@ -690,6 +690,18 @@ so ``make synth``, ``make gate`` and the layouts of the table below stand, and t
 en_get and en_dma. ``make perf`` was not run on its own, because ``make test`` runs the same
 throughput tests and gave the README's figures.
 
+After that run the RTL changed in en_host (the register ARC_BUSY and its two inputs), in en_top
+(their wiring) and in en_get (the unused ``gjob_clen`` removed). On that change ``make lint``,
+``make elab``, ``make matrix`` and ``make test-regs`` passed, and ``scripts/run_tests.py`` passed
+the 13 en_host tests, the 30 en_get tests and top_gate_arc, top_reset_first, top_reset_mid,
+top_msi_calls, top_arc_scrub and top_arc_reset. The en_host proof passed, and mutant rows M05, M09
+and M13 were killed. tb_top was built under Verilator as ``make coverage`` builds it, and
+top_gate_arc, top_reset_mid and top_arc_reset passed from that build. The other tests, the coverage
+run, the other proofs and mutant rows, ``make synth``, the layouts, ``make eqcheck`` and ``make
+gate`` were not run on the change, so the figures of this section and of the section below are
+those of the state before it. top_gate_arc has since gained reads of ARC_BUSY and has not been run
+at gate level with them.
+
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
