@@ -5,6 +5,7 @@
 import os
 import struct
 import sys
+import tempfile
 import traceback
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -14,7 +15,7 @@ import galois  # noqa: E402
 import lz4.block  # noqa: E402
 import numpy as np  # noqa: E402
 
-from enmodel import archive, block, gen, lz4fmt, lzc, readpath, stripe, tier  # noqa: E402
+from enmodel import archive, block, check, gen, lz4fmt, lzc, readpath, stripe, tier  # noqa: E402
 from enmodel.case import Case  # noqa: E402
 from enmodel.check import check_object, check_stripes, galois_table  # noqa: E402
 from enmodel.device import Device  # noqa: E402
@@ -232,6 +233,30 @@ def gf_matches_galois():
     assert np.array_equal(stripe.MUL, galois_table())
     for a in range(1, 256):
         assert stripe.gf_mul(a, stripe.gf_inv(a)) == 1
+
+
+@test
+def galois_cache():
+    fresh = check.galois_products()
+    assert np.array_equal(galois_table(), fresh)
+    with tempfile.TemporaryDirectory() as folder:
+        assert np.array_equal(check.load_table(folder), fresh)
+        [name] = os.listdir(folder)
+        path = os.path.join(folder, name)
+        assert galois.__version__ in name
+        with open(path, "rb") as handle:
+            whole = handle.read()
+        assert np.array_equal(check.load_table(folder), fresh)
+
+        # a damaged file is computed again and replaced
+        for damaged in (b"", whole[:len(whole) // 2], b"\x93NUMPY" + bytes(200),
+                        whole.replace(b"(256, 256)", b"(256, 255)")):
+            with open(path, "wb") as handle:
+                handle.write(damaged)
+            assert np.array_equal(check.load_table(folder), fresh)
+            with open(path, "rb") as handle:
+                assert handle.read() == whole
+        assert os.listdir(folder) == [name]
 
 
 @test

@@ -1,24 +1,69 @@
 """Independent checks with the lz4, galois and crc32c packages."""
 
+import importlib.metadata
+import os
+import tempfile
+
 import crc32c as crc32c_package
-import galois
 import lz4.block
 import numpy as np
 
 from . import archive
 from .block import BLOCK_BYTES, parse_object
 
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+CACHE = os.environ.get("MODEL_CACHE", os.path.join(ROOT, "build", "model-cache"))
+
 _tables = {}
 
 
+def galois_field():
+    """GF(2^8) of the galois package, imported here only, because the import and the first field
+    take about 1.5 s of CPU."""
+    if "field" not in _tables:
+        import galois
+        _tables["field"] = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
+    return _tables["field"]
+
+
+def galois_products():
+    field = galois_field()
+    left = np.repeat(np.arange(256), 256)
+    right = np.tile(np.arange(256), 256)
+    product = field(left) * field(right)
+    return np.array(product, dtype=np.uint8).reshape(256, 256)
+
+
+def load_table(folder):
+    """The galois product table from the cache in folder, computed and stored when the file is
+    missing or does not load as a 256 by 256 byte table."""
+    version = importlib.metadata.version("galois")
+    path = os.path.join(folder, f"gf256_11d_galois_{version}.npy")
+    try:
+        table = np.load(path, allow_pickle=False)
+        if table.shape == (256, 256) and table.dtype == np.uint8:
+            return table
+    except (OSError, ValueError, EOFError):
+        pass
+
+    # parallel preps may build the table together, so each one renames a whole file into place
+    table = galois_products()
+    os.makedirs(folder, exist_ok=True)
+    handle, temporary = tempfile.mkstemp(dir=folder, suffix=".tmp")
+    try:
+        with os.fdopen(handle, "wb") as out:
+            np.save(out, table, allow_pickle=False)
+        os.replace(temporary, path)
+    except BaseException:
+        os.unlink(temporary)
+        raise
+    return table
+
+
 def galois_table():
-    """Products of every byte pair from the galois package, built once."""
+    """Products of every byte pair, computed by the galois package once per cache."""
     if "mul" not in _tables:
-        field = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
-        left = np.repeat(np.arange(256), 256)
-        right = np.tile(np.arange(256), 256)
-        product = field(left) * field(right)
-        _tables["mul"] = np.array(product, dtype=np.uint8).reshape(256, 256)
+        _tables["mul"] = load_table(CACHE)
     return _tables["mul"]
 
 

@@ -3,14 +3,13 @@
 import struct
 from dataclasses import dataclass
 
-import galois
 import lz4.block
 import numpy as np
 
 from . import archive
 from . import tier as tiers
 from .block import BLOCK_BYTES, HEADER_BYTES, crc32c, unpack_header, worst_case_clen
-from .check import galois_table
+from .check import galois_field, galois_table
 from .lz4fmt import ERR_OK, decode_block
 from .stripe import UNIT_BYTES, encode, max_clen, shard_lengths
 
@@ -119,22 +118,13 @@ def read_shards(mem, record, skip=0):
 
 
 # rebuild
-_field = {}
-
-
-def gf():
-    if "gf" not in _field:
-        _field["gf"] = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
-    return _field["gf"]
-
-
 def survivors(erased, k, m):
     return [i for i in range(k + m) if not erased >> i & 1][:k]
 
 
 def decode_matrix(coef, k, chosen):
     """Rows of the inverse that give every data shard from the chosen survivors."""
-    field = gf()
+    field = galois_field()
     rows = [[int(c == i) for c in range(k)] if i < k else list(coef[i - k]) for i in chosen]
     return np.array(np.linalg.inv(field(rows)), dtype=np.uint8)
 
@@ -144,7 +134,7 @@ def singular(record, coef, erased):
     k, m = record.k, record.m
     if not erased & ((1 << k) - 1):
         return False
-    field = gf()
+    field = galois_field()
     chosen = survivors(erased, k, m)
     rows = [[int(c == i) for c in range(k)] if i < k else list(coef[i - k]) for i in chosen]
     return int(np.linalg.det(field(rows))) == 0
