@@ -22,11 +22,15 @@ def gf_mul(a, b):
 
 
 def _mul_table():
-    table = np.zeros((256, 256), dtype=np.uint8)
-    for a in range(256):
-        for b in range(a, 256):
-            table[a, b] = table[b, a] = gf_mul(a, b)
-    return table
+    """gf_mul of every byte pair, one bit of b at a time across the table."""
+    values = np.arange(256)
+    table = np.zeros((256, 256), dtype=np.int64)
+    power = values.copy()
+    for bit in range(8):
+        table[:, values >> bit & 1 == 1] ^= power[:, None]
+        power = power << 1
+        power[power & 0x100 != 0] ^= GF_POLY
+    return table.astype(np.uint8)
 
 
 MUL = _mul_table()
