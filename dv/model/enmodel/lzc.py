@@ -122,9 +122,17 @@ def parse(block, chain):
     return sequences
 
 
+_compressed = {}
+
+
 def compress(block):
     """The LZ4 block of one block of 1 to 65536 bytes."""
     block = bytes(block)
-    if len(block) < 13:
-        return encode_sequences(block, [])
-    return encode_sequences(block, parse(block, chain_offsets(block)))
+
+    # cases store the same data again (a PUT of a stored object, a repeated random object)
+    if block not in _compressed:
+        if len(block) < 13:
+            _compressed[block] = encode_sequences(block, [])
+        else:
+            _compressed[block] = encode_sequences(block, parse(block, chain_offsets(block)))
+    return _compressed[block]
