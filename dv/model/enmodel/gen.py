@@ -68,8 +68,10 @@ def _sequence_block(rng, size):
         else:
             offset = rng.between(1, len(out))
         start = len(out) - offset
-        for index in range(match):
-            out.append(out[start + index])
+        if match <= offset:
+            out += out[start:start + match]
+        else:
+            out += (out[start:] * (match // offset + 1))[:match]
     return bytes(out[:size])
 
 
