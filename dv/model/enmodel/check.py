@@ -18,10 +18,13 @@ _tables = {}
 
 
 def galois_field():
-    """GF(2^8) of the galois package, imported here only, because the import and the first field
-    take about 1.5 s of CPU."""
+    """GF(2^8) of the galois package, which is imported here only because its import takes about
+    0.5 s of CPU."""
     if "field" not in _tables:
         import galois
+
+        # galois compiles GF(2) with numba for about 1 s of CPU unless it is set to plain Python
+        galois.GF(2, compile="python-calculate")
         _tables["field"] = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
     return _tables["field"]
 
