@@ -648,6 +648,16 @@ proof depth or a coverage goal, or removes a mutant row:
 - ``scripts/seconds.txt`` holds every test and coverage run with its seconds from the CI run of
   the archive format, so that the archive tests no longer count as new jobs and start first.
 
+After the two-core run of 56c67aa the model was changed to import galois only where a case needs a
+field, to read the product table of galois from a cache under ``build/`` (see
+``dv/model/README.rst``), to compress a repeated block once and to keep a pad at the top of its
+heap. Each of the 176 distinct prep commands was run once before and once after the change, three at
+a time under ``taskset -c 2-7`` on the shared machine by a loop over ``prep_folders()`` of
+``scripts/run_tests.py`` (no make target runs the preps alone), and the user and system seconds of
+each process summed to 458 s before and 313 s after (top_perf_arc_get 18 s and 17 s,
+top_stripe_edges 16 s and 10 s), with every output file byte-identical. A single prep varied by up
+to a third between runs on that loaded machine, and no CI run was made with the change.
+
 The simulator's cache speeds a second run of the same test far more than a run of another test:
 on one CPU top_rs83_u16k took 36, 24 and 10 s in three runs one after another, but 29 and 29 s
 with top_gate_arc run between them, and top_sizes took 76 s from an empty cache and 79 s after
