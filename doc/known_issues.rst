@@ -217,8 +217,14 @@ Verification
   properties closed) each stopped short, and abc's ``&bmcs``, which the proof runner cannot call,
   reached frame 40 in 549 s on a smaller coded case that ends at cycle 44. A copy whose coded
   block drops its last stream word fails a_obj_stream only at step 38, so the task at depth 33 does
-  not catch it. That part is left to simulation (a_obj_stream in en_hfc_chk and the unit tests'
-  comparison of en_hfc's output with the model), where this copy was not run.
+  not catch it.
+  en_hfc_coded is thus a bounded proof to depth 33 of its 58-cycle case. The requirements ask for a
+  bounded proof with its depth stated, and the rest of the coded block is checked in simulation. The
+  same fault made in the drain (its last read of a coded block not passed to the output queue) fails
+  a_obj_stream of en_hfc_chk and the unit testbench's comparison with the model in hfc_basic,
+  hfc_classes, hfc_limit, hfc_forms, hfc_framing, hfc_abort, hfc_migrate, hfc_behind, hfc_rate and
+  hfc_reset, and a_obj_stream and then the cycle watchdog in top_arc_get and top_arc_migrate
+  (doc/verification.rst, "Proofs"). hfc_archived and hfc_pass, in which en_hfc codes no block, pass.
 - The proofs replace the code side and the encoder of en_hfc, and the descriptor read, the stream
   readers, the decoders and the rebuild of en_hfd, by models of their handshakes, and the buffers
   by a model that keeps one byte of each of 16 words. The cases are fixed at elaboration, so the

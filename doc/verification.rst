@@ -175,8 +175,10 @@ The coded task stops short of its case. Its coded block leaves from cycle 29 and
 cycles (10 head words, one per stream word and one per empty stream), so the case ends at cycle 57
 at the earliest. Each frame of the bounded run past 30 costs 25 to 60 s of one core, and the run
 reached frame 32 after 240 s, so depth 33 is what the 400 s per task and the 1,200 s of the coders'
-proofs allow. It checks the first words of the coded block and everything ahead of it. The rest of
-the coded block, the block behind it and the second object are checked in simulation only
+proofs allow. It checks the first words of the coded block and everything ahead of it. en_hfc_coded
+is therefore a bounded proof to depth 33 of its 58-cycle case, and a bounded proof with its depth
+stated is what the requirements ask for. The rest of the coded block, the block behind it and the
+second object are checked in simulation only, by the tests that catch a dropped stream word below
 (doc/known_issues.rst). PDR ran for 7 minutes on the pass task of the earlier set without closing
 it, and a run of the coded task with every model wait removed was no faster.
 
@@ -200,6 +202,54 @@ output buffer its a_no_stall (hfc_rate). The fault of the old decode task failed
 en_hfd_chk (hfd_mixed), the one of the reject task its a_obj_end (hfd_reject), and a buffer of a
 decoded block never released its a_no_stall (hfd_rate, with the testbench's own hang limit of 50,000
 cycles raised in the copy). These simulator runs were not repeated with the new cases.
+
+A copy whose coded block drops its last stream word fails a_obj_stream of the coded task only at
+step 38, so the task at depth 33 does not catch it. That copy was not kept, so the fault was made
+again in the drain for the simulator: the drain still reads the last word of a coded block and ends
+the block on it, but does not pass that word to its output queue (en_hfc_drain.v line 131,
+``drain_rd_s1 <= rd_block || (rd_out && !drain_final);`` in place of ``drain_rd_s1 <= rd_block ||
+rd_out;``). The word that carries ``last`` goes with it when the coded block ends its object. In the
+coded task this copy fails a_obj_stream at step 53 of the fastest run, found by a bounded run with
+every go, ready and model step held high that the unchanged drain passes to step 62, and the task
+with free timing passed step 48 (2,631 s of one core) before its wall limit of 3,000 s ended it. The
+tests below were run in the copy with ``python3 scripts/run_tests.py NAME``, and on the unchanged
+tree each of them passes but hfc_code_rate16, a known issue.
+
+=============== ====== ==========================================================================
+Test            Result Checks that failed, in order
+=============== ====== ==========================================================================
+hfc_basic       fail   comparison with the model (a byte), a_obj_stream, a_order, a_obj_end,
+                       then the testbench's hang check
+hfc_classes     fail   comparison with the model (a byte), a_obj_stream, a_order, hang check
+hfc_limit       fail   comparison with the model (job), a_order and a_obj_stream, a_obj_end, hang
+                       check
+hfc_forms       fail   a_order and a_obj_stream, comparison with the model (job), a_obj_end, hang
+                       check
+hfc_archived    pass
+hfc_framing     fail   comparison with the model (a byte), a_obj_stream, a_obj_end
+hfc_abort       fail   comparison with the model (a byte), a_obj_stream, a_obj_end
+hfc_migrate     fail   a_order and a_obj_stream, comparison with the model (job), a_obj_end, hang
+                       check
+hfc_behind      fail   comparison with the model (a byte), a_obj_stream, a_obj_end
+hfc_pass        pass
+hfc_rate        fail   comparison with the model (a byte), a_obj_stream, a_no_stall, hang check
+hfc_reset       fail   comparison with the model (job), a_order and a_obj_stream, a_obj_end, hang
+                       check
+hfc_code_mix    pass
+hfc_code_rate   pass
+hfc_code_rate16 known  the same failure as on the unchanged tree
+hfc_code_codes  pass
+top_arc_get     fail   a_obj_stream, a_obj_end, a_obj_job of en_stripe_chk, a_order, a_no_stall,
+                       then the cycle watchdog at 3,000,000 cycles
+top_arc_migrate fail   a_obj_stream, a_mobj_job of en_stripe_chk, a_order, a_obj_end, a_no_stall,
+                       then the cycle watchdog at 3,000,000 cycles
+=============== ====== ==========================================================================
+
+The assertions are those of en_hfc_chk unless named otherwise. a_obj_stream fires in each of the 12
+tests that the copy fails, first or within three cycles of the testbench's first error. en_hfc codes
+no block in hfc_archived, whose archive blocks arrive coded and leave unchanged and whose other
+blocks are kept in their source form, nor in hfc_pass, whose objects have a format bit of 0.
+tb_en_hfc_code holds the code side without the drain.
 
 The wall times below are those of one ``make formal`` run on 8 cores shared with simulations
 (load average about 40), 6 minutes 18 seconds in all.
