@@ -30,7 +30,8 @@ COVERAGE   = $(PYTHON) scripts/coverage.py
 COV_OBJ    = build/coverage/obj
 
 # rules of the tests, coverage runs, proofs and mutant rows, written from their lists, so that a
-# new tests.txt, test, testbench, proof or row is picked up. COVERAGE_ALL=1 runs every test under
+# new tests.txt, test, testbench, proof or row is picked up. Each is written to a file of its own
+# process and renamed, so that two makes in one tree do not mix their output. COVERAGE_ALL=1 runs every test under
 # coverage instead of the list of dv/coverage.txt, for scripts/coverage.py --choose.
 COV_ALL = $(if $(COVERAGE_ALL),--all)
 COV_MK  = build/mk/coverage$(if $(COVERAGE_ALL),_all).mk
@@ -38,13 +39,13 @@ RULES   = $(addprefix build/mk/,tests.mk formal.mk mutants.mk) $(COV_MK)
 SOURCES = $(shell find dv -name tests.txt) $(wildcard formal/*/*.sby) dv/mutants/table.tsv \
           dv/mutants/units.txt dv/coverage.txt scripts/seconds.txt $(wildcard scripts/*.py)
 build/mk/tests.mk: $(SOURCES)
-	@mkdir -p $(@D) && $(RUN_TESTS) --make > $@.tmp && mv $@.tmp $@
+	@mkdir -p $(@D) && $(RUN_TESTS) --make > $@.$$$$ && mv $@.$$$$ $@
 $(COV_MK): $(SOURCES)
-	@mkdir -p $(@D) && $(COVERAGE) --make $(COV_ALL) > $@.tmp && mv $@.tmp $@
+	@mkdir -p $(@D) && $(COVERAGE) --make $(COV_ALL) > $@.$$$$ && mv $@.$$$$ $@
 build/mk/formal.mk: $(SOURCES)
-	@mkdir -p $(@D) && $(RUN_FORMAL) --make > $@.tmp && mv $@.tmp $@
+	@mkdir -p $(@D) && $(RUN_FORMAL) --make > $@.$$$$ && mv $@.$$$$ $@
 build/mk/mutants.mk: $(SOURCES)
-	@mkdir -p $(@D) && $(MUTANTS) make > $@.tmp && mv $@.tmp $@
+	@mkdir -p $(@D) && $(MUTANTS) make > $@.$$$$ && mv $@.$$$$ $@
 ifeq ($(filter clean,$(MAKECMDGOALS)),)
 -include $(RULES)
 endif
@@ -89,12 +90,15 @@ coverage: runs
 	@$(COVERAGE) $(COV_ALL)
 
 # coverage builds: each testbench is verilated, then compiled by its own makefile, which shares
-# the job slots, and links the run-time library that the first of them compiled for all
+# the job slots, and links the run-time library that the first of them compiled for all. make -n
+# runs a line that names $(MAKE), so under -n the line only prints what it would build.
+DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
 $(addprefix cov-build/,$(BENCHES)): cov-build/%:
-	@$(COVERAGE) --verilate $* $(FILES) \
+	@$(if $(DRY_RUN),echo "verilate and compile $*", \
+	  $(COVERAGE) --verilate $* $(FILES) \
 	  && $(MAKE) -C $(COV_OBJ)/$* -f cover.mk > $(COV_OBJ)/$*/compile.log 2>&1; \
 	  rm -f $(COV_OBJ)/$*/*.o $(COV_OBJ)/$*/*.gch $(COV_OBJ)/$*/*.a; \
-	  test -x $(COV_OBJ)/$*/V$* && echo "built  $*" || echo "FAILED $*: not built, logs in $(COV_OBJ)/$*"
+	  test -x $(COV_OBJ)/$*/V$* && echo "built  $*" || echo "FAILED $*: not built (logs in $(COV_OBJ)/$*)")
 
 mutants: runs
 	@$(MUTANTS) report
