@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Line and branch coverage of rtl/ under Verilator: the settings of its builds, and the report.
 
-make coverage (see the Makefile) verilates and compiles every testbench of dv/**/tests.txt once,
+make coverage (see the Makefile) verilates and compiles each testbench of the coverage run once,
 runs each test from its build (scripts/run_tests.py --coverage --run), and then runs this script,
 which merges the data of the passing tests and reports lines and branches per unit of rtl/ and the
 cover points of tb_top. It fails on a test that failed and is not known, a test without data, a
@@ -11,7 +11,9 @@ name, and below TARGET percent of the lines or of the branches, in total or in a
 The coverage run holds the tests of dv/coverage.txt, which --choose writes from the data of a
 complete run (make coverage COVERAGE_ALL=1, every test but those of LEFT_OUT): the cheapest tests
 found, by their run and build seconds, that together reach every point and cover point that all
-of them reach. --all takes every test instead of the list.
+of them reach. --all takes every test instead of the list. These tests run only under Verilator,
+and make test counts the same runs, so a test of the list can join it only while its testbench
+keeps another test in the simulator.
 
 --make prints the coverage runs for make; --verilate TOP FILELIST verilates one testbench into
 build/coverage/obj/TOP with the settings below and writes the makefile that compiles it;
@@ -71,7 +73,7 @@ ARCHIVE = "archive throughput run of 1 MiB objects; every point it reaches is re
 LEFT_OUT.update({name: ARCHIVE for name in ("top_perf_arc", "top_perf_arc_get",
                                             "top_perf_arc_migrate_in", "top_perf_arc_migrate_out")})
 
-CHOSEN = os.path.join(ROOT, "dv", "coverage.txt")
+CHOSEN = run_tests.COVERAGE_LIST
 
 VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
@@ -185,8 +187,7 @@ def selected(every, patterns=()):
     names = {t["name"] for t in tests}
     unknown = sorted(set(LEFT_OUT) - names)
     if not every:
-        with open(CHOSEN) as handle:
-            chosen = [w for w in handle.read().split("\n") if w and not w.startswith("#")]
+        chosen = run_tests.coverage_list()
         unknown += sorted(set(chosen) - names)
         tests = [t for t in tests if t["name"] in chosen]
     if unknown:
@@ -217,11 +218,25 @@ def choose():
         obj = os.path.join(BUILD, "obj", test["top"])
         builds[test["top"]] = (os.path.getmtime(os.path.join(obj, "compile.log"))
                                - os.path.getmtime(os.path.join(obj, "cover.vlt")))
+    # a test joins the list only while its testbench keeps another test in the simulator
+    staying = {}
+    for test in run_tests.load():
+        if test["marked"] == "simulator":
+            staying.setdefault(test["top"], set()).add(test["name"])
+
+    def allowed(name):
+        return staying.get(bench[name], set()) - set(chosen) - {name}
+
     every = set().union(*reach.values())
     chosen, have = [], set()
     while have != every:
         built = {bench[n] for n in chosen}
-        best = min((n for n in reach if reach[n] - have), key=lambda n: (
+        candidates = [n for n in reach if reach[n] - have and n not in chosen and allowed(n)]
+        if not candidates:
+            lost = sorted(str(p) for p in every - have)
+            sys.exit("coverage: these points are reached only by tests that must stay in the "
+                     "simulator, so no list reaches them:\n  " + "\n  ".join(lost))
+        best = min(candidates, key=lambda n: (
             cost[n] + (0 if bench[n] in built else builds[bench[n]])) / len(reach[n] - have))
         chosen.append(best)
         have |= reach[best]

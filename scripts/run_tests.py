@@ -3,7 +3,7 @@
 
 Each non-comment line of a tests.txt holds key=value words:
   name=NAME top=MODULE files=FILELIST seed=N [test=FILE] [prep=CMD] [post=CMD] [args=PLUSARGS]
-  [known=REASON]
+  [sim=verilator] [known=REASON]
 {build} in prep, post and args stands for the test's build folder. test= names the file of a
 top-level test under dv/tb/tests/, whose localparams are passed to the testbench as plusargs
 (BUDGET as +budget=N, and so on) after the test's own args, which therefore take precedence. A
@@ -11,6 +11,11 @@ filelist that lists such a file beside one -f line is read the same way.
 
 A test passes when prep, the simulation and post exit 0 and the simulation printed "TEST PASSED".
 A test marked known= is a known issue: it is run and reported, and its failure fails no run.
+
+Each test is simulated once per run. It runs in the project's simulator, or only under the
+Verilator build of its testbench that make coverage uses (with assertions on) when its line says
+sim=verilator or dv/coverage.txt lists it. Such a run gives both the test's result for make test
+and its data for make coverage. Every testbench keeps at least one test in the simulator.
 
 make runs the tests (see the Makefile): --make writes its rules, one job for each test, each prep
 command and each testbench build, so that the tests share make's job slots with everything else.
@@ -33,6 +38,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TEST_DIR = "dv/tb/tests/"
 SECONDS = os.path.join(ROOT, "scripts", "seconds.txt")
+COVERAGE_LIST = os.path.join(ROOT, "dv", "coverage.txt")
+SIMULATORS = ("simulator", "verilator")
 # one simulator thread: make gives each job a CPU, and Poppy would otherwise start a thread for
 # every CPU of its mask in every job. The cache names an image by its sources and options.
 THREADS = "--threads 1"
@@ -79,6 +86,18 @@ def resolve(fields):
     fields["test_file"] = test_file
 
 
+def coverage_list():
+    """The tests of the coverage run, as dv/coverage.txt lists them."""
+    with open(COVERAGE_LIST) as handle:
+        return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+
+
+def results(test, coverage=False):
+    """The folder of a test's run: its Verilator run for a coverage run or a test that runs there."""
+    under = coverage or test["sim"] == "verilator"
+    return "build/coverage/run" if under else "build/test"
+
+
 def load(patterns=(), exact=False):
     """The tests of every tests.txt, or those whose name holds (or with exact, is) a pattern, in
     the order of the patterns."""
@@ -110,6 +129,15 @@ def load(patterns=(), exact=False):
     for test in tests:
         if benches.setdefault(test["top"], test["build_files"]) != test["build_files"]:
             sys.exit(f"{test['top']} is built from two filelists")
+    listed = set(coverage_list())
+    for test in tests:
+        test["marked"] = test.get("sim", "simulator")
+        if test["marked"] not in SIMULATORS:
+            sys.exit(f"{test['name']}: sim={test['marked']} is none of {' '.join(SIMULATORS)}")
+        test["sim"] = "verilator" if test["name"] in listed else test["marked"]
+    for top in benches:
+        if all(t["sim"] == "verilator" for t in tests if t["top"] == top):
+            sys.exit(f"{top}: every test runs under Verilator, so none runs in the simulator")
     if not patterns:
         return tests
     picked = []
@@ -234,23 +262,30 @@ def line_of(test, ok, why, seconds, where):
 
 def make_rules(tests):
     """The make rules of every test: the shared prep folders, each testbench's build for the
-    simulator (its cache) and the runs in both simulators. Preps and builds are the setup, which
-    ends before any run starts, so that make can start the runs longest first."""
+    simulator (its cache) or under Verilator, and the runs. A test that runs under Verilator has
+    one job, cov-run/NAME, which test-run/NAME and make coverage both take. Preps and builds are
+    the setup, which ends before any run starts, so that make can start the runs longest first."""
     preps = prep_folders(tests)
-    seconds = expected_seconds("test")
+    seconds = {"simulator": expected_seconds("test"), "verilator": expected_seconds("coverage")}
     longest = {}
     for test in tests:
         if test["name"] in preps:
             owner = preps[test["name"]]
-            longest[owner] = max(longest.get(owner, 0), seconds.get(test["name"], 99999))
+            own = seconds[test["sim"]].get(test["name"], 99999)
+            longest[owner] = max(longest.get(owner, 0), own)
     tops = sorted({t["top"] for t in tests})
+    sim_tops = sorted({t["top"] for t in tests if t["sim"] == "simulator"})
+    cov_tops = sorted({t["top"] for t in tests if t["sim"] == "verilator"})
     setup = " ".join(f"{99999 - min(99999, int(s)):05d}:prep/{n}" for n, s in longest.items())
+    runs = [timed("test", [t["name"] for t in tests if t["sim"] == "simulator"], "test-run"),
+            timed("coverage", [t["name"] for t in tests if t["sim"] == "verilator"], "test-run")]
     out = ["# generated by scripts/run_tests.py --make from dv/**/tests.txt; do not edit",
            f"TESTS := {' '.join(t['name'] for t in tests)}",
            f"BENCHES := {' '.join(tops)}",
-           f"TIMED_setup_test := {setup} {' '.join(f'99998:sim-build/{top}' for top in tops)}",
+           f"TIMED_setup_test := {setup} {' '.join(f'99998:sim-build/{top}' for top in sim_tops)}"
+           f" {timed('build', cov_tops, 'cov-build')}",
            f"TIMED_setup_coverage := {setup}",
-           f"TIMED_test := {timed('test', [t['name'] for t in tests], 'test-run')}"]
+           f"TIMED_test := {' '.join(runs)}"]
     for name in sorted(longest):
         out += [f".PHONY: prep/{name}", f"prep/{name}:", f"\t@$(RUN_TESTS) --prep {name}"]
     for top in tops:
@@ -261,9 +296,13 @@ def make_rules(tests):
         name, top = test["name"], test["top"]
         prep = f" prep/{preps[name]}" if name in preps else ""
         out += [f".PHONY: test-run/{name} cov-run/{name}",
-                f"test-run/{name}:{prep} sim-build/{top} | setup", f"\t@$(RUN_TESTS) --run {name}",
                 f"cov-run/{name}:{prep} cov-build/{top} | setup",
                 f"\t@$(RUN_TESTS) --coverage --run {name}"]
+        if test["sim"] == "verilator":
+            out += [f"test-run/{name}: cov-run/{name}"]
+        else:
+            out += [f"test-run/{name}:{prep} sim-build/{top} | setup",
+                    f"\t@$(RUN_TESTS) --run {name}"]
     return "\n".join(out) + "\n"
 
 
@@ -282,7 +321,6 @@ def main():
     group.add_argument("--report", action="store_true", help="sum up the results of the tests")
     group.add_argument("--knobs", action="store_true", help="print one test's knobs as plusargs")
     options = parser.parse_args()
-    where = "build/coverage/run" if options.coverage else "build/test"
     timeout = options.timeout or (1800 if options.coverage else 1200)
     os.environ.setdefault("SIM_CACHE", os.path.join(ROOT, "build", "sim-cache"))
     tests = load()
@@ -313,11 +351,13 @@ def main():
                 pass
     elif options.run:
         test = by_name[options.run]
+        where = results(test, options.coverage)
+        under = where == "build/coverage/run"
         folder = os.path.join(ROOT, where, test["name"])
         shared = os.path.join(ROOT, "build", "prep", prep_folders(tests).get(test["name"], ""))
         start = time.time()
         try:
-            ok, why = run(test, folder, options.coverage, timeout, shared)
+            ok, why = run(test, folder, under, options.timeout or (1800 if under else 1200), shared)
         except Exception as error:  # noqa: BLE001 - reported as the test's failure
             ok, why = False, f"runner error: {error}"
         seconds = time.time() - start
@@ -329,6 +369,7 @@ def main():
         picked = load(options.patterns, exact=True) if options.patterns else tests
         counts = {"passed": 0, "failed": 0, "known": 0}
         for test in picked:
+            where = results(test, options.coverage)
             path = os.path.join(ROOT, where, test["name"], "result")
             result = open(path).read().split(None, 1) if os.path.exists(path) else ["FAIL", "no result"]
             if result[0] == "PASS":
@@ -338,6 +379,8 @@ def main():
             else:
                 counts["failed"] += 1
                 print(line_of(test, False, result[1].strip(), 0, where))
+        under = sum(t["sim"] == "verilator" for t in picked)
+        print(f"{len(picked) - under} tests in the simulator, {under} under Verilator")
         print(f"{counts['passed']} passed, {counts['failed']} failed"
               + (f", {counts['known']} known issues failed" if counts["known"] else ""))
         sys.exit(1 if counts["failed"] else 0)
@@ -347,6 +390,7 @@ def main():
         if not picked:
             sys.exit("no tests matched")
         failed = 0
+        where = "build/coverage/run" if options.coverage else "build/test"
         for test in picked:
             start = time.time()
             ok, why = run(test, os.path.join(ROOT, where, test["name"]), options.coverage, timeout)
