@@ -235,12 +235,16 @@ Verification
   ends: the payloads are 1 to 4 bytes, so the bytes behind the bad header of framing went from 30
   to 2, and the rest and the cut archive block of reject from 10 and 20 bytes to 2 and 3. Only the
   abort case still holds a block of more than one word.
-- ``make test`` runs in the simulator and ``make coverage`` under Verilator, so they share no
-  simulation run.
+- 80 tests run only under Verilator (the coverage list and 24 short top-level tests), so the
+  simulator no longer runs them, and the three testbenches of one test each run a second seed in the
+  simulator to keep a test there. en_rs_ginv_seed2 repeats the check of all 256 inputs of a unit
+  without state, so it differs from en_rs_ginv only in the simulator that runs it.
 - Under Verilator a testbench process that forks sees the clock edge's updates already made, and
   writes from several processes to bits of one packed vector are lost. The testbenches copy values
   before each fork and drive each variable from one process, so the coverage runs match the
   simulator's, but a new testbench must keep to these rules or fail under ``make coverage`` only.
 - Under Verilator, ``tb_top`` holds the output of the reset synchronizer high until the reset input
-  has fallen, because a two-state start gives the flops behind it no reset edge. The coverage runs
-  therefore do not see the synchronizer's first cycles, which the simulator runs do.
+  has fallen, because a two-state start gives the flops behind it no reset edge. The top-level
+  tests that run under Verilator therefore do not see the synchronizer's first cycles after power-up,
+  which the 41 top-level tests in the simulator and the gate-level runs do. Resets in mid-test are
+  the same in both.

@@ -19,7 +19,57 @@ test's fixed seed, with every bound checker active, and a test passes only when 
 cleanly and the test printed ``TEST PASSED``. Every testbench holds a cycle watchdog that fails the
 test when it runs past its cycle budget. A test marked ``known=`` in its list is a known issue: it
 is run and reported, and does not fail the run. Each test is a make job of its own (see "CI run
-time"); ``scripts/run_tests.py NAME`` runs tests one after another outside make.
+time"); ``scripts/run_tests.py NAME`` runs tests one after another outside make, in the simulator.
+
+Each test is simulated once in a run of ``make test`` and ``make coverage``. Most run in the
+simulator. The tests of ``dv/coverage.txt`` and the tests whose line says ``sim=verilator`` run
+only under the Verilator build of their testbench that ``make coverage`` compiles, with the same
+seed, random initial state, plusargs, bound checkers and self-checks, and that one run gives their
+result in ``make test`` and, for the tests of the list, their coverage data. The runner refuses a
+list that leaves a testbench without a test in the simulator, and the gate-level runs and the
+mutant rows run in the simulator only.
+
+========================= ===== =====================================================================
+Where                     Tests Which
+========================= ===== =====================================================================
+simulator                 177   every unit test not on the coverage list, the second seeds of the
+                                three testbenches that hold one test, and 41 top-level tests: the
+                                throughput, latency and constrained-random runs, the reset and
+                                gate-level cases and every top-level test that took more than
+                                about 23 s in the simulator
+Verilator, coverage list  56    the 43 unit tests and 13 top-level tests of ``dv/coverage.txt``
+Verilator, marked         24    short top-level tests marked ``sim=verilator`` in
+                                ``dv/tb/tests.txt`` (top_invalid, the top_err_* cases, the
+                                top_rs42_* and top_rs83_* layouts and others)
+========================= ===== =====================================================================
+
+The long top-level runs stay in the simulator because they run several times faster there. On one
+CPU of the 8-core machine, top_perf took 72 s in the simulator and 260 s under the coverage build of
+tb_top, and top_perf_get 85 s and 290 s of CPU. A short top-level test runs about twice as fast
+under Verilator, because the simulator loads an image of several hundred megabytes for each run:
+in the two-core CI run of 20d91ab, top_no_buffer took 6.4 s in the simulator and 2.7 s under
+Verilator, and top_ring_wrap 11.9 s and 5.2 s. The 24 marked tests took 400 s in the simulator in
+that run and 245 s under Verilator in a two-core run of them alone. Only top_reset_first and
+top_reset_mid of the reset cases run under Verilator, because the coverage list holds them. The
+other reset cases and the gate-level cases stay in the simulator, because Verilator's two-state
+start holds the reset synchronizer's output high for the first two time units (see the known
+issues).
+
+The throughput figures are cycle counts, so both simulators give them. A target is met by the run
+that CI makes, which is the simulator's for every throughput run:
+
+============ ======================== ======================== ============================
+Test         Simulator                Verilator                Target
+============ ======================== ======================== ============================
+top_perf     541,614 cycles, 30.98    541,624 cycles, 30.98    at least 28 input bytes per
+             input bytes per cycle    input bytes per cycle    cycle
+top_perf_get 595,010 cycles, 28.20    594,928 cycles, 28.20    at least 24 output bytes per
+             output bytes per cycle   output bytes per cycle   cycle
+============ ======================== ======================== ============================
+
+The two differ because each simulator draws the ready deassertion of the memory from its own
+random generator. Each was run once on 20d91ab, before the ARC_BUSY register, which these runs do
+not read.
 
 ======================== ======== ================================================================
 Level                    Tests    Contents
@@ -397,10 +447,11 @@ Across the table that makes 39 killed, three proved equivalent and two waived.
 Coverage
 --------
 
-``make coverage`` builds each testbench once under Verilator with line and branch coverage and with
-its assertions, runs every unit and top-level test but the five throughput runs below from that
-build with the seed, random initial state and plusargs that ``make test`` gives it, merges the data
-and reports lines and branches per unit of ``rtl/``. It fails on a failing test, a test without
+``make coverage`` builds each testbench of its list once under Verilator with line and branch
+coverage and with its assertions, runs the tests of ``dv/coverage.txt`` from that build with the
+seed, random initial state and plusargs that ``make test`` gives them (these runs are the tests'
+only runs, see "Running the tests"), merges the data and reports lines and branches per unit of
+``rtl/``. It fails on a failing test, a test without
 data, a line of the data that does not parse, below 90% of the lines or of the branches of the
 shipped RTL in total or in any unit, and when a cover point of the test plan is never hit. The test
 plan lists what is left out and why: the testbenches, checkers and RAM macro models, two functions that only compute
