@@ -561,29 +561,40 @@ its timing.
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         71,160    16,628    4      make synth
-en_dma     1         148,106   38,472    70     make synth
-en_tier    1         41,434    9,535     19     make synth
-en_split   1         23,496    6,388     0      make synth
-en_lzc     4         589,632   123,072   224    make synth
-en_merge   1         7,413     1,375     0      make synth
-en_hfc     1         743,560   114,854   32     make synth
-en_stripe  1         33,968    7,447     8      make synth
-en_rs      1         125,308   20,077    16     make synth
-en_get     1         118,640   25,633    24     make synth
-en_hfd     1         134,939   27,495    16     make synth
-en_lzd     2         223,876   27,530    16     make synth
-en_top     1         100       2         0      make synth
+en_host    1         71,155    16,637    4      make synth
+en_dma     1         147,341   38,472    70     make synth
+en_tier    1         42,412    9,535     19     make synth
+en_split   1         23,481    6,388     0      make synth
+en_lzc     4         589,752   123,072   224    make synth
+en_merge   1         7,401     1,375     0      make synth
+en_hfc     1         757,037   118,449   32     make synth
+en_stripe  1         33,659    7,447     8      make synth
+en_rs      1         125,105   20,077    16     make synth
+en_get     1         118,287   25,633    24     make synth
+en_hfd     1         134,014   27,495    16     make synth
+en_lzd     2         223,046   27,530    16     make synth
+en_top     1         102       2         0      make synth
 ========== ========= ========= ========= ====== ============
 
 The en_lzc and en_lzd rows count all their engines, en_get's row leaves out en_hfd, which sits in
 it, and the en_top row holds the reset synchronizer and the glue between units. In all, en_top has
-2,261,632 cells, 418,508 registers and 429 macros, and the estimate misses the clock by 214 ps.
-The latest path runs in the classifier of en_hfc's encoder (en_hfc_class at 16 lanes), from
-``pos_near`` to ``lit_len``. Synthesized alone (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``),
-en_hfc meets the clock with 89 ps to spare on a path of the same classifier, and en_hfd (the same
-with ``TOP=en_hfd``) with 41 ps on a path from the rebuild's sequence rotation to the credit of a
-literal decoder. en_hfc holds 744,599 cells alone, 114,835 of them registers, of which the 12
+2,272,792 cells, 422,112 registers and 429 macros, and the estimate misses the clock by 50 ps
+(2.4%). The latest path runs in the classifier of en_hfc's encoder (en_hfc_class at 16 lanes), from
+``slot_cur`` to ``lit_len``. ``make synth JOBS=3`` took 524 s of wall time and 382 s of CPU, with a
+peak of 4,680 MB, on six CPUs shared with other work (``taskset -c 2-7``), and a run with
+``JOBS=2`` wrote the same netlist.
+
+The state before ARC_BUSY gave 2,273,213 cells and 422,101 registers and missed the clock by 89 ps
+in the fourth en_lzc's parser, from ``parse_cmp_s8`` to ``parse_start``, and a run of that state
+beside this one gave the same figures again. The change touched only en_host, en_get and en_top,
+yet units whose RTL did not change came out with other cell counts (en_dma 147,341 instead of
+148,060, en_lzc 589,752 instead of 588,032). The estimate of the whole therefore moves by tens of
+picoseconds with edits elsewhere in the block, and the smaller miss comes from no change to en_lzc
+or en_hfc.
+
+Synthesized alone (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``), en_hfc meets the clock with
+89 ps to spare on a path of the same classifier, and en_hfd (the same with ``TOP=en_hfd``) with
+41 ps on a path from the rebuild's sequence rotation to the credit of a literal decoder. en_hfc holds 744,599 cells alone, 114,835 of them registers, of which the 12
 stream histograms of its fill side take about 44,000.
 
 Before the archive coders, en_top had 1,375,673 cells, 275,662 registers and 381 macros, and the
@@ -795,11 +806,11 @@ which 252 passed and top_latency_1000 and hfc_code_rate16 failed as known issues
 56 tests of the coverage run (lines 99.2%, branches 99.4%, en_hfc 97.9% and 97.9%, en_hfd 98.8% and
 98.5%, every unit at 90% or more, 44 of 44 cover points), 20 of 20 proof and cover runs, and 44
 mutant rows (39 killed, 3 proved equivalent, 2 waived). Only documents changed after that run. No
-8-CPU run was made of this state. The RTL and the layout settings are those of the previous state,
-so ``make synth``, ``make gate`` and the layouts of the table below stand, and this state ran
-``make pnr`` again for en_get and en_dma only and ``make eqcheck`` for en_hfc (its two jobs by hand),
-en_get and en_dma. ``make perf`` was not run on its own, because ``make test`` runs the same
-throughput tests and gave the README's figures.
+8-CPU run was made of this state. Its RTL and layout settings were those of the state before, so
+``make synth``, ``make gate`` and the layouts stood, and it ran ``make pnr`` again for en_get and
+en_dma only and ``make eqcheck`` for en_hfc (its two jobs by hand), en_get and en_dma. ``make
+perf`` was not run on its own, because ``make test`` runs the same throughput tests and gave the
+README's figures.
 
 After that run the RTL changed in en_host (the register ARC_BUSY and its two inputs), in en_top
 (their wiring) and in en_get (the unused ``gjob_clen`` removed). On that change ``make lint``,
@@ -807,11 +818,14 @@ After that run the RTL changed in en_host (the register ARC_BUSY and its two inp
 the 13 en_host tests, the 30 en_get tests and top_gate_arc, top_reset_first, top_reset_mid,
 top_msi_calls, top_arc_scrub and top_arc_reset. The en_host proof passed, and mutant rows M05, M09
 and M13 were killed. tb_top was built under Verilator as ``make coverage`` builds it, and
-top_gate_arc, top_reset_mid and top_arc_reset passed from that build. The other tests, the coverage
-run, the other proofs and mutant rows, ``make synth``, the layouts, ``make eqcheck`` and ``make
-gate`` were not run on the change, so the figures of this section and of the section below are
-those of the state before it. top_gate_arc has since gained reads of ARC_BUSY and has not been run
-at gate level with them.
+top_gate_arc, top_reset_mid and top_arc_reset passed from that build. ``make pnr`` and ``make
+pnr-report`` were then run for en_host and en_get, ``make eqcheck`` for the same two, and ``make
+synth`` and ``make gate`` for the whole block, with top_gate_arc reading ARC_BUSY. Both layouts
+passed every check, both equivalence checks ended in exit 0, and both gate-level cases passed. The synthesis estimate still misses the clock
+(see "Synthesis"). The other units were neither laid out nor checked again, because their RTL did
+not change (``en_defs.vh`` only gained the address of ARC_BUSY). The other tests, the coverage run
+and the other proofs and mutant rows were not run on the change, so their figures in this section
+are those of the state before it.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -860,13 +874,13 @@ include fill and tap cells, and en_rs has parity buffers of 64 words instead of 
 Unit         Cells     Macros Area    Util. Setup   Hold    Recov.  Remov.  Setup   Hold    Recov.  Remov.  DRC Unrouted Time  Memory
                               (um2)   (%)   WC (ps) WC (ps) WC (ps) WC (ps) BC (ps) BC (ps) BC (ps) BC (ps)              (min) (GB)
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
-en_host      226,538   4      15,408  50.0  78.0    72.5    78.0    90.9    214.0   16.5    214.0   33.3    0   0        6     1.5
+en_host      225,811   4      15,260  49.6  200.6   59.9    200.6   81.0    273.7   17.0    273.7   25.6    0   0        8     1.5
 en_dma       557,734   46     63,167  50.2  215.9   54.6    553.2   126.0   745.5   16.1    881.2   46.2    0   0        14    3.5
 en_tier      151,237   19     14,248  48.5  86.5    47.2    319.9   154.0   290.0   16.1    744.4   49.8    0   0        7     1.1
 en_lzc (one) 716,960   56     84,914  44.2  130.6   27.8    325.6   377.0   659.5   10.5    734.8   198.4   0   0        44    3.6
 en_stripe    112,027   10     8,997   49.7  340.7   46.8    677.4   79.4    784.1   17.3    941.7   21.5    0   0        5     0.9
 en_rs        629,920   16     70,452  44.8  112.7   48.2    321.9   116.6   240.4   15.0    778.2   50.2    0   0        41    3.8
-en_get       1,106,053 40     126,222 47.0  13.6    12.8    227.6   103.2   588.3   12.2    695.5   35.7    0   0        74    5.5
+en_get       1,106,053 40     126,222 47.0  13.6    12.8    227.6   103.2   588.3   12.2    695.5   35.7    0   0        27    5.8
 en_hfd       606,668   16     69,895  43.9  192.8   39.8    575.0   151.8   819.5   7.9     875.2   68.1    0   0        58    3.1
 en_hfc       2,642,771 32     220,497 44.6  163.0   70.5    266.5   191.9   703.1   6.6     703.1   76.5    0   0        86    12.1
 en_lzd (one) 419,951   8      40,771  43.9  214.8   63.6    740.5   63.6    737.9   14.1    985.6   14.1    0   0        14    -
@@ -874,14 +888,21 @@ en_split     71,349    0      4,789   56.3  118.4   70.2    948.7   90.7    279.
 en_merge     25,896    0      1,616   55.9  21.5    75.5    964.2   101.6   195.9   18.2    1,079.2 31.9    0   0        2     -
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
 
-The times are wall minutes of ``make pnr`` for the unit, synthesis included, on a shared 8-core
-machine whose load average stood between 6 and 46, so several are longer than those of release 1.0
-(en_lzc 32 min, en_rs 29). The first eight units ran with ``PNR_CORES=2``, two at a time, en_hfc
-with ``PNR_CORES=3`` beside them, and en_lzd, en_split and en_merge one after another on two CPUs
-of their own. Memory is the peak resident size of the largest process of the run, where it was
-measured. en_hfc holds 1,583,938 fill cells of its 2,642,771, and its detailed route took
-12.1 GB. The release of reset is now the worst setup-type path of
-en_host at both corners (78.0 ps at WC), through a chain of 14 buffers to the completion queue.
+en_host and en_get were laid out again on the current RTL, which gave en_host the register
+ARC_BUSY and took the unused ``gjob_clen`` out of en_get. The other ten rows stand, because the
+RTL of those units did not change. The two units ran at the same time with ``PNR_CORES=2`` on six
+CPUs shared with other work (``taskset -c 2-7``, load average 11 to 16), en_host in 8 minutes and
+en_get in 27. en_get came out with the same figure in every column as its previous layout.
+
+The times of the other units are wall minutes of ``make pnr`` for the unit, synthesis included, on
+a shared 8-core machine whose load average stood between 6 and 46, so several are longer than those
+of release 1.0 (en_lzc 32 min, en_rs 29). en_dma, en_tier, en_lzc, en_stripe, en_rs and en_hfd
+ran with ``PNR_CORES=2``, two at a time, en_hfc with ``PNR_CORES=3`` beside them, and en_lzd,
+en_split and en_merge one after another on two CPUs of their own. Memory is the peak resident size
+of the largest process of the run, where it was measured. en_hfc holds 1,583,938 fill cells of its 2,642,771, and its detailed route took
+12.1 GB. The reset input ends the worst setup-type path of en_host at both corners (200.6 ps at
+WC, 273.7 ps at BC), through an AND gate to the output ``s_axil_awready``. The worst release of a
+register of en_host has 563.5 ps at WC.
 
 en_get and en_dma failed their first layout on hold alone, with slacks of -5.8 ps at WC and
 -4.8 ps at BC from the record data inputs of en_get (rec_dat_data) into its slot table, and
@@ -892,18 +913,20 @@ the flow's own steps from the clock tree on. A full ``make pnr`` of each with th
 the same figure in every column of the table: en_get in 24 minutes with ``PNR_CORES=2`` (5.8 GB)
 and en_dma in 16 minutes on one core (3.6 GB), beside other work, and ``make eqcheck`` proved
 both routed netlists again, en_get in its two steps by the make target's defaults in 185 s and
-19 s on three threads, en_dma in 105 s. The times in the table are those of the first ``make pnr``
-runs.
+19 s on three threads, en_dma in 105 s. The time of en_dma in the table is that of its first
+``make pnr`` run.
 
 ``make eqcheck`` proved every routed netlist of the table equal to its RTL, in mode replace with
 the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
-Each check ran with ``JOBS=2`` beside a layout, but en_hfc's with three threads on three cores of its
-own, and its time and memory are the checker's own.
+The checks of en_host and en_get are those of the current RTL, run with ``make eqcheck UNIT=en_host
+JOBS=2`` beside the layout of en_get and ``make eqcheck UNIT=en_get JOBS=3`` beside other work, and
+the others are those of the layouts in the table above. Those ran with ``JOBS=2`` beside a layout,
+but en_hfc's with three threads on three cores of its own. Times and memory are the checker's own.
 
 ========= ===== ========= ========================= ===========
 Unit      Boxes Check (s) Registers (RTL / netlist) Memory (GB)
 ========= ===== ========= ========================= ===========
-en_host   4     43        17,873 / 17,276           1.5
+en_host   4     60        17,880 / 17,285           1.5
 en_dma    46    80        35,726 / 34,770           2.4
 en_tier   19    54        9,853 / 9,532             1.0
 en_lzc    56    735       31,486 / 30,800           3.5
@@ -913,7 +936,7 @@ en_hfd    16    161       27,808 / 27,492           2.6
 en_lzd    8     153       13,916 / 13,764           2.8
 en_split  0     11        6,444 / 6,444             0.5
 en_merge  0     6         1,675 / 1,609             0.3
-en_get    40    467 + 29  55,945 / 53,222 / 53,142  4.7
+en_get    40    151 + 10  55,945 / 53,222 / 53,142  4.7
 en_hfc    32    1,878 +   122,137 / 118,258 /       12.7
                 75        118,258
 ========= ===== ========= ========================= ===========
@@ -922,8 +945,9 @@ The first checks of en_get and en_hfc, in one step, were stopped unfinished afte
 960 s, each beside other layouts and checks. en_get was then proved in two steps through the
 netlist that synthesis handed to the layout (``make eqcheck UNIT=en_get EQ_STEPS=en_get
 EQ_WALL=3600``): the RTL against that netlist in mode replace in 467 s, and that netlist against
-the routed one in mode strict, register by register, in 29 s. Its row gives both times and the
-registers of the RTL, the synthesized and the routed netlist. en_hfc, with about 118,000 registers
+the routed one in mode strict, register by register, in 29 s. The two steps are now the default for
+en_get, and on the current RTL they took 151 s and 10 s, which its row gives with the registers of
+the RTL, the synthesized and the routed netlist. en_hfc, with about 118,000 registers
 twice as many as en_get, was proved the same way: an earlier two-step run beside other layouts was
 stopped in its first step after 2,880 s, and the two jobs that ``make eqcheck UNIT=en_hfc
 EQ_STEPS=en_hfc EQ_WALL=7200 JOBS=3`` writes then ran one after the other with a budget of
@@ -933,27 +957,29 @@ unused and merged 471, so the first step cannot pair registers. Its peak of 12.7
 check of the certificate. The two jobs were run by hand in the unit's folder, not through the make
 target end to end.
 
-``make gate`` ran the synthesized en_top of ``make synth`` (2,273,213 cells, en_hfc and en_hfd
-included, after the change to en_hfc's classifier and length limit) from unknown register values with the kit's cell models and without cell delays, on two
-cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in an LZ4 tier with
+``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,272,792 cells,
+en_hfc and en_hfd included) from unknown register values with the kit's cell models and without
+cell delays, on two cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in an LZ4 tier with
 RS(4,2) and 4 KiB units, and reads them back with data shard 1 named lost. top_gate_arc stores
 12,000 bytes of log text with the same code in a tier with FORMAT set, where en_hfc recodes its one
 block from 6,438 to 4,853 bytes of payload and sets the archive bit of its header. Its GET names
 data shard 0 lost, so the header and descriptor that en_hfd reads inside en_get are rebuilt from
-parity. Both cases passed with every expected memory line matched, and every control output of
+parity. top_gate_arc also waits for ARC_BUSY to show en_hfc busy during the PUT and en_hfd busy
+during the GET, which it read at cycles 2,030 (0x01) and 5,723 (0x10), and reads the register as 0
+at the end. Both cases passed with every expected memory line matched, and every control output of
 both ports was known on every cycle after reset.
 
 =================== ============ ============= =================== ==========
 Test                Passed at    Memory lines  Cycles after reset  Wall (s)
                     cycle                      with known outputs
 =================== ============ ============= =================== ==========
-top_gate_put_get    2,802        325 of 325    2,784               96
-top_gate_arc        7,835        401 of 401    7,817               167
+top_gate_put_get    2,802        325 of 325    2,784               78
+top_gate_arc        7,873        401 of 401    7,855               230
 =================== ============ ============= =================== ==========
 
 The target fails when either case fails. The first case compiles the netlist and keeps its image,
 from which the second one starts, so only the first time includes the compile. The whole run took
-264 s on two CPUs of its own (``taskset -c 0,1 make gate``). On the netlist before the change to
-en_hfc (2,261,632 cells) the same cases had passed at the same cycles, in 521 s with a peak of
-5,057 MB on the loaded machine. The testbench leaves its probes of names
-inside en_get out of this run (``TB_NETLIST``), because the netlist does not keep them.
+309 s with a peak of 4,106 MB, on six CPUs shared with other work (``taskset -c 2-7 make gate``).
+Before the reads of ARC_BUSY, on the netlist of 2,273,213 cells, top_gate_arc had passed at cycle
+7,835 and the whole run had taken 264 s on two CPUs of its own. The testbench leaves its probes of
+names inside en_get out of this run (``TB_NETLIST``), because the netlist does not keep them.
