@@ -592,10 +592,12 @@ yet units whose RTL did not change came out with other cell counts (en_dma 147,3
 picoseconds with edits elsewhere in the block, and the smaller miss comes from no change to en_lzc
 or en_hfc.
 
-Synthesized alone (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``), en_hfc meets the clock with
-89 ps to spare on a path of the same classifier, and en_hfd (the same with ``TOP=en_hfd``) with
-41 ps on a path from the rebuild's sequence rotation to the credit of a literal decoder. en_hfc holds 744,599 cells alone, 114,835 of them registers, of which the 12
-stream histograms of its fill side take about 44,000.
+Synthesized alone (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``, run again for this state),
+en_hfc meets the clock with 70 ps to spare on a path of the same classifier, from ``slot_cur`` to
+``lit_len``, and holds 760,898 cells, 118,263 of them registers, of which the 12 stream histograms
+of its fill side take about 44,000. en_hfd (the same with ``TOP=en_hfd``, not run again because its
+RTL did not change) met it with 41 ps on a path from the rebuild's sequence rotation to the credit
+of a literal decoder.
 
 Before the archive coders, en_top had 1,375,673 cells, 275,662 registers and 381 macros, and the
 estimate missed the clock by 68 ps in the fourth en_lzc's parser, from ``parse_eq_cur`` to
