@@ -7,7 +7,7 @@ rings (SQ) in host memory, announces them with doorbell writes, and collects 32-
 completion rings (CQ). Every byte the block reads or writes in host memory, including rings, lists,
 object data, shards, records, free rings and MSI messages, passes through ``m_axi``.
 
-This document describes release 1.0 and the archive format added since. All multi-byte fields in
+This document describes release 1.1, which adds the archive format and ARC_BUSY to release 1.0. All multi-byte fields in
 memory and in registers are little-endian. Requirements are numbered ``REQ-IF-nnn``.
 
 Ports
@@ -125,7 +125,7 @@ Global page
 ====== ========= ==== ======== ==================================================================
 Offset Name      Acc  Reset    Description
 ====== ========= ==== ======== ==================================================================
-0x000  VERSION   RO   0x10000  block version
+0x000  VERSION   RO   0x10001  block version: bits 31:16 major, bits 15:0 minor (release 1.1)
 0x004  CTRL      RW   0        bit 0 ENABLE: queues are fetched only while set
 0x008  STATUS    RW1C 0        bit 0 MSI_ERROR (write 1 to clear), bit 1 IDLE (read only)
 0x00C  JOBS      RO   0        bits 4:0 jobs in flight

@@ -5,6 +5,8 @@
 
 /* global page */
 #define EN_VERSION        0x0000u
+#define EN_VERSION_MAJOR(v) ((v) >> 16)
+#define EN_VERSION_MINOR(v) ((v) & 0xFFFFu)
 #define EN_CTRL           0x0004u
 #define EN_CTRL_ENABLE    (1u << 0)
 #define EN_STATUS         0x0008u

@@ -1055,7 +1055,7 @@ module tb_top;
     join
     @(posedge clk);
     if (wresp != 2'b00) fail($sformatf("doorbell in the first cycle answered %0d", wresp));
-    if (rresp != 2'b00 || data != 32'h0001_0000)
+    if (rresp != 2'b00 || data != 32'h0001_0001)
       fail($sformatf("VERSION in the first cycle read %08h resp %0d", data, rresp));
     write_reg(16'h1018, 32'h1, 2'b10);
     $display("first-cycle accesses done at cycle %0d", cycle);

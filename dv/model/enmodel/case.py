@@ -365,7 +365,7 @@ class Case:
 
     # output
     def expected_regs(self):
-        checks = [(0x000, 0xFFFFFFFF, 0x10000), (0x00C, 0x1F, 0), (0x008, 0x3, 0x2)]
+        checks = [(0x000, 0xFFFFFFFF, 0x10001), (0x00C, 0x1F, 0), (0x008, 0x3, 0x2)]
         for index, queue in enumerate(self.dev.queues):
             if not self.count[index]:
                 continue
