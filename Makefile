@@ -31,8 +31,8 @@ COV_OBJ    = build/coverage/obj
 
 # rules of the tests, coverage runs, proofs and mutant rows, written from their lists, so that a
 # new tests.txt, test, testbench, proof or row is picked up. Each is written to a file of its own
-# process and renamed, so that two makes in one tree do not mix their output. COVERAGE_ALL=1 runs every test under
-# coverage instead of the list of dv/coverage.txt, for scripts/coverage.py --choose.
+# process and renamed, so that two makes in one tree do not mix their output. COVERAGE_ALL=1 runs
+# every test under coverage instead of the list of dv/coverage.txt, for scripts/coverage.py --choose.
 COV_ALL = $(if $(COVERAGE_ALL),--all)
 COV_MK  = build/mk/coverage$(if $(COVERAGE_ALL),_all).mk
 RULES   = $(addprefix build/mk/,tests.mk formal.mk mutants.mk) $(COV_MK)

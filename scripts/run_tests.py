@@ -92,10 +92,14 @@ def coverage_list():
         return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
 
 
-def results(test, coverage=False):
-    """The folder of a test's run: its Verilator run for a coverage run or a test that runs there."""
-    under = coverage or test["sim"] == "verilator"
-    return "build/coverage/run" if under else "build/test"
+# run folders and wall-clock limits, in the simulator and under Verilator
+RUNS = {False: "build/test", True: "build/coverage/run"}
+LIMITS = {False: 1200, True: 1800}
+
+
+def under_verilator(test, coverage=False):
+    """Whether a run of the test is its Verilator run: a coverage run, or a test that runs there."""
+    return coverage or test["sim"] == "verilator"
 
 
 def load(patterns=(), exact=False):
@@ -321,7 +325,7 @@ def main():
     group.add_argument("--report", action="store_true", help="sum up the results of the tests")
     group.add_argument("--knobs", action="store_true", help="print one test's knobs as plusargs")
     options = parser.parse_args()
-    timeout = options.timeout or (1800 if options.coverage else 1200)
+    timeout = options.timeout or LIMITS[options.coverage]
     os.environ.setdefault("SIM_CACHE", os.path.join(ROOT, "build", "sim-cache"))
     tests = load()
     by_name = {t["name"]: t for t in tests}
@@ -351,13 +355,13 @@ def main():
                 pass
     elif options.run:
         test = by_name[options.run]
-        where = results(test, options.coverage)
-        under = where == "build/coverage/run"
+        under = under_verilator(test, options.coverage)
+        where = RUNS[under]
         folder = os.path.join(ROOT, where, test["name"])
         shared = os.path.join(ROOT, "build", "prep", prep_folders(tests).get(test["name"], ""))
         start = time.time()
         try:
-            ok, why = run(test, folder, under, options.timeout or (1800 if under else 1200), shared)
+            ok, why = run(test, folder, under, options.timeout or LIMITS[under], shared)
         except Exception as error:  # noqa: BLE001 - reported as the test's failure
             ok, why = False, f"runner error: {error}"
         seconds = time.time() - start
@@ -369,7 +373,7 @@ def main():
         picked = load(options.patterns, exact=True) if options.patterns else tests
         counts = {"passed": 0, "failed": 0, "known": 0}
         for test in picked:
-            where = results(test, options.coverage)
+            where = RUNS[under_verilator(test, options.coverage)]
             path = os.path.join(ROOT, where, test["name"], "result")
             result = open(path).read().split(None, 1) if os.path.exists(path) else ["FAIL", "no result"]
             if result[0] == "PASS":
@@ -390,7 +394,7 @@ def main():
         if not picked:
             sys.exit("no tests matched")
         failed = 0
-        where = "build/coverage/run" if options.coverage else "build/test"
+        where = RUNS[options.coverage]
         for test in picked:
             start = time.time()
             ok, why = run(test, os.path.join(ROOT, where, test["name"]), options.coverage, timeout)
