@@ -49,16 +49,18 @@ misses it (see below).
 Checks not met
 --------------
 
-- The full-size synthesis with both archive coders (``make synth``, 2,272,792 cells) misses
-  2,083 ps by 50 ps by its estimate of the layout, on a path in the classifier of en_hfc's encoder
-  from ``slot_cur`` to ``lit_len``. The state before ARC_BUSY missed by 89 ps on a path in en_lzc's
-  parser from ``parse_cmp_s8`` to ``parse_start``, and gives that figure again when run once more.
-  Neither unit changed in between, so the estimate of the whole moves by tens of picoseconds with
-  edits elsewhere in the block. The classifier, which missed by 214 ps before its later hops were
-  carried on one-hot cursors, is the latest path again. The log gives only the latest path of the
-  whole, so it shows that no path misses by more than 50 ps, not that none misses. Synthesized
-  alone, en_hfc meets the clock with 70 ps to spare and en_hfd with 41 ps (``make synth TOP=en_hfc
-  TOP_F=rtl/en_hfc.f`` and the same for en_hfd), and the layout of each meets it at both corners.
+- The full-size synthesis with both archive coders (``make synth``, 2,277,191 cells) misses
+  2,083 ps by 42 ps by its estimate of the layout, on a path in the parser of the first en_lzd
+  from ``pr_rem_base`` to ``pr_win``. The state before, with VERSION at 0x00010000, missed by
+  50 ps on a path in the classifier of en_hfc's encoder from ``slot_cur`` to ``lit_len``, and the
+  state before ARC_BUSY by 89 ps on a path in en_lzc's parser from ``parse_cmp_s8`` to
+  ``parse_start``. Each gives its figure again when run once more. None of these units changed
+  in between, so the estimate of the whole moves by tens of picoseconds with edits elsewhere in the
+  block. The classifier missed by 214 ps before its later hops were carried on one-hot cursors.
+  The log gives only the latest path of the whole, so it shows that no path misses by more than
+  42 ps, not that none misses. Synthesized alone, en_hfc meets the clock with 70 ps to spare and
+  en_hfd with 41 ps (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f`` and the same for en_hfd), and
+  the layout of every unit meets it at both corners.
 - Before the archive coders, the full-size synthesis (``make synth``) missed 2,083 ps by 68 ps by
   its estimate of the layout, on a path in en_lzc's parser from ``parse_eq_cur`` to
   ``parse_start``. Two rounds of cuts took the miss from 84 to 34 ps while the ports were timed
@@ -88,8 +90,8 @@ Timing and layout
   25 ps from their input data paths after the last repair, and en_get still came out at 12.2 to
   12.8 ps of hold. en_hfc's smallest hold slack is 6.6 ps at BC and en_hfd's 7.9 ps.
 - The extra hold buffers of en_get took its WC setup slack from 51.6 to 13.6 ps. In en_host the
-  reset input ends the worst setup-type path at both corners (200.6 ps at WC, through an AND gate
-  to the output ``s_axil_awready``), and every layout inserts as many hold buffers as the flow's cap
+  reset input ends the worst setup-type path at both corners (212.6 ps at WC, through an AND gate
+  to the output ``s_axil_wready``), and every layout inserts as many hold buffers as the flow's cap
   allows and relies on ``syn/cts_hold.tcl`` to finish the repair.
 - The reset tree is built by the flow's repair of the placed design, and its removal slack at BC
   is as low as 14.1 ps (en_lzd). The margin of the hold repair covers it, but no separate margin is

@@ -561,43 +561,46 @@ its timing.
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         71,155    16,637    4      make synth
-en_dma     1         147,341   38,472    70     make synth
-en_tier    1         42,412    9,535     19     make synth
-en_split   1         23,481    6,388     0      make synth
+en_host    1         71,304    16,637    4      make synth
+en_dma     1         147,746   38,480    70     make synth
+en_tier    1         42,264    9,535     19     make synth
+en_split   1         23,572    6,388     0      make synth
 en_lzc     4         589,752   123,072   224    make synth
-en_merge   1         7,401     1,375     0      make synth
-en_hfc     1         757,037   118,449   32     make synth
-en_stripe  1         33,659    7,447     8      make synth
-en_rs      1         125,105   20,077    16     make synth
-en_get     1         118,287   25,633    24     make synth
-en_hfd     1         134,014   27,495    16     make synth
+en_merge   1         7,385     1,375     0      make synth
+en_hfc     1         758,583   118,449   32     make synth
+en_stripe  1         33,500    7,447     8      make synth
+en_rs      1         125,053   20,077    16     make synth
+en_get     1         119,136   25,633    24     make synth
+en_hfd     1         135,751   27,495    16     make synth
 en_lzd     2         223,046   27,530    16     make synth
-en_top     1         102       2         0      make synth
+en_top     1         99        2         0      make synth
 ========== ========= ========= ========= ====== ============
 
 The en_lzc and en_lzd rows count all their engines, en_get's row leaves out en_hfd, which sits in
 it, and the en_top row holds the reset synchronizer and the glue between units. In all, en_top has
-2,272,792 cells, 422,112 registers and 429 macros, and the estimate misses the clock by 50 ps
-(2.4%). The latest path runs in the classifier of en_hfc's encoder (en_hfc_class at 16 lanes), from
-``slot_cur`` to ``lit_len``. ``make synth JOBS=3`` took 524 s of wall time and 382 s of CPU, with a
-peak of 4,680 MB, on six CPUs shared with other work (``taskset -c 2-7``), and a run with
-``JOBS=2`` wrote the same netlist.
+2,277,191 cells, 422,120 registers and 429 macros, and the estimate misses the clock by 42 ps
+(2.0%). The latest path runs in the parser of the first en_lzd, from ``pr_rem_base`` to
+``pr_win``, and the layout of one en_lzd meets setup with 214.8 ps to spare at WC. ``make synth
+JOBS=2`` took 224 s of wall time and 363 s of CPU, with a peak of 3,843 MB, on six CPUs shared
+with other work (``taskset -c 2-7``), and a second run wrote the same netlist.
 
-The state before ARC_BUSY gave 2,273,213 cells and 422,101 registers and missed the clock by 89 ps
-in the fourth en_lzc's parser, from ``parse_cmp_s8`` to ``parse_start``, and a run of that state
-beside this one gave the same figures again. The change touched only en_host, en_get and en_top,
-yet units whose RTL did not change came out with other cell counts (en_dma 147,341 instead of
-148,060, en_lzc 589,752 instead of 588,032). The estimate of the whole therefore moves by tens of
-picoseconds with edits elsewhere in the block, and the smaller miss comes from no change to en_lzc
-or en_hfc.
+The state before, with VERSION at 0x00010000, gave 2,272,792 cells and 422,112 registers and
+missed the clock by 50 ps in the classifier of en_hfc's encoder (en_hfc_class at 16 lanes), from
+``slot_cur`` to ``lit_len``. A run of that state with ``JOBS=2`` beside this one gave the same
+figures again, so the difference comes from the constant, which only en_host's register block
+reads. Every unit but en_lzc and en_lzd still came out with another cell count (en_hfc 758,583
+instead of 757,037, en_hfd 135,751 instead of 134,014), and en_dma with 8 more registers. The
+state before ARC_BUSY had missed by 89 ps in the fourth en_lzc's parser, from ``parse_cmp_s8`` to
+``parse_start``. The estimate of the whole therefore moves by tens of picoseconds with edits
+elsewhere in the block, and its latest path moves between units that did not change.
 
-Synthesized alone (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``, run again for this state),
-en_hfc meets the clock with 70 ps to spare on a path of the same classifier, from ``slot_cur`` to
-``lit_len``, and holds 760,898 cells, 118,263 of them registers, of which the 12 stream histograms
-of its fill side take about 44,000. en_hfd (the same with ``TOP=en_hfd``, not run again because its
-RTL did not change) met it with 41 ps on a path from the rebuild's sequence rotation to the credit
-of a literal decoder.
+Synthesized alone (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``, run again for the ARC_BUSY
+state and not for the VERSION constant, which en_hfc does not read), en_hfc meets the clock with
+70 ps to spare on a path of the same classifier, from ``slot_cur`` to ``lit_len``, and holds
+760,898 cells, 118,263 of them registers, of which the 12 stream histograms of its fill side take
+about 44,000. en_hfd (the same with ``TOP=en_hfd``, not run again because its RTL did not change)
+met it with 41 ps on a path from the rebuild's sequence rotation to the credit of a literal
+decoder.
 
 Before the archive coders, en_top had 1,375,673 cells, 275,662 registers and 381 macros, and the
 estimate missed the clock by 68 ps in the fourth en_lzc's parser, from ``parse_eq_cur`` to
@@ -829,6 +832,17 @@ not change (``en_defs.vh`` only gained the address of ARC_BUSY). The other tests
 and the other proofs and mutant rows were not run on the change, so their figures in this section
 are those of the state before it.
 
+VERSION then changed from 0x00010000 to 0x00010001 (release 1.1). The constant sits in
+``en_defs.vh`` and only en_host's register block reads it, and the expectations of tb_top and the
+reference model changed with it. On that change ``make pnr`` and ``make pnr-report`` were run for
+en_host, ``make eqcheck`` for en_host, and ``make synth`` and ``make gate`` for the whole block.
+The layout passed every check, the equivalence check ended in exit 0, and both gate-level cases
+passed and read VERSION as 0x00010001. The synthesis estimate misses the clock by 42 ps instead
+of 50 ps (see "Synthesis"). en_get and the other units were neither laid out nor checked again,
+because their RTL did not change. The tests, lint, the coverage run, the proofs and the mutant
+rows were not run on this change, so their figures in this section are those of the states before
+it.
+
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -876,7 +890,7 @@ include fill and tap cells, and en_rs has parity buffers of 64 words instead of 
 Unit         Cells     Macros Area    Util. Setup   Hold    Recov.  Remov.  Setup   Hold    Recov.  Remov.  DRC Unrouted Time  Memory
                               (um2)   (%)   WC (ps) WC (ps) WC (ps) WC (ps) BC (ps) BC (ps) BC (ps) BC (ps)              (min) (GB)
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
-en_host      225,811   4      15,260  49.6  200.6   59.9    200.6   81.0    273.7   17.0    273.7   25.6    0   0        8     1.5
+en_host      226,287   4      15,382  49.9  212.6   72.6    212.6   85.7    285.0   15.7    285.0   33.4    0   0        3     1.5
 en_dma       557,734   46     63,167  50.2  215.9   54.6    553.2   126.0   745.5   16.1    881.2   46.2    0   0        14    3.5
 en_tier      151,237   19     14,248  48.5  86.5    47.2    319.9   154.0   290.0   16.1    744.4   49.8    0   0        7     1.1
 en_lzc (one) 716,960   56     84,914  44.2  130.6   27.8    325.6   377.0   659.5   10.5    734.8   198.4   0   0        44    3.6
@@ -890,11 +904,14 @@ en_split     71,349    0      4,789   56.3  118.4   70.2    948.7   90.7    279.
 en_merge     25,896    0      1,616   55.9  21.5    75.5    964.2   101.6   195.9   18.2    1,079.2 31.9    0   0        2     -
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
 
-en_host and en_get were laid out again on the current RTL, which gave en_host the register
-ARC_BUSY and took the unused ``gjob_clen`` out of en_get. The other ten rows stand, because the
-RTL of those units did not change. The two units ran at the same time with ``PNR_CORES=2`` on six
-CPUs shared with other work (``taskset -c 2-7``, load average 11 to 16), en_host in 8 minutes and
-en_get in 27. en_get came out with the same figure in every column as its previous layout.
+en_host was laid out again for the VERSION constant of release 1.1 (0x00010001), with
+``PNR_CORES=2`` on six CPUs shared with other work (``taskset -c 2-7``, load average 7 to 9), in
+3 minutes. en_get's row is that of its layout of the state before, which gave en_host the register
+ARC_BUSY and took the unused ``gjob_clen`` out of en_get, and it stands because en_get's RTL has
+not changed since. That layout ran beside the one of en_host of the same state, with
+``PNR_CORES=2`` and load averages of 11 to 16, in 27 minutes, and came out with the same figure
+in every column as the layout before it. The other ten rows stand, because the RTL of those units
+did not change.
 
 The times of the other units are wall minutes of ``make pnr`` for the unit, synthesis included, on
 a shared 8-core machine whose load average stood between 6 and 46, so several are longer than those
@@ -902,9 +919,9 @@ of release 1.0 (en_lzc 32 min, en_rs 29). en_dma, en_tier, en_lzc, en_stripe, en
 ran with ``PNR_CORES=2``, two at a time, en_hfc with ``PNR_CORES=3`` beside them, and en_lzd,
 en_split and en_merge one after another on two CPUs of their own. Memory is the peak resident size
 of the largest process of the run, where it was measured. en_hfc holds 1,583,938 fill cells of its 2,642,771, and its detailed route took
-12.1 GB. The reset input ends the worst setup-type path of en_host at both corners (200.6 ps at
-WC, 273.7 ps at BC), through an AND gate to the output ``s_axil_awready``. The worst release of a
-register of en_host has 563.5 ps at WC.
+12.1 GB. The reset input ends the worst setup-type path of en_host at both corners (212.6 ps at
+WC, 285.0 ps at BC), through an AND gate to the output ``s_axil_wready``. The worst release of a
+register of en_host has 424.8 ps at WC.
 
 en_get and en_dma failed their first layout on hold alone, with slacks of -5.8 ps at WC and
 -4.8 ps at BC from the record data inputs of en_get (rec_dat_data) into its slot table, and
@@ -920,15 +937,16 @@ both routed netlists again, en_get in its two steps by the make target's default
 
 ``make eqcheck`` proved every routed netlist of the table equal to its RTL, in mode replace with
 the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
-The checks of en_host and en_get are those of the current RTL, run with ``make eqcheck UNIT=en_host
-JOBS=2`` beside the layout of en_get and ``make eqcheck UNIT=en_get JOBS=3`` beside other work, and
-the others are those of the layouts in the table above. Those ran with ``JOBS=2`` beside a layout,
-but en_hfc's with three threads on three cores of its own. Times and memory are the checker's own.
+en_host's check is that of its layout for the VERSION constant, run with ``make eqcheck
+UNIT=en_host JOBS=2`` beside the gate-level run, and the target took 28 s in all. en_get's is that
+of its layout of the state before, run with ``make eqcheck UNIT=en_get JOBS=3`` beside other work,
+and the others are those of the layouts in the table above. Those ran with ``JOBS=2`` beside a
+layout, but en_hfc's with three threads on three cores of its own. Times and memory are the checker's own.
 
 ========= ===== ========= ========================= ===========
 Unit      Boxes Check (s) Registers (RTL / netlist) Memory (GB)
 ========= ===== ========= ========================= ===========
-en_host   4     60        17,880 / 17,285           1.5
+en_host   4     25        17,880 / 17,285           1.5
 en_dma    46    80        35,726 / 34,770           2.4
 en_tier   19    54        9,853 / 9,532             1.0
 en_lzc    56    735       31,486 / 30,800           3.5
@@ -959,7 +977,7 @@ unused and merged 471, so the first step cannot pair registers. Its peak of 12.7
 check of the certificate. The two jobs were run by hand in the unit's folder, not through the make
 target end to end.
 
-``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,272,792 cells,
+``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,277,191 cells,
 en_hfc and en_hfd included) from unknown register values with the kit's cell models and without
 cell delays, on two cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in an LZ4 tier with
 RS(4,2) and 4 KiB units, and reads them back with data shard 1 named lost. top_gate_arc stores
@@ -968,20 +986,23 @@ block from 6,438 to 4,853 bytes of payload and sets the archive bit of its heade
 data shard 0 lost, so the header and descriptor that en_hfd reads inside en_get are rebuilt from
 parity. top_gate_arc also waits for ARC_BUSY to show en_hfc busy during the PUT and en_hfd busy
 during the GET, which it read at cycles 2,030 (0x01) and 5,723 (0x10), and reads the register as 0
-at the end. Both cases passed with every expected memory line matched, and every control output of
-both ports was known on every cycle after reset.
+at the end. Both cases end by reading VERSION as 0x00010001. Both passed with every expected
+memory line matched, and every control output of both ports was known on every cycle after reset.
 
 =================== ============ ============= =================== ==========
 Test                Passed at    Memory lines  Cycles after reset  Wall (s)
                     cycle                      with known outputs
 =================== ============ ============= =================== ==========
-top_gate_put_get    2,802        325 of 325    2,784               78
-top_gate_arc        7,873        401 of 401    7,855               230
+top_gate_put_get    2,802        325 of 325    2,784               54
+top_gate_arc        7,873        401 of 401    7,855               89
 =================== ============ ============= =================== ==========
 
 The target fails when either case fails. The first case compiles the netlist and keeps its image,
 from which the second one starts, so only the first time includes the compile. The whole run took
-309 s with a peak of 4,106 MB, on six CPUs shared with other work (``taskset -c 2-7 make gate``).
-Before the reads of ARC_BUSY, on the netlist of 2,273,213 cells, top_gate_arc had passed at cycle
-7,835 and the whole run had taken 264 s on two CPUs of its own. The testbench leaves its probes of
-names inside en_get out of this run (``TB_NETLIST``), because the netlist does not keep them.
+143 s with a peak of 4,052 MB, on six CPUs shared with other work (``taskset -c 2-7 make gate``),
+and a run before it, beside the equivalence check of en_host, passed at the same cycles in 137 s.
+On the netlist of the state before (2,272,792 cells) both cases had passed at the same cycles, the
+whole run in 309 s. Before the reads of ARC_BUSY, on the netlist of 2,273,213 cells, top_gate_arc
+had passed at cycle 7,835 and the whole run had taken 264 s on two CPUs of its own. The testbench
+leaves its probes of names inside en_get out of this run (``TB_NETLIST``), because the netlist
+does not keep them.
