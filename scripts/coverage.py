@@ -75,22 +75,32 @@ LEFT_OUT.update({name: ARCHIVE for name in ("top_perf_arc", "top_perf_arc_get",
 
 CHOSEN = run_tests.COVERAGE_LIST
 
+# functions are split at 3,000 statements, because gcc's time at -O1 grows far faster than the
+# size of one function
 VERILATOR = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
-             "-Wno-lint", "-Wno-style"]
+             "-Wno-lint", "-Wno-style", "--output-split-cfuncs", "3000"]
 
-# gcc's time at -O1 grows far faster than the size of one function, and a testbench whose tasks
-# are all inlined into its initial block gives a function of over 100,000 lines, which took
-# longer to compile than the whole top level. A generated file holding a function longer than
-# this is compiled like the cold code, without optimization.
-OPT = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
+# gcc spent about half of its -O1 time on tb_top's model walking aliases; these bounds cut that
+# out and leave the code almost the same (doc/verification.rst, "Coverage builds")
+OPT = {"OPT_FAST": "-O1 --param=sccvn-max-alias-queries-per-access=100 "
+                   "--param=dse-max-alias-queries-per-store=32",
+       "OPT_SLOW": "-O0"}
+
+# the run-time library is shared, so it has one level for every testbench
+OPT_GLOBAL = "-O1"
+
+# a testbench whose tasks are all inlined into its initial block gives a coroutine of over
+# 100,000 lines, which Verilator does not split and which took longer to compile at -O1 than the
+# whole top level. A generated file holding a function longer than this is compiled like the
+# cold code, without optimization.
 LONG_FUNCTION = 40000
 
 
 def optimized(top):
     """Whether a testbench is compiled at -O1. Without optimization a build takes about half the
     time and its runs about three times as long, so a testbench whose coverage runs take less than
-    a quarter of its build (by scripts/seconds.txt) is compiled at -O0 throughout."""
+    a quarter of its build (by scripts/seconds.txt) has its model compiled at -O0 throughout."""
     runs = run_tests.expected_seconds("coverage")
     tops = {t["name"]: t["top"] for t in run_tests.load()}
     seconds = [runs[name] for name in runs if tops.get(name) == top]
@@ -141,7 +151,13 @@ def verilate(top, filelist):
         out.write(f"include {prefix}.mk\n")
         fast = optimized(top)
         out.writelines(f"{name} = {value if fast else '-O0'}\n" for name, value in OPT.items())
+        out.write(f"OPT_GLOBAL = {OPT_GLOBAL}\n")
         out.write("runtime: $(addsuffix .o,$(VM_GLOBAL_FAST) $(VM_GLOBAL_SLOW))\n")
+        # the hot objects are linked ahead of the archive, so that the linker keeps their
+        # optimized copies of the inline functions of Verilator's headers and not the -O0 copies
+        # of the cold files, which it otherwise met first
+        out.write(f"ifeq ($(VM_PARALLEL_BUILDS),1)\n{prefix}: private LDFLAGS += $(VK_OBJS_FAST)\n"
+                  "endif\n")
         for name in sorted(os.listdir(folder)):
             if not name.endswith(".cpp") or "__Slow" in name or name.endswith("__main.cpp"):
                 continue
@@ -175,9 +191,12 @@ def verilate(top, filelist):
                     sys.exit(f"coverage: the run-time library failed, log in {log.name}")
             for name in names:
                 shutil.copy2(os.path.join(folder, name), os.path.join(runtime, name))
+    # a linked object is touched, because it is older than the makefile just written and make
+    # would otherwise compile it again in every testbench
     for name in names:
         if not os.path.exists(os.path.join(folder, name)):
             os.link(os.path.join(runtime, name), os.path.join(folder, name))
+            os.utime(os.path.join(folder, name))
 
 
 def selected(every, patterns=()):
