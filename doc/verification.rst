@@ -546,6 +546,73 @@ en_rs.v:564, empty take             the decoder's drain takes only banks of rebu
 en_rs_ginv.v:266, default arm       the case lists all 256 input values
 =================================== ============================================================
 
+Coverage builds
+~~~~~~~~~~~~~~~
+
+Each testbench is verilated with ``--output-split-cfuncs 3000``. Its model files are compiled at
+``-O1`` with two bounds on gcc's alias walking (``--param=sccvn-max-alias-queries-per-access=100``
+and ``--param=dse-max-alias-queries-per-store=32``), and its cold files at ``-O0``. A testbench
+whose coverage runs are short next to its build has its whole model compiled at ``-O0``, and a file
+that holds a function of over 40,000 lines is compiled like the cold files. Verilator does not split
+the coroutine of an initial block, so this rule still applies to tb_en_host, whose initial block is
+one function of 144,297 lines. It compiles no file of tb_top cold. Before the split, the only
+functions of tb_top over 40,000 lines were two of the three that register the coverage points, which
+lie in cold files, and after it no function exceeds 12,000 lines.
+
+The model's hot objects are linked ahead of its archive. Otherwise the linker meets the cold objects
+first and keeps their ``-O0`` copies of the inline functions of Verilator's headers. One of them
+reads the forced ``u_dut.rst_sync_n``, which every flop with a reset reads, and these copies took
+about 5% of a tb_top run. Verilator's run-time library is compiled once at ``-O1`` by the first
+testbench that needs it and linked into the others. Before, make compiled it again in every later
+testbench, because the linked objects were older than the testbench's makefile, which cost about 8 s
+of CPU per testbench at ``-O0``.
+
+A profile of top_rs42_u4k (``perf record``) put 88% of a tb_top run in the generated evaluation
+code, spread over about 60 functions with none above 3%, 5% in the forced reads above, 2% in the
+run-time library's assertion control check, and the rest in start-up (6,821 coverage points are
+registered) and the scheduler. ``-O2`` made the run no faster, which points to the size of the code
+evaluated in every cycle (about 6 MB of machine code in the hot objects) rather than its quality. In
+the compile, gcc spent 44% of its ``-O1`` time on the largest hot file walking aliases and 12% in
+dead store elimination, and the bounds remove most of that. The same file took four times as long at
+``-O2``, almost half of it in SLP vectorization.
+
+The variants below were measured on the machine shared with other work, one CPU per process and
+about three processes at a time. Build is the CPU of Verilator and of every compile of tb_top's
+model, without the shared run-time library (about 13 s once), for ``scripts/coverage.py --verilate
+tb_top dv/tb/tb_top.f`` and ``make -C build/coverage/obj/tb_top -f cover.mk``, the two steps of the
+``cov-build/tb_top`` job of ``make coverage``. Runs are the CPU of the model on the case that the
+test's prep writes, with the plusargs of ``scripts/run_tests.py --knobs`` and the seed of the test.
+top_reset_mid is the mean of two runs. Each top_perf figure has in parentheses the previous build's
+run of the same batch, because the shared machine moved the figures of one build by up to 10%
+between batches.
+
+======================================== ========== ======= ============== ================
+Variant                                  Verilator  gcc     top_reset_mid  top_perf
+======================================== ========== ======= ============== ================
+previous build                           45 s       334 s   28.1 s         -
+``-O1`` with the alias bounds            45 s       260 s   28.5 s         258 s (256 s)
+``-O2 -fno-tree-slp-vectorize``, bounds  45 s       1,251 s 29.9 s         255 s (241 s)
+split at 3,000                           47 s       294 s   29.4 s         -
+split at 3,000 with the bounds           47 s       238 s   28.8 s         256 s (256 s)
+split at 1,000                           47 s       220 s   29.6 s         -
+split at 1,000 with the bounds           47 s       213 s   30.5 s         -
+split at 3,000, bounds, hot objects      48 s       218 s   27.4 s         229 s (237 s),
+first (kept)                                                               232 s (241 s)
+kept, run-time library at ``-O2``        48 s       218 s   27.5 s         -
+kept, without coverage (for comparison)  43 s       140 s   17.0 s         135 s (237 s)
+======================================== ========== ======= ============== ================
+
+The previous build took 386 s of gcc in a first, more loaded measurement. The run-time library took
+16 s to compile at ``-O2`` instead of 13 s, for no measurable gain. The kept settings cut tb_top's
+build from about 380 s to 266 s of CPU and its runs by about 3%. The run of top_perf takes about 3.2
+times the 72 s of the simulator, against 3.3 to 3.6 times before. Runs of top_reset_mid under the
+previous and the kept build wrote the same log and byte-identical coverage data after
+``verilator_coverage --write`` (6,821 points, of which ``scripts/coverage.py``'s ``read_points``
+gives 4,994 line and branch points of ``rtl/`` with 3,187 hit and 19 cover points with 4 hit), and
+so did the runs of top_perf, hfc_abort (tb_en_hfc) and en_split_slowlist (tb_en_split). tb_en_hfc,
+compiled at ``-O0``, took 54 s of compile CPU instead of 68 s. The other unit testbenches were not
+measured, and neither was ``make coverage`` as a whole.
+
 Synthesis
 ---------
 
