@@ -40,9 +40,6 @@ TEST_DIR = "dv/tb/tests/"
 SECONDS = os.path.join(ROOT, "scripts", "seconds.txt")
 COVERAGE_LIST = os.path.join(ROOT, "dv", "coverage.txt")
 SIMULATORS = ("simulator", "verilator")
-# one simulator thread: make gives each job a CPU, and Poppy would otherwise start a thread for
-# every CPU of its mask in every job. The cache names an image by its sources and options.
-THREADS = "--threads 1"
 KNOBS = ("BUDGET", "READY_PCT", "LATENCY", "JITTER", "RESET_AFTER_CQ", "FIRST_CYCLE",
          "SLOW_SOURCE", "PERF_TARGET", "PEAK_MIN")
 
@@ -233,7 +230,7 @@ def run(test, folder, coverage=False, timeout=1200, shared=None):
             else:
                 sim = os.environ.get("SIM", os.path.join(ROOT, "tools", "sim"))
                 command = (f"{sim} {test['build_files']} {test['top']} {test['seed']} "
-                           f"{plusargs(test, folder)} {THREADS}")
+                           f"{plusargs(test, folder)}")
             if step(command, log, timeout) != 0:
                 return False, "simulation failed"
             if "post" in test and step(test["post"].replace("{build}", folder), log, timeout):
@@ -350,7 +347,7 @@ def main():
         sim = os.environ.get("SIM", os.path.join(ROOT, "tools", "sim"))
         with open(os.path.join(ROOT, "build", "sim", options.build + ".log"), "w") as log:
             try:
-                step(f"{sim} {test['build_files']} {test['top']} 1 {THREADS}", log, 300)
+                step(f"{sim} {test['build_files']} {test['top']} 1", log, 300)
             except subprocess.TimeoutExpired:
                 pass
     elif options.run:
