@@ -73,6 +73,7 @@ rtl/en_get/en_get_ctl_cpl.v
 rtl/en_get/en_get_ctl_ver.v
 rtl/en_get/en_get_ctl_pha.v
 rtl/en_get/en_get_ctl_phb.v
+rtl/en_get/en_get_plan.v
 rtl/en_get/en_get_ctl.v
 rtl/en_get/en_get_out_buf.v
 rtl/en_get/en_get_out_parse.v
