@@ -536,3 +536,72 @@ written.
        four for each sequence stream in one cycle.
      - en_hfc rate test on 2:1 blocks, at least 8 bytes of source form per cycle.
      - runs: hfc_rate (10.55 bytes per cycle)
+
+Review of locally repairable codes
+----------------------------------
+
+The plan's section on locally repairable codes was reviewed in the same way before its units were
+built. The model self-test
+(``make test-selftest``) later confirmed the figures of LR-3 and LR-4 over all 2,516 patterns of
+one to four erasures, and showed that the 588 zero first pivots of LR-3 count the rows in the order
+the plan chooses them. en_rs orders the chosen rows by index, and in that order 374 of the 2,236
+rebuilt patterns have a zero first pivot and 890 meet a zero pivot in some column. None of the
+units is built yet, so every RTL test below is planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 26 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - LR-1
+     - A GET of an LRC(12,2,2) object with E = {0, 1} under a profile whose l no longer matched its
+       rows would take rows 0 and 1 by index, giving [[1, 1], [0, 0]] and SINGULAR where the
+       global rows solve it.
+     - high
+     - Step 2 takes only rows whose support holds a shard left over, global rows first, then
+       local rows (REQ-IF-064). A CFG write to a profile in use is refused, so l cannot change
+       under a job (REQ-IF-062, REQ-HOST-022).
+     - Unit plan cases in which a global row's support misses the leftover shard (the rows of
+       LRC(12,2,2) with l = 0 and l = 1). A CFG write that changes l of a profile in use returns
+       SLVERR and changes nothing.
+     - model: lrc_plan_cases (rows {0, 2} and {2, 3}); planned: get_plan, get_plan_stall,
+       top_lrc_profile_busy
+   * - LR-2
+     - Profile 2 held RS(16,4) with non-zero coefficients in columns 12 to 15 and is rewritten as
+       LRC(12,2,2) with columns 0 to 11 only. A kept support copy would still hold shards 12 to 15.
+     - high
+     - Supports are decoded from the coefficient registers, which reset to zero, and masked to
+       shards below k, with no separate copy (REQ-IF-063, REQ-RS-016).
+     - Rewrite a profile from RS(16,4) to LRC(12,2,2) leaving columns 12 to 15 as they were, then a
+       degraded GET with E = {3} completes OK with the 6-unit survivor set.
+     - model: lrc_plan_cases; planned: top_lrc_rewrite, get_plan (the rewritten profile),
+       en_rs_decode_lrc
+   * - LR-3
+     - E = {0, 1, 6} picks row 1 for shard 6 and rows 2 and 3 for shards 0 and 1. In chosen order
+       the first row is [0, 0, 1], so the first pivot is zero while the system is invertible. 588
+       of the 2,236 recoverable patterns of at most four erasures hit a zero first pivot in that
+       order, and 374 in the index order of en_rs.
+     - high
+     - The inverter's pivot search with row exchange and its singular flag are relied on for LRC
+       profiles (REQ-RS-046).
+     - en_rs unit cases whose first pivot is zero (E = {0, 1, 6}) and a singular LRC system
+       ({0, 1, 6, 7}), each checked against galois.
+     - model: lrc_plan_against_galois (588, 374 and 890 confirmed); planned: en_rs_decode_lrc.
+       en_rs_decode_swap runs zero pivots in columns 1 and 2 only
+   * - LR-4
+     - With local rows of ones and Cauchy global rows, no three-erasure pattern of LRC(12,2,2) is
+       singular, and whether a four-erasure pattern is depends on the Cauchy points (13 of 1,820
+       with x = 12, 13 and y = 0 to 11, for example {0, 1, 6, 7}).
+     - medium
+     - The test data document fixes the test profiles' coefficients and names {0, 1, 6, 7} as the
+       SINGULAR case, which the model finds singular for them. The unit-level count is every
+       pattern of one to four erasures (2,516).
+     - Model self-test of every pattern against galois; top-level SINGULAR GET and MIGRATE with
+       {0, 1, 6, 7}; the plan unit over all 2,516 patterns.
+     - model: lrc_plan_against_galois (2,236 rebuilt, 252 UNRECOVERABLE, 13 SINGULAR, none of
+       three erasures); planned: top_lrc_singular, get_plan

@@ -7,8 +7,9 @@ rings (SQ) in host memory, announces them with doorbell writes, and collects 32-
 completion rings (CQ). Every byte the block reads or writes in host memory, including rings, lists,
 object data, shards, records, free rings and MSI messages, passes through ``m_axi``.
 
-This document describes release 1.0 and the archive format added since. All multi-byte fields in
-memory and in registers are little-endian. Requirements are numbered ``REQ-IF-nnn``.
+This document describes release 1.0 and the archive format and locally repairable codes added
+since. All multi-byte fields in memory and in registers are little-endian. Requirements are
+numbered ``REQ-IF-nnn``.
 
 Ports
 -----
@@ -250,14 +251,15 @@ Profile pages
 ====== ========= ==== ===== =====================================================================
 Offset Name      Acc  Reset Description
 ====== ========= ==== ===== =====================================================================
-0x00   CFG       RW   0     bits 4:0 k (1 to 16), bits 10:8 m (0 to 4); valid when both are in range
+0x00   CFG       RW   0     bits 4:0 k (1 to 16), bits 10:8 m (0 to 4), bits 18:16 l (0 to m);
+                            valid when all three are in range
 0x40   COEF      RW   0     coefficient c(r, j) is byte j % 4 of the word at 0x40 + 16 * r + 4 *
                             (j / 4), for parity row r (0 to 3) and data shard j (0 to 15)
 ====== ========= ==== ===== =====================================================================
 
 Parity shard k + r of a stripe holds, in every byte column, the sum over j of c(r, j) times data
-byte j in GF(2^8) with the polynomial 0x11D. Software loads a Cauchy matrix, so every square
-submatrix of the generator is invertible.
+byte j in GF(2^8) with the polynomial 0x11D. For a Reed-Solomon profile (l = 0) software loads a
+Cauchy matrix, so every square submatrix of the generator is invertible.
 
 - REQ-IF-060: a write to a profile page while any job using the profile is in flight is refused with
   SLVERR and changes nothing.
@@ -266,6 +268,84 @@ The profile of a GET, MIGRATE or SCRUB is known only once its record has been re
 from the fetch of its SQ entry on, the job counts as using every profile. The opcode itself is
 known only when the entry has arrived, so every entry counts so while it is being fetched, and a
 profile write can be refused then.
+
+- REQ-IF-061: CFG holds l in bits 18:16 and reads back k, m and l as written, with its other bits
+  zero. A profile is valid only when 1 <= k <= 16, m <= 4 and l <= m, so a profile with l above m
+  is invalid whatever its k and m, and a PUT whose tier entry names it completes INVALID
+  (REQ-IF-070).
+- REQ-IF-062: a CFG or COEF write to a profile while a job using it is in flight is refused with
+  SLVERR and changes nothing (REQ-IF-060), whether it changes k, m, l or a coefficient. A job
+  therefore sees one k, m and l and one set of supports from its SQ fetch to its end.
+
+Locally repairable codes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A profile with l above 0 is a locally repairable code (LRC). Parity rows 0 to l - 1 are local and
+rows l to m - 1 are global. Software loads every row through COEF as for any other profile, with
+zero coefficients outside the group of a local row. A typical LRC(12,2,2) has k = 12, m = 4 and
+l = 2, local row 0 over data shards 0 to 5 with coefficient 1, local row 1 over shards 6 to 11, and
+two Cauchy global rows over all twelve. An LRC is a coefficient matrix with zeros, so a PUT encodes
+it, a SCRUB checks it (reporting each local and global row that does not sum to zero) and the
+shards are laid out exactly as for any profile.
+
+The support of parity row r is the set of data shards j below k whose coefficient c(r, j) is not
+zero. It is decoded from the coefficient registers whenever it is used. Nothing derives a group
+from k and l, no coefficient is masked and no copy of a support is kept, so a rewrite of a profile,
+or a reset, which clears every coefficient, leaves no stale support behind.
+
+Once the verify pass has fixed the erasure set E, a GET or MIGRATE whose E holds a data shard
+chooses the parity rows and the survivor set of its rebuild by one rule, the repair plan, for every
+profile. A row is not in E when its parity shard k + r is not in E.
+
+1. A local row not in E whose support holds exactly one erased data shard repairs that shard. When
+   two such rows hold the same shard, the lower row repairs it.
+2. The erased data shards that step 1 leaves are solved by rows not in E and not chosen in step 1
+   whose support holds at least one of them, taken as the global rows in index order and then the
+   local rows in index order, until there are as many rows as shards left. With fewer such rows the
+   job completes UNRECOVERABLE.
+3. The survivor set is the parity shards of the chosen rows and every data shard outside E in the
+   support of a chosen row.
+
+Every stripe of the job is rebuilt from exactly the chosen rows, one for each erased data shard,
+and the rebuild reads only the units of the survivor set. A single lost data shard of an
+LRC(12,2,2) stripe is therefore rebuilt by its local row from 6 units (five data units and the
+local parity) instead of 12. The data units outside E are read for the output as before. More
+than m erasures always leave too few rows, so they complete UNRECOVERABLE as before. When E
+holds no data shard nothing is rebuilt, no row is chosen and the survivor set is empty.
+
+The e-by-e system of the chosen rows is block triangular, because each row of step 1 covers exactly
+one erased shard, so it is singular only if the rows of step 2 are. The rule makes no search: when
+the chosen rows have no inverse the job completes SINGULAR. With Cauchy global rows every pattern
+whose leftover shards are no more than the surviving global rows is recoverable. Whether a pattern
+beyond that is singular depends on the coefficients. The test profile of the test data document
+gives, over the 2,516 patterns of one to four erasures, 2,251 that complete OK (2,236 of them with
+a rebuild and 15 with only parity shards lost), 252 UNRECOVERABLE and 13 SINGULAR, all of them of
+four erasures such as {0, 1, 6, 7} (``make test-selftest``).
+
+For a Cauchy profile with l = 0, every row's support holds every data shard, so step 2 takes the
+lowest rows not in E and the survivor set is the k lowest-index shards outside E, as in release 1.0.
+A profile with l = 0 whose rows hold zero coefficients can choose other rows than release 1.0 did,
+so a pattern that completed SINGULAR there can complete OK, or UNRECOVERABLE when an erased shard
+lies in no row's support.
+
+- REQ-IF-063: the support of row r is the set of data shards below k whose coefficient in row r
+  reads non-zero in the coefficient registers when the plan is made. Coefficients of shards at or
+  above k and of rows at or above m have no effect on any plan. A profile rewritten with other k,
+  m or l, or cleared by a reset, is planned from its registers as they now read.
+- REQ-IF-064: a GET or MIGRATE whose E holds a data shard rebuilds every erased data shard from the
+  parity rows that steps 1 and 2 choose, including the lower-row rule for two local rows that hold
+  the same shard and the order global rows first, then local rows, each in index order, of rows
+  whose support holds a shard left over. The rebuild of every stripe reads only the units of the
+  survivor set of step 3.
+- REQ-IF-065: when step 2 finds fewer rows than erased data shards left, a GET completes
+  UNRECOVERABLE without reading its list or writing its destination, and a MIGRATE completes
+  UNRECOVERABLE with nothing allocated or written.
+- REQ-IF-066: when the chosen rows have no inverse for the erased data shards, a GET completes
+  SINGULAR and writes nothing to the destination, and a MIGRATE completes SINGULAR, writes no
+  record and returns its new buffers, whether or not another choice of rows could solve the
+  pattern.
+- REQ-IF-067: for a profile with l = 0 whose coefficients are a Cauchy matrix, the survivor set of
+  every E that holds a data shard and no more than m shards is the k lowest-index shards outside E.
 
 Commands
 --------
@@ -303,6 +383,9 @@ bytes completes DMA_ERROR, like a list that cannot be read.
   POOL_ERROR and NO_BUFFER. For INVALID and these admission failures, the CQ bytes 8 to 23 are zero.
   For DMA_ERROR, clen is not defined. After a PUT that does not complete OK, the record address
   holds no defined contents, so software must read a record only after an OK completion.
+- REQ-IF-072: a GET, MIGRATE or SCRUB whose record holds a k, m or l (bytes 2, 3 and 33) other than
+  the current CFG of the record's profile completes INVALID with no memory access beyond the
+  record read.
 
 CQ entry (32 bytes)
 ~~~~~~~~~~~~~~~~~~~
@@ -320,9 +403,10 @@ Bytes   Field    Use
 10      unit     PUT, MIGRATE: unit code
 11      pool     PUT, MIGRATE: pool
 12-15   clen     stored length (headers included); MIGRATE: that of the new placement
-16-23   result   PUT: k (byte 16) and m (byte 17); GET: erasures used (bits 19:0);
-                 SCRUB: failing stripes (bits 15:0), overflow (bit 16), shards whose CRC
-                 does not match (bits 51:32)
+16-23   result   PUT: k (byte 16) and m (byte 17); GET: erasures used (bits 19:0) and
+                 survivor set of the repair plan (bits 51:32); SCRUB: failing stripes
+                 (bits 15:0), overflow (bit 16), shards whose CRC does not match
+                 (bits 51:32)
 24-27   len      object length
 ======= ======== =====================================================================
 
@@ -338,11 +422,17 @@ Code Name          Meaning
 3    NO_BUFFER     store and free ring together hold fewer than k + m buffers
 4    POOL_ERROR    the pool is failed or disabled
 5    DMA_ERROR     a burst of the job had SLVERR or DECERR
-6    UNRECOVERABLE more than m shards lost, nothing written
+6    UNRECOVERABLE more than m shards lost, or too few parity rows hold the lost data
+                   shards, nothing written
 7    DATA_CORRUPT  a block or rebuilt shard did not check
 8    UNCHANGED     MIGRATE: the tier did not change, nothing moved
 9    SINGULAR      the profile's coefficients cannot rebuild the lost shards, nothing written
 ==== ============= ==================================================================
+
+- REQ-IF-073: the CQ entry of a GET holds E in result bits 19:0 and the survivor set of its repair
+  plan in bits 51:32, with the other bits zero. The survivor set is zero when E holds no data
+  shard and for INVALID and UNRECOVERABLE, it is given for OK, SINGULAR and DATA_CORRUPT, and it is
+  not defined for DMA_ERROR.
 
 Stored object
 -------------
@@ -433,11 +523,16 @@ Bytes    Field      Use
 16-23    clen       compressed length
 24-31    ctime
 32       format     0 LZ4, 1 archive: the FORMAT bit of the tier the record was written for
-33-63    reserved   zero
+33       l          local parity rows of the profile, 0 for a Reed-Solomon profile
+34-63    reserved   zero
 64-223   handle[20] buffer handle of shard i at 64 + 8 * i, data shards first; unused zero
 224-303  crc[20]    CRC32C of shard i at 224 + 4 * i; unused zero
 304-319  reserved   zero
 ======== ========== =================================================================
+
+- REQ-IF-082: a PUT and an OK MIGRATE write the l of the profile they stored the object with into
+  record byte 33, with bits 7:3 zero. A record written before l existed holds zero there and reads
+  back under its Reed-Solomon profile as before.
 
 Scrub report entry (16 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -466,6 +561,12 @@ queue base or size write while in use        SLVERR (REQ-IF-033)
 two queues admitting to one pool             admissions are served one at a time in job order;
                                              the order between queues is free
 coefficient write to a profile in use        SLVERR, nothing changes (REQ-IF-060)
+CFG write to a profile in use, of k, m or l  SLVERR, nothing changes, and the job keeps the k, m,
+                                             l and supports its record was checked against
+                                             (REQ-IF-062)
+a GET, MIGRATE or SCRUB of a record whose l  INVALID with no memory access beyond the record
+no longer matches its profile (the profile   read (REQ-IF-072)
+rewritten after the record was written)
 clock write during an evaluation             the evaluation sees the old or new value, never a
                                              mix (REQ-IF-020)
 CQ full                                      the queue is not fetched; a completion never waits

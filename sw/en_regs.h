@@ -71,6 +71,10 @@
 #define EN_C(c)           (0x4000u + 0x100u * (c))
 #define EN_C_CFG          0x00u
 #define EN_C_CFG_VAL(k, m) (((uint32_t)(k) & 0x1Fu) | (((uint32_t)(m) & 0x7u) << 8))
+#define EN_C_CFG_LRC(k, m, l) (EN_C_CFG_VAL(k, m) | (((uint32_t)(l) & 0x7u) << 16))
+#define EN_C_CFG_K(v)     ((uint32_t)(v) & 0x1Fu)
+#define EN_C_CFG_M(v)     (((uint32_t)(v) >> 8) & 0x7u)
+#define EN_C_CFG_L(v)     (((uint32_t)(v) >> 16) & 0x7u)
 #define EN_C_COEF(r, j)   (0x40u + 16u * (r) + 4u * ((j) / 4u))
 
 /* unit codes */
@@ -139,7 +143,8 @@ struct en_record {
   uint64_t clen;
   uint64_t ctime;
   uint8_t  format;
-  uint8_t  reserved0[31];
+  uint8_t  l;
+  uint8_t  reserved0[30];
   uint64_t handle[20];
   uint32_t crc[20];
   uint8_t  reserved1[16];
@@ -152,6 +157,10 @@ struct en_scrub_entry {
 };
 
 enum en_format { EN_FMT_LZ4 = 0, EN_FMT_ARCHIVE = 1 };
+
+/* GET result fields */
+#define EN_RESULT_ERASED(r)    ((uint32_t)(r) & 0xFFFFFu)
+#define EN_RESULT_SURVIVORS(r) ((uint32_t)((uint64_t)(r) >> 32) & 0xFFFFFu)
 
 #define EN_BHDR_SLEN(h)   ((uint32_t)(h) & 0x1FFFFu)
 #define EN_BHDR_ARC(h)    (((uint32_t)(h) >> 30) & 1u)

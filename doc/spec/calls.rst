@@ -77,42 +77,46 @@ Reset
 GET
 ---
 
-A GET fetches the placement record, checks the shards and returns the object through the
-destination list. It runs in two passes. The verify pass reads every shard that the erase mask does
-not name and compares its CRC32C with the record, and the erasure set E is the named shards together
-with those that failed. The decode pass then works stripe by stripe. Where E holds no data shard, the
-data units are read in order. Otherwise, phase A streams k survivors (the lowest-index shards not in
-E) through en_rs, which rebuilds the erased data units into a bank, and phase B emits the data units
-in order, re-reading survivors and draining rebuilt units from the bank. Phase A of the next stripe
-overlaps phase B of the current one in the other bank. The de-striped stream, cut at clen, is parsed
-block by block. Compressed blocks go to a free decompressor with their expected length, raw blocks
-bypass, and the output is restored to block order, checked against the header CRC32C and written.
+A GET fetches the placement record, checks the shards and returns the object through the destination
+list. It runs in two passes. The verify pass reads every shard that the erase mask does not name and
+compares its CRC32C with the record, and the erasure set E is the named shards together with those
+that failed. The decode pass then works stripe by stripe. Where E holds no data shard, the data
+units are read in order. Otherwise, phase A streams the survivor set of the repair plan (interface
+document, "Locally repairable codes") through en_rs, which rebuilds the erased data units into a
+bank, and phase B emits the data units in order, re-reading survivors and draining rebuilt units
+from the bank. Phase A of the next stripe overlaps phase B of the current one in the other bank. The
+de-striped stream, cut at clen, is parsed block by block. Compressed blocks go to a free
+decompressor with their expected length, raw blocks bypass, and the output is restored to block
+order, checked against the header CRC32C and written.
 
 The GET entry names the record (``record``), the destination list (``sgl``, ``sglcnt``) and the
 erase mask. Mask bits at or above k + m are ignored. The record is checked before any shard read: a
 version other than 1, k outside 1 to 16, m above 4, a unit code of 3, len or clen of 0, or a profile
-whose current k and m differ from the record's completes INVALID with no other memory access. Once
-the verify pass has left at most m erasures, the destination list is read in full, and exactly len
-bytes are written through it in list order, at any byte alignment. An UNRECOVERABLE GET does not
-read the list. A list that holds fewer than len bytes completes DMA_ERROR.
+whose current k, m and l differ from the record's completes INVALID with no other memory access.
+Once the verify pass has left at most m erasures and the repair plan has found its rows, the
+destination list is read in full, and exactly len bytes are written through it in list order, at any
+byte alignment. An UNRECOVERABLE GET does not read the list. A list that holds fewer than len bytes
+completes DMA_ERROR.
 
 The compressed object is parsed as headers and payloads. A header with non-zero bits 30:17, a raw
 block whose stored length differs from its block length, a compressed block whose stored length is 0
 or not below its block length, or a last payload that does not end exactly at clen makes the GET
 DATA_CORRUPT, and so do a decompressor error and a block CRC mismatch.
 
-A profile loaded with coefficients that are not a Cauchy matrix can give an erasure pattern whose
-matrix has no inverse. Such a GET completes SINGULAR, reads no destination list and writes nothing
-to the destination. When several failures meet, the status is the first of DMA_ERROR,
-UNRECOVERABLE, SINGULAR and DATA_CORRUPT.
+A profile loaded with coefficients that are not a Cauchy matrix, or an LRC, can give an erasure
+pattern whose chosen rows have no inverse. Such a GET completes SINGULAR, reads no destination list
+and writes nothing to the destination. When several failures meet, the status is the first of
+DMA_ERROR, UNRECOVERABLE, SINGULAR and DATA_CORRUPT.
 
-The CQ entry of a GET carries the record's tier, profile, unit, pool, clen and len, and the erasure
-set it used (named and CRC-failed, bits 19:0 of result).
+The CQ entry of a GET carries the record's tier, profile, unit, pool, clen and len, the erasure
+set it used (named and CRC-failed, bits 19:0 of result) and the survivor set of its repair plan
+(bits 51:32).
 
 - REQ-GET-001: a GET with no erasure writes the original object to the destination list and
   completes OK.
 - REQ-GET-002: with up to m shards erased, named or failing their CRC, the GET rebuilds them and
-  writes the original object.
+  writes the original object, unless its repair plan has too few rows (REQ-IF-065) or rows without
+  an inverse (REQ-IF-066).
 - REQ-GET-003: with more than m erasures the GET completes UNRECOVERABLE and writes nothing to the
   destination.
 - REQ-GET-004: the CRC32C of every rebuilt shard is computed as it is emitted and compared with the

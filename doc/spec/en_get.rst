@@ -19,7 +19,9 @@ en_get_ctl      control part: its sub-units, the decode queues, the decoder busy
 en_get_ctl_slot slot table: flags, request and record fields, handles and CRCs, ``gprof_busy``
 en_get_ctl_rec  request intake, record fetch on read client 7 and record check
 en_get_ctl_ver  verify pass: shard and unit walk on read client 8, shard CRCs at 64 bytes per cycle
-en_get_ctl_fin  verify result stage: erasure and survivor sets, ``madm`` and ``mres``
+en_get_ctl_fin  verify result stage: erasure set, plan request, survivor set, ``madm`` and
+                ``mres``
+en_get_plan     repair plan: the parity rows and survivor set of one erasure set at a time
 en_get_ctl_pha  decode phase A: stripe walk, survivor reads on read client 9, ``dec_cmd`` and
                 ``dec_dat``
 en_get_ctl_phb  decode phase B: data unit walk, reads on read client 10, rebuilt rows, ``gjob`` and
@@ -40,8 +42,10 @@ Port group          Dir   Use
 gadm                in    requests from en_host
 gcpl                out   completions to en_host
 gprof_busy          out   profiles in use by a read-path job, ORed with the vector of en_tier
-prof_cfg_k, _m,     in    profile configuration from en_rs
+prof_cfg_k, _m, _l, in    profile configuration from en_rs
 _valid
+prof_support        in    [511:0] supports of the parity rows of every profile from en_rs, row r
+                          of profile c at bits 64c + 16r + 15 : 64c + 16r
 dec_busy            out   the decoder role of en_rs has a job in progress
 enc_borrow          in    the encoder role holds bank 1
 dec_cmd, dec_dat    out   stripe commands and columns to en_rs
@@ -102,7 +106,8 @@ and SCRUB record checks are:
 - k is 1 to 16 and m is at most 4,
 - the unit code is 0, 1 or 2,
 - len and clen are not 0 and below 2^32,
-- the profile is below 8, valid, and its configured k and m equal the record's.
+- the profile is below 8, valid, and its configured k, m and l equal the record's (bytes 2, 3
+  and 33).
 
 A failed check completes INVALID and the job makes no other memory access. An error beat or a
 ``job_err`` of the job completes DMA_ERROR with the placement fields zero.
@@ -127,10 +132,47 @@ queue, which the data side pops at each eop. A shard without bytes is not read a
 When every unit has returned, the verify pass holds its result until the verify result stage is
 idle and takes it. The erasure set E is the named shards below k + m together with the failed
 shards. The job completes DMA_ERROR when any verify beat carried err or ``job_err`` of the
-job is set, and a GET completes UNRECOVERABLE when E holds more than m shards. Otherwise the
-survivor set is built in 20 cycles, the k lowest-index shards outside E, and the job enters the
-phase B queue, and also the phase A queue when it uses en_rs. A GET uses en_rs when E holds a data
-shard, a SCRUB when m is not 0.
+job is set, and a GET completes UNRECOVERABLE when E holds more than m shards. Otherwise a GET or
+MIGRATE whose E holds a data shard asks en_get_plan for its repair plan (see Repair plan below),
+with the record's k, m and l and the four rows of its profile's ``prof_support``, and a plan with
+too few rows completes it UNRECOVERABLE in the same way. The plan's survivor set is written to the
+slot, and it is empty when E holds no data shard. The job then enters the phase B queue, and also
+the phase A queue when it uses en_rs. A GET uses en_rs when E holds a data shard, a SCRUB when m is
+not 0.
+
+Repair plan
+~~~~~~~~~~~
+
+``en_get_plan`` computes the repair plan of the interface document ("Locally repairable codes")
+for one erasure set at a time, the final E of a job or the E0 of an early pass. Both sides are
+valid/ready streams.
+
+================== ===== ===== ===================================================================
+Port               Dir   Width Use
+================== ===== ===== ===================================================================
+clk, rst_n         in    1     clock and asynchronous reset, active low
+plan_valid         in    1     request
+plan_ready         out   1     high while the unit holds no plan
+plan_k             in    5     k, 1 to 16
+plan_m             in    3     m, 0 to 4
+plan_l             in    3     l, 0 to plan_m
+plan_support       in    64    support of row r at bits 16r + 15 : 16r, masked to shards below
+                               plan_k by en_rs
+plan_erased        in    20    E, no bit at or above plan_k + plan_m
+res_valid          out   1     result
+res_ready          in    1
+res_unrecoverable  out   1     step 2 found fewer rows than erased data shards left
+res_rows           out   4     bit r set for each chosen parity row
+res_survivors      out   20    the survivor set of step 3, shards numbered as in E
+================== ===== ===== ===================================================================
+
+The request fields are sampled at the request handshake. The unit holds one plan at a time, so a
+request is taken only after the previous result has been taken. The result is given at most 40
+cycles after the request handshake and stays unchanged until it is taken. With
+``res_unrecoverable`` set, ``res_rows`` and ``res_survivors`` are zero. When E holds no data shard
+the plan has no row and an empty survivor set. The support of a row at or above plan_m is never
+read. The plan is computed in register stages or in steps of one cycle, from flops only, so that
+no step limits the clock of 480 MHz.
 
 Decode phase A
 ~~~~~~~~~~~~~~
@@ -170,10 +212,11 @@ Early phase A
 A GET whose named erasures include a data shard can start phase A before its verify pass ends.
 When the verify pass starts such a job while phase A, phase B and both decode queues are empty and
 no rows wait to be dropped, the verify result stage first runs an early pass of the job with no
-failed shards: it builds E0 (the named shards below k + m) and the survivor set from E0, and
-writes both to the slot. If E0 holds a data shard and no more than m shards, phase A takes the job
-at once, counts it into the decoder busy count and sends stripe 0 on E0. It then holds before
-stripe 1 until the verify result is known. The early pass takes 23 cycles, and a verify result
+failed shards: it builds E0 (the named shards below k + m), takes the repair plan of E0 from
+en_get_plan and writes E0 and the plan's survivor set to the slot. If E0 holds a data shard and no
+more than m shards and its plan has enough rows, phase A takes the job at once, counts it into the
+decoder busy count and sends stripe 0 on E0. It then holds before stripe 1 until the verify result
+is known. The early pass takes 3 cycles beside the plan, so at most 43 cycles, and a verify result
 that arrives meanwhile waits for it.
 
 The verify result then decides the early stripe:
@@ -248,12 +291,12 @@ pass for a profile without parity. A SCRUB therefore reads every unit once.
 MIGRATE
 ~~~~~~~
 
-A MIGRATE runs the record fetch, the record check and the verify pass of a GET. DMA_ERROR and
-UNRECOVERABLE complete there, before anything is allocated. Otherwise the verify result stage
-sends ``madm`` with the record's policy, len, ctime, clen, tier and format (byte 32) and the aux
-address, and waits for ``mres``. en_tier sizes a MIGRATE of the archive format by len, because
-decoding can lengthen it. A result other than OK completes with that status and nothing is written. For
-UNCHANGED the completion carries the record's placement, and for the other refusals the
+A MIGRATE runs the record fetch, the record check, the verify pass and the repair plan of a GET.
+DMA_ERROR and UNRECOVERABLE complete there, before anything is allocated. Otherwise the verify
+result stage sends ``madm`` with the record's policy, len, ctime, clen, tier and format (byte 32)
+and the aux address, and waits for ``mres``. en_tier sizes a MIGRATE of the archive format by len,
+because decoding can lengthen it. A result other than OK completes with that status and nothing is
+written. For UNCHANGED the completion carries the record's placement, and for the other refusals the
 placement fields are zero.
 
 After an OK result en_tier has already planned the new object in en_hfc and en_stripe. The job
@@ -295,12 +338,13 @@ DATA_CORRUPT    a rebuilt shard CRC mismatch or ``gend`` with DATA_CORRUPT
 OK              none of the above
 =============== ======================================================================
 
-``gcpl`` carries the record's tier, profile, unit, pool, clen and len once the record has passed
-its check, and zero otherwise. An OK MIGRATE carries the clen of ``mdone`` instead, the stored
-length of its new placement. ``result`` holds E in bits 19:0 for a GET. For a SCRUB it holds the
-failing stripe count saturated at 65535 in bits 15:0, the overflow flag (count above auxlen) in bit
-16 and the CRC mask in bits 51:32. The fields of a MIGRATE are those of the section above, and
-``rel`` is set only for a MIGRATE that took buffers.
+``gcpl`` carries the record's tier, profile, unit, pool, clen and len once the record has passed its
+check, and zero otherwise. An OK MIGRATE carries the clen of ``mdone`` instead, the stored length of
+its new placement. ``result`` holds E in bits 19:0 for a GET and the survivor set of its plan in
+bits 51:32, which is zero when E holds no data shard and for INVALID and UNRECOVERABLE. For a SCRUB
+it holds the failing stripe count saturated at 65535 in bits 15:0, the overflow flag (count above
+auxlen) in bit 16 and the CRC mask in bits 51:32. The fields of a MIGRATE are those of the section
+above, and ``rel`` is set only for a MIGRATE that took buffers.
 
 Read credits
 ~~~~~~~~~~~~
@@ -341,7 +385,7 @@ fin_eval    en_get_ctl_fin   E and the verify fail mask, DMA_ERROR or UNRECOVERA
                              (an early pass writes E0 and sets no flag)
 mask        en_get_ctl_pha   the CRC mask of a check job
 fin_push    en_get_ctl_fin   the job entered the decode queues, whether it uses en_rs
-fin_surv    en_get_ctl_fin   the survivor set
+fin_surv    en_get_ctl_fin   the survivor set of the plan
 fin_mres    en_get_ctl_fin   ``mres`` fields, and refused MIGRATEs become ready
 mgo_load    en_get_ctl_cpl   clears the pending ``mgo``
 mdone       port             re-stripe done and its ok flag
@@ -378,8 +422,9 @@ Requirements
 - REQ-GET-044: a GET sends ``gjob`` and then exactly clen bytes on ``gstr`` in object order, full
   32-byte words except the last, which carries ``last``.
 - REQ-GET-045: for a GET with a data shard in E, every stripe sends ``dec_cmd`` with the data
-  shards of E and the k lowest-index shards outside E, followed by the survivor columns in shard
-  order, each exactly ``words`` words long with zero words past the unit's end.
+  shards of E and the survivor set of its repair plan, which for a Cauchy profile with l = 0 is the
+  k lowest-index shards outside E, followed by the survivor columns in shard order, each exactly
+  ``words`` words long with zero words past the unit's end.
 - REQ-GET-046: rebuilt rows are taken in shard order, the words past the unit's length are
   dropped, and the CRC32C of every rebuilt shard is compared with the record. A mismatch completes
   DATA_CORRUPT.
@@ -421,6 +466,28 @@ Requirements
   its first stripe on the final erasure set, and after a singular result of that stripe it sends
   no ``gjob`` and no ``gstr`` word and completes SINGULAR. The result of an early stripe that is
   sent again or dropped changes neither.
+- REQ-GET-059: the record check compares the record's k, m and l (bytes 2, 3 and 33) with the
+  configured values of its profile, and a difference in any of them completes INVALID with no
+  other memory access.
+- REQ-GET-060: a GET or MIGRATE whose E holds a data shard and no more than m shards requests the
+  plan of E with the record's k, m and l and the supports of its profile. When the plan has
+  ``res_unrecoverable`` set, a GET completes UNRECOVERABLE with no ``gjob``, no list read, no
+  decode read and no ``dec_cmd``, and a MIGRATE completes UNRECOVERABLE with no ``madm``.
+- REQ-GET-061: for a GET or MIGRATE with a data shard in E, ``surv`` of every ``dec_cmd`` is the
+  survivor set of the plan and phase A reads and sends the columns of those shards only, so a
+  single lost data shard of an LRC(12,2,2) stripe sends 6 columns.
+- REQ-GET-062: the early pass takes the plan of E0 and starts phase A only when E0 holds a data
+  shard and no more than m shards and its plan is not unrecoverable. A verify result waits at most
+  43 cycles for the early pass of its job.
+- REQ-GET-063: the ``gcpl`` result of a GET holds E in bits 19:0 and the survivor set of its plan
+  in bits 51:32, with bits 51:32 zero when E holds no data shard and for INVALID and
+  UNRECOVERABLE.
+- REQ-GET-064: for every request with 1 <= plan_k <= 16, plan_l <= plan_m <= 4, supports below
+  plan_k and E below plan_k + plan_m, en_get_plan gives the rows and survivor set of steps 1 to 3
+  of the repair plan, or ``res_unrecoverable`` with zero rows and survivors when step 2 finds too
+  few rows. The supports of rows at or above plan_m do not change the result.
+- REQ-GET-065: en_get_plan takes a request only while it holds no plan, gives the result at most
+  40 cycles after the request handshake, and holds the result unchanged until ``res_ready``.
 
 Verification
 ~~~~~~~~~~~~
@@ -462,7 +529,7 @@ get_ctl_early_tiny    32 GETs one at a time as in get_ctl_early with objects of 
                       bytes, 100% ready and no added latency, so verify passes end while the
                       early stripe waits for its bank
 get_ctl_early_fast    24 such GETs of RS(2,2) with no read latency or jitter, so a verify
-                      result waits for the 23-cycle early pass of its own job
+                      result waits for the early pass of its own job
 get_ctl_early_skip    24 GETs one at a time as in get_ctl_early, about half of them with
                       m + 1 named erasures, so no early stripe is sent and they complete
                       UNRECOVERABLE
@@ -491,6 +558,27 @@ get_ctl_perf fails when ``gstr`` carries fewer than 0.85 words per cycle from it
 last word, or when the first ``dec_cmd`` of a job does not arrive while the previous job's object
 is still streaming. It measures 0.880 words per cycle (28.2 compressed bytes per cycle) with every
 next job's first stripe overlapping.
+
+The repair plan is not built yet, and the tests below are planned. ``en_get_plan`` gets a testbench
+of its own, ``dv/unit/en_get/plan/tb_en_get_plan.sv``, which drives every line of ``plan.txt``
+from ``python3 dv/model/plan_case.py --out DIR`` (its file format is given in the script) and
+checks every result field, the 40-cycle bound, one plan at a time and a result held until it is
+taken. The cases are all 2,516 patterns of one to four erasures of LRC(12,2,2), every pattern of up
+to four erasures of Cauchy RS(8,4) and RS(12,4) with l = 0, the rows of LRC(12,2,2) with l = 0
+and l = 1 (global rows whose support misses the shards left over, DR LR-1), the profile rewritten
+from RS(16,4) (LR-2) and 400 random profiles.
+
+===================== ====================================================================
+Test                  Scenario
+===================== ====================================================================
+get_plan              every case of ``plan.txt`` back to back, ``res_ready`` always high
+get_plan_stall        the same cases with random gaps between requests and ``res_ready``
+                      low in 50% of cycles
+get_ctl_lrc           en_get_ctl with LRC(12,2,2) objects: single and double data
+                      erasures, E = {0, 1, 6}, UNRECOVERABLE plans, early passes on E0 and
+                      restarts, records whose l differs from the profile (INVALID), and
+                      the survivor set in ``dec_cmd``, the columns sent and ``gcpl``
+===================== ====================================================================
 
 Archive decoder
 ---------------

@@ -282,6 +282,17 @@ opcode is not yet known, until the entry is dropped, fails its checks or has bee
   ``adm`` queue, so a coefficient write between the fetch of a GET and its intake by en_get is
   refused (REQ-IF-060).
 
+The vector covers the CFG register of a profile as well as its coefficients, because en_rs refuses
+every write to the page of a busy profile. For a locally repairable profile this keeps l and the
+row supports fixed from the fetch to the record check, which compares l, and on to the repair plan,
+which reads the supports. The result of ``gcpl`` is written whole, so the survivor set that a GET
+reports in result bits 51:32 reaches the CQ entry like the erasure set.
+
+- REQ-HOST-022: a CFG write, including one that changes only l, to any profile from the cycle
+  after an SQ fetch is committed until the entry has been taken on ``gadm``, has failed its fetch
+  or checks, or has entered the ``adm`` queue is refused with SLVERR and changes nothing
+  (REQ-IF-062).
+
 Jobs and completions
 --------------------
 

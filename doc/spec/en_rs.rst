@@ -2,11 +2,11 @@ en_rs
 =====
 
 en_rs holds the coefficient matrices of the eight profiles and computes Cauchy Reed-Solomon sums
-over GF(2^8) with the polynomial 0x11D for three roles. The encoder role computes the parity of
-PUT stripes for en_stripe. The rebuild role recovers up to four erased data units of a stripe from
-k survivors for en_get, and the check role sums all k + m units of a SCRUB stripe and reports the
-parity rows that are not zero. Sums collect in two parity banks, so one stripe fills a bank while
-the previous stripe drains from the other.
+over GF(2^8) with the polynomial 0x11D for three roles. The encoder role computes the parity of PUT
+stripes for en_stripe. The rebuild role recovers up to four erased data units of a stripe from the
+survivor set that en_get chooses, and the check role sums all k + m units of a SCRUB stripe and
+reports the parity rows that are not zero. Sums collect in two parity banks, so one stripe fills a
+bank while the previous stripe drains from the other.
 
 Register layouts are in the interface document. Requirements are numbered ``REQ-RS-nnn``.
 
@@ -21,7 +21,9 @@ Port           Dir   Fields
 ============== ===== ===========================================================================
 creg           in    valid, write, addr[15:0], wdata[31:0]; response done, rdata[31:0], err
 prof_busy      in    [7:0], one bit per profile, set while a job in flight uses it
-prof_cfg       out   prof_cfg_k[39:0], prof_cfg_m[23:0], prof_cfg_valid[7:0]
+prof_cfg       out   prof_cfg_k[39:0], prof_cfg_m[23:0], prof_cfg_l[23:0], prof_cfg_valid[7:0]
+prof_support   out   [511:0], the support of parity row r of profile c at bits 64c + 16r + 15 :
+                     64c + 16r
 dec_busy       in    the decoder role has a job in progress
 enc_busy       in    the encoder role has an object in progress
 enc_borrow     out   the encoder role holds bank 1
@@ -35,10 +37,13 @@ dec_solve      out   valid, singular
 dec_chk        out   valid/ready, bad[3:0]
 ============== ===== ===========================================================================
 
-``prof_cfg_k`` holds five bits and ``prof_cfg_m`` three bits per profile, profile 0 in the low
-bits. ``enc_busy`` comes from en_stripe and is high from the handle intake of an object with
-parity until its last parity word is written. The parameters LANES (32) and WORD_W (9) set the
-bytes per word and the width of the word index. Only the formal proof uses other values.
+``prof_cfg_k`` holds five bits and ``prof_cfg_m`` and ``prof_cfg_l`` three bits per profile, profile
+0 in the low bits. Bit j of a row of ``prof_support`` is set when j is below the profile's k and the
+coefficient c(r, j) is not zero. It is decoded from the registers with no storage of its own, so it
+follows every accepted write from the next cycle on, and it is zero after reset. ``enc_busy`` comes
+from en_stripe and is high from the handle intake of an object with parity until its last parity
+word is written. The parameters LANES (32) and WORD_W (9) set the bytes per word and the width of
+the word index. Only the formal proof uses other values.
 
 Encoder role
 ------------
@@ -66,19 +71,21 @@ even. Commands are queued ahead of the columns, so a command sent while the prev
 streams costs no cycle at the stripe boundary.
 
 A rebuild (``check`` = 0) names in ``erase`` the e erased data shards (1 to 4, all below k) and in
-``surv`` the k survivors, which are the k lowest-index shards not erased. They are k - e data
-shards and e parity shards with rows r_1 < ... < r_e. With the erased shards j_1 < ... < j_e the
-unit inverts the e-by-e matrix M[t][l] = c(r_t, j_l). Survivor column i then enters with the
-coefficient sum_t Minv[l][t] * c(r_t, i) on output row l if it is a data shard, and with
-Minv[l][t] if it is parity shard k + r_t. The sums are the erased units. They leave on ``dec_par``
-as e rows of ``words`` words, row l holding shard j_l, with ``last`` on the final word of each
+``surv`` the survivor set of en_get's repair plan. It holds exactly e parity shards, those of the
+chosen rows r_1 < ... < r_e, and every data shard outside ``erase`` whose coefficient in one of
+these rows is not zero. The set may hold any number of data shards: k - e for a Cauchy profile with
+l = 0, five for one lost data shard of an LRC(12,2,2). With the erased shards j_1 < ... < j_e the
+unit inverts the e-by-e matrix M[t][u] = c(r_t, j_u). Survivor column i then enters with the
+coefficient sum_t Minv[u][t] * c(r_t, i) on output row u if it is a data shard, and with
+Minv[u][t] if it is parity shard k + r_t. The sums are the erased units. They leave on ``dec_par``
+as e rows of ``words`` words, row u holding shard j_u, with ``last`` on the final word of each
 row. Words past the end of a short erased unit come out as zero.
 
 Every command ends its setup with one ``dec_solve_valid`` pulse, in command order and before the
-next ``dec_cmd`` handshake. ``dec_singular`` is set with it when the e-by-e matrix of a
-rebuild has no inverse, which happens only with a profile whose coefficients are not a Cauchy
-matrix. Such a stripe still takes its columns and sends its e rows, but every word is zero, so the
-user must discard them and fail the job.
+next ``dec_cmd`` handshake. ``dec_singular`` is set with it when the e-by-e matrix of a rebuild has
+no inverse, which happens only with a profile whose coefficients are not a Cauchy matrix, an LRC
+among them. Such a stripe still takes its columns and sends its e rows, but every word is zero, so
+the user must discard them and fail the job.
 
 A check (``check`` = 1) has ``erase`` = 0 and sends all k + m shards. Data shard j enters with the
 code coefficients c(r, j) and parity shard k + r with 1 on row r and 0 elsewhere, so every row of
@@ -90,8 +97,8 @@ Solve and inverse cache
 -----------------------
 
 The command setup decodes the erasure count and the parity rows of the survivors and looks up the
-inverse cache. The cache holds the last four inverses, keyed by profile, ``erase`` and ``surv``. On a
-miss, four cycles gather the columns c(r_t, j_l) of the erased shards into a 4-by-4 matrix, padded
+inverse cache. The cache holds the last four inverses, keyed by profile, ``erase`` and ``surv``. On
+a miss, four cycles gather the columns c(r_t, j_u) of the erased shards into a 4-by-4 matrix, padded
 with the identity below and right of the e-by-e block, and the Gauss-Jordan unit inverts it.
 
 The inverter holds one 4-by-8 augmented matrix and one pivot step, which it applies to the four
@@ -105,6 +112,13 @@ out. The setup waits for the result, so only one solve is ever in progress. A si
 kept out of the cache, so every stripe of the pattern is solved again, and it is reported on
 ``dec_solve``. The inverse is inserted into the first free entry, or else over the entry inserted
 longest ago. A hit does not change the order.
+
+An LRC has structural zeros, so a zero pivot is normal for a profile that software loads
+correctly. Of the 2,236 patterns of one to four erasures of the LRC(12,2,2) test profile that
+rebuild, 374 have a zero in column 0 of row r_1 and 890 meet a zero pivot in some column without a
+row exchange (``make test-selftest``). E = {0, 1, 6} is one of them: local row 1 repairs shard 6,
+global rows 2 and 3 solve shards 0 and 1, and row r_1 = 1 of M is [0, 0, 1]. The row exchange of
+the pivot search and the singular flag are therefore relied on for every LRC profile.
 
 Every accepted register write to a profile page clears that profile's cache entries, and a
 result whose profile was written during the solve is not inserted. Because a coefficient write
@@ -181,12 +195,12 @@ request by one cycle.
 ====== ====== ==============================================================================
 Offset Name   Stored
 ====== ====== ==============================================================================
-0x00   CFG    bits 4:0 k and bits 10:8 m; other bits read as zero
+0x00   CFG    bits 4:0 k, bits 10:8 m and bits 18:16 l; other bits read as zero
 0x40   COEF   four coefficients per word, c(r, j) in byte j % 4 of the word at
               0x40 + 16 * r + 4 * (j / 4)
 ====== ====== ==============================================================================
 
-A profile is valid when 1 <= k <= 16 and m <= 4. All registers reset to zero.
+A profile is valid when 1 <= k <= 16, m <= 4 and l <= m. All registers reset to zero.
 
 Files
 -----
@@ -223,7 +237,12 @@ Requirements
   register.
 - REQ-RS-013: an access to any other offset of a profile page responds with err, and a read of it
   returns zero.
-- REQ-RS-014: ``prof_cfg_valid`` of a profile is high exactly when 1 <= k <= 16 and m <= 4.
+- REQ-RS-014: ``prof_cfg_valid`` of a profile is low whenever k is outside 1 to 16 or m is above 4.
+- REQ-RS-015: CFG reads return l in bits 18:16 and ``prof_cfg_l`` gives it. ``prof_cfg_valid`` is
+  low when l is above m, and high when 1 <= k <= 16 and l <= m <= 4.
+- REQ-RS-016: bit j of row r of a profile's ``prof_support`` is set exactly when j is below the
+  profile's k and c(r, j) reads non-zero, from the cycle after every accepted write on, and every
+  bit is zero after reset.
 - REQ-RS-020: a bank is never written while it still owes parity reads of an earlier stripe.
 - REQ-RS-021: while ``dec_busy`` is high no encoder stripe starts in bank 1.
 - REQ-RS-022: a stripe fills one bank while the previous stripe drains from the other.
@@ -268,6 +287,12 @@ Requirements
   singular, and then every ``dec_par`` word of the stripe is zero and the pattern is not cached.
 - REQ-RS-044: the inverse table gives the multiplicative inverse over GF(2^8) with the polynomial
   0x11D of every nonzero input, and zero for zero.
+- REQ-RS-045: a rebuild whose ``surv`` holds the e parity shards of the chosen rows and any set of
+  data shards outside ``erase`` that includes every shard with a non-zero coefficient in a chosen
+  row gives the erased units as REQ-RS-030 requires, with only the columns of ``surv`` sent.
+- REQ-RS-046: a rebuild whose matrix M has a zero in column 0 of row r_1, or meets a zero pivot in
+  a later column, takes its pivot from a lower row and gives the erased units, and
+  ``dec_singular`` is set for exactly the LRC patterns whose chosen rows have no inverse.
 
 Verification
 ------------
@@ -309,6 +334,12 @@ en_rs_decode_swap            the stream of en_rs_decode, then 3-by-3 and 4-by-4 
                              takes its pivot from a lower row
 en_rs_ginv                   the inverse table alone, all 256 inputs against galois
 ============================ =========================================================
+
+en_rs_decode_lrc is planned and not built. It is to run the stream of en_rs_decode on the
+LRC(12,2,2) test profile with the survivor sets of the repair plan from ``dv/model/enmodel/lrc.py``:
+a single lost data shard with its 6-unit survivor set, E = {0, 1, 6} and other patterns whose
+first pivot is zero, the singular pattern {0, 1, 6, 7}, and the profile rewritten from RS(16,4)
+(DR LR-2), each checked against galois (REQ-RS-045, REQ-RS-046).
 
 The bound checker dv/checkers/en_rs_chk.sv holds the handshake assertions of all six streams, the
 legality of commands and column streams, the bank state and role of every write and drain read,

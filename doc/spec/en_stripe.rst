@@ -33,8 +33,9 @@ All streams follow the handshake rules of the architecture document.
 =========== ===== ==============================================================================
 Port        Dir   Fields
 =========== ===== ==============================================================================
-wplan       in    valid/ready, job[3:0], k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                  tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0], mig, fmt
+wplan       in    valid/ready, job[3:0], k[4:0], m[2:0], l[2:0], profile[2:0], unit[1:0],
+                  pool[3:0], tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0], mig,
+                  fmt
 whdl        in    valid/ready, handle[63:0], last; k + m handles after each plan, data first
 obj         in    valid/ready, data[255:0], bytes[5:0], last, job[3:0], clen[31:0]
 mobj        in    as ``obj``, the object of a plan with mig = 1
@@ -121,12 +122,17 @@ Record and completion
 ---------------------
 
 The record is built from the plan, the sampled clen, the handles and the CRCs as ten 32-byte
-words. Byte 32 holds the plan's ``fmt`` (0 LZ4, 1 archive). It is written on client 1 as one
+words. Byte 32 holds the plan's ``fmt`` (0 LZ4, 1 archive) and byte 33 the plan's ``l``, which
+en_tier takes from the profile's configuration at admission. It is written on client 1 as one
 320-byte command at ``rec``, after all data commands of the object. Handle and CRC slots from
 k + m to 19 are zero. ``scpl`` carries the plan's fields
 and clen.
 
 With m = 0 no word goes to en_rs, no parity is written and the record lists only the data shards.
+
+A locally repairable profile needs nothing else here. Its local rows are coefficient rows with
+zeros, so every data unit of a stripe still goes to en_rs, and the parity of every row, local or
+global, is written as for any profile.
 
 MIGRATE
 -------
@@ -195,6 +201,8 @@ Requirements
   does not change that MIGRATE's result.
 - REQ-STRIPE-035: byte 32 of every record holds the plan's ``fmt`` in bit 0 with bits 7:1 zero.
 - REQ-STRIPE-036: an ``mdone`` with ok = 1 carries as clen the clen of the record it reports.
+- REQ-STRIPE-037: byte 33 of every record, of a PUT and of a MIGRATE, holds the plan's ``l`` in
+  bits 2:0 with bits 7:3 zero.
 
 Verification
 ------------
@@ -219,7 +227,9 @@ drain, and an error on the record command. Half of the PUT record commands fail 
 their errors arrive after the next plan. The testbench checks that a MIGRATE record command is
 accepted only after its go and with no write outstanding, that no other record is written, and
 every ``mdone``, with its clen when ok = 1. Every plan carries a random ``fmt``, so the record
-comparison covers byte 32. en_stripe_stall runs the MIGRATE cases with write client 1 taking no data for 200
+comparison covers byte 32. en_stripe_lrc is planned and not built: the cases of en_stripe_layout
+with LRC(12,2,2) and random l on every plan, so that the record comparison covers byte 33
+(REQ-STRIPE-037). en_stripe_stall runs the MIGRATE cases with write client 1 taking no data for 200
 to 800 cycles at random times, so that a record finds the data queue of its writer nearly full
 and waits for room. The
 bound checkers dv/checkers/en_stripe_chk.sv and dv/checkers/en_stripe_wr_chk.sv hold the

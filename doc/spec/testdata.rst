@@ -294,3 +294,47 @@ deep              three 1 MiB PUTs of 2:1 data, RS(8,3) at 16 KiB (generated at 
 
 Every error case uses pool 1 for the failing job and pool 0 for the good one, so the order in which
 returned buffers reach a store never changes an expected handle.
+
+
+Locally repairable profiles
+---------------------------
+
+The Cauchy coefficients of the project are c(r, j) = 1 / (x_r + y_j) over GF(2^8) with the
+polynomial 0x11D, with x_r = k + r and y_j = j, so c(r, j) = 1 / ((k + r) ^ j) as in the catalogue
+above. The global rows of the LRC test profiles follow the same rule counted from the first global
+row: global row g = r - l is row g of the Cauchy RS(k, m - l) profile, c(l + g, j) =
+1 / ((k + g) ^ j). The local rows hold 1 over their group and 0 elsewhere. The model builds these
+matrices with ``lrc.lrc_matrix(k, m, l)``.
+
+LRC(12,2,2) has k = 12, m = 4, l = 2 and CFG 0x0002040C. Its global rows have the points x = 12 and
+13 and y = 0 to 11. Its coefficients, in hex, are:
+
+===== ====== ==================================== ============================
+Row   Kind   c(r, 0) to c(r, 11)                  COEF words i = 0, 1, 2
+===== ====== ==================================== ============================
+0     local  01 01 01 01 01 01 00 00 00 00 00 00  01010101 00000101 00000000
+1     local  00 00 00 00 00 00 01 01 01 01 01 01  00000000 01010000 01010101
+2     global 3d aa 5d 96 ad 9d dd 98 47 a7 7a ba  965daa3d 98dd9dad ba7aa747
+3     global aa 3d 96 5d 9d ad 98 dd a7 47 ba 7a  5d963daa dd98ad9d 7aba47a7
+===== ====== ==================================== ============================
+
+COEF word i of row r is at offset 0x40 + 16r + 4i, and the word for columns 12 to 15 (i = 3) is
+zero. Over the 2,516 patterns of one to four erased shards of the 16, the repair plan of this
+profile gives 2,251 OK (2,236 with a rebuild and 15 with only parity shards lost), 252 UNRECOVERABLE
+and 13 SINGULAR (``make test-selftest``). No pattern of three or fewer erasures is singular. The
+singular patterns are {0, 1, 6, 7}, {0, 1, 8, 9}, {0, 1, 10, 11}, {2, 3, 6, 7}, {2, 3, 8, 9}, {2, 3,
+10, 11}, {2, 8, 11, 12}, {3, 9, 10, 12}, {4, 5, 6, 7}, {4, 5, 8, 9}, {4, 5, 10, 11}, {4, 8, 10, 12}
+and {5, 9, 11, 12}. In each of them every row that holds an erased shard is chosen, so no other
+choice of rows would rebuild it. The top-level SINGULAR case uses {0, 1, 6, 7}, an erase mask of
+0x000C3, for a GET and for a MIGRATE.
+
+The rewritten profile of design review LR-2 is profile 2, first loaded as RS(16,4) (CFG 0x00000410,
+c(r, j) = 1 / ((16 + r) ^ j)). CFG is then written with 0x0002040C and COEF words 0 to 2 of every
+row with those of LRC(12,2,2), while word 3 (columns 12 to 15) keeps its RS(16,4) values: a0 83 4b
+2a in row 0, 83 a0 2a 4b in row 1, 4b 2a a0 83 in row 2 and 2a 4b 83 a0 in row 3. Masked to the
+shards below k, its supports are those of LRC(12,2,2), so a GET with E = {3} is rebuilt from shards
+0, 1, 2, 4, 5 and 12.
+
+The cases of the repair plan unit are written by ``python3 dv/model/plan_case.py --out DIR`` into
+``DIR/plan.txt``, one case per line with the expected result, in the format given at the top of the
+script.

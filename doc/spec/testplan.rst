@@ -428,4 +428,30 @@ Test                     Case
 ======================== ==========================================================================
 top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
                          100 Gb/s link rate of 26
+top_lrc_get              PUTs under the LRC(12,2,2) test profile (record byte 33 holds 2) read back
+                         clean, with one data shard lost in each group (6 units read per stripe,
+                         the survivor set in result bits 51:32), with E = {0, 1}, E = {0, 1, 6},
+                         a lost local parity shard beside a lost data shard of its group, and
+                         E = {0, 1, 14, 15} (UNRECOVERABLE with four erasures), beside RS(8,3)
+                         GETs whose results are those of release 1.0
+top_lrc_rewrite (LR-2)   profile 2 rewritten from RS(16,4) to LRC(12,2,2) with columns 12 to 15
+                         left as they were, then a PUT and a GET with E = {3} that completes OK
+                         with the 6-unit survivor set; CFG then written with l = 1, and a GET,
+                         a MIGRATE and a SCRUB of the object complete INVALID
+top_lrc_singular (LR-4)  a GET and a MIGRATE of an LRC(12,2,2) object with E = {0, 1, 6, 7}:
+                         SINGULAR, the destination unchanged, no new record and the new buffers
+                         returned
+top_lrc_profile_busy     CFG writes that change only l, and COEF writes, to an LRC(12,2,2)
+(LR-1)                   profile while a degraded GET of it is in flight: SLVERR with the
+                         registers unchanged, and the GET completes OK
+top_lrc_scrub            SCRUB of LRC(12,2,2) objects with a corrupt data unit (its local row and
+                         both global rows fail) and a corrupt local parity unit
+top_lrc_migrate          degraded MIGRATEs between RS(8,3) and LRC(12,2,2) tiers, the new record
+                         holding the new l, then GETs of the new records
+get_plan, get_plan_stall the repair plan unit over every case of ``plan_case.py`` (en_get
+(LR-1, LR-2, LR-4)       document, "Verification" of the control part)
+get_ctl_lrc              en_get_ctl with LRC(12,2,2) objects (en_get document)
+en_rs_decode_lrc (LR-3)  en_rs rebuilds on the survivor sets of the LRC(12,2,2) plan (en_rs
+                         document)
+en_stripe_lrc            records of PUTs and MIGRATEs with l in byte 33 (en_stripe document)
 ======================== ==========================================================================
