@@ -2,6 +2,7 @@
 """Self-test of the reference model against its rules and the lz4, galois and crc32c packages."""
 # covers: REQ-CALL-007
 
+import itertools
 import os
 import struct
 import sys
@@ -14,7 +15,7 @@ import galois  # noqa: E402
 import lz4.block  # noqa: E402
 import numpy as np  # noqa: E402
 
-from enmodel import archive, block, gen, lz4fmt, lzc, readpath, stripe, tier  # noqa: E402
+from enmodel import archive, block, gen, lrc, lz4fmt, lzc, readpath, stripe, tier  # noqa: E402
 from enmodel.case import Case  # noqa: E402
 from enmodel.check import check_object, check_stripes, galois_table  # noqa: E402
 from enmodel.device import Device  # noqa: E402
@@ -987,6 +988,196 @@ def arc_migrate_worst_case():
     case.doorbell(0)
     assert case.dev.completions[1].status == tier.ST_TOO_LARGE
     assert case.dev.mem.read(moved, 320) == bytes([0xA5]) * 320
+
+
+def erasure_patterns(shards, most):
+    for count in range(1, most + 1):
+        for pattern in itertools.combinations(range(shards), count):
+            yield sum(1 << index for index in pattern)
+
+
+def zero_pivot(matrix):
+    """Gauss-Jordan without row exchange meets a zero pivot."""
+    rows = [list(row) for row in matrix]
+    for column in range(len(rows)):
+        pivot = rows[column][column]
+        if pivot == 0:
+            return True
+        scale = stripe.gf_inv(pivot)
+        rows[column] = [int(stripe.MUL[scale][value]) for value in rows[column]]
+        for other in range(len(rows)):
+            factor = rows[other][column]
+            if other != column and factor:
+                rows[other] = [value ^ int(stripe.MUL[factor][lead])
+                               for value, lead in zip(rows[other], rows[column])]
+    return False
+
+
+def solve_from_survivors(coef, k, erased, result, data, parity):
+    """Erased data shards from the chosen rows and the survivor set alone, or None if singular."""
+    field = lrc.gf()
+    rows = lrc.bits(result["rows"])
+    survivors = result["survivors"]
+    assert all(survivors >> (k + r) & 1 for r in rows)
+    read = [survivors >> j & 1 for j in range(k)]
+    known = np.array([[coef[r][j] * read[j] for j in range(k)] for r in rows], dtype=np.uint8)
+    products = field(known)[:, :, np.newaxis] * field(data)[np.newaxis, :, :]
+    right = field(parity[rows]) + np.add.reduce(products, axis=1)
+    matrix = field(np.array(lrc.system(coef, k, erased, result["rows"]), dtype=np.uint8))
+    try:
+        solution = np.linalg.solve(matrix, right)
+    except np.linalg.LinAlgError:
+        return None
+    lost = lrc.bits(erased & ((1 << k) - 1))
+    return {j: np.array(solution[t], dtype=np.uint8) for t, j in enumerate(lost)}
+
+
+@test
+def lrc_plan_against_galois():
+    k, m, l = 12, 4, 2
+    coef = lrc.lrc_matrix(k, m, l)
+    support = lrc.supports(coef, k)
+    assert support == [0x03F, 0xFC0, 0xFFF, 0xFFF]
+    field = lrc.gf()
+    rng = gen.Rng(77)
+    data = np.frombuffer(rng.bytes(k * 32), dtype=np.uint8).reshape(k, 32)
+    parity = np.array(field(np.array(coef, dtype=np.uint8)) @ field(data), dtype=np.uint8)
+    counts = {"OK": 0, "UNRECOVERABLE": 0, "SINGULAR": 0}
+    rebuilds = covered = step_order_zero = index_order_zero = index_order_any = 0
+    singular_by_size = [0] * 5
+    singular_patterns = []
+    for erased in erasure_patterns(k + m, 4):
+        result = lrc.plan(k, m, l, support, erased)
+        lost = erased & ((1 << k) - 1)
+        usable = [r for r in range(m) if not erased >> (k + r) & 1 and support[r] & lost]
+        leftover = lost & ~sum(1 << shard for _, shard in result["repairs"])
+        globals_left = sum(not erased >> (k + r) & 1 for r in range(l, m))
+        if result["outcome"] == lrc.UNRECOVERABLE:
+            # too few rows hold an erased shard, so no choice of rows could rebuild them
+            assert len(usable) < bin(lost).count("1"), hex(erased)
+            remaining = lrc.system(coef, k, erased, sum(1 << r for r in usable))
+            if remaining:
+                assert np.linalg.matrix_rank(field(np.array(remaining, dtype=np.uint8))) < \
+                    bin(lost).count("1")
+            assert result["rows"] == result["survivors"] == 0
+            counts["UNRECOVERABLE"] += 1
+            continue
+        assert not result["survivors"] & erased
+        assert result["survivors"] >> k == result["rows"]
+        assert bin(result["rows"]).count("1") == bin(lost).count("1")
+        for row, shard in result["repairs"]:
+            assert row < l and support[row] & lost == 1 << shard
+        if not lost:
+            assert result["rows"] == result["survivors"] == 0
+            counts["OK"] += 1
+            continue
+        rebuilt = solve_from_survivors(coef, k, erased, result, data, parity)
+        is_singular = lrc.singular(coef, k, erased, result["rows"])
+        assert is_singular == (rebuilt is None), hex(erased)
+        if is_singular:
+            # every row that holds an erased shard is chosen, so no other choice would solve it
+            assert sum(1 << r for r in usable) == result["rows"], hex(erased)
+            assert bin(leftover).count("1") > globals_left, hex(erased)
+            counts["SINGULAR"] += 1
+            singular_by_size[bin(erased).count("1")] += 1
+            singular_patterns.append(erased)
+            continue
+        for j, values in rebuilt.items():
+            assert np.array_equal(values, data[j]), (hex(erased), j)
+        covered += bin(leftover).count("1") <= globals_left
+        counts["OK"] += 1
+        rebuilds += 1
+        index_order = lrc.system(coef, k, erased, result["rows"])
+        chosen = [row for row, _ in result["repairs"]]
+        chosen += [r for r in list(range(l, m)) + list(range(l))
+                   if result["rows"] >> r & 1 and r not in chosen]
+        step_order = [[coef[r][j] for j in lrc.bits(lost)] for r in chosen]
+        step_order_zero += step_order[0][0] == 0
+        index_order_zero += index_order[0][0] == 0
+        index_order_any += zero_pivot(index_order)
+    total = sum(counts.values())
+    print(f"      LRC(12,2,2), {total} patterns of 1 to 4 erasures: OK {counts['OK']} "
+          f"({rebuilds} with a rebuild), UNRECOVERABLE {counts['UNRECOVERABLE']}, "
+          f"SINGULAR {counts['SINGULAR']}")
+    print(f"      {covered} rebuilds leave no more shards than surviving global rows")
+    print(f"      zero first pivot: {step_order_zero} in the order rows are chosen, "
+          f"{index_order_zero} in row index order; a zero pivot in some column in row index "
+          f"order: {index_order_any}")
+    print("      singular: " + " ".join(
+        "{" + ",".join(str(i) for i in lrc.bits(p)) + "}" for p in singular_patterns))
+    assert total == 2516
+    assert counts == {"OK": 2251, "UNRECOVERABLE": 252, "SINGULAR": 13} and rebuilds == 2236
+    assert covered == 1044
+    assert singular_by_size == [0, 0, 0, 0, 13]
+    assert (1 << 0 | 1 << 1 | 1 << 6 | 1 << 7) in singular_patterns
+    assert (step_order_zero, index_order_zero, index_order_any) == (588, 374, 890)
+
+
+@test
+def lrc_plan_keeps_reed_solomon():
+    for k, m in ((4, 2), (8, 3), (8, 4), (12, 4), (16, 4), (1, 2)):
+        coef = stripe.replication(m) if k == 1 else stripe.cauchy(k, m)
+        support = lrc.supports(coef, k)
+        without_data = 0
+        for erased in erasure_patterns(k + m, 4):
+            result = lrc.plan(k, m, 0, support, erased)
+            if bin(erased).count("1") > m:
+                assert result["outcome"] == lrc.UNRECOVERABLE, (k, m, hex(erased))
+                continue
+            assert result["outcome"] == lrc.OK and not result["repairs"]
+            if not erased & ((1 << k) - 1):
+                assert result["rows"] == result["survivors"] == 0
+                without_data += 1
+                continue
+            lowest = readpath.survivors(erased, k, m)
+            assert result["survivors"] == sum(1 << i for i in lowest), (k, m, hex(erased))
+        assert without_data == sum(len(list(itertools.combinations(range(m), n)))
+                                   for n in range(1, min(m, 4) + 1))
+
+
+@test
+def lrc_plan_cases():
+    k, m = 12, 4
+    local = [0x03F, 0xFC0, 0xFFF, 0xFFF]
+
+    # rows 0 and 1 shaped as local rows but counted as global: the rows that hold a shard
+    coef = lrc.lrc_matrix(k, m, 2)
+    for l, rows in ((0, 0b0101), (1, 0b1100), (2, 0b1100)):
+        result = lrc.plan(k, m, l, local, 0b11)
+        assert result["outcome"] == lrc.OK and result["rows"] == rows, l
+        assert not lrc.singular(coef, k, 0b11, result["rows"])
+    assert lrc.singular(coef, k, 0b11, 0b0011)
+
+    # a lost data shard reads its group and the local parity, 6 units
+    result = lrc.plan(k, m, 2, local, 1 << 3)
+    assert result["repairs"] == [(0, 3)] and result["rows"] == 0b0001
+    assert result["survivors"] == 0x3F & ~(1 << 3) | 1 << 12
+    assert bin(result["survivors"]).count("1") == 6
+
+    # ties go to the lower local row, and its twin is not used again
+    result = lrc.plan(8, 3, 2, [0x0F, 0x03, 0xFF], 1 << 1)
+    assert result["repairs"] == [(0, 1)] and result["rows"] == 0b001
+    result = lrc.plan(8, 3, 2, [0x0F, 0x03, 0xFF], 1 << 1 | 1 << 8)
+    assert result["repairs"] == [(1, 1)] and result["rows"] == 0b010
+
+    # the first pivot of E = {0, 1, 6} is zero while the system is invertible
+    erased = 1 << 0 | 1 << 1 | 1 << 6
+    result = lrc.plan(k, m, 2, local, erased)
+    assert result["repairs"] == [(1, 6)] and result["rows"] == 0b1110
+    assert lrc.system(coef, k, erased, result["rows"])[0] == [0, 0, 1]
+    assert not lrc.singular(coef, k, erased, result["rows"])
+
+    # RS(16,4) rewritten as LRC(12,2,2): columns 12 to 15 keep their coefficients
+    stale = [row + [stripe.gf_inv((16 + r) ^ j) for j in range(12, 16)]
+             for r, row in enumerate(coef)]
+    assert lrc.supports(stale, 16)[0] == 0xF03F and lrc.supports(stale, k) == local
+    assert lrc.outcome(stale, k, m, 2, 1 << 3)["survivors"] == 0x3F & ~(1 << 3) | 1 << 12
+
+    # shards in no row, and too few rows once parity is lost
+    assert lrc.plan(k, m, 2, [0x03F, 0xFC0, 0x0FF, 0x0FF], 1 << 10 | 1 << 11)["outcome"] == \
+        lrc.UNRECOVERABLE
+    assert lrc.plan(k, m, 2, local, 1 << 0 | 1 << 1 | 1 << 14 | 1 << 15)["outcome"] == \
+        lrc.UNRECOVERABLE
 
 GOLDEN = {}
 
