@@ -93,7 +93,8 @@ module en_get_plan_chk (
 
   // rows
   a_rows_count :
-  assert property (res_valid && !res_unrecoverable |-> $countones(res_rows) == $countones(erased_data))
+  assert property (res_valid && !res_unrecoverable |->
+      $countones(res_rows) == $countones(erased_data))
   else $error("en_get_plan: %0d rows for %0d erased data shards", $countones(res_rows),
               $countones(erased_data));
 
