@@ -9,15 +9,16 @@ Features not built
 ------------------
 
 Locally repairable codes (interface document, "Locally repairable codes") are specified and
-modelled but not built. The RTL has no l field in CFG, no supports in en_rs, no repair plan unit
-en_get_plan, no check of l in the record check, no byte 33 in the record and no survivor set in the
-CQ entry of a GET. Their tests are planned (test plan, "Planned tests"). Until the RTL is built, the
-GET and MIGRATE of the model (``dv/model/enmodel/readpath.py``) keep the survivor set of release
-1.0, compare only k and m with the profile and leave result bits 51:32 of a GET zero, so the
-read-path cases still match the RTL. These requirements are therefore not built: REQ-IF-061,
-REQ-IF-062, REQ-IF-063, REQ-IF-064, REQ-IF-065, REQ-IF-066, REQ-IF-067, REQ-IF-072, REQ-IF-073,
-REQ-IF-082, REQ-GET-059, REQ-GET-060, REQ-GET-061, REQ-GET-062, REQ-GET-063, REQ-GET-064,
-REQ-GET-065, REQ-RS-015, REQ-RS-016, REQ-RS-045, REQ-RS-046, REQ-STRIPE-037, REQ-HOST-022.
+modelled but built only in part. The repair plan unit en_get_plan is built and passes its unit
+tests (en_get document, "Repair plan"), but en_get_ctl does not instantiate it yet. The RTL has no l
+field in CFG, no supports in en_rs, no check of l in the record check, no byte 33 in the record and
+no survivor set in the CQ entry of a GET. Their tests are planned (test plan, "Planned tests").
+Until the RTL is built, the GET and MIGRATE of the model (``dv/model/enmodel/readpath.py``) keep
+the survivor set of release 1.0, compare only k and m with the profile and leave result bits 51:32
+of a GET zero, so the read-path cases still match the RTL. These requirements are therefore not
+built: REQ-IF-061, REQ-IF-062, REQ-IF-063, REQ-IF-064, REQ-IF-065, REQ-IF-066, REQ-IF-067,
+REQ-IF-072, REQ-IF-073, REQ-IF-082, REQ-GET-059, REQ-GET-060, REQ-GET-061, REQ-GET-062,
+REQ-GET-063, REQ-RS-015, REQ-RS-016, REQ-RS-045, REQ-RS-046, REQ-STRIPE-037, REQ-HOST-022.
 
 Every call of the interface document is built, the archive format included. Its units are laid
 out, drawn for mutants, proved in part and run at gate level, but its closure is not done:

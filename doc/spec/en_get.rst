@@ -174,6 +174,36 @@ the plan has no row and an empty survivor set. The support of a row at or above 
 read. The plan is computed in register stages or in steps of one cycle, from flops only, so that
 no step limits the clock of 480 MHz.
 
+The unit registers the request at the handshake and steps through the plan in a fixed schedule,
+so every result takes the same time. Cycle 0 below is the cycle of the request handshake.
+
+========= ======== ==========================================================================
+Cycle     State    Work
+========= ======== ==========================================================================
+1         load     E below k gives the erased data shards, the supports are masked to the
+                   shards below k and the rows below m, and a row is usable when it is below m
+                   and its parity shard k + r is outside E
+2 to 5    local    step 1 for rows 0 to 3, one per cycle, with the erased data shards 4r to
+                   4r + 3 added to the count of shards left and one taken off for each row
+                   chosen, so the count is complete at the end of cycle 5
+6 to 9    solve    step 2 for the rows l to m - 1, then 0 to l - 1, one per cycle, while the
+                   count of shards left is not zero
+10        done     the result registers take the survivor set of step 3, or the
+                   unrecoverable flag with zero rows and survivors when shards are left
+11 on     result   ``res_valid`` is high until ``res_ready``
+========= ======== ==========================================================================
+
+A row chosen in either step adds its support to a union, and the survivor set is that union less
+E together with the chosen rows shifted up by k. Step 1 keeps the erased shards repaired so far,
+so a local row whose single erased shard is already repaired by a lower row is not chosen. The
+asynchronous reset clears the state and the step count, and the other registers are loaded before
+they are read. ``make synth TOP=en_get_plan TOP_F=rtl/en_get.f SYNTH_KEEP=`` synthesizes the unit
+alone at the slow corner into 1,114 cells, 256 of them registers, and meets the 2,083 ps clock
+with 245 ps to spare by the estimate of the layout. The latest path runs from the state register
+to the ``plan_ready`` port, and the longest path between registers, from the step count through
+the count of shards left, has 470 ps of slack. ``SYNTH_KEEP=`` is needed because the filelist
+also names en_get and en_hfd, which synthesis would otherwise try to keep as units.
+
 Decode phase A
 ~~~~~~~~~~~~~~
 
@@ -559,21 +589,40 @@ last word, or when the first ``dec_cmd`` of a job does not arrive while the prev
 is still streaming. It measures 0.880 words per cycle (28.2 compressed bytes per cycle) with every
 next job's first stripe overlapping.
 
-The repair plan is not built yet, and the tests below are planned. ``en_get_plan`` gets a testbench
-of its own, ``dv/unit/en_get/plan/tb_en_get_plan.sv``, which drives every line of ``plan.txt``
-from ``python3 dv/model/plan_case.py --out DIR`` (its file format is given in the script) and
-checks every result field, the 40-cycle bound, one plan at a time and a result held until it is
-taken. The cases are all 2,516 patterns of one to four erasures of LRC(12,2,2), every pattern of up
-to four erasures of Cauchy RS(8,4) and RS(12,4) with l = 0, the rows of LRC(12,2,2) with l = 0
-and l = 1 (global rows whose support misses the shards left over, DR LR-1), the profile rewritten
-from RS(16,4) (LR-2) and 400 random profiles.
+``en_get_plan`` has a testbench of its own, ``dv/unit/en_get/plan/tb_en_get_plan.sv``, which
+drives every line of ``plan.txt`` from ``python3 dv/model/plan_case.py --out DIR`` (its file format
+is given in the script) and compares ``res_unrecoverable``, ``res_rows`` and ``res_survivors`` of
+each line with the model. A result that is first valid more than 40 cycles after its request
+handshake fails the test. The testbench resets the unit once, with a request in flight at a random
+line of the middle half of the file, and sends that request again, so every line is still
+compared exactly once. The cases are all 2,516 patterns of one to four erasures of LRC(12,2,2),
+every pattern of up to four erasures of Cauchy RS(8,4) and RS(12,4) with l = 0, the rows of
+LRC(12,2,2) with l = 0 and l = 1 (global rows whose support misses the shards left over, DR LR-1),
+the profile rewritten from RS(16,4) (LR-2) and 400 random profiles, 12,595 lines in all.
+
+The bound checker ``dv/checkers/en_get_plan_chk.sv`` holds the rules of both handshakes, one plan
+at a time, the 40-cycle bound and these properties of every result:
+
+- as many rows as erased data shards unless it is unrecoverable, and an unrecoverable result only
+  with an erased data shard and with zero rows and survivors,
+- every chosen row below m, its parity shard outside E and its support holding an erased data
+  shard,
+- a survivor set that holds every chosen parity shard and no shard of E, and equals the chosen
+  parity shards together with the data shards outside E in the support of a chosen row.
+
+Under Verilator, built as the coverage run builds its testbenches, get_plan and get_plan_stall
+reach 11 of the 12 lines of en_get_plan and all 28 of its branches (``scripts/coverage.py --all
+get_plan get_plan_stall``). The line never reached is the default branch of the state register.
+The two tests are not yet in ``dv/coverage.txt``, which is written from a complete coverage run,
+so ``make coverage`` does not measure the unit. The en_get_ctl test get_ctl_lrc is planned,
+because en_get_ctl does not use the unit yet.
 
 ===================== ====================================================================
 Test                  Scenario
 ===================== ====================================================================
 get_plan              every case of ``plan.txt`` back to back, ``res_ready`` always high
-get_plan_stall        the same cases with random gaps between requests and ``res_ready``
-                      low in 50% of cycles
+get_plan_stall        the same cases with a request raised in 60% of the cycles in which
+                      none waits, and ``res_ready`` high in 50% of cycles
 get_ctl_lrc           en_get_ctl with LRC(12,2,2) objects: single and double data
                       erasures, E = {0, 1, 6}, UNRECOVERABLE plans, early passes on E0 and
                       restarts, records whose l differs from the profile (INVALID), and
