@@ -32,7 +32,7 @@ mutant rows run in the simulator only.
 ========================= ===== =====================================================================
 Where                     Tests Which
 ========================= ===== =====================================================================
-simulator                 177   every unit test not on the coverage list, the second seeds of the
+simulator                 179   every unit test not on the coverage list, the second seeds of the
                                 three testbenches that hold one test, and 41 top-level tests: the
                                 throughput, latency and constrained-random runs, the reset and
                                 gate-level cases and every top-level test that took more than
