@@ -10,6 +10,7 @@ module tb_top;
   localparam int MAX_REPORT = 20;
   localparam longint READS_WAIT = 50000;
   localparam longint MSI_WAIT = 200000;
+  localparam logic [31:0] VERSION = 32'h0001_0001;
 
   // reset and clock
   logic   clk = 1'b0;
@@ -984,7 +985,7 @@ module tb_top;
   task automatic check_reset_values();
     logic [31:0] data;
     reg_check_t table_[$];
-    table_.push_back('{16'h0000, 32'hFFFFFFFF, 32'h0001_0000});
+    table_.push_back('{16'h0000, 32'hFFFFFFFF, VERSION});
     table_.push_back('{16'h0004, 32'hFFFFFFFF, 32'h0});
     table_.push_back('{16'h0008, 32'h00000001, 32'h0});
     table_.push_back('{16'h000C, 32'h0000001F, 32'h0});
@@ -1055,7 +1056,7 @@ module tb_top;
     join
     @(posedge clk);
     if (wresp != 2'b00) fail($sformatf("doorbell in the first cycle answered %0d", wresp));
-    if (rresp != 2'b00 || data != 32'h0001_0001)
+    if (rresp != 2'b00 || data != VERSION)
       fail($sformatf("VERSION in the first cycle read %08h resp %0d", data, rresp));
     write_reg(16'h1018, 32'h1, 2'b10);
     $display("first-cycle accesses done at cycle %0d", cycle);

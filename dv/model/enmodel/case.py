@@ -5,7 +5,7 @@ import struct
 
 from . import archive
 from .block import compress_object
-from .device import CQE_BYTES, REC_BYTES, SQE_BYTES, Command, Device
+from .device import CQE_BYTES, REC_BYTES, SQE_BYTES, VERSION, Command, Device
 from .memory import Memory
 from .readpath import REPORT_BYTES, Record
 from .stripe import UNIT_BYTES, cauchy, encode
@@ -365,7 +365,7 @@ class Case:
 
     # output
     def expected_regs(self):
-        checks = [(0x000, 0xFFFFFFFF, 0x10001), (0x00C, 0x1F, 0), (0x008, 0x3, 0x2)]
+        checks = [(0x000, 0xFFFFFFFF, VERSION), (0x00C, 0x1F, 0), (0x008, 0x3, 0x2)]
         for index, queue in enumerate(self.dev.queues):
             if not self.count[index]:
                 continue
