@@ -768,79 +768,79 @@ on a proof that is not PASS, ``make mutants`` on a survivor that is neither prov
 
 The jobs of test, coverage, formal and mutants start longest first across all four, by the
 expected seconds of ``scripts/seconds.txt``, a committed table measured in one CI run (a job that
-is not in it, such as a new test, starts first). The setup comes first: the prep of every case, each
-testbench's build for Poppy (a run without plusargs, which leaves the image in the simulator's
-cache) and each testbench's coverage build (verilated and compiled in one job, keyed by its build
-and its longest run, so that tb_top's, the longest chain of the run, starts at once). No run starts
+is not in it, such as a new test, starts first). A test that runs under Verilator is one job,
+``cov-run/NAME``, which ``make test`` and ``make coverage`` both wait for, so it is simulated once.
+The setup comes first: the prep of every case, the simulator build of each testbench that keeps
+tests there (a run without plusargs, which leaves the image in the simulator's cache) and the
+coverage build of each testbench with a test under Verilator (verilated and compiled in one job,
+keyed by its build and its longest run, so that tb_top's, the longest chain of the run, starts at
+once). No run starts
 before the setup has ended, because make starts a job whose prerequisites are not ready only after
 it has started every other job it can: in an earlier two-core run, where the runs waited on their
 own prep only, the throughput runs started after 40 minutes. The proofs and mutant rows need no
 setup and fill the CPUs meanwhile where the setup leaves some free. Tests whose prep commands are the same share one prep folder
 (``build/prep/``), which ``make test`` and ``make coverage`` both link into each run folder. The
 run-time library of Verilator is compiled once, by the first testbench that needs it, for all of
-them. Each simulation runs on one thread (``--threads 1``), because Poppy otherwise starts a thread
-for every CPU of its mask in every job.
+them. Each simulation in the simulator runs on one thread (``tools/sim``), because the simulator
+otherwise starts a thread for every CPU of its mask in every job. ``make -n`` prints the coverage
+builds without running them, and each make writes its rule files under a name of its own before it
+renames them, so that two makes started in one tree do not mix them.
 
 Where the CPU goes
 ~~~~~~~~~~~~~~~~~~
 
 On two CPUs the wall time is the CPU time of all jobs over two, so the parts are given as the sum
-of their jobs' seconds. The figures are of the two-core run of 56c67aa below (``taskset -c 0,1
-bash .ci/run`` on a clean clone with an empty HOME), in which each job had one CPU:
+of their jobs' seconds (the wall seconds of each job, every one of which had a CPU of its own, and
+for a coverage build the time from its verilation to the end of its compile). The columns are the
+two-core runs below of 20d91ab, the state before, and of 462c652, with each test simulated once,
+each ``taskset -c 0,1 bash .ci/run`` on a clean clone with an empty HOME on the same 8-core
+machine:
 
-================================== ====== =========== ==============================================
-Part                               Jobs   Seconds     Largest
-================================== ====== =========== ==============================================
-Runs of ``make test``              254    5,496       top_perf_arc 417 s, top_perf_arc_get 279 s,
-                                                      top_arc_random_2 255 s; the 78 on tb_top
-                                                      5,136 s
-Coverage runs                      56     947         top_arc_stripe_edges 121 s, top_arc_migrate
-                                                      115 s, en_stripe_stall 102 s (at -O0)
-Coverage builds                    20     1,854       tb_top 716 s, tb_en_hfc 155 s, tb_en_hfc_code
-                                                      130 s
-Preps of the cases                 176    768         top_perf_arc_get 41 s, top_perf_arc 39 s
-Simulator builds                   33     35          tb_top 5 s
-Proof tasks                        20     1,962       en_hfd_reject 323 s, en_rs_bmc 271 s,
-                                                      en_hfc_coded 257 s
-The rest                           -      1,375       mutant rows, lint, the model's self-test, the
-                                                      reports and the two known failures
-Total (CPU of the run)             -      12,437      11,971 s user, 465 s system
-================================== ====== =========== ==============================================
+============================== ===== ======= ===== ======= ============================================
+Part                           Jobs  20d91ab Jobs  462c652 Largest in 462c652
+============================== ===== ======= ===== ======= ============================================
+Top-level runs in the          77    2,978   40    2,220   top_perf_arc 198 s, top_perf_get 138 s,
+simulator                                                  top_perf_arc_get 129 s
+Unit runs in the simulator     175   152     135   105     lzc_rate 9 s, hfc_basic 5 s
+Runs under Verilator, coverage 56    593     56    571     top_arc_stripe_edges 82 s, top_arc_migrate
+list                                                       81 s, en_stripe_stall 74 s
+Runs under Verilator, marked   -     -       24    235     top_msi 20 s, top_wrr 18 s
+Coverage builds                20    1,037   20    986     tb_top 374 s, tb_en_hfc 81 s
+Proof tasks                    20    1,031   20    1,004   en_hfd_reject 192 s, en_hfc_coded 150 s,
+                                                           en_rs_bmc 125 s
+Mutant rows                    44    265     44    250     M27 31 s, M26 29 s, M50 27 s
+The rest                       -     642     -     551     preps, lint, elaboration, the model's
+                                                           self-test, the simulator builds and the
+                                                           reports
+Total (CPU of the run)         -     6,698   -     5,922
+============================== ===== ======= ===== ======= ============================================
 
-The setup took the first 26 minutes. On two CPUs it fills both, so the proofs and mutant rows
-ran after it, and the tests and coverage runs after them from minute 46 on.
+The top_latency_1000 run, a known failure, has no seconds in its result and is counted in the rest.
+The state of 462c652 simulates each test once, moves 24 short top-level tests to Verilator and
+holds the model's shorter start-up (see "Running the tests" and below), and saved 776 s of CPU
+(12%) on the state before: 805 s of simulator runs and 145 s of preps, against 213 s more under
+Verilator. The same machine ran the largest top-level tests at different speeds in the two runs
+(top_perf_arc 150 s and 198 s), so a part can move by a tenth between runs for no change of its
+own.
 
-The cuts of this state, none of which drops a test from ``make test``, shortens a case, eases a
-proof depth or a coverage goal, or removes a mutant row:
+After 462c652, the coverage builds split long functions, bound gcc's alias search and reuse
+Verilator's run-time library (see "Coverage builds"), which cut tb_top's build from about 380 s to
+266 s of CPU and its runs by about 3% on one core. The two-core run of 59f40d0 below holds that
+change and VERSION 1.1, and its 20 coverage builds took 672 s instead of 986 s (tb_top 265 s). It
+failed top_reset_mid, top_get_reset, top_arc_reset and top_random_reset, whose check of the
+registers after a reset in mid-test still expected VERSION 1.0, so those four ended early and its
+total of 5,487 s is short by their remaining seconds. d9d242b takes VERSION from one constant in
+tb_top and one in the model, and its runs below passed.
 
-- The coverage run holds the 56 tests of ``dv/coverage.txt`` on 20 testbenches instead of 245 on
-  33, with the same figure on the same data (see "Coverage"). In the CI run of the state before,
-  the 189 tests left out took 4,298 s of the 5,005 s of coverage runs and their 13 testbenches 641 s
-  of the 3,493 s of builds.
-- A testbench whose coverage runs take less than a quarter of its build by ``scripts/seconds.txt``
-  is compiled at ``-O0`` throughout (every chosen testbench but tb_top and en_rs_dec_tb). tb_en_hfc
-  built in 137 s instead of 302 s on one core, and its three chosen runs took 37 s instead of 11 s.
-- The memory model of tb_top writes a full line in one step and picks a due response without
-  building a queue, the testbench reads a completion ring again only after the memory has been
-  written, and the final memory check compares whole lines first. A warm comparison of
-  top_rs83_u16k gave 6.2 to 6.8 s against 7.5 to 7.9 s before. The checkers are about 34% to 43%
-  of a top-level simulation (top_rs83_u16k and top_arc_get without them), and the archive
-  checkers cost nothing measurable.
-- The reference model computes the CRC32C of long buffers in numpy lanes, and splits, counts,
-  packs and decodes archive streams with numpy, with every file of all 176 preps byte-identical
-  to before. The 176 preps took 1,121 s before and 1,048 s after on a loaded machine.
-- ``scripts/seconds.txt`` holds every test and coverage run with its seconds from the CI run of
-  the archive format, so that the archive tests no longer count as new jobs and start first.
-
-After the two-core run of 56c67aa the model was changed to import galois only where a case needs a
-field, to read the product table of galois from a cache under ``build/`` (see
-``dv/model/README.rst``), to compress a repeated block once and to keep a pad at the top of its
-heap. Each of the 176 distinct prep commands was run once before and once after the change, three at
-a time under ``taskset -c 2-7`` on the shared machine by a loop over ``prep_folders()`` of
-``scripts/run_tests.py`` (no make target runs the preps alone), and the user and system seconds of
-each process summed to 458 s before and 313 s after (top_perf_arc_get 18 s and 17 s,
-top_stripe_edges 16 s and 10 s), with every output file byte-identical. A single prep varied by up
-to a third between runs on that loaded machine, and no CI run was made with the change.
+The model's start-up was measured apart from CI. Each of the 176 distinct prep commands was run
+once before and once after the change, three at a time under ``taskset -c 2-7`` on the shared
+machine by a loop over ``prep_folders()`` of ``scripts/run_tests.py`` (no make target runs the
+preps alone), and the user and system seconds of each process summed to 458 s before and 313 s
+after (top_perf_arc_get 18 s and 17 s, top_stripe_edges 16 s and 10 s), with every output file
+byte-identical. The model now imports galois only where a case needs a field, reads the product
+table of galois from a cache under ``build/`` (see ``dv/model/README.rst``), compresses a repeated
+block once and keeps a pad at the top of its heap. The unit generators that call galois directly
+(en_stripe, en_rs and the GF vectors, 16 preps) still pay its start-up, about 57 s in all.
 
 The simulator's cache speeds a second run of the same test far more than a run of another test:
 on one CPU top_rs83_u16k took 36, 24 and 10 s in three runs one after another, but 29 and 29 s
@@ -850,65 +850,51 @@ four short runs. A warm-up of the cache before the tests was therefore not added
 Measured runs
 ~~~~~~~~~~~~~
 
-Each on a clean clone with an empty HOME, on the 8-core machine shared with other work, so every
-wall time is an upper bound for a machine of its own:
+Each on a clean clone with an empty HOME, on an 8-core machine shared with other work (helpers'
+layouts, proofs and simulations on the CPUs that the run did not use), so every wall time is an
+upper bound for a machine of its own:
 
-========================================= ======= ============ ========== =====================
+========================================= ======= ============ ========== ===========================
 Command                                   Commit  Wall         CPU        Result
-========================================= ======= ============ ========== =====================
-``bash .ci/run`` (8 CPUs)                 ef7f69c 55 min 53 s  22,775 s   passed, before the cuts
-``taskset -c 0,1 bash .ci/run`` (2 CPUs)  56c67aa 104 min 21 s 12,437 s   passed
-========================================= ======= ============ ========== =====================
+========================================= ======= ============ ========== ===========================
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  20d91ab 56 min 40 s  6,698 s    passed, the state before
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  462c652 49 min 44 s  5,922 s    passed
+``taskset -c 6,7 bash .ci/run`` (2 CPUs)  59f40d0 46 min 0 s    5,487 s    failed 4 tests (VERSION)
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  d9d242b 47 min 9 s  5,603 s    passed
+``taskset -c 2-7 bash .ci/run`` (6 CPUs)  d9d242b 21 min 38 s  6,253 s    passed
+========================================= ======= ============ ========== ===========================
 
-The two-core run had layouts, an equivalence check and proofs of other work on two to six of the
-other CPUs for most of its first 75 minutes. It is within the 2-hour limit by about 15 minutes and over the
-aim of 75 minutes by 29. The per-job seconds of the same tests in the 8-CPU run were about 1.9
-times those of the two-core run, so its CPU figure and the two-core one are not comparable as they
-stand. No 8-CPU run was made of this state, so the aim of 30 minutes on eight cores is not
-measured. The seconds of the first table are wall seconds of each job, every one of which ran on
-a CPU of its own, and "the rest" is the CPU of the run less their sum.
+The two runs of d9d242b ran at the same time, on CPUs 0 and 1 and on CPUs 2 to 7, so each shared
+the machine's memory with the other. No run on all eight CPUs was made of this state, because the
+time left after the run of 59f40d0 allowed only one round of runs. The six-CPU run stands for it,
+against the aim of 30 minutes for the whole CI run. The two-core runs are within the aim of 75
+minutes on this machine. An earlier machine ran 56c67aa, a state of the same tests, RTL and proofs
+as 20d91ab, in 104 minutes 21 seconds with 12,437 s of CPU, 1.86 times the CPU of 20d91ab here. At
+that ratio this state would take about 87 minutes there, within the 2-hour limit but over the
+aim, so the aim holds on this machine and not on every machine that CI may use.
 
 What was run for this state
 ---------------------------
 
-The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on a clean
-clone of 56c67aa with an empty HOME on two CPUs (``taskset -c 0,1``) and passed in 104 minutes 21
-seconds with 12,437 s of CPU: lint, the matrix of 392 requirements, 254 tests of ``make test`` of
-which 252 passed and top_latency_1000 and hfc_code_rate16 failed as known issues, elaboration, the
-56 tests of the coverage run (lines 99.2%, branches 99.4%, en_hfc 97.9% and 97.9%, en_hfd 98.8% and
-98.5%, every unit at 90% or more, 44 of 44 cover points), 20 of 20 proof and cover runs, and 44
-mutant rows (39 killed, 3 proved equivalent, 2 waived). Only documents changed after that run. No
-8-CPU run was made of this state. Its RTL and layout settings were those of the state before, so
-``make synth``, ``make gate`` and the layouts stood, and it ran ``make pnr`` again for en_get and
-en_dma only and ``make eqcheck`` for en_hfc (its two jobs by hand), en_get and en_dma. ``make
-perf`` was not run on its own, because ``make test`` runs the same throughput tests and gave the
-README's figures.
+The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on clean
+clones with an empty HOME, as the table of "Measured runs" gives. The runs of d9d242b on two and on
+six CPUs are of the code of this state, and only documents changed after them. The six-CPU run
+passed: lint, the matrix of 393 requirements, 257 tests of ``make test`` (177 in the simulator and
+80 under Verilator) of which 255 passed and top_latency_1000 and hfc_code_rate16 failed as known
+issues, elaboration, the 56 tests of the coverage run (lines 99.2%, branches 99.4%, en_hfc 97.9%
+and 97.9%, en_hfd 98.8% and 98.5%, every unit at 90% or more, the same 32 points never reached as
+before, 44 of 44 cover points), 20 of 20 proof and cover runs, and 44 mutant rows (39 killed, 3
+proved equivalent, 2 waived). The two-core run gave the same results.
 
-After that run the RTL changed in en_host (the register ARC_BUSY and its two inputs), in en_top
-(their wiring) and in en_get (the unused ``gjob_clen`` removed). On that change ``make lint``,
-``make elab``, ``make matrix`` and ``make test-regs`` passed, and ``scripts/run_tests.py`` passed
-the 13 en_host tests, the 30 en_get tests and top_gate_arc, top_reset_first, top_reset_mid,
-top_msi_calls, top_arc_scrub and top_arc_reset. The en_host proof passed, and mutant rows M05, M09
-and M13 were killed. tb_top was built under Verilator as ``make coverage`` builds it, and
-top_gate_arc, top_reset_mid and top_arc_reset passed from that build. ``make pnr`` and ``make
-pnr-report`` were then run for en_host and en_get, ``make eqcheck`` for the same two, and ``make
-synth`` and ``make gate`` for the whole block, with top_gate_arc reading ARC_BUSY. Both layouts
-passed every check, both equivalence checks ended in exit 0, and both gate-level cases passed. The synthesis estimate still misses the clock
-(see "Synthesis"). The other units were neither laid out nor checked again, because their RTL did
-not change (``en_defs.vh`` only gained the address of ARC_BUSY). The other tests, the coverage run
-and the other proofs and mutant rows were not run on the change, so their figures in this section
-are those of the state before it.
-
-VERSION then changed from 0x00010000 to 0x00010001 (release 1.1). The constant sits in
-``en_defs.vh`` and only en_host's register block reads it, and the expectations of tb_top and the
-reference model changed with it. On that change ``make pnr`` and ``make pnr-report`` were run for
-en_host, ``make eqcheck`` for en_host, and ``make synth`` and ``make gate`` for the whole block.
-The layout passed every check, the equivalence check ended in exit 0, and both gate-level cases
-passed and read VERSION as 0x00010001. The synthesis estimate misses the clock by 42 ps instead
-of 50 ps (see "Synthesis"). en_get and the other units were neither laid out nor checked again,
-because their RTL did not change. The tests, lint, the coverage run, the proofs and the mutant
-rows were not run on this change, so their figures in this section are those of the states before
-it.
+The RTL changed after 20d91ab in en_host (the register ARC_BUSY and its two inputs, and VERSION
+1.1), in en_top (the wiring of ARC_BUSY) and in en_get (the unused ``gjob_clen`` removed). ``make
+pnr`` and ``make pnr-report`` were run for en_host and en_get, and ``make eqcheck`` for both, then
+once more for en_host with VERSION 1.1, and ``make synth`` and ``make gate`` for the whole block on
+the final RTL. Both layouts passed every check, every equivalence check ended in exit 0, and both
+gate-level cases passed and read VERSION as 0x00010001. The synthesis estimate misses the clock by
+42 ps (see "Synthesis"). The other units were neither laid out nor checked again, because their
+RTL did not change. ``make perf`` was not run on its own, because ``make test`` runs the same
+throughput tests and gave the README's figures.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
