@@ -8,9 +8,9 @@ silent
 [options]
 # depth and seconds of one core per task: framing 22 (86 s), abort 22 (114 s) and pass 12 (42 s)
 # run one cycle past the last word of their case in its fastest run, at cycles 21, 21 and 11
-# (cover c_case_end). coded stops at depth 33 (282 s), inside its coded block, whose first word
-# leaves at cycle 29, while the case ends at cycle 57, because every frame past 30 costs 25 s or
-# more. silent is proved unbounded by pdr (47 s)
+# (cover c_case_end). coded stops at depth 33 (282 s with plain bmc3), inside its coded block,
+# whose first word leaves at cycle 29, while the case ends at cycle 57, because every frame past 30
+# cost 25 s or more with plain bmc3. silent is proved unbounded by pdr (47 s)
 coded: mode bmc
 coded: depth 33
 framing: mode bmc
@@ -22,7 +22,9 @@ pass: depth 12
 silent: mode prove
 
 [engines]
-coded: abc bmc3
+# coded: scorr merges the signals it proves equal and synch2 rewrites the logic before bmc3,
+# which halves the CPU of the same 33 frames
+coded: abc &get; &scorr; &synch2; &put; bmc3
 framing: abc bmc3
 abort: abc bmc3
 pass: abc bmc3
