@@ -192,8 +192,10 @@ Verification
   of its first 75 minutes. The next features may add about 15 minutes of two-core time, about 1,800
   s of CPU, before the limit is at risk, while the aim is missed already. The largest parts left are
   the top-level simulations of ``make test`` (5,136 s; without the checkers two of them took 34% and
-  43% less time), the proofs (1,962 s, en_hfd_reject, en_rs_bmc and en_hfc_coded about 850 s of it),
-  the coverage builds (1,854 s, tb_top's 716 s), and the preps (768 s, about 3 s of each put or get
+  43% less time), the proofs (1,962 s, en_hfd_reject, en_rs_bmc and en_hfc_coded about 850 s of it,
+  which their engine settings have since cut by a quarter to a half in each of the three,
+  doc/verification.rst, "Proof engines"), the coverage builds (1,854 s, tb_top's 716 s), and the
+  preps (768 s, about 3 s of each put or get
   case in the start-up of the galois package). The coverage run holds a list chosen from the data of
   one complete run, so a change of the RTL or the tests can leave a point that only a test off the
   list reaches: it then shows as missed, and ``make coverage COVERAGE_ALL=1`` followed by
@@ -205,8 +207,9 @@ Verification
   coded runs one cycle past the end of its case in the fastest run, so each shows every block of its
   case delivered in at least one run and every run up to its depth, but not the slower runs that end
   later. The coded task of en_hfc stops at depth 33, after the first words of its coded block (cycle
-  29) and before the end of its case (cycle 57), because each frame past 30 costs 25 to 60 s of one
-  core and the nine tasks may take 1,200 s together. The rest of the coded block, the archive block
+  29) and before the end of its case (cycle 57), because each frame past 30 cost 25 to 60 s of one
+  core with plain bmc3 and the nine tasks may take 1,200 s together. The rest of the coded block,
+  the archive block
   behind it and the second object of that case are checked in simulation only (a_obj_stream,
   a_obj_end and a_no_stall in en_hfc_chk). The bounded liveness property of en_hfc is checked only
   by its pass task (bound 8), because the bound of 40 of the other tasks exceeds their depth, and a

@@ -164,21 +164,23 @@ en_hfd_pass    an object with decode 0 holding an archive block; an archive 23  
                block of 1 byte (kind 6)
 ============== ============================================================ ========= ====== ======
 
-Every task but silent is a bounded run of abc bmc3. The CPU figures are the seconds of one core from
-``python3 scripts/run_formal.py --run NAME`` under ``taskset``, one task on each of two cores of the
-shared machine, 1,105 s for the nine tasks. The decode task of the earlier set was split into decode
-and fault, because its second object, the two blocks that fail, moved the end of its case from cycle
-22 to cycle 39, and the payloads were cut to 1 to 4 bytes where the feature did not need more. The
-silent task is proved by PDR: no word of either object is taken or emitted.
+Every task but silent is a bounded run of abc bmc3, and in coded and reject ABC first resynthesizes
+the model (see "Proof engines" under "CI run time"). The CPU figures were measured with plain bmc3
+in every task, as the seconds of one core from ``python3 scripts/run_formal.py --run NAME`` under
+``taskset``, one task on each of two cores of the shared machine, 1,105 s for the nine tasks. The
+decode task of the earlier set was split into decode and fault, because its second object, the two
+blocks that fail, moved the end of its case from cycle 22 to cycle 39, and the payloads were cut to
+1 to 4 bytes where the feature did not need more. The silent task is proved by PDR: no word of
+either object is taken or emitted.
 
 The coded task stops short of its case. Its coded block leaves from cycle 29 and its drain takes 22
 cycles (10 head words, one per stream word and one per empty stream), so the case ends at cycle 57
-at the earliest. Each frame of the bounded run past 30 costs 25 to 60 s of one core, and the run
-reached frame 32 after 240 s, so depth 33 is what the 400 s per task and the 1,200 s of the coders'
-proofs allow. It checks the first words of the coded block and everything ahead of it. The rest of
-the coded block, the block behind it and the second object are checked in simulation only
-(doc/known_issues.rst). PDR ran for 7 minutes on the pass task of the earlier set without closing
-it, and a run of the coded task with every model wait removed was no faster.
+at the earliest. Each frame of the bounded run past 30 cost 25 to 60 s of one core with plain bmc3,
+and the run reached frame 32 after 240 s, so depth 33 is what the 400 s per task and the 1,200 s of
+the coders' proofs allow. It checks the first words of the coded block and everything ahead of it.
+The rest of the coded block, the block behind it and the second object are checked in simulation
+only (doc/known_issues.rst). PDR ran for 7 minutes on the pass task of the earlier set without
+closing it, and a run of the coded task with every model wait removed was no faster.
 
 A copy of the RTL with one planted fault failed each task, run once by hand and not kept: a drain
 that takes a block ticket without its command (coded, a_obj_clen), every pass segment ended at its
@@ -236,9 +238,11 @@ en_hfd      the same through en_hfd, in decoded or unchanged form, with  abc bmc
 =========== ============================================================ ========== =========== ========
 
 The times of en_hfc and en_hfd are the CPU seconds of their tasks summed, from runs of their own
-(``python3 scripts/run_formal.py --run en_hfc_coded`` and so on, one task per core), and not from
-the run above. The cover runs of en_dma, en_merge, en_rs and en_tier pass in the same run. Each proof property has
-a concurrent assertion of the same name or content in the unit's checker:
+(``python3 scripts/run_formal.py --run en_hfc_coded`` and so on, one task per core) with plain bmc3,
+and not from the run above. The engine settings of coded, reject and the bounded en_rs run have
+changed since (see "Proof engines"). The cover runs of en_dma, en_merge, en_rs and en_tier pass in
+the ``make formal`` run above. Each proof property has a concurrent assertion of the same name or
+content in the unit's checker:
 
 =========== ===================================================== =================================
 Proof       Properties of the wrapper                             Concurrent assertions
@@ -653,6 +657,67 @@ on one CPU top_rs83_u16k took 36, 24 and 10 s in three runs one after another, b
 with top_gate_arc run between them, and top_sizes took 76 s from an empty cache and 79 s after
 four short runs. A warm-up of the cache before the tests was therefore not added.
 
+Proof engines
+~~~~~~~~~~~~~
+
+Three proof tasks run with engine settings that reach the same depth with less CPU. Their
+properties, cases, assumptions and depths are those of before, and every other task is unchanged.
+
+============= =================== ========================================== ===== ============ ===========
+Task          Engine before       Engine now                                 Depth CPU before   CPU now (s)
+                                                                                   (s)
+============= =================== ========================================== ===== ============ ===========
+en_hfc_coded  ``abc bmc3``        ``abc &get; &scorr; &synch2; &put; bmc3``  33    141.8, 141.5 73.6, 68.0
+en_hfd_reject ``abc bmc3``        ``abc &get; &scorr; &synch2; &put; bmc3``  33    168.4, 183.7 128.8, 131.2
+en_rs_bmc     ``smtbmc bitwuzla`` ``smtbmc bitwuzla -rwl 1``                 29    129.6, 131.6 98.8, 100.7
+============= =================== ========================================== ===== ============ ===========
+
+In coded and reject, ABC merges the signals that ``&scorr`` proves equal in every reachable state
+and rewrites the logic with ``&synch2`` before bmc3 unrolls it. Both steps keep the value of every
+assertion output in every run from the initial state, so bmc3 checks the same 33 frames of a
+smaller model. In en_rs_bmc, bitwuzla runs at rewrite level 1 instead of its default of 2. The CPU
+falls by half in coded and by about a quarter in reject and en_rs_bmc.
+
+Each figure is the CPU time (user and system) of one ``python3 scripts/run_formal.py --run NAME``
+under ``taskset`` on a CPU of its own of the 8-core machine shared with other work. Each run of
+the new setting ran at the same time as the run of the old one beside it, which ran from a copy of
+the previous commit. All 20 tasks passed with the new settings. In ``scripts/seconds.txt`` the
+three tasks hold their figures of the two-core CI run scaled by the ratio of the mean figures. No CI
+run has been made with the new settings.
+
+The planted faults were run again against the new settings from copies of the tree. The drain
+that takes a block ticket without its command fails a_obj_clen of coded at step 10, and ``last``
+on every replayed block fails a_obj_end of reject at step 20, both as with plain bmc3. No fault of
+en_rs_bmc was recorded, so a copy whose decoder admits a check stripe without room in the
+check-result buffer (``chk_room`` tied to 1 in en_rs.v) was run, and it fails a_chk_room at step 22
+under both settings.
+
+These were tried and not kept, because they saved less than a fifth of a task's CPU or cost more:
+
+- reject: the Glucose, CaDiCaL and Satoko solvers of bmc3 (the same or up to 60% slower),
+  ``dc2`` alone, ``&scorr`` with ``dc2``, LUT mapping with ``&if`` and ``&mfs`` (up to 15% less),
+  smtbmc with yices (60% slower) or bitwuzla and btormc (stopped at steps 25 and 26 after 5 and
+  15 minutes), and one run of bmc3 per assertion (256 s summed, against about 180 s for all of
+  them in one run).
+- en_rs_bmc: abc bmc3 (each step from 20 on took about twice the one before, stopped at step
+  23), smtbmc with yices or boolector and btormc (all slower), ``--nomem``, ``--stbv``, a
+  flattened model with ``opt -full`` (about 10% less) and other bitwuzla options.
+- en_merge_bmc: abc bmc3 with and without ``dc2``, smtbmc with yices and btormc, ``--stbv``,
+  ``--nounroll``, ``--nomem``, other bitwuzla rewrite levels and options, and ``memory_map`` of
+  every memory (12% less in a paired run).
+- en_rs_cover: smtbmc with yices or boolector, btormc, ``--nomem`` and bitwuzla options.
+  ``opt -full`` before the flow's own preparation saved about a quarter, but only because it
+  resolves undefined multiplexer inputs in en_rs_cache and en_rs_dec to one value, where the flow
+  otherwise makes them free inputs. With those made free first it saved nothing, so it was not
+  kept.
+- The other bounded tasks of en_hfc and en_hfd: ``dc2`` or the resynthesis of coded save up to
+  38% of their bmc3 time (the pass task of en_hfc gets slower), but that time is 35 s or less
+  beside about 20 s of model building, so a whole task gained a fifth at most (fault) and mostly
+  far less. Lighter synthesis scripts (``opt -fast`` for ``opt -full``, no opt pass after
+  ``techmap``) made the model building slower.
+- en_tier_prove and en_tier_cover at bitwuzla rewrite level 1, and ``dc2`` before PDR in en_rs:
+  slower.
+
 Measured runs
 ~~~~~~~~~~~~~
 
@@ -683,12 +748,13 @@ seconds with 12,437 s of CPU: lint, the matrix of 392 requirements, 254 tests of
 which 252 passed and top_latency_1000 and hfc_code_rate16 failed as known issues, elaboration, the
 56 tests of the coverage run (lines 99.2%, branches 99.4%, en_hfc 97.9% and 97.9%, en_hfd 98.8% and
 98.5%, every unit at 90% or more, 44 of 44 cover points), 20 of 20 proof and cover runs, and 44
-mutant rows (39 killed, 3 proved equivalent, 2 waived). Only documents changed after that run. No
-8-CPU run was made of this state. The RTL and the layout settings are those of the previous state,
-so ``make synth``, ``make gate`` and the layouts of the table below stand, and this state ran
-``make pnr`` again for en_get and en_dma only and ``make eqcheck`` for en_hfc (its two jobs by hand),
-en_get and en_dma. ``make perf`` was not run on its own, because ``make test`` runs the same
-throughput tests and gave the README's figures.
+mutant rows (39 killed, 3 proved equivalent, 2 waived). After that run, only documents and the
+engine settings of three proof tasks changed, and those tasks were run on their own (see "Proof
+engines"). No 8-CPU run was made of this state. The RTL and the layout settings are those of the
+previous state, so ``make synth``, ``make gate`` and the layouts of the table below stand, and this
+state ran ``make pnr`` again for en_get and en_dma only and ``make eqcheck`` for en_hfc (its two
+jobs by hand), en_get and en_dma. ``make perf`` was not run on its own, because ``make test`` runs
+the same throughput tests and gave the README's figures.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

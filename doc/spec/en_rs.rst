@@ -327,12 +327,15 @@ removed from that run and holds in the bounded run and in simulation. A rebuild 
 reads at step 28, so the bounded run needs a depth of at least 29 to reach the decoder drain.
 Each file runs one task on one core.
 
-================ ================= ============================================================
-File             Engine            Result
-================ ================= ============================================================
-en_rs.sby        abc pdr           ten properties pass, unbounded, in 3 minutes
-en_rs_bmc.sby    smtbmc bitwuzla   all eleven properties pass to depth 29, in 6.5 minutes
-en_rs_cover.sby  smtbmc bitwuzla   the decoder borrows bank 0 at step 8, both banks owe reads
-                                   at step 9, and one bank for each role at step 28, in 5
-                                   minutes
-================ ================= ============================================================
+================ ======================== ============================================================
+File             Engine                   Result
+================ ======================== ============================================================
+en_rs.sby        abc pdr                  ten properties pass, unbounded, in 3 minutes
+en_rs_bmc.sby    smtbmc bitwuzla -rwl 1   all eleven properties pass to depth 29, in 6.5 minutes at
+                                          bitwuzla's default rewrite level of 2, and with about a
+                                          quarter less CPU at level 1 (doc/verification.rst, "Proof
+                                          engines")
+en_rs_cover.sby  smtbmc bitwuzla          the decoder borrows bank 0 at step 8, both banks owe reads
+                                          at step 9, and one bank for each role at step 28, in 5
+                                          minutes
+================ ======================== ============================================================
