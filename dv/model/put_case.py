@@ -9,7 +9,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "tests", "cases"))
 
-from enmodel.check import check_object, check_stripes  # noqa: E402
+from enmodel.check import check_columns, check_object, check_stripes  # noqa: E402
 from enmodel.device import OP_PUT  # noqa: E402
 from enmodel.stripe import UNIT_BYTES, shard_lengths  # noqa: E402
 from enmodel.tier import STATUS_NAMES  # noqa: E402
@@ -35,8 +35,9 @@ def verify(case):
         lengths = shard_lengths(done.clen, p.k, unit)
         lengths += [lengths[0]] * p.m
         shards = [mem.read(handle, length) for handle, length in zip(done.handles, lengths)]
-        check_stripes(done.obj, shards, done.crcs, p.k, p.m, unit,
-                      case.dev.profiles[p.profile].matrix())
+        check_stripes(done.obj, shards, done.crcs, p.k, p.m, unit, done.coef)
+        if p.l:
+            check_columns(shards, done.coef, p.k, p.m)
         record = mem.read(done.record, 320)
         handles = [int.from_bytes(record[64 + 8 * i:72 + 8 * i], "little")
                    for i in range(p.k + p.m)]

@@ -447,16 +447,17 @@ def device_get():
     stored = readpath.Record.unpack(case.dev.mem.read(records[3], 320))
     case.poke(stored.handles[0] + 10, b"\xff")
     case.poke(stored.handles[1] + 10, b"\xff")
-    plans = [(records[0], 0, 0, 0), (records[1], 0b100001, 0, 0b100001),
-             (records[2], 0b1, 0, 0b1001), (records[3], 0b100, 6, 0b111),
-             (records[4], 1 << 19, 0, 0), (other, 0b10000000011, 0, 0b10000000011)]
-    for record, erase, _, _ in plans:
+    plans = [(records[0], 0, 0, 0, 0), (records[1], 0b100001, 0, 0b100001, 0b11110),
+             (records[2], 0b1, 0, 0b1001, 0b110110), (records[3], 0b100, 6, 0b111, 0),
+             (records[4], 1 << 19, 0, 0, 0),
+             (other, 0b10000000011, 0, 0b10000000011, 0b1111111100)]
+    for record, erase, _, _, _ in plans:
         length = 150000 if record != other else 70000
         case.get(0, record, length, case.destination(length, [(3, 7000)]), erase=erase)
     case.doorbell(0)
-    for done, (record, _, status, erased) in zip(case.dev.completions, plans):
+    for done, (record, _, status, erased, survivors) in zip(case.dev.completions, plans):
         assert done.status == status, (done.status, status)
-        assert struct.unpack_from("<Q", done.entry, 16)[0] == erased
+        assert struct.unpack_from("<Q", done.entry, 16)[0] == erased | survivors << 32
         assert done.entry[8:12] == bytes([0, 0 if record != other else 1, 0 if record != other
                                           else 1, 0])
         if status == 0:
@@ -1203,6 +1204,127 @@ def lrc_plan_cases():
         lrc.UNRECOVERABLE
     assert lrc.plan(k, m, 2, local, 1 << 0 | 1 << 1 | 1 << 14 | 1 << 15)["outcome"] == \
         lrc.UNRECOVERABLE
+
+
+def lrc_case():
+    case = Case("selftest")
+    case.profile(0, 12, 4, l=2)
+    case.profile(1, 8, 3)
+    case.profile(2, 4, 1, l=2)
+    case.pool(0, 40)
+    case.pool(1, 40)
+    never = (1 << 63) - 1
+    case.policy(0, (0, 0, 0))
+    case.policy(1, (0, 2, 0))
+    case.policy(2, [(0, 0, 0), (1, 1, 0), (1, 1, 0), (1, 1, 0)], thresholds=(0, 1, never, never))
+    case.queue(0)
+    case.start()
+    return case
+
+
+@test
+def lrc_device_registers():
+    case = lrc_case()
+    device = case.dev
+    assert device.read_reg(0x4000) == 0x0002040C and device.read_reg(0x4100) == 0x00000308
+    assert [device.read_reg(0x4040 + 16 * r + 4 * i) for r in range(4) for i in range(4)] == [
+        0x01010101, 0x00000101, 0, 0, 0, 0x01010000, 0x01010101, 0,
+        0x965DAA3D, 0x98DD9DAD, 0xBA7AA747, 0, 0x5D963DAA, 0xDD98AD9D, 0x7ABA47A7, 0]
+    assert device.profiles[0].valid and not device.profiles[2].valid
+
+    # a tier entry naming a profile with l above m is invalid
+    case.put(0, gen.gen_2to1(5000, 90), policy=1)
+    case.doorbell(0)
+    assert case.dev.completions[0].status == tier.ST_INVALID
+
+
+@test
+def lrc_device_put_get():
+    case = lrc_case()
+    data = gen.gen_2to1(150000, 91)
+    record = case.record()
+    case.put(0, data, record=record)
+    stored_record = case.store(data, 0, 0)
+    stored = readpath.Record.unpack(case.dev.mem.read(stored_record, 320))
+    shards = [case.dev.mem.read(h, n) for h, n in zip(stored.handles, stored.lengths())]
+    case.poke(stored.handles[7] + 100, bytes([shards[7][100] ^ 0xFF]))
+    local = 0x3F & ~(1 << 3) | 1 << 12
+    plans = [(0, 0, 1 << 7, 0xFC0 & ~(1 << 7) | 1 << 13),
+             (1 << 3, 0, 1 << 3 | 1 << 7, local | 0xFC0 & ~(1 << 7) | 1 << 13),
+             (0b11000011, tier.ST_SINGULAR, 0b11000011, 0xF3C | 0xF << 12),
+             (1 << 0 | 1 << 1 | 1 << 12, 0, 1 << 0 | 1 << 1 | 1 << 7 | 1 << 12,
+              0xF7C | 0b1110 << 12),
+             (1 << 6 | 1 << 8 | 1 << 14, tier.ST_UNRECOVERABLE, 0b111 << 6 | 1 << 14, 0),
+             (1 << 0 | 1 << 1 | 1 << 14 | 1 << 15, tier.ST_UNRECOVERABLE,
+              1 << 0 | 1 << 1 | 1 << 7 | 1 << 14 | 1 << 15, 0),
+             (1 << 12, 0, 1 << 7 | 1 << 12, 0xFC0 & ~(1 << 7) | 1 << 13)]
+    for erase, _, _, _ in plans:
+        case.get(0, stored_record, len(data), erase=erase)
+    case.doorbell(0)
+
+    # the PUT's record and parity
+    put = case.dev.completions[0]
+    assert put.status == 0 and put.placement.l == 2
+    raw = case.dev.mem.read(record, 320)
+    assert raw[33] == 2 and raw[2:4] == bytes([12, 4])
+    written = readpath.Record.unpack(raw)
+    put_shards = [case.dev.mem.read(h, n) for h, n in zip(written.handles, written.lengths())]
+    check.check_columns(put_shards, lrc.lrc_matrix(12, 4, 2), 12, 4)
+    put_shards[5] = bytes([put_shards[5][0] ^ 1]) + put_shards[5][1:]
+    try:
+        check.check_columns(put_shards, lrc.lrc_matrix(12, 4, 2), 12, 4)
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("a changed data byte passes the column check")
+
+    # the rebuild reads only the survivor set
+    coef = case.dev.profiles[0].matrix()
+    for erased in (1 << 3, 1 << 0 | 1 << 1 | 1 << 6, 1 << 2 | 1 << 12, 1 << 9 | 1 << 10 | 1 << 15):
+        plan = readpath.repair_plan(stored, coef, erased)
+        assert plan["outcome"] == lrc.OK, hex(erased)
+        survivors = {i: shards[i] for i in lrc.bits(plan["survivors"])}
+        data_shards, rebuilt = readpath.rebuild(stored, coef, erased, survivors, plan["rows"])
+        assert rebuilt == lrc.bits(erased & 0xFFF)
+        assert all(data_shards[j] == shards[j] for j in rebuilt), hex(erased)
+
+    # named and CRC-failed erasures, singular and unrecoverable patterns
+    for done, (erase, status, erased, survivors) in zip(case.dev.completions[1:], plans):
+        assert done.status == status, (hex(erase), done.status)
+        assert struct.unpack_from("<Q", done.entry, 16)[0] == erased | survivors << 32, hex(erase)
+        if status == 0:
+            assert done.source == data
+
+    # a profile whose l no longer matches the record
+    case = lrc_case()
+    record = case.store(data, 0, 0)
+    case.get(0, record, len(data), erase=1 << 3)
+    case.scrub(0, record, len(data), 4)
+    case.migrate(0, record, len(data))
+    case.reg(0x4000, 0x0001040C)
+    case.doorbell(0)
+    assert [done.status for done in case.dev.completions] == [tier.ST_INVALID] * 3
+
+
+@test
+def lrc_device_migrate():
+    case = lrc_case()
+    data = gen.gen_2to1(200000, 92)
+    source = case.store(data, 0, 0, policy=2)
+    assert case.dev.mem.read(source, 64)[33] == 2
+    targets = [case.migrate(0, source, len(data), erase=0b11000011),
+               case.migrate(0, source, len(data), erase=1 << 0 | 1 << 1 | 1 << 14 | 1 << 15),
+               case.migrate(0, source, len(data), erase=1 << 0 | 1 << 6)]
+    case.doorbell(0)
+    singular, unrecoverable, moved = case.dev.completions
+    assert singular.status == tier.ST_SINGULAR and singular.tried == 1 in case.dev.returned
+    assert unrecoverable.status == tier.ST_UNRECOVERABLE and unrecoverable.placement is None
+    assert moved.status == 0
+    assert struct.unpack_from("<Q", moved.entry, 16)[0] == 8 | 3 << 8 | 0b1000001 << 32
+    record = readpath.Record.unpack(case.dev.mem.read(targets[2], 320))
+    assert (record.profile, record.k, record.m, record.l) == (1, 8, 3, 0)
+    for target in targets[:2]:
+        assert case.dev.mem.read(target, 320) == bytes([0xA5]) * 320
 
 GOLDEN = {}
 

@@ -3,7 +3,7 @@
 import os
 import struct
 
-from . import archive
+from . import archive, lrc
 from .block import compress_object
 from .device import CQE_BYTES, REC_BYTES, SQE_BYTES, VERSION, Command, Device
 from .memory import Memory
@@ -74,10 +74,10 @@ class Case:
             self.steps.append(("wr", address, value & 0xFFFFFFFF, resp))
             self.dev.run()
 
-    def profile(self, index, k, m, coef=None):
+    def profile(self, index, k, m, coef=None, l=0):
         if coef is None:
-            coef = cauchy(k, m)
-        self.reg(0x4000 + 0x100 * index, k | (m << 8))
+            coef = lrc.lrc_matrix(k, m, l) if l else cauchy(k, m)
+        self.reg(0x4000 + 0x100 * index, k | (m << 8) | (l << 16))
         for r in range(m):
             row = list(coef[r]) + [0] * (16 - len(coef[r]))
             for word in range(4):
@@ -261,7 +261,8 @@ class Case:
                 self.dev.expect_keep(handles[-1], len(shard))
         record = Record(1, profile, coef.k, coef.m, tier, pool, unit, policy, len(data), len(obj),
                         CLOCK - 1_000_000 if ctime is None else ctime,
-                        handles + [0] * (20 - len(handles)), crcs + [0] * (20 - len(crcs)), fmt)
+                        handles + [0] * (20 - len(handles)), crcs + [0] * (20 - len(crcs)), fmt,
+                        coef.l)
         address = self.alloc(RECORD_REGION, 512, 64)
         self.poke(address, record.pack())
         self.dev.expect_keep(address, REC_BYTES)

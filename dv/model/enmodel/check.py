@@ -124,3 +124,22 @@ def check_stripes(obj, shards, crcs, k, m, unit, coef):
             raise AssertionError(f"shard {index}: length {len(shard)} not a multiple of 64")
         if crcs[index] != crc32c_package.crc32c(shard):
             raise AssertionError(f"shard {index}: CRC32C mismatch")
+
+
+def check_columns(shards, coef, k, m):
+    """Every byte column of the stored shards satisfies the coefficient matrix, in galois
+    arithmetic: parity row r is the sum of c(r, j) times data byte j."""
+    field = galois_field()
+    width = len(shards[0])
+    data = [field(np.frombuffer(shard.ljust(width, b"\0"), dtype=np.uint8))
+            for shard in shards[:k]]
+    for r in range(m):
+        if len(shards[k + r]) != width:
+            raise AssertionError(f"parity row {r}: {len(shards[k + r])} bytes for {width}")
+        acc = field(np.frombuffer(shards[k + r], dtype=np.uint8))
+        for j in range(k):
+            if coef[r][j]:
+                acc = acc + field(coef[r][j]) * data[j]
+        failing = np.flatnonzero(acc)
+        if failing.size:
+            raise AssertionError(f"parity row {r} does not hold at column {failing[0]}")

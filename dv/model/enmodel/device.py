@@ -118,6 +118,7 @@ class Completion:
     result: int = None
     erased: int = 0
     length: int = 0
+    coef: list = None
 
 
 def pack_record(policy, placement, length, clen, ctime, handles, crcs):
@@ -126,6 +127,7 @@ def pack_record(policy, placement, length, clen, ctime, handles, crcs):
                      placement.tier, placement.pool, placement.unit, policy)
     struct.pack_into("<QQQ", record, 8, length, clen, ctime)
     record[32] = placement.format
+    record[33] = placement.l
     for index, handle in enumerate(handles):
         struct.pack_into("<Q", record, 64 + 8 * index, handle)
     for index, crc in enumerate(crcs):
@@ -318,6 +320,7 @@ class Device:
         if offset == 0x00:
             profile.k = value & 0x1F
             profile.m = (value >> 8) & 0x7
+            profile.l = (value >> 16) & 0x7
         elif 0x40 <= offset < 0x80:
             row, column = divmod(offset - 0x40, 16)
             for byte in range(4):
@@ -354,6 +357,14 @@ class Device:
                 return pool.cons
             if offset == 0x18:
                 return int(pool.failed) | (min(len(pool.store), 64) << 8)
+        if 0x4000 <= address < 0x4800:
+            profile = self.profiles[(address - 0x4000) >> 8]
+            offset = address & 0xFF
+            if offset == 0x00:
+                return profile.k | profile.m << 8 | profile.l << 16
+            if 0x40 <= offset < 0x80:
+                row, column = divmod(offset - 0x40, 16)
+                return int.from_bytes(bytes(profile.coef[row][column:column + 4]), "little")
         return None
 
     # fetch
@@ -471,7 +482,8 @@ class Device:
             if placement.format:
                 obj = archive.encode_object(obj)
             profile = self.profiles[placement.profile]
-            shards, crcs = encode(obj, placement.k, placement.m, unit, profile.matrix())
+            done.coef = profile.matrix()
+            shards, crcs = encode(obj, placement.k, placement.m, unit, done.coef)
             done.clen, done.crcs, done.obj = len(obj), crcs, obj
             for handle, shard in zip(handles, shards):
                 if shard and self.mem.error(handle, len(shard), "w"):

@@ -1,8 +1,8 @@
 """Locally repairable codes: row supports, the repair plan and its singular check."""
 
-import galois
 import numpy as np
 
+from .check import galois_field
 from .stripe import gf_inv
 
 SHARDS = 20
@@ -10,13 +10,9 @@ OK = "OK"
 UNRECOVERABLE = "UNRECOVERABLE"
 SINGULAR = "SINGULAR"
 
-_field = {}
-
 
 def gf():
-    if "gf" not in _field:
-        _field["gf"] = galois.GF(2**8, irreducible_poly=0x11D, compile="python-calculate")
-    return _field["gf"]
+    return galois_field()
 
 
 def bits(value):

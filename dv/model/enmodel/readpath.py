@@ -6,7 +6,7 @@ from dataclasses import dataclass
 import lz4.block
 import numpy as np
 
-from . import archive
+from . import archive, lrc
 from . import tier as tiers
 from .block import BLOCK_BYTES, HEADER_BYTES, crc32c, unpack_header, worst_case_clen
 from .check import galois_field, galois_table
@@ -39,6 +39,7 @@ class Record:
     handles: list
     crcs: list
     format: int = 0
+    l: int = 0
 
     @classmethod
     def unpack(cls, raw):
@@ -46,7 +47,7 @@ class Record:
         length, clen, ctime = struct.unpack_from("<QQQ", raw, 8)
         handles = list(struct.unpack_from(f"<{SHARDS}Q", raw, 64))
         crcs = list(struct.unpack_from(f"<{SHARDS}I", raw, 224))
-        return cls(*fields, length, clen, ctime, handles, crcs, raw[32])
+        return cls(*fields, length, clen, ctime, handles, crcs, raw[32], raw[33])
 
     def pack(self):
         raw = bytearray(REC_BYTES)
@@ -54,6 +55,7 @@ class Record:
                          self.pool, self.unit, self.policy)
         struct.pack_into("<QQQ", raw, 8, self.length, self.clen, self.ctime)
         raw[32] = self.format
+        raw[33] = self.l
         struct.pack_into(f"<{SHARDS}Q", raw, 64, *self.handles)
         struct.pack_into(f"<{SHARDS}I", raw, 224, *self.crcs)
         return bytes(raw)
@@ -73,7 +75,7 @@ class Record:
         if self.length == 0 or self.clen == 0 or self.profile >= len(profiles):
             return False
         profile = profiles[self.profile]
-        return profile.k == self.k and profile.m == self.m
+        return profile.k == self.k and profile.m == self.m and profile.l == self.l
 
 
 @dataclass
@@ -119,45 +121,49 @@ def read_shards(mem, record, skip=0):
 
 # rebuild
 def survivors(erased, k, m):
+    """The survivor set of release 1.0, the k lowest-index shards outside erased."""
     return [i for i in range(k + m) if not erased >> i & 1][:k]
 
 
-def decode_matrix(coef, k, chosen):
-    """Rows of the inverse that give every data shard from the chosen survivors."""
-    field = galois_field()
-    rows = [[int(c == i) for c in range(k)] if i < k else list(coef[i - k]) for i in chosen]
-    return np.array(np.linalg.inv(field(rows)), dtype=np.uint8)
+def repair_plan(record, coef, erased):
+    """Rows, survivor set and outcome of the repair plan, from the profile's registers."""
+    return lrc.outcome(coef, record.k, record.m, record.l, erased)
 
 
-def singular(record, coef, erased):
-    """A rebuild whose decode matrix has no inverse, which a Cauchy profile never gives."""
-    k, m = record.k, record.m
-    if not erased & ((1 << k) - 1):
-        return False
-    field = galois_field()
-    chosen = survivors(erased, k, m)
-    rows = [[int(c == i) for c in range(k)] if i < k else list(coef[i - k]) for i in chosen]
-    return int(np.linalg.det(field(rows))) == 0
-
-
-def rebuild(record, coef, erased, shards):
-    """Data shards with the erased ones computed from the k lowest surviving shards."""
-    k, m = record.k, record.m
+def rebuild(record, coef, erased, shards, rows=None):
+    """Data shards with the erased ones solved from the chosen parity rows and the data shards
+    of their supports."""
+    k = record.k
     lengths = record.lengths()
     missing = [j for j in range(k) if erased >> j & 1]
     data = [shards.get(j) for j in range(k)]
     if not missing:
         return data, []
-    chosen = survivors(erased, k, m)
-    inverse = decode_matrix(coef, k, chosen)
+    if rows is None:
+        rows = repair_plan(record, coef, erased)["rows"]
+    field = galois_field()
+    system = field(np.array(lrc.system(coef, k, erased, rows), dtype=np.uint8))
+    inverse = np.array(np.linalg.inv(system), dtype=np.uint8)
     table = galois_table()
     width = lengths[0]
-    columns = [np.frombuffer(shards[i].ljust(width, b"\0"), dtype=np.uint8) for i in chosen]
-    for j in missing:
+
+    def column(index):
+        return np.frombuffer(shards[index].ljust(width, b"\0"), dtype=np.uint8)
+
+    # each chosen row less its surviving data shards
+    syndromes = []
+    for r in lrc.bits(rows):
+        acc = column(k + r).copy()
+        for j in range(k):
+            if coef[r][j] and not erased >> j & 1:
+                acc ^= table[coef[r][j]][column(j)]
+        syndromes.append(acc)
+
+    for u, j in enumerate(missing):
         acc = np.zeros(width, dtype=np.uint8)
-        for t, column in enumerate(columns):
-            if inverse[j][t]:
-                acc ^= table[inverse[j][t]][column]
+        for t, syndrome in enumerate(syndromes):
+            if inverse[u][t]:
+                acc ^= table[inverse[u][t]][syndrome]
         data[j] = acc[:lengths[j]].tobytes()
     return data, missing
 
@@ -281,9 +287,15 @@ def get(dev, command):
         outcome.status = tiers.ST_UNRECOVERABLE
         outcome.note = f"{popcount(erased)} erasures"
         return outcome
-    # a singular rebuild is known before the destination list is read
     coef = dev.profiles[record.profile].matrix()
-    if singular(record, coef, erased):
+    plan = repair_plan(record, coef, erased)
+    if plan["outcome"] == lrc.UNRECOVERABLE:
+        outcome.status, outcome.note = tiers.ST_UNRECOVERABLE, "too few parity rows"
+        return outcome
+    outcome.result = erased | plan["survivors"] << 32
+
+    # a singular rebuild is known before the destination list is read
+    if plan["outcome"] == lrc.SINGULAR:
         outcome.status, outcome.note = tiers.ST_SINGULAR, "singular decode matrix"
         return outcome
     if list_error:
@@ -291,7 +303,7 @@ def get(dev, command):
     if total < record.length:
         return unknown(tiers.ST_DMA_ERROR, "short list")
 
-    data, rebuilt = rebuild(record, coef, erased, shards)
+    data, rebuilt = rebuild(record, coef, erased, shards, plan["rows"])
     bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
     out, reason = decode_stored(destripe(record, data), record.length)
     if any(dev.mem.error(address, count, "w") for address, _, count in parts):
@@ -383,6 +395,11 @@ def migrate(dev, command):
     if popcount(erased) > record.m:
         outcome.status, outcome.note = tiers.ST_UNRECOVERABLE, f"{popcount(erased)} erasures"
         return outcome
+    coef = dev.profiles[record.profile].matrix()
+    plan = repair_plan(record, coef, erased)
+    if plan["outcome"] == lrc.UNRECOVERABLE:
+        outcome.status, outcome.note = tiers.ST_UNRECOVERABLE, "too few parity rows"
+        return outcome
 
     # decoding can lengthen an archive object up to the worst case of a PUT
     policy = dev.policies[record.policy & 0x3F]
@@ -398,14 +415,13 @@ def migrate(dev, command):
     pool = dev.pools[placement.pool]
     handles = pool.take(dev.mem, placement.k + placement.m)
     outcome.handles = handles
-    coef = dev.profiles[record.profile].matrix()
-    lost = singular(record, coef, erased)
+    lost = plan["outcome"] == lrc.SINGULAR
     if lost:
         lengths = record.lengths()
         data = [shards.get(j) or bytes(lengths[j]) for j in range(record.k)]
         bad = []
     else:
-        data, rebuilt = rebuild(record, coef, erased, shards)
+        data, rebuilt = rebuild(record, coef, erased, shards, plan["rows"])
         bad = [j for j in rebuilt if crc32c(data[j]) != record.crcs[j]]
     obj = destripe(record, data)
     rejected = []
@@ -424,7 +440,7 @@ def migrate(dev, command):
                         placement.pool, placement.unit, record.policy, record.length,
                         len(obj), record.ctime,
                         handles + [0] * (SHARDS - len(handles)), crcs + [0] * (SHARDS - len(crcs)),
-                        placement.format)
+                        placement.format, placement.l)
     write_error = any(shard and dev.mem.error(handle, len(shard), "w")
                       for handle, shard in zip(handles, new_shards))
     # a singular MIGRATE writes no record, so only its shard writes can fail

@@ -50,10 +50,11 @@ class Profile:
     k: int = 0
     m: int = 0
     coef: list = field(default_factory=lambda: [[0] * 16 for _ in range(4)])
+    l: int = 0
 
     @property
     def valid(self):
-        return 1 <= self.k <= 16 and 0 <= self.m <= 4
+        return 1 <= self.k <= 16 and 0 <= self.m <= 4 and self.l <= self.m
 
     def matrix(self):
         return [row[:self.k] for row in self.coef[:self.m]]
@@ -136,6 +137,7 @@ class Placement:
     m: int = 0
     margin: int = 0
     format: int = 0
+    l: int = 0
 
 
 def place(policy, profiles, pools, length, clock, ctime):
@@ -147,7 +149,7 @@ def place(policy, profiles, pools, length, clock, ctime):
     profile_index = policy.repl if small else entry.profile
     profile = profiles[profile_index]
     result = Placement(ST_OK, tier, profile_index, entry.unit, entry.pool, profile.k, profile.m,
-                       threshold_margin(object_age, policy.thresholds), entry.format)
+                       threshold_margin(object_age, policy.thresholds), entry.format, profile.l)
 
     # checks in order of priority
     pool = pools[entry.pool]
