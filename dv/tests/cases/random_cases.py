@@ -8,7 +8,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 sys.path.insert(0, HERE)
 
-from enmodel import archive, gen  # noqa: E402
+from enmodel import archive, gen, lrc  # noqa: E402
 from enmodel.block import compress_object  # noqa: E402
 from enmodel.case import CLOCK, Case  # noqa: E402
 from enmodel.device import SQE_BYTES  # noqa: E402
@@ -24,6 +24,9 @@ READ_QUEUES = (0, 1, 2, 3, 4)
 REPL_PROFILE = 7
 FIRST_SPARE_POOL = 6
 MSI_REGION = 0x0000_0000_7000_0000
+
+# (k, m, l) of locally repairable profiles whose groups divide k
+LRC_SHAPES = [(12, 4, 2), (8, 4, 2), (6, 4, 3), (16, 4, 2), (10, 3, 2), (4, 3, 1), (9, 4, 3)]
 
 
 def entry_of(case, sgl):
@@ -46,11 +49,12 @@ def line_in(rng, address, length):
 class Mix:
     """Profiles, pools and policies of a random case, and the objects it has stored."""
 
-    def __init__(self, case, rng, readable=None, archive=False):
+    def __init__(self, case, rng, readable=None, archive=False, lrc=False):
         self.case = case
         self.rng = rng
         self.readable = readable
         self.archive = archive
+        self.lrc = lrc
         self.thresholds = {}
         self.tiers = {}
         self.spare_pool = FIRST_SPARE_POOL
@@ -66,12 +70,19 @@ class Mix:
         codes = [(rng.randint(1, 16), rng.randint(0, 4)) for _ in range(REPL_PROFILE)]
         codes[rng.randrange(REPL_PROFILE)] = (16, 4)
         codes[rng.randrange(REPL_PROFILE)] = (rng.randint(2, 12), 0)
+        codes = [code + (0,) for code in codes]
+        if self.lrc:
+            codes[rng.randrange(REPL_PROFILE)] = LRC_SHAPES[0]
+            codes[rng.randrange(REPL_PROFILE)] = rng.choice(LRC_SHAPES)
         self.codes = codes
-        for index, (k, m) in enumerate(codes):
-            self.case.profile(index, k, m)
+        for index, (k, m, l) in enumerate(codes):
+            if l:
+                self.case.profile(index, k, m, lrc.lrc_matrix(k, m, l), l=l)
+            else:
+                self.case.profile(index, k, m)
         copies = rng.randint(1, 3)
         self.case.profile(REPL_PROFILE, 1, copies, replication(copies))
-        self.codes.append((1, copies))
+        self.codes.append((1, copies, 0))
 
     def pools(self):
         # each pool is taken from by one queue and one call kind, because the block and the
@@ -241,7 +252,7 @@ class Mix:
 
     def shard_error(self, pool, profile, unit, clen):
         """A write error on one line of a shard in the first buffers of a fresh pool."""
-        k, m = self.codes[profile]
+        k, m, _ = self.codes[profile]
         lengths = shard_lengths(clen, k, UNIT_BYTES[unit])
         lengths += [lengths[0]] * m
         shard = self.rng.choice([j for j, size in enumerate(lengths) if size])
@@ -269,11 +280,15 @@ def settle(case, queues):
 
 
 def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1, readable=None,
-               archive=False):
+               archive=False, lrc=False):
     rng = random.Random(seed)
     text = "random PUT, GET, SCRUB and MIGRATE traffic with AXI errors"
-    case = Case(f"random_{seed}", text + (", archive tiers among them" if archive else ""))
-    mix = Mix(case, rng, readable, archive)
+    if archive:
+        text += ", archive tiers among them"
+    if lrc:
+        text += ", locally repairable profiles among them"
+    case = Case(f"random_{seed}", text)
+    mix = Mix(case, rng, readable, archive, lrc)
     mix.profiles()
     mix.pools()
     policies = {queue: [mix.policy(queue) for _ in range(3)] for queue in ALLOC_QUEUES}
@@ -288,7 +303,7 @@ def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1, readable=
     for _ in range(reads):
         queue = rng.choice(ALLOC_QUEUES)
         policy = rng.choice(policies[queue])
-        _, m = mix.codes[mix.tiers[policy][0][1]]
+        _, m, _ = mix.codes[mix.tiers[policy][0][1]]
         stored.append(mix.store(policy=policy, failed=mix.failures(m)))
     moving = []
     for _ in range(migrates):
@@ -296,7 +311,7 @@ def random_mix(seed, puts=10, reads=10, migrates=4, errors=0, large=1, readable=
         policy = rng.choice(policies[queue])
         old = rng.randint(0, 1)
         now = rng.choice([2, 3, 3, old])
-        _, m = mix.codes[mix.tiers[policy][old][1]]
+        _, m, _ = mix.codes[mix.tiers[policy][old][1]]
         record, length = mix.store(policy=policy, tier=old, now_tier=now,
                                    failed=rng.choice([0, 0, m, m + 1]))
         moving.append((queue, record, length))
