@@ -292,6 +292,12 @@ A record that did not is still read one time in eight, and otherwise a valid rec
 the same queue is read in its place, so the number of reads stays as drawn. The case generator fails
 when one completion in twenty or more is INVALID.
 
+In top_random_1 to top_random_3 and top_arc_random_2 two of the seven drawn profiles are replaced by
+locally repairable ones, one of them LRC(12,2,2) and the other drawn from LRC(12,2,2), (8,2,2),
+(6,3,1), (16,2,2), (10,2,1), (4,1,2) and (9,3,1) (k, local rows, global rows), each built as the
+test data document defines. The slots are drawn, so the two can fall on one profile.
+top_arc_random_1 keeps the Reed-Solomon profiles of release 1.1.
+
 top_random_reset resets the block after the first completion, with a PUT, a GET with a named
 erasure, a SCRUB and a MIGRATE with a named erasure on four queues. The testbench counts the SQ
 entries fetched on each queue from the read bursts into the ring, and at the reset it requires
@@ -445,9 +451,32 @@ top_lrc_profile_busy     CFG writes that change only l, and COEF writes, to an L
 (LR-1)                   profile while a degraded GET of it is in flight: SLVERR with the
                          registers unchanged, and the GET completes OK
 top_lrc_scrub            SCRUB of LRC(12,2,2) objects with a corrupt data unit (its local row and
-                         both global rows fail) and a corrupt local parity unit
-top_lrc_migrate          degraded MIGRATEs between RS(8,3) and LRC(12,2,2) tiers, the new record
-                         holding the new l, then GETs of the new records
+                         both global rows fail), a corrupt local parity unit in a last stripe
+                         whose second group holds no data, a corrupt global parity unit, two
+                         failing stripes with room for one report entry, and the clean object
+                         of a PUT whose record holds l = 2
+top_lrc_migrate          a PUT under RS(8,3) at 16 KiB MIGRATEd to LRC(12,2,2) at 4 KiB with
+                         data shard 2 named and back with data shard 4 named (a local repair),
+                         ending with the shards and CRCs of the PUT; three LRC(12,2,2) objects
+                         MIGRATEd to RS(8,3) with E = {9}, a data shard failing its CRC, and
+                         E = {0, 6} beside a failing global parity shard; every new record
+                         holds the l of its profile, then GETs of the new records and of the
+                         LRC record with E = {7, 13}
+top_lrc_arc              PUTs into an LRC(12,2,2) archive tier at 4 and 8 KiB, read back with
+                         E = {2}, {0, 7}, {0, 1} beside a data shard failing its CRC, {5, 12},
+                         the only data unit of a 700-byte object lost, and a stored archive
+                         object with E = {10}
+top_lrc_reset            reset at the first completion, that of a short PUT into the LRC(12,2,2)
+                         tier, while a local repair GET, a GET with E = {0, 1} and a failing
+                         local parity shard, a second PUT and a MIGRATE out of the LRC tier are
+                         in flight, with the first-cycle accesses; then the whole case again,
+                         with GETs of the new records
+top_lrc_dma              SLVERR on a survivor line of stripe 0 under a local repair (read by
+                         the early phase A and the verify pass) and DECERR on another, each
+                         with a local repair GET behind it; SLVERR on the named shard (not
+                         read, so OK), DECERR on a data shard outside the survivor set, SLVERR
+                         on a global parity shard of a global repair and on a local parity
+                         shard under a SCRUB: DMA_ERROR where read, each followed by good GETs
 get_ctl_lrc              en_get_ctl with LRC(12,2,2) objects (en_get document)
 en_rs_decode_lrc (LR-3)  en_rs rebuilds on the survivor sets of the LRC(12,2,2) plan (en_rs
                          document)
