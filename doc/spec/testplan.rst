@@ -466,11 +466,11 @@ top_lrc_arc              PUTs into an LRC(12,2,2) archive tier at 4 and 8 KiB, r
                          E = {2}, {0, 7}, {0, 1} beside a data shard failing its CRC, {5, 12},
                          the only data unit of a 700-byte object lost, and a stored archive
                          object with E = {10}
-top_lrc_reset            reset at the first completion, that of a short PUT into the LRC(12,2,2)
-                         tier, while a local repair GET, a GET with E = {0, 1} and a failing
-                         local parity shard, a second PUT and a MIGRATE out of the LRC tier are
-                         in flight, with the first-cycle accesses; then the whole case again,
-                         with GETs of the new records
+top_lrc_reset            reset at the first completion, that of a 300,000-byte PUT into the
+                         LRC(12,2,2) tier, while a local repair GET is in its rebuild and a GET
+                         with E = {0, 1} and a failing local parity shard, a short PUT and a
+                         MIGRATE out of the LRC tier are in flight, with the first-cycle
+                         accesses; then the whole case again, with GETs of the new records
 top_lrc_dma              SLVERR on a survivor line of stripe 0 under a local repair (read by
                          the early phase A and the verify pass) and DECERR on another, each
                          with a local repair GET behind it; SLVERR on the named shard (not

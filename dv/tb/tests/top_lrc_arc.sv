@@ -1,6 +1,6 @@
 // covers: REQ-ARC-071 REQ-GET-063 REQ-IF-064 REQ-IF-073 REQ-IF-082
 package tb_test;
-  localparam longint BUDGET = 3000000;
+  localparam longint BUDGET = 2000000;
   localparam int READY_PCT = 10;
   localparam int LATENCY = 120;
   localparam int JITTER = 16;

@@ -1,6 +1,6 @@
 // covers: REQ-CALL-010 REQ-GET-062
 package tb_test;
-  localparam longint BUDGET = 2000000;
+  localparam longint BUDGET = 1000000;
   localparam int READY_PCT = 10;
   localparam int LATENCY = 120;
   localparam int JITTER = 16;

@@ -1,6 +1,6 @@
 // covers: REQ-CALL-040 REQ-IF-010 REQ-IF-012 REQ-IF-063
 package tb_test;
-  localparam longint BUDGET = 4000000;
+  localparam longint BUDGET = 2000000;
   localparam int READY_PCT = 10;
   localparam int LATENCY = 120;
   localparam int JITTER = 16;

@@ -216,19 +216,19 @@ def lrc_reset():
         case.queue(queue)
     case.start()
 
-    # long reads beside a short PUT, so the first completion leaves the others running
+    # the first completion is that of a PUT, with the local repair GET then in its rebuild
     local = case.store(gen.gen_2to1(400000, 6300), 0, 0)
     wide = case.store(gen.gen_2to1(400000, 6301), 0, 0)
     corrupt_shard(case, record_of(case, wide), 13, 500)
     moving = case.store(gen.gen_2to1(400000, 6302), 0, 0, ctime=moved_ctime())
-    short = mixed(3000, 6303)
-    first = case.record()
-    case.put(0, short, record=first, ctime=CLOCK - SECOND)
-    case.originals[first] = short
     data = gen.gen_2to1(300000, 6304)
     second = case.record()
     case.put(0, data, record=second, ctime=CLOCK - SECOND)
     case.originals[second] = data
+    short = mixed(3000, 6303)
+    first = case.record()
+    case.put(0, short, record=first, ctime=CLOCK - SECOND)
+    case.originals[first] = short
     case.get(1, local, 400000, case.destination(400000, [(9, 65536)]), erase=shards_of([3]))
     case.get(2, wide, 400000, case.destination(400000, [(1, 100000)]), erase=shards_of([0, 1]))
     target = case.migrate(3, moving, 400000, erase=shards_of([8]))
