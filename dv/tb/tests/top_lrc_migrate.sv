@@ -1,4 +1,4 @@
-// covers: REQ-GET-060 REQ-GET-061 REQ-IF-064 REQ-IF-067 REQ-IF-073 REQ-IF-082 REQ-STRIPE-037
+// covers: REQ-IF-064 REQ-IF-067 REQ-IF-073 REQ-IF-082 REQ-STRIPE-037
 package tb_test;
   localparam longint BUDGET = 2000000;
   localparam int READY_PCT = 10;
