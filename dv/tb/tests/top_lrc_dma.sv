@@ -1,4 +1,4 @@
-// covers: REQ-CALL-010 REQ-GET-062
+// covers: REQ-CALL-010 REQ-IF-073
 package tb_test;
   localparam longint BUDGET = 1000000;
   localparam int READY_PCT = 10;
