@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "tests", "cases"))
 from enmodel.device import OP_GET  # noqa: E402
 from enmodel.tier import STATUS_NAMES  # noqa: E402
 from get_cases import CASES  # noqa: E402
+from lrc_cases import CASES as LRC_CASES  # noqa: E402
 from put_case import verify as verify_puts  # noqa: E402
 
 
@@ -26,6 +27,9 @@ def verify(case):
             raise AssertionError(f"GET of record {done.record:#x}: no original bytes")
         if done.source != original:
             raise AssertionError(f"GET of record {done.record:#x} returns other bytes")
+
+
+CASES = {**CASES, **LRC_CASES}
 
 
 def main():
