@@ -15,10 +15,12 @@ module en_rs #(
     output        creg_err,
 
     // profile use and configuration
-    input  [ 7:0] prof_busy,
-    output [39:0] prof_cfg_k,
-    output [23:0] prof_cfg_m,
-    output [ 7:0] prof_cfg_valid,
+    input  [  7:0] prof_busy,
+    output [ 39:0] prof_cfg_k,
+    output [ 23:0] prof_cfg_m,
+    output [ 23:0] prof_cfg_l,
+    output [  7:0] prof_cfg_valid,
+    output [511:0] prof_support,
 
     // bank sharing between the roles
     input  dec_busy,
@@ -126,8 +128,10 @@ module en_rs #(
       .prof_busy     (prof_busy),
       .prof_cfg_k    (prof_cfg_k),
       .prof_cfg_m    (prof_cfg_m),
+      .prof_cfg_l    (prof_cfg_l),
       .prof_cfg_valid(prof_cfg_valid),
       .prof_coef     (prof_coef),
+      .prof_support  (prof_support),
       .flush_valid   (flush_valid),
       .flush_profile (flush_profile)
   );

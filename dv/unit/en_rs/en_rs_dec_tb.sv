@@ -27,6 +27,8 @@ module en_rs_dec_tb;
   logic [ 39:0] prof_cfg_k;
   logic [ 23:0] prof_cfg_m;
   logic [  7:0] prof_cfg_valid;
+  logic [ 23:0] prof_cfg_l;
+  logic [511:0] prof_support;
   logic         dec_busy;
   logic         enc_busy;
   logic         enc_borrow;
@@ -73,7 +75,9 @@ module en_rs_dec_tb;
       .prof_busy      (8'd0),
       .prof_cfg_k     (prof_cfg_k),
       .prof_cfg_m     (prof_cfg_m),
+      .prof_cfg_l     (prof_cfg_l),
       .prof_cfg_valid (prof_cfg_valid),
+      .prof_support   (prof_support),
       .dec_busy       (dec_busy),
       .enc_busy       (enc_busy),
       .enc_borrow     (enc_borrow),

@@ -20,6 +20,8 @@ module en_rs_tb;
   logic [ 39:0] prof_cfg_k;
   logic [ 23:0] prof_cfg_m;
   logic [  7:0] prof_cfg_valid;
+  logic [ 23:0] prof_cfg_l;
+  logic [511:0] prof_support;
   logic         dec_busy;
   logic         enc_borrow;
 
@@ -47,7 +49,9 @@ module en_rs_tb;
       .prof_busy      (prof_busy),
       .prof_cfg_k     (prof_cfg_k),
       .prof_cfg_m     (prof_cfg_m),
+      .prof_cfg_l     (prof_cfg_l),
       .prof_cfg_valid (prof_cfg_valid),
+      .prof_support   (prof_support),
       .enc_borrow     (enc_borrow),
       .enc_dat_valid  (enc_dat_valid),
       .enc_dat_ready  (enc_dat_ready),
