@@ -9,6 +9,8 @@ module en_rs_chk #(
     input logic               dec_busy,
     input logic               enc_busy,
     input logic [       39:0] prof_cfg_k,
+    input logic [       23:0] prof_cfg_m,
+    input logic [      511:0] prof_support,
     input logic               enc_dat_valid,
     input logic               enc_dat_ready,
     input logic [8*LANES-1:0] enc_dat_data,
@@ -88,10 +90,23 @@ module en_rs_chk #(
 
   logic [1:0] state [2];
   logic [4:0] cmd_k;
+  logic [2:0] cmd_m;
+  logic [63:0] cmd_support;
+  logic [15:0] cmd_reads;
 
-  assign state[0] = bank_state_0;
-  assign state[1] = bank_state_1;
-  assign cmd_k    = prof_cfg_k[5*dec_cmd_profile+:5];
+  assign state[0]    = bank_state_0;
+  assign state[1]    = bank_state_1;
+  assign cmd_k       = prof_cfg_k[5*dec_cmd_profile+:5];
+  assign cmd_m       = prof_cfg_m[3*dec_cmd_profile+:3];
+  assign cmd_support = prof_support[64*dec_cmd_profile+:64];
+
+  // data shards that the chosen rows read
+  always_comb begin
+    cmd_reads = '0;
+    for (int r = 0; r < 4; r++) begin
+      if ((dec_cmd_surv >> (cmd_k + r)) & 1) cmd_reads |= cmd_support[16*r+:16];
+    end
+  end
 
   // handshakes
   a_dat_held :
@@ -167,14 +182,17 @@ module en_rs_chk #(
       dec_cmd_valid && dec_cmd_check |-> dec_cmd_erase == '0)
   else $error("en_rs: check command with erasures");
 
+  // the survivors hold exactly one parity shard for every erased data shard
   a_cmd_rebuild_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_cmd_valid && !dec_cmd_check |->
       $countones(
       dec_cmd_erase
   ) inside {[1 : 4]} && (dec_cmd_erase >> cmd_k) == '0 && $countones(
-      dec_cmd_surv
-  ) == cmd_k && (dec_cmd_surv & {4'd0, dec_cmd_erase}) == '0)
+      dec_cmd_surv >> cmd_k
+  ) == $countones(
+      dec_cmd_erase
+  ) && (dec_cmd_surv >> (6'(cmd_k) + 6'(cmd_m))) == '0 && (dec_cmd_surv & {4'd0, dec_cmd_erase}) == '0)
   else
     $error(
         "en_rs: rebuild command with erase %h surv %h",
@@ -183,6 +201,20 @@ module en_rs_chk #(
         ),
         $sampled(
             dec_cmd_surv
+        )
+    );
+
+  a_cmd_rebuild_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_cmd_valid && !dec_cmd_check |-> (cmd_reads & ~dec_cmd_erase & ~dec_cmd_surv[15:0]) == '0)
+  else
+    $error(
+        "en_rs: rebuild surv %h misses data shards %h of its rows",
+        $sampled(
+            dec_cmd_surv
+        ),
+        $sampled(
+            cmd_reads & ~dec_cmd_erase & ~dec_cmd_surv[15:0]
         )
     );
 
@@ -300,6 +332,8 @@ bind en_rs en_rs_chk #(
     .dec_busy(dec_busy),
     .enc_busy(enc_busy),
     .prof_cfg_k(prof_cfg_k),
+    .prof_cfg_m(prof_cfg_m),
+    .prof_support(prof_support),
     .enc_dat_valid(enc_dat_valid),
     .enc_dat_ready(enc_dat_ready),
     .enc_dat_data(enc_dat_data),
