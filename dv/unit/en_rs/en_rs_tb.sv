@@ -1,10 +1,29 @@
-// covers: REQ-RS-001 REQ-RS-002 REQ-RS-004 REQ-RS-005 REQ-RS-006 REQ-RS-010 REQ-RS-011 REQ-RS-012 REQ-RS-013 REQ-RS-014 REQ-RS-020 REQ-RS-021 REQ-RS-022
+// covers: REQ-RS-001 REQ-RS-002 REQ-RS-004 REQ-RS-005 REQ-RS-006 REQ-RS-010 REQ-RS-011 REQ-RS-012 REQ-RS-013 REQ-RS-014 REQ-RS-015 REQ-RS-016 REQ-RS-020 REQ-RS-021 REQ-RS-022
 module en_rs_tb;
 
   localparam int MAX_REGS = 1024;
   localparam int MAX_IN = 200000;
   localparam int MAX_OUT = 200000;
   localparam int WATCHDOG = 2000000;
+  localparam int LRC_PROFILE = 3;
+  localparam logic [15:0] LRC_PAGE = 16'h4300;
+
+  // RS(16,4) with c(r, j) = 1 / ((16 + r) ^ j), four COEF words per row
+  localparam logic [31:0] RS16_COEF[16] = '{
+      32'h58c072d8, 32'h664c3ee0, 32'h8055de90, 32'h2a4b83a0,
+      32'hc058d872, 32'h4c66e03e, 32'h558090de, 32'h4b2aa083,
+      32'h72d858c0, 32'h3ee0664c, 32'hde908055, 32'h83a02a4b,
+      32'hd872c058, 32'he03e4c66, 32'h90de5580, 32'ha0834b2a
+  };
+  // LRC(12,2,2), COEF words 0 to 2 of each row
+  localparam logic [31:0] LRC_COEF[12] = '{
+      32'h01010101, 32'h00000101, 32'h00000000,
+      32'h00000000, 32'h01010000, 32'h01010101,
+      32'h965daa3d, 32'h98dd9dad, 32'hba7aa747,
+      32'h5d963daa, 32'hdd98ad9d, 32'h7aba47a7
+  };
+  localparam logic [31:0] LRC_CFG = 32'h0002_040C;
+  localparam logic [63:0] LRC_SUPPORT = 64'h0FFF_0FFF_0FC0_003F;
 
   logic         clk = 1'b0;
   logic         rst_n;
@@ -170,6 +189,59 @@ module en_rs_tb;
     end
   end
 
+  // register shadow, compared with prof_cfg_l and prof_support on every cycle
+  logic [31:0] shadow_coef[8][16];
+  logic [ 4:0] shadow_k   [8];
+  logic [ 2:0] shadow_l   [8];
+  logic [511:0] shadow_support;
+  logic [ 23:0] shadow_cfg_l;
+  int           support_errors = 0;
+
+  wire [2:0] write_profile = creg_addr[10:8];
+  wire [5:0] write_offset = creg_addr[7:2];
+  wire write_taken = creg_valid && creg_write && creg_addr[15:11] == 5'b01000 &&
+      !prof_busy[write_profile] && (write_offset == 6'd0 || write_offset[5:4] == 2'b01);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < 8; p++) begin
+        shadow_k[p] <= '0;
+        shadow_l[p] <= '0;
+        for (int w = 0; w < 16; w++) shadow_coef[p][w] <= '0;
+      end
+    end else if (write_taken) begin
+      if (write_offset == 6'd0) begin
+        shadow_k[write_profile] <= creg_wdata[4:0];
+        shadow_l[write_profile] <= creg_wdata[18:16];
+      end else begin
+        shadow_coef[write_profile][write_offset[3:0]] <= creg_wdata;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 8; p++) begin
+      shadow_cfg_l[3*p+:3] = shadow_l[p];
+      for (int r = 0; r < 4; r++) begin
+        for (int j = 0; j < 16; j++) begin
+          shadow_support[64*p+16*r+j] = j < shadow_k[p] &&
+              shadow_coef[p][4*r+j/4][8*(j%4)+:8] != 8'd0;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n !== 1'bx && (prof_support !== shadow_support || prof_cfg_l !== shadow_cfg_l)) begin
+      if (support_errors < 5) begin
+        $error("prof_support or prof_cfg_l off the registers: got %h l %h, expected %h l %h",
+               prof_support, prof_cfg_l, shadow_support, shadow_cfg_l);
+      end
+      support_errors++;
+      errors++;
+    end
+  end
+
   task automatic creg(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                       output logic [31:0] rdata, output logic err);
     @(negedge clk);
@@ -197,6 +269,7 @@ module en_rs_tb;
   initial begin
     logic [31:0] rdata;
     logic        err;
+    logic        refused;
 
     if (!$value$plusargs("build=%s", build)) $fatal(1, "missing +build=");
     $readmemh({build, "/rs_count.hex"}, count_mem);
@@ -294,6 +367,68 @@ module en_rs_tb;
       errors++;
     end
 
+    // l field: read back, given on prof_cfg_l, and valid only with l <= m <= 4
+    for (int m = 0; m < 8; m++) begin
+      for (int l = 0; l < 8; l++) begin
+        creg(1'b1, LRC_PAGE, {13'd0, 3'(l), 5'd0, 3'(m), 3'd0, reg_mem[17*LRC_PROFILE][4:0]},
+             rdata, err);
+        expect_reg(LRC_PAGE, {13'd0, 3'(l), 5'd0, 3'(m), 3'd0, reg_mem[17*LRC_PROFILE][4:0]});
+        if (err || prof_cfg_l[3*LRC_PROFILE+:3] !== 3'(l) ||
+            prof_cfg_valid[LRC_PROFILE] !== (m <= 4 && l <= m)) begin
+          $error("cfg m %0d l %0d: err %0d prof_cfg_l %0d valid %0d", m, l, err,
+                 prof_cfg_l[3*LRC_PROFILE+:3], prof_cfg_valid[LRC_PROFILE]);
+          errors++;
+        end
+      end
+    end
+    creg(1'b1, LRC_PAGE, 32'hFFFF_FFFF, rdata, err);
+    expect_reg(LRC_PAGE, 32'h0007_071F);
+
+    // RS(16,4), then LRC(12,2,2) over columns 0 to 11 with columns 12 to 15 left as they were,
+    // so the supports must be masked to the shards below k
+    creg(1'b1, LRC_PAGE, 32'h0000_0410, rdata, err);
+    for (int w = 0; w < 16; w++) creg(1'b1, LRC_PAGE + 16'h40 + 16'(4 * w), RS16_COEF[w], rdata, err);
+    @(negedge clk);
+    if (prof_support[64*LRC_PROFILE+:64] !== '1 || !prof_cfg_valid[LRC_PROFILE]) begin
+      $error("RS(16,4) supports %h valid %0d", prof_support[64*LRC_PROFILE+:64],
+             prof_cfg_valid[LRC_PROFILE]);
+      errors++;
+    end
+    creg(1'b1, LRC_PAGE, LRC_CFG, rdata, err);
+    for (int r = 0; r < 4; r++) begin
+      for (int w = 0; w < 3; w++) begin
+        creg(1'b1, LRC_PAGE + 16'h40 + 16'(16 * r + 4 * w), LRC_COEF[3*r+w], rdata, err);
+      end
+    end
+    expect_reg(LRC_PAGE + 16'h4C, RS16_COEF[3]);
+    expect_reg(LRC_PAGE, LRC_CFG);
+    if (prof_support[64*LRC_PROFILE+:64] !== LRC_SUPPORT || !prof_cfg_valid[LRC_PROFILE] ||
+        prof_cfg_l[3*LRC_PROFILE+:3] !== 3'd2) begin
+      $error("rewritten LRC(12,2,2) supports %h valid %0d l %0d",
+             prof_support[64*LRC_PROFILE+:64], prof_cfg_valid[LRC_PROFILE],
+             prof_cfg_l[3*LRC_PROFILE+:3]);
+      errors++;
+    end
+
+    // a refused write changes no support
+    prof_busy = 8'd1 << LRC_PROFILE;
+    creg(1'b1, LRC_PAGE + 16'h40, 32'd0, rdata, err);
+    refused = err;
+    creg(1'b1, LRC_PAGE, 32'h0000_0410, rdata, err);
+    refused = refused && err;
+    prof_busy = 8'd0;
+    @(negedge clk);
+    if (!refused || prof_support[64*LRC_PROFILE+:64] !== LRC_SUPPORT) begin
+      $error("writes to a busy profile: refused %0d, supports %h", refused,
+             prof_support[64*LRC_PROFILE+:64]);
+      errors++;
+    end
+
+    // profile 3 as the stream expects it
+    for (int i = 17 * LRC_PROFILE; i < 17 * LRC_PROFILE + 17; i++) begin
+      creg(1'b1, reg_mem[i][47:32], reg_mem[i][31:0], rdata, err);
+    end
+
     // stream, with the decoder busy for the first part
     dec_busy = 1'b1;
     @(posedge clk);
@@ -320,6 +455,23 @@ module en_rs_tb;
       $error("no stripe filled one bank while the other drained");
       errors++;
     end
+
+    // supports and l are zero in reset and stay zero after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (prof_support !== '0 || prof_cfg_l !== '0 || prof_cfg_valid !== '0) begin
+      $error("supports %h l %h valid %b in reset", prof_support, prof_cfg_l, prof_cfg_valid);
+      errors++;
+    end
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    expect_reg(LRC_PAGE, 32'd0);
+    if (prof_support !== '0 || prof_cfg_l !== '0) begin
+      $error("supports %h l %h after reset", prof_support, prof_cfg_l);
+      errors++;
+    end
+    $display("prof_support and prof_cfg_l against the registers: %0d cycles off", support_errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;
