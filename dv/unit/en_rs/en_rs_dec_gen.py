@@ -27,15 +27,17 @@ def cauchy(k, rng):
     return matrix
 
 
-def profile_writes(p, k, m, matrix):
+def profile_writes(p, k, m, matrix, l=0, keep=()):
+    """CFG and the sixteen COEF words. A word (r, q) in keep is left as it was: its entry has
+    address 0, which the testbench skips."""
     base = 0x4000 + 0x100 * p
-    writes = [(base, k | (m << 8))]
+    writes = [(base, k | (m << 8) | (l << 16))]
     for r in range(ROWS):
         for q in range(4):
             word = 0
             for b in range(4):
                 word |= int(matrix[r, 4 * q + b]) << (8 * b)
-            writes.append((base + 0x40 + 16 * r + 4 * q, word))
+            writes.append((0, 0) if (r, q) in keep else (base + 0x40 + 16 * r + 4 * q, word))
     return writes
 
 
@@ -85,6 +87,7 @@ class Stream:
         self.ks = [1, 16, self.rng.randrange(2, 16), self.rng.randrange(2, 16),
                    self.rng.randrange(2, 16), 2, 4, 16]
         self.ms = [4, 4, self.rng.randrange(1, 5), self.rng.randrange(1, 5), 1, 4, 4, 4]
+        self.ls = [0] * PROFILES
         self.matrices = [cauchy(self.ks[p], self.rng) for p in range(PROFILES)]
         self.regs = []
         for p in range(PROFILES):
@@ -142,13 +145,16 @@ class Stream:
                 value |= words << 271
                 self.dat.append(value)
 
-    def rebuild(self, p, erased, kind, barrier=False, hold=0, unchecked=False):
+    def rebuild(self, p, erased, kind, barrier=False, hold=0, unchecked=False, surv=None,
+                words=None):
+        """A rebuild from the k lowest shards outside erased, or from the survivor set surv."""
         k, m = self.ks[p], self.ms[p]
-        words = self.length(kind)
+        words = self.length(kind) if words is None else words
         data = self.units(k, words, kind)
         parity = self.parity(p, data)
         lost = sorted(j for j in erased if j < k)
-        surv = [s for s in range(k + m) if s not in erased][:k]
+        if surv is None:
+            surv = [s for s in range(k + m) if s not in erased][:k]
         erase_mask = sum(1 << j for j in lost)
         surv_mask = sum(1 << s for s in surv)
 
@@ -198,9 +204,13 @@ class Stream:
         self.chk.append(bad)
         self.counts["bad" if bad else "clean"] += 1
 
-    def rewrite(self, p, matrix=None):
+    def rewrite(self, p, matrix=None, shape=None, keep=()):
+        """New coefficients, and with shape a new (k, m, l), loaded at the next barrier."""
+        if shape is not None:
+            self.ks[p], self.ms[p], self.ls[p] = shape
         self.matrices[p] = cauchy(self.ks[p], self.rng) if matrix is None else matrix
-        self.rewrites += profile_writes(p, self.ks[p], self.ms[p], self.matrices[p])
+        self.rewrites += profile_writes(p, self.ks[p], self.ms[p], self.matrices[p], self.ls[p],
+                                        keep)
         self.cache.flush(p)
 
     def erasures(self, p, lost_data, lost_parity):
@@ -375,20 +385,7 @@ def stream(st, stripes):
     return reset_at
 
 
-def main():
-    build = sys.argv[1]
-    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
-    stripes = int(sys.argv[3]) if len(sys.argv) > 3 else 40
-    st = Stream(seed)
-    reset_at = 0
-
-    if len(sys.argv) > 4 and sys.argv[4] == "sweep":
-        sweep(st, range(-4, 24))
-    else:
-        reset_at = stream(st, stripes)
-    if len(sys.argv) > 4 and sys.argv[4] == "swap":
-        swap(st)
-
+def write(st, build, stripes, reset_at):
     enc_in, enc_exp = encoder_stream(st, stripes)
 
     os.makedirs(build, exist_ok=True)
@@ -416,6 +413,22 @@ def main():
     counts = [len(st.regs), len(st.rewrites), len(cmds), len(st.dat), len(st.par), len(st.chk),
               len(enc_in), len(enc_exp), reset_at, len(st.sweeps)]
     dump("rsd_count.hex", counts, 8)
+
+
+def main():
+    build = sys.argv[1]
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    stripes = int(sys.argv[3]) if len(sys.argv) > 3 else 40
+    st = Stream(seed)
+    reset_at = 0
+
+    if len(sys.argv) > 4 and sys.argv[4] == "sweep":
+        sweep(st, range(-4, 24))
+    else:
+        reset_at = stream(st, stripes)
+    if len(sys.argv) > 4 and sys.argv[4] == "swap":
+        swap(st)
+    write(st, build, stripes, reset_at)
 
 
 if __name__ == "__main__":

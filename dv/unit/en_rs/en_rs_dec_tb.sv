@@ -473,9 +473,16 @@ module en_rs_dec_tb;
     forever begin
       @(posedge clk);
       if (barrier_req && !barrier_done) begin
+        // an entry with address 0 leaves its word as it was
         for (int i = 0; i < REWRITE_WORDS; i++) begin
-          creg(1'b1, rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32],
-               rewrite_mem[REWRITE_WORDS*barrier_count+i][31:0], rdata, err);
+          if (rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32] != 16'd0) begin
+            creg(1'b1, rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32],
+                 rewrite_mem[REWRITE_WORDS*barrier_count+i][31:0], rdata, err);
+            if (err) begin
+              $error("rewrite %h refused", rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32]);
+              errors++;
+            end
+          end
         end
         barrier_count++;
         @(negedge clk);
