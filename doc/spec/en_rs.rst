@@ -40,7 +40,11 @@ dec_chk        out   valid/ready, bad[3:0]
 ``prof_cfg_k`` holds five bits and ``prof_cfg_m`` and ``prof_cfg_l`` three bits per profile, profile
 0 in the low bits. Bit j of a row of ``prof_support`` is set when j is below the profile's k and the
 coefficient c(r, j) is not zero. It is decoded from the registers with no storage of its own, so it
-follows every accepted write from the next cycle on, and it is zero after reset. ``enc_busy`` comes
+follows every accepted write from the next cycle on, and it is zero after reset. Each bit is a
+compare of k with a constant and an OR of one coefficient byte, because the bus crosses the chip
+to en_get. In synthesis of en_rs alone (``make synth TOP=en_rs TOP_F=rtl/en_rs.f SYNTH_KEEP=``)
+the latest path from a register to a port ends at ``enc_par_data`` with 187 ps to spare by the
+estimate of the layout, so every path to ``prof_support`` has at least that. ``enc_busy`` comes
 from en_stripe and is high from the handle intake of an object with parity until its last parity
 word is written. The parameters LANES (32) and WORD_W (9) set the bytes per word and the width of
 the word index. Only the formal proof uses other values.
@@ -74,7 +78,9 @@ A rebuild (``check`` = 0) names in ``erase`` the e erased data shards (1 to 4, a
 ``surv`` the survivor set of en_get's repair plan. It holds exactly e parity shards, those of the
 chosen rows r_1 < ... < r_e, and every data shard outside ``erase`` whose coefficient in one of
 these rows is not zero. The set may hold any number of data shards: k - e for a Cauchy profile with
-l = 0, five for one lost data shard of an LRC(12,2,2). With the erased shards j_1 < ... < j_e the
+l = 0, five for one lost data shard of an LRC(12,2,2). The setup reads only ``erase`` and the parity
+shards of ``surv``, and no column is counted, so a data shard left out of ``surv`` adds nothing to
+the sums and needs no other handling. With the erased shards j_1 < ... < j_e the
 unit inverts the e-by-e matrix M[t][u] = c(r_t, j_u). Survivor column i then enters with the
 coefficient sum_t Minv[u][t] * c(r_t, i) on output row u if it is a data shard, and with
 Minv[u][t] if it is parity shard k + r_t. The sums are the erased units. They leave on ``dec_par``
@@ -119,6 +125,7 @@ rebuild, 374 have a zero in column 0 of row r_1 and 890 meet a zero pivot in som
 row exchange (``make test-selftest``). E = {0, 1, 6} is one of them: local row 1 repairs shard 6,
 global rows 2 and 3 solve shards 0 and 1, and row r_1 = 1 of M is [0, 0, 1]. The row exchange of
 the pivot search and the singular flag are therefore relied on for every LRC profile.
+en_rs_decode_lrc rebuilds all 2,236 of them in the unit, and the 13 singular patterns as well.
 
 Every accepted register write to a profile page clears that profile's cache entries, and a
 result whose profile was written during the solve is not inserted. Because a coefficient write
@@ -299,9 +306,15 @@ Verification
 
 The testbench dv/unit/en_rs/en_rs_tb.sv runs the encoder role alone. It loads eight profiles with
 random Cauchy matrices, k from 1 to 16 and m from 0 to 4, and checks register read-back, refused
-writes to busy profiles and unmapped offsets. It then streams stripes of all three unit sizes,
-full and short, with random gaps on both streams, and compares every parity word with values
-computed by the galois package. The first quarter of the stream runs with ``dec_busy`` high.
+writes to busy profiles and unmapped offsets. CFG of profile 3 is then written with every m and l
+from 0 to 7, and each write is read back and compared with ``prof_cfg_l`` and ``prof_cfg_valid``.
+The same profile is loaded as RS(16,4) and rewritten as LRC(12,2,2) over columns 0 to 11 only, so
+its supports must drop shards 12 to 15, and two writes to it while it is busy must leave them
+alone. It then streams stripes of all three unit sizes, full and short, with random gaps on both
+streams, and compares every parity word with values computed by the galois package. The first
+quarter of the stream runs with ``dec_busy`` high. A shadow of the k, l and COEF registers, written
+on every accepted write, is compared with ``prof_cfg_l`` and ``prof_support`` on every cycle of
+the run, and a reset at the end must clear both.
 
 The testbench dv/unit/en_rs/en_rs_dec_tb.sv runs both roles at once from
 dv/unit/en_rs/en_rs_dec_gen.py, which draws random Cauchy profiles (k from 1 to 16, m from 1 to
@@ -318,7 +331,19 @@ a random mix of full and short stripes. The expected hit or miss of every rebuil
 with the setup. The busy inputs step through all four combinations while either source pauses at
 stripe boundaries now and then, so that both roles borrow. The testbench fails on a stall inside a
 stripe of either role, on a borrow against the busy inputs, when either role never fills one bank
-beside its own drain, and when a setup takes longer than REQ-RS-035 allows.
+beside its own drain, and when a setup takes longer than REQ-RS-035 allows. A profile reload at a
+barrier may leave COEF words as they were.
+
+dv/unit/en_rs/en_rs_lrc_gen.py runs the same stream and then loads profile 7 with the LRC(12,2,2)
+test profile of the test data document. Every rebuild takes its survivor set from the repair plan
+of ``dv/model/enmodel/lrc.py`` and streams only those columns. The profile is first loaded as
+RS(16,4) and rewritten to LRC(12,2,2) with columns 12 to 15 left as they were, and E = {3} is
+rebuilt from shards 0, 1, 2, 4, 5 and 12, followed by E = {0, 1, 6}. On a clean load it rebuilds
+E = {3} and E = {8} from six units, E = {0, 1, 6} and five more patterns whose first pivot is zero
+in row index order (with lost parity shards among them), and the singular pattern {0, 1, 6, 7}
+twice, which must set ``dec_singular``, give zero words and miss the cache both times. It ends with
+every pattern of one to four erased shards whose plan rebuilds a data shard, 2,236 solvable and 13
+singular, on two-word units.
 
 ============================ =========================================================
 Test                         Stimulus
@@ -332,19 +357,18 @@ en_rs_decode_flush           a coefficient write swept from 4 cycles before to 2
 en_rs_decode_swap            the stream of en_rs_decode, then 3-by-3 and 4-by-4 erased
                              blocks with a zero pivot in column 1 or 2, so the inverter
                              takes its pivot from a lower row
+en_rs_decode_lrc             the stream of en_rs_decode, then the LRC(12,2,2) rebuilds
+                             from the survivor sets of the repair plan
 en_rs_ginv                   the inverse table alone, all 256 inputs against galois
 ============================ =========================================================
-
-en_rs_decode_lrc is planned and not built. It is to run the stream of en_rs_decode on the
-LRC(12,2,2) test profile with the survivor sets of the repair plan from ``dv/model/enmodel/lrc.py``:
-a single lost data shard with its 6-unit survivor set, E = {0, 1, 6} and other patterns whose
-first pivot is zero, the singular pattern {0, 1, 6, 7}, and the profile rewritten from RS(16,4)
-(DR LR-2), each checked against galois (REQ-RS-045, REQ-RS-046).
 
 The bound checker dv/checkers/en_rs_chk.sv holds the handshake assertions of all six streams, the
 legality of commands and column streams, the bank state and role of every write and drain read,
 the owed-read count of each bank for both roles, the borrowing rule and the room in the pair and
-check result buffers.
+check result buffers. A rebuild command is legal with one to four erased data shards below k,
+``surv`` apart from ``erase``, exactly e parity shards in ``surv`` and no shard at or above k + m
+(``a_cmd_rebuild_legal``). ``a_cmd_rebuild_reads`` also requires every data shard outside ``erase``
+that a chosen row reads, by ``prof_support``, to be in ``surv``.
 
 The proof in formal/en_rs/ uses LANES = 1 and WORD_W = 2, so units of up to four words, and legal
 column streams and held commands as assumptions. Commands, profiles and register writes are
