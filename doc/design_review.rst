@@ -546,8 +546,9 @@ built. The model self-test
 one to four erasures, and showed that the 588 zero first pivots of LR-3 count the rows in the order
 the plan chooses them. en_rs orders the chosen rows by index, and in that order 374 of the 2,236
 rebuilt patterns have a zero first pivot and 890 meet a zero pivot in some column. Of the units
-only the repair plan unit en_get_plan is built, not yet instantiated, so its unit tests run and
-every other RTL test below is planned.
+the repair plan unit en_get_plan (not yet instantiated) and the en_rs part (l in CFG, the supports
+and rebuilds from any survivor set) are built, so their unit tests run, and every other RTL test
+below is planned.
 
 .. list-table::
    :header-rows: 1
@@ -580,8 +581,8 @@ every other RTL test below is planned.
        shards below k, with no separate copy (REQ-IF-063, REQ-RS-016).
      - Rewrite a profile from RS(16,4) to LRC(12,2,2) leaving columns 12 to 15 as they were, then a
        degraded GET with E = {3} completes OK with the 6-unit survivor set.
-     - model: lrc_plan_cases; runs: get_plan (the rewritten profile); planned: top_lrc_rewrite,
-       en_rs_decode_lrc
+     - model: lrc_plan_cases; runs: get_plan (the rewritten profile), en_rs_decode_lrc, en_rs_encode
+       and en_rs_encode_long (the supports); planned: top_lrc_rewrite
    * - LR-3
      - E = {0, 1, 6} picks row 1 for shard 6 and rows 2 and 3 for shards 0 and 1. In chosen order
        the first row is [0, 0, 1], so the first pivot is zero while the system is invertible. 588
@@ -592,8 +593,9 @@ every other RTL test below is planned.
        profiles (REQ-RS-046).
      - en_rs unit cases whose first pivot is zero (E = {0, 1, 6}) and a singular LRC system
        ({0, 1, 6, 7}), each checked against galois.
-     - model: lrc_plan_against_galois (588, 374 and 890 confirmed); planned: en_rs_decode_lrc.
-       en_rs_decode_swap runs zero pivots in columns 1 and 2 only
+     - model: lrc_plan_against_galois (588, 374 and 890 confirmed); runs: en_rs_decode_lrc (every
+       pattern of the profile, the 13 singular ones included), en_rs_decode_swap (zero pivots in
+       columns 1 and 2)
    * - LR-4
      - With local rows of ones and Cauchy global rows, no three-erasure pattern of LRC(12,2,2) is
        singular, and whether a four-erasure pattern is depends on the Cauchy points (13 of 1,820
