@@ -36,7 +36,13 @@ module en_get_ctl (
     output wire [ 7:0] gprof_busy,
     input  wire [39:0] prof_cfg_k,
     input  wire [23:0] prof_cfg_m,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [23:0] prof_cfg_l,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire [ 7:0] prof_cfg_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [511:0] prof_support,
+    // verilator lint_on UNUSEDSIGNAL
     output wire        dec_busy,
     input  wire        enc_borrow,
 

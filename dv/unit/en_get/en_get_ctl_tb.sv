@@ -269,6 +269,8 @@ module en_get_ctl_tb;
   logic [ 7:0] gprof_busy;
   logic [39:0] prof_cfg_k;
   logic [23:0] prof_cfg_m;
+  logic [23:0] prof_cfg_l;
+  logic [511:0] prof_support;
   logic [ 7:0] prof_cfg_valid;
   logic dec_busy, enc_borrow;
   logic dec_cmd_valid, dec_cmd_ready, dec_cmd_check;
@@ -352,7 +354,9 @@ module en_get_ctl_tb;
       .gprof_busy     (gprof_busy),
       .prof_cfg_k     (prof_cfg_k),
       .prof_cfg_m     (prof_cfg_m),
+      .prof_cfg_l     (prof_cfg_l),
       .prof_cfg_valid (prof_cfg_valid),
+      .prof_support   (prof_support),
       .dec_busy       (dec_busy),
       .enc_borrow     (enc_borrow),
       .dec_cmd_valid  (dec_cmd_valid),
@@ -502,7 +506,10 @@ module en_get_ctl_tb;
     for (int p = 0; p < 8; p++) begin
       prof_cfg_k[p*5+:5] = prof_k[p][4:0];
       prof_cfg_m[p*3+:3] = prof_m[p][2:0];
+      prof_cfg_l[p*3+:3] = 3'd0;
       prof_cfg_valid[p]  = prof_k[p] >= 1 && prof_k[p] <= 16 && prof_m[p] <= 4;
+      for (int r = 0; r < 4; r++)
+        prof_support[p*64+r*16+:16] = r < prof_m[p] && prof_k[p] <= 16 ? 16'((1 << prof_k[p]) - 1) : 16'd0;
     end
   end
 
