@@ -36,13 +36,9 @@ module en_get_ctl (
     output wire [ 7:0] gprof_busy,
     input  wire [39:0] prof_cfg_k,
     input  wire [23:0] prof_cfg_m,
-    // verilator lint_off UNUSEDSIGNAL
     input  wire [23:0] prof_cfg_l,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire [ 7:0] prof_cfg_valid,
-    // verilator lint_off UNUSEDSIGNAL
     input  wire [511:0] prof_support,
-    // verilator lint_on UNUSEDSIGNAL
     output wire        dec_busy,
     input  wire        enc_borrow,
 
@@ -248,8 +244,6 @@ module en_get_ctl (
   wire [ 19:0] fin_eval_erase;
   wire [ 19:0] fin_eval_fail;
   wire [ 19:0] fin_eval_surv;
-  wire         fin_surv_valid;
-  wire [ 19:0] fin_surv;
   wire         fin_push;
   wire         fin_push_rs;
   wire         fin_push_mask_wait;
@@ -331,6 +325,7 @@ module en_get_ctl (
   wire [ 15:0] slot_profile;
   wire [ 15:0] slot_k;
   wire [ 15:0] slot_m;
+  wire [ 15:0] slot_l;
   wire [ 15:0] slot_tier;
   wire [ 15:0] slot_pool;
   wire [ 15:0] slot_unit;
@@ -373,8 +368,6 @@ module en_get_ctl (
       .fin_eval_erase    (fin_eval_erase),
       .fin_eval_fail     (fin_eval_fail),
       .fin_eval_surv     (fin_eval_surv),
-      .fin_surv_valid    (fin_surv_valid),
-      .fin_surv          (fin_surv),
       .fin_push          (fin_push),
       .fin_push_rs       (fin_push_rs),
       .fin_push_mask_wait(fin_push_mask_wait),
@@ -450,6 +443,7 @@ module en_get_ctl (
       .tab_profile       (slot_profile),
       .tab_k             (slot_k),
       .tab_m             (slot_m),
+      .tab_l             (slot_l),
       .tab_tier          (slot_tier),
       .tab_pool          (slot_pool),
       .tab_unit          (slot_unit),
@@ -522,6 +516,7 @@ module en_get_ctl (
       .info_profile  (slot_profile[rec_slot*8+:8]),
       .info_k        (slot_k[rec_slot*8+:8]),
       .info_m        (slot_m[rec_slot*8+:8]),
+      .info_l        (slot_l[rec_slot*8+:8]),
       .info_unit     (slot_unit[rec_slot*8+:8]),
       .info_len      (slot_len[rec_slot*64+:64]),
       .info_clen     (slot_clen[rec_slot*64+:64]),
@@ -529,6 +524,7 @@ module en_get_ctl (
       .info_dma      (slot_dma[rec_slot]),
       .prof_cfg_k    (prof_cfg_k),
       .prof_cfg_m    (prof_cfg_m),
+      .prof_cfg_l    (prof_cfg_l),
       .prof_cfg_valid(prof_cfg_valid),
       .job_err       (job_err),
       .beat_valid    (rec_beat_valid),
@@ -551,11 +547,30 @@ module en_get_ctl (
       .rec_credit    (rec_credit)
   );
 
-  // verify result
+  // verify result and its repair plan
   wire pha_q_ready;
   wire phb_q_ready;
   wire fin_push_redo;
   wire fin_early_go;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker only
+  wire fin_early;
+  wire plan_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire plan_valid;
+  wire [4:0] plan_k;
+  wire [2:0] plan_m;
+  wire [2:0] plan_l;
+  wire [63:0] plan_support;
+  wire [19:0] plan_erased;
+  wire plan_res_valid;
+  wire plan_res_ready;
+  wire plan_res_unrec;
+  // verilator lint_off UNUSEDSIGNAL
+  // the survivor set names the chosen rows, which is all that en_rs is given
+  wire [3:0] plan_res_rows;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [19:0] plan_res_surv;
 
   en_get_ctl_fin u_fin (
       .clk           (clk),
@@ -574,6 +589,8 @@ module en_get_ctl (
       .info_job      (slot_job[fin_slot*4+:4]),
       .info_k        (slot_k[fin_slot*8+:5]),
       .info_m        (slot_m[fin_slot*8+:3]),
+      .info_l        (slot_l[fin_slot*8+:3]),
+      .info_profile  (slot_profile[fin_slot*8+:3]),
       .info_scrub    (slot_scrub[fin_slot]),
       .info_mig      (slot_mig[fin_slot]),
       .info_named    (slot_named[fin_slot*20+:20]),
@@ -584,6 +601,7 @@ module en_get_ctl (
       .info_tier     (slot_tier[fin_slot*8+:2]),
       .info_fmt      (slot_format[fin_slot]),
       .info_aux      (slot_aux[fin_slot*64+:64]),
+      .prof_support  (prof_support),
       .job_err       (job_err),
       .eval_valid    (fin_eval),
       .eval_dma      (fin_eval_dma),
@@ -591,9 +609,17 @@ module en_get_ctl (
       .eval_erase    (fin_eval_erase),
       .eval_fail     (fin_eval_fail),
       .eval_surv     (fin_eval_surv),
-      .surv_valid    (fin_surv_valid),
-      .surv          (fin_surv),
       .mres_take     (fin_mres),
+      .plan_valid    (plan_valid),
+      .plan_k        (plan_k),
+      .plan_m        (plan_m),
+      .plan_l        (plan_l),
+      .plan_support  (plan_support),
+      .plan_erased   (plan_erased),
+      .res_valid     (plan_res_valid),
+      .res_ready     (plan_res_ready),
+      .res_unrecoverable(plan_res_unrec),
+      .res_survivors (plan_res_surv),
       .pha_ready     (pha_q_ready),
       .phb_ready     (phb_q_ready),
       .push_valid    (fin_push),
@@ -601,6 +627,7 @@ module en_get_ctl (
       .push_redo     (fin_push_redo),
       .push_mask_wait(fin_push_mask_wait),
       .early_go      (fin_early_go),
+      .early         (fin_early),
       .madm_valid    (madm_valid),
       .madm_ready    (madm_ready),
       .madm_job      (madm_job),
@@ -614,6 +641,23 @@ module en_get_ctl (
       .mres_valid    (mres_valid),
       .mres_ready    (mres_ready),
       .mres_status   (mres_status)
+  );
+
+  en_get_plan u_plan (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .plan_valid       (plan_valid),
+      .plan_ready       (plan_ready),
+      .plan_k           (plan_k),
+      .plan_m           (plan_m),
+      .plan_l           (plan_l),
+      .plan_support     (plan_support),
+      .plan_erased      (plan_erased),
+      .res_valid        (plan_res_valid),
+      .res_ready        (plan_res_ready),
+      .res_unrecoverable(plan_res_unrec),
+      .res_rows         (plan_res_rows),
+      .res_survivors    (plan_res_surv)
   );
 
   // decode queues
@@ -804,6 +848,7 @@ module en_get_ctl (
       .info_nm      (slot_nm[cpl_slot*3+:3]),
       .info_nclen   (slot_nclen[cpl_slot*32+:32]),
       .info_erase   (slot_erase[cpl_slot*20+:20]),
+      .info_surv    (slot_surv[cpl_slot*20+:20]),
       .info_fail    (slot_fail[cpl_slot*20+:20]),
       .info_count   (slot_count[cpl_slot*32+:32]),
       .info_auxlen  (slot_auxlen[cpl_slot*32+:32]),

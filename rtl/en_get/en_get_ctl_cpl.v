@@ -43,6 +43,7 @@ module en_get_ctl_cpl (
     input  wire [ 2:0] info_nm,
     input  wire [31:0] info_nclen,
     input  wire [19:0] info_erase,
+    input  wire [19:0] info_surv,
     input  wire [19:0] info_fail,
     input  wire [31:0] info_count,
     input  wire [31:0] info_auxlen,
@@ -143,7 +144,7 @@ module en_get_ctl_cpl (
       end else if (tab_scrub[slot]) begin
         gcpl_result <= {12'd0, info_fail, 15'd0, cs_over, cs_count16};
       end else begin
-        gcpl_result <= {44'd0, info_erase};
+        gcpl_result <= {12'd0, info_surv, 12'd0, info_erase};
       end
     end
   end

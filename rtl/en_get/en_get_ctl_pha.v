@@ -104,6 +104,7 @@ module en_get_ctl_pha (
   reg [9:0] walk_words;
   reg [15:0] walk_erase;
   reg [19:0] walk_surv;
+  reg [4:0] walk_surv_last;
   reg hold_abort;
   // the job's fields are taken in the first cycle of W_BANK only, because the verify result of an
   // early job rewrites its erasure and survivor sets while phase a may still wait for a bank
@@ -121,7 +122,7 @@ module en_get_ctl_pha (
   reg [2:0] erase_count;
   wire walk_pick = info_check ? 1'b1 : surv_all[walk_col];
   wire walk_first = walk_taken == 5'd0;
-  wire walk_final = info_check ? walk_col == col_max : walk_taken == info_k - 5'd1;
+  wire walk_final = walk_col == (info_check ? col_max : walk_surv_last);
   wire walk_job_end = info_check && walk_final && $signed(
       walk_stripe_rem
   ) <= $signed(
@@ -147,6 +148,16 @@ module en_get_ctl_pha (
     erase_count = 3'd0;
     for (e = 0; e < 16; e = e + 1) begin
       erase_count = erase_count + {2'd0, walk_erase_data[e]};
+    end
+  end
+
+  // the survivor set need not hold k shards, so a stripe ends at its highest survivor
+  reg [4:0] surv_last;
+
+  always @(*) begin
+    surv_last = 5'd0;
+    for (e = 0; e < EN_SHARDS; e = e + 1) begin
+      if (info_surv[e]) surv_last = e[4:0];
     end
   end
   assign pha_cmd_valid  = walk_state == W_PUSH && need_read && col_in_ready;
@@ -220,6 +231,7 @@ module en_get_ctl_pha (
     if (walk_load) begin
       walk_erase      <= info_erase;
       walk_surv       <= info_surv;
+      walk_surv_last  <= surv_last;
       walk_stripe_rem <= {1'b0, info_clen};
       walk_rem        <= {1'b0, info_clen};
       walk_pages      <= 20'd0;

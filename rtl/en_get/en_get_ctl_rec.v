@@ -24,6 +24,7 @@ module en_get_ctl_rec (
     input  wire [ 7:0] info_profile,
     input  wire [ 7:0] info_k,
     input  wire [ 7:0] info_m,
+    input  wire [ 7:0] info_l,
     input  wire [ 7:0] info_unit,
     input  wire [63:0] info_len,
     input  wire [63:0] info_clen,
@@ -31,6 +32,7 @@ module en_get_ctl_rec (
     input  wire        info_dma,
     input  wire [39:0] prof_cfg_k,
     input  wire [23:0] prof_cfg_m,
+    input  wire [23:0] prof_cfg_l,
     input  wire [ 7:0] prof_cfg_valid,
     input  wire [15:0] job_err,
 
@@ -102,13 +104,15 @@ module en_get_ctl_rec (
   wire [2:0] rc_prof = info_profile[2:0];
   wire [4:0] rc_cfg_k = prof_cfg_k[rc_prof*EN_K_W+:EN_K_W];
   wire [2:0] rc_cfg_m = prof_cfg_m[rc_prof*EN_M_W+:EN_M_W];
+  wire [2:0] rc_cfg_l = prof_cfg_l[rc_prof*EN_M_W+:EN_M_W];
   wire        rc_invalid = info_version != EN_REC_VER_1 ||
                            info_k == 8'd0 || info_k > 8'd16 || info_m > 8'd4 ||
                            info_unit > 8'd2 ||
                            info_len == 64'd0 || info_len[63:32] != 32'd0 ||
                            info_clen == 64'd0 || info_clen[63:32] != 32'd0 ||
                            info_profile > 8'd7 || !prof_cfg_valid[rc_prof] ||
-                           {3'd0, rc_cfg_k} != info_k || {5'd0, rc_cfg_m} != info_m;
+                           {3'd0, rc_cfg_k} != info_k || {5'd0, rc_cfg_m} != info_m ||
+                           {5'd0, rc_cfg_l} != info_l;
   wire rc_dma = info_dma || job_err[info_job];
 
   assign beat_valid    = rec_state == R_DATA && rec_dat_valid;

@@ -35,8 +35,6 @@ module en_get_ctl_slot (
     input  wire [ 19:0] fin_eval_erase,
     input  wire [ 19:0] fin_eval_fail,
     input  wire [ 19:0] fin_eval_surv,
-    input  wire         fin_surv_valid,
-    input  wire [ 19:0] fin_surv,
     input  wire         fin_push,
     input  wire         fin_push_rs,
     input  wire         fin_push_mask_wait,
@@ -126,6 +124,7 @@ module en_get_ctl_slot (
     output wire [ 15:0] tab_profile,
     output wire [ 15:0] tab_k,
     output wire [ 15:0] tab_m,
+    output wire [ 15:0] tab_l,
     output wire [ 15:0] tab_tier,
     output wire [ 15:0] tab_pool,
     output wire [ 15:0] tab_unit,
@@ -208,6 +207,7 @@ module en_get_ctl_slot (
   reg     [      7:0] slot_profile   [0:SLOTS-1];
   reg     [      7:0] slot_k         [0:SLOTS-1];
   reg     [      7:0] slot_m         [0:SLOTS-1];
+  reg     [      7:0] slot_l         [0:SLOTS-1];
   reg     [      7:0] slot_tier      [0:SLOTS-1];
   reg     [      7:0] slot_pool      [0:SLOTS-1];
   reg     [      7:0] slot_unit      [0:SLOTS-1];
@@ -368,6 +368,7 @@ module en_get_ctl_slot (
       slot_auxlen[free_slot]  <= open_auxlen;
       slot_version[free_slot] <= 8'd0;
       slot_erase[free_slot]   <= 20'd0;
+      slot_surv[free_slot]    <= 20'd0;
       slot_fail[free_slot]    <= 20'd0;
       slot_count[free_slot]   <= 32'd0;
     end
@@ -380,6 +381,7 @@ module en_get_ctl_slot (
           slot_ctime[rec_slot]   <= rec_beat_data[EN_REC_CTIME+:64];
           slot_k[rec_slot]       <= rec_beat_data[EN_REC_K+:8];
           slot_m[rec_slot]       <= rec_beat_data[EN_REC_M+:8];
+          slot_l[rec_slot]       <= rec_beat_data[EN_REC_L+:8];
           slot_tier[rec_slot]    <= rec_beat_data[EN_REC_TIER+:8];
           slot_pool[rec_slot]    <= rec_beat_data[EN_REC_POOL+:8];
           slot_unit[rec_slot]    <= rec_beat_data[EN_REC_UNIT+:8];
@@ -417,7 +419,6 @@ module en_get_ctl_slot (
       slot_fail[fin_slot]  <= fin_eval_fail;
       slot_surv[fin_slot]  <= fin_eval_surv;
     end
-    if (fin_surv_valid) slot_surv[fin_slot] <= fin_surv;
     if (done_valid) slot_count[done_slot] <= done_count;
     if (mdone_valid) slot_nclen[mdone_slot] <= mdone_clen;
     if (mask_valid) slot_fail[mask_slot] <= mask_fail;
@@ -497,6 +498,7 @@ module en_get_ctl_slot (
       assign tab_profile[s*8+:8]    = slot_profile[s];
       assign tab_k[s*8+:8]          = slot_k[s];
       assign tab_m[s*8+:8]          = slot_m[s];
+      assign tab_l[s*8+:8]          = slot_l[s];
       assign tab_tier[s*8+:8]       = slot_tier[s];
       assign tab_pool[s*8+:8]       = slot_pool[s];
       assign tab_unit[s*8+:8]       = slot_unit[s];
