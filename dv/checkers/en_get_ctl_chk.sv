@@ -65,6 +65,18 @@ module en_get_ctl_chk (
     input logic         gcpl_rel,
     input logic         ver_done,
     input logic         fin_idle,
+    input logic         fin_early,
+    input logic         fin_early_go,
+    input logic         plan_valid,
+    input logic         plan_ready,
+    input logic [ 63:0] plan_support,
+    input logic [ 63:0] plan_profile_support,
+    input logic         plan_res_valid,
+    input logic         plan_res_ready,
+    input logic         plan_res_unrec,
+    input logic [  1:0] slot_scrub,
+    input logic [  1:0] slot_mig,
+    input logic [ 15:0] slot_k,
     input logic         ver_busy,
     input logic         ver_slot,
     input logic         phb_busy,
@@ -99,6 +111,7 @@ module en_get_ctl_chk (
 );
 
   localparam int BEAT_QUEUE = 128;
+  localparam int EARLY_WAIT = 43;
 
   // handshakes
   a_gcpl_held :
@@ -215,6 +228,57 @@ module en_get_ctl_chk (
   ) <= 4))
   else $error("en_get_ctl: dec_cmd erase %h with check %0d", dec_cmd_erase, dec_cmd_check);
 
+  a_rs_surv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_cmd_valid && !dec_cmd_check |-> dec_cmd_surv != 20'd0 &&
+      (dec_cmd_surv[15:0] & dec_cmd_erase) == 16'd0)
+  else $error("en_get_ctl: dec_cmd survivors %h hold an erased shard of %h", dec_cmd_surv,
+              dec_cmd_erase);
+
+  // repair plan
+  a_plan_support :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid |-> plan_support == plan_profile_support)
+  else $error("en_get_ctl: plan requested with supports %h, the profile holds %h", plan_support,
+              plan_profile_support);
+
+  logic plan_taken;
+  logic plan_unrec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_taken <= 1'b0;
+      plan_unrec <= 1'b0;
+    end else begin
+      if (fin_idle) plan_taken <= 1'b0;
+      if (plan_res_valid && plan_res_ready) begin
+        plan_taken <= 1'b1;
+        plan_unrec <= plan_res_unrec;
+      end
+    end
+  end
+
+  a_early_planned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_early_go |-> plan_taken && !plan_unrec)
+  else $error("en_get_ctl: early phase A started without a recoverable plan of E0");
+
+  a_plan_one :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_valid |-> plan_ready)
+  else $error("en_get_ctl: plan requested while the plan unit is busy");
+
+  int early_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) early_wait <= 0;
+    else if (ver_done && !fin_idle && fin_early) early_wait <= early_wait + 1;
+    else early_wait <= 0;
+  end
+
+  a_early_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) early_wait <= EARLY_WAIT)
+  else $error("en_get_ctl: verify result waited %0d cycles for an early pass", early_wait);
+
   // compressed stream
   int gjob_taken;
   int gstr_ended;
@@ -257,6 +321,33 @@ module en_get_ctl_chk (
   a_status :
   assert property (@(posedge clk) disable iff (!rst_n) gcpl_valid |-> gcpl_status <= 8'h09)
   else $error("en_get_ctl: completion status %0d", gcpl_status);
+
+  // survivor set of a get in result bits 51:32
+  logic cpl_get;
+  logic [4:0] cpl_k;
+
+  always_ff @(posedge clk) begin
+    if (cpl_load) begin
+      cpl_get <= !slot_scrub[cpl_slot] && !slot_mig[cpl_slot];
+      cpl_k   <= slot_k[cpl_slot*8+:5];
+    end
+  end
+
+  wire cpl_lost = (gcpl_result[15:0] & 16'((32'd1 << cpl_k) - 1)) != 16'd0;
+
+  a_gcpl_surv_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcpl_valid && cpl_get && (gcpl_status inside {8'h01, 8'h06} || !cpl_lost) |->
+      gcpl_result[51:32] == 20'd0)
+  else $error("en_get_ctl: GET completion %0d with survivors %h", gcpl_status,
+              gcpl_result[51:32]);
+
+  a_gcpl_surv_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcpl_valid && cpl_get && gcpl_status inside {8'h00, 8'h07, 8'h09} && cpl_lost |->
+      gcpl_result[51:32] != 20'd0 && (gcpl_result[51:32] & gcpl_result[19:0]) == 20'd0)
+  else $error("en_get_ctl: GET completion %0d with survivors %h and erasures %h", gcpl_status,
+              gcpl_result[51:32], gcpl_result[19:0]);
 
   // profile busy around the record check
   logic [7:0] busy_past;
@@ -418,6 +509,18 @@ bind en_get_ctl en_get_ctl_chk u_chk (
     .gcpl_rel       (gcpl_rel),
     .ver_done       (ver_done_valid),
     .fin_idle       (fin_idle),
+    .fin_early      (fin_early),
+    .fin_early_go   (fin_early_go),
+    .plan_valid     (plan_valid),
+    .plan_ready     (plan_ready),
+    .plan_support   (plan_support),
+    .plan_profile_support(prof_support[slot_profile[fin_slot*8+:3]*64+:64]),
+    .plan_res_valid (plan_res_valid),
+    .plan_res_ready (plan_res_ready),
+    .plan_res_unrec (plan_res_unrec),
+    .slot_scrub     (slot_scrub),
+    .slot_mig       (slot_mig),
+    .slot_k         (slot_k),
     .ver_busy       (!ver_start_ready),
     .ver_slot       (ver_slot),
     .phb_busy       (!phb_start_ready),

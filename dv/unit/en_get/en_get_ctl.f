@@ -13,9 +13,11 @@ rtl/en_get/en_get_ctl_cpl.v
 rtl/en_get/en_get_ctl_ver.v
 rtl/en_get/en_get_ctl_pha.v
 rtl/en_get/en_get_ctl_phb.v
+rtl/en_get/en_get_plan.v
 rtl/en_get/en_get_ctl.v
 dv/checkers/en_ram_1r1w_chk.sv
 dv/checkers/en_fifo_chk.sv
 dv/checkers/en_get_ctl_chk.sv
+dv/checkers/en_get_plan_chk.sv
 dv/unit/common/tb_expect_pkg.sv
 dv/unit/en_get/en_get_ctl_tb.sv
