@@ -8,7 +8,7 @@ import sys
 import crc32c
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
-from enmodel import stripe  # noqa: E402
+from enmodel import lrc, stripe  # noqa: E402
 
 UNIT_BYTES = (4096, 8192, 16384)
 OP_GET, OP_MIGRATE, OP_SCRUB = 2, 3, 4
@@ -20,8 +20,16 @@ BUF_BYTES = 1 << 20
 AUX_BASE = 0x3000_0000
 ERR_BASE = 0x7000_0000
 
-# profile: (k, m), loaded into the configuration that en_rs would report
-PROFILES = [(4, 2), (8, 3), (16, 4), (1, 3), (4, 0), (6, 1), (12, 4), (2, 2)]
+# profile: (k, m, l), loaded into the configuration that en_rs would report
+PROFILES = [(4, 2, 0), (8, 3, 0), (16, 4, 0), (1, 3, 0), (4, 0, 0), (6, 1, 0), (12, 4, 0),
+            (2, 2, 0)]
+# the lrc mode holds LRC(8,2,2), LRC(6,1,2) and the LRC(12,2,2) of the test data document
+LRC_PROFILES = [(4, 2, 0), (8, 4, 2), (16, 4, 0), (1, 3, 0), (4, 0, 0), (6, 3, 1), (12, 4, 2),
+                (2, 2, 0)]
+# a singular job follows a clean one, so that the decode side is empty and it starts early
+LRC_KINDS = ["single", "double_local", "double_global", "e016", "redo", "unrec_plan",
+             "unrec_late", "clean", "singular", "l_invalid", "parity_only", "mig_degraded",
+             "mig_unrec", "scrub", "dmaver", "rs_degraded"]
 
 
 class Image:
@@ -56,12 +64,30 @@ def unit_span(clen, k, unit, s, j):
     return unit if rest >= unit else stripe.ceil64(rest)
 
 
-def coefficients(k, m, rng):
+def coefficients(k, m, l, rng):
+    if l:
+        return lrc.lrc_matrix(k, m, l)
     return [[rng.randrange(1, 256) for _ in range(k)] for _ in range(m)]
 
 
+def lrc_pattern(k, m, l, support, coef, want, rng, filled):
+    """A random erasure set of 2 to m shards with a filled data shard whose plan is want."""
+    for _ in range(10000):
+        chosen = rng.sample(range(k + m), rng.randrange(2, m + 1))
+        erased = sum(1 << i for i in chosen)
+        if not any(i in filled for i in chosen):
+            continue
+        result = lrc.plan(k, m, l, support, erased)
+        outcome = result["outcome"]
+        if outcome == lrc.OK and lrc.singular(coef, k, erased, result["rows"]):
+            outcome = lrc.SINGULAR
+        if outcome == want:
+            return erased
+    raise ValueError(f"no {want} pattern for k {k} m {m} l {l}")
+
+
 def add_alt(alts, alt_cols, number, op, mig, named, failing, status, k, m, unit, clen, profile,
-            stored, victim, mode):
+            stored, victim, mode, planner):
     """Stripe 0 on the named erasures alone, which phase A sends when it starts before the verify
     pass ends, for a job whose final erasure set differs or that does not decode."""
     if op != OP_GET or mig or status in (ST_INVALID,) or mode == "perf":
@@ -72,12 +98,11 @@ def add_alt(alts, alt_cols, number, op, mig, named, failing, status, k, m, unit,
         return
     if not failing and status == ST_OK:
         return
-    surv = 0
-    taken = 0
-    for i in range(k + m):
-        if not early >> i & 1 and taken < k:
-            surv |= 1 << i
-            taken += 1
+    # no early start when the plan of the named erasures has too few rows
+    plan = planner(early)
+    if plan["outcome"] != lrc.OK:
+        return
+    surv = plan["survivors"]
     words_n = unit_span(clen, k, unit, 0, 0) // 32
     order = [i for i in range(k + m) if surv >> i & 1]
     first = len(alt_cols)
@@ -97,7 +122,10 @@ def main():
     mode = sys.argv[3] if len(sys.argv) > 3 else "mix"
     rng = random.Random(seed)
     image = Image()
-    coef = [coefficients(k, m, rng) for k, m in PROFILES]
+    lrc_mode = mode == "lrc"
+    profiles = LRC_PROFILES if lrc_mode else PROFILES
+    coef = [coefficients(k, m, l, rng) for k, m, l in profiles]
+    supports = [lrc.supports(coef[p], k) + [0] * (4 - m) for p, (k, m, _) in enumerate(profiles)]
     jobs, cpls, gjobs, strs, cmds, cols, pars, chks, rpts = [], [], [], [], [], [], [], [], []
     madm, mobjs, mgos = [], [], []
     alts, alt_cols = [], []
@@ -105,8 +133,8 @@ def main():
     buffer_index = 0
     count = {"mix": 40, "small": 60, "scrub": 24, "rpterr": 24, "perf": 6, "early": 24,
              "singular": 32, "earlyskip": 24, "invalid": 14, "emptycrc": 16, "earlytiny": 32,
-             "earlyfast": 24}[mode]
-    early_mode = mode in ("early", "singular", "earlyskip", "earlytiny", "earlyfast")
+             "earlyfast": 24, "earlywait": 24, "lrc": 3 * len(LRC_KINDS)}[mode]
+    early_mode = mode in ("early", "singular", "earlyskip", "earlytiny", "earlyfast", "earlywait")
 
     for number in range(count):
         job = number % 16
@@ -137,7 +165,21 @@ def main():
             profile = rng.choice([0, 1, 2, 5, 6, 7])
         if mode == "earlyfast":
             profile = 7
-        k, m = PROFILES[profile]
+        # RS(1,3) with all but one shard named, so the verify pass reads one unit
+        if mode == "earlywait":
+            profile = 3
+        if lrc_mode:
+            kind = LRC_KINDS[number % len(LRC_KINDS)]
+            profile = 6
+            if kind in ("single", "double_local", "double_global", "redo") and number % 3 == 2:
+                profile = rng.choice([1, 5])
+            if kind == "rs_degraded":
+                profile = rng.choice([0, 2, 7])
+        k, m, l = profiles[profile]
+
+        def planner(erased, k=k, m=m, l=l, support=supports[profile]):
+            return lrc.plan(k, m, l, support[:m], erased)
+
         unit_code = rng.randrange(3) if mode != "small" else 0
         if mode == "perf":
             unit_code = 2
@@ -145,7 +187,7 @@ def main():
         if mode == "perf":
             # a 1 MiB object at 2:1 with its 16 block headers
             clen = 524288 + 16 * 8
-        elif mode in ("earlytiny", "earlyfast"):
+        elif mode in ("earlytiny", "earlyfast", "earlywait"):
             clen = rng.randrange(1, 64 * k + 2)
         elif early_mode:
             clen = rng.randrange(k * unit // 2, 3 * k * unit)
@@ -153,6 +195,9 @@ def main():
             clen = rng.randrange(1, 3 * k * unit)
         elif mode == "emptycrc":
             clen = rng.randrange(1, (k - 1) * unit)
+        elif lrc_mode:
+            # every shard holds bytes, so any shard can fail its crc
+            clen = rng.randrange((k - 1) * unit + 1, 2 * k * unit)
         else:
             clen = rng.choice([rng.randrange(1, 64 * k + 2), rng.randrange(1, 2 * k * unit + 1),
                                k * unit, k * unit + 1, rng.randrange(1, 3 * k * unit)])
@@ -174,6 +219,7 @@ def main():
         struct.pack_into("<QQQ", record, 8, length, clen, ctime)
         # every other record names the archive format, which a MIGRATE passes on in madm
         record[32] = number % 2
+        record[33] = l
         for i, handle in enumerate(handles):
             struct.pack_into("<Q", record, 64 + 8 * i, handle)
         for i, crc in enumerate(crcs):
@@ -214,6 +260,60 @@ def main():
             else:
                 struct.pack_into("<Q", record, 8, 0)
             status = ST_INVALID
+        if kind == "l_invalid":
+            record[33] = rng.choice([x for x in range(m + 1) if x != l] + [8 | l])
+            status = ST_INVALID
+        lrc_named = None
+        if lrc_mode:
+            filled = [j for j in range(k) if data[j]]
+            if kind in ("single", "redo", "unrec_late", "dmaver", "mig_degraded"):
+                lrc_named = 1 << rng.choice(filled)
+            elif kind == "double_local":
+                pick = rng.sample(filled, 2)
+                if profile == 6:
+                    pick = [rng.randrange(6), rng.randrange(6, 12)]
+                lrc_named = (1 << pick[0]) | (1 << pick[1])
+            elif kind == "double_global":
+                pick = rng.sample(filled, 2)
+                if profile == 6:
+                    base = rng.choice([0, 6])
+                    pick = [base + j for j in rng.sample(range(6), 2)]
+                lrc_named = (1 << pick[0]) | (1 << pick[1])
+            elif kind == "e016":
+                lrc_named = 0b1000011
+            elif kind in ("unrec_plan", "mig_unrec"):
+                lrc_named = lrc_pattern(k, m, l, supports[profile][:m], coef[profile],
+                                        lrc.UNRECOVERABLE, rng, filled)
+            elif kind == "singular":
+                lrc_named = lrc_pattern(k, m, l, supports[profile][:m], coef[profile],
+                                        lrc.SINGULAR, rng, filled)
+            elif kind == "parity_only":
+                lrc_named = sum(1 << (k + r) for r in rng.sample(range(m), rng.randrange(1, 3)))
+            elif kind == "rs_degraded":
+                lrc_named = sum(1 << i for i in rng.sample(filled, rng.randrange(1, m + 1)))
+            if kind == "redo":
+                spare = [i for i in range(k + m) if not lrc_named >> i & 1]
+                while True:
+                    fail = 1 << rng.choice(spare)
+                    if planner(lrc_named | fail)["outcome"] == lrc.OK:
+                        break
+                failing |= fail
+            if kind == "unrec_late":
+                # three more erasures beside the named one leave too few rows
+                while True:
+                    extra = rng.sample([i for i in range(k + m) if not lrc_named >> i & 1], 3)
+                    final = lrc_named | sum(1 << i for i in extra)
+                    if planner(final)["outcome"] != lrc.OK:
+                        break
+                for i in extra:
+                    failing |= 1 << i
+                status = ST_UNREC
+            if kind in ("mig_degraded", "mig_unrec"):
+                kind = "migrate"
+            if kind == "dmaver":
+                kind = "dmaver_early"
+            if kind == "scrub" and rng.random() < 0.5:
+                failing |= 1 << rng.randrange(k + m)
         mig = None
         if kind == "migrate":
             op = OP_MIGRATE
@@ -223,12 +323,15 @@ def main():
                        "no_buffer": ST_NO_BUFFER}.get(outcome, ST_OK)
             new = (rng.randrange(4), rng.randrange(8), rng.randrange(3), rng.randrange(16),
                    rng.randrange(1, 17), rng.randrange(5))
+            if lrc_mode:
+                outcome, mstatus = "ok", ST_OK
             mig = [mstatus, new, outcome != "write_err", outcome]
             if outcome == "corrupt" and m > 0:
                 kind = "corrupt_mig"
             elif m > 0 and rng.random() < 0.5:
                 kind = "degraded_mig"
-        if kind in ("degraded", "unrec", "corrupt", "corrupt_mig", "degraded_mig") and m > 0:
+        if kind in ("degraded", "unrec", "corrupt", "corrupt_mig", "degraded_mig") and m > 0 and \
+                not lrc_mode:
             lost = m + 1 if kind == "unrec" else rng.randrange(1, m + 1)
             chosen = rng.sample(range(k + m), min(lost, k + m))
             if kind != "unrec" and rng.random() < 0.7:
@@ -248,8 +351,10 @@ def main():
                 rs_corrupt = 1
         if kind == "perf":
             named = (1 << 2) | (1 << 5)
+        if lrc_named is not None:
+            named = lrc_named
         if early_mode:
-            lost = rng.randrange(1, m + 1)
+            lost = rng.randrange(1, m + 1) if mode != "earlywait" else m
             filled = [j for j in range(k) if data[j]]
             named = 1 << rng.choice(filled)
             others = [i for i in range(k + m) if not named >> i & 1]
@@ -272,7 +377,7 @@ def main():
                 status = ST_UNREC if bin(named | failing).count("1") > m else ST_OK
             if kind == "dmaver":
                 kind = "dmaver_early"
-        if kind == "scrub":
+        if kind == "scrub" and not lrc_mode:
             if rng.random() < 0.5 and m > 0 and len(par[0]) > 0:
                 failing |= 1 << (k + rng.randrange(m))
             filled = [j for j in range(k) if data[j]]
@@ -311,13 +416,16 @@ def main():
             mline = (mig[0],) + mig[1] + (int(mig[2]),)
         jobs.append((op, job, rec, number, named, aux, auxlen, gend_status, rs_corrupt) + mline)
         madm.append((job, policy, length, ctime, clen, tier, aux, record[32]) if mig else None)
-        if status in (ST_INVALID, ST_DMA) and kind in ("invalid", "dmarec"):
+        if status in (ST_INVALID, ST_DMA) and kind in ("invalid", "dmarec", "l_invalid"):
             cpls.append((job, status, 0, 0, 0, 0, 0, 0, 0, 0))
             continue
         alt_count = len(alts)
         add_alt(alts, alt_cols, number, op, mig, named, failing, status, k, m, unit, clen,
-                profile, stored, victim, mode)
+                profile, stored, victim, mode, planner)
         if len(alts) != alt_count:
+            if lrc_mode:
+                early = named & ((1 << (k + m)) - 1)
+                sing_early = lrc.singular(coef[profile], k, early, planner(early)["rows"])
             alt_sing.append((number, int(sing_early)))
         if kind in ("dmaver", "dmaver_early") and status == ST_DMA:
             cpls.append((job, ST_DMA, tier, profile, unit_code, pool, clen, length, None, 0))
@@ -326,7 +434,7 @@ def main():
 
         mask = (1 << (k + m)) - 1
         erase = 0 if op == OP_SCRUB else (named & mask) | failing
-        if op == OP_GET and bin(erase).count("1") > m:
+        if op != OP_SCRUB and bin(erase).count("1") > m:
             cpls.append((job, ST_UNREC, tier, profile, unit_code, pool, clen, length, erase, 0))
             madm[-1] = None
             continue
@@ -364,6 +472,18 @@ def main():
             else:
                 cpls.append((job, ST_OK, tier, profile, unit_code, pool, clen, length, result, 0))
             continue
+        data_erased = [j for j in range(k) if erase >> j & 1]
+        degraded = bool(data_erased)
+        surv = 0
+        if degraded:
+            plan = planner(erase)
+            if plan["outcome"] != lrc.OK:
+                cpls.append((job, ST_UNREC, tier, profile, unit_code, pool, clen, length, erase, 0))
+                madm[-1] = None
+                continue
+            surv = plan["survivors"]
+            if lrc_mode:
+                sing_final = lrc.singular(coef[profile], k, erase, plan["rows"])
         if mig and mig[0] != ST_OK:
             if mig[0] == ST_UNCHANGED:
                 cpls.append((job, ST_UNCHANGED, tier, profile, unit_code, pool, clen, length, 0, 0))
@@ -374,14 +494,6 @@ def main():
         # get, or the rebuild of a migrate
         if not mig and not sing_final:
             gjobs.append((job, number, length))
-        data_erased = [j for j in range(k) if erase >> j & 1]
-        degraded = bool(data_erased)
-        surv = 0
-        taken = 0
-        for i in range(k + m):
-            if not erase >> i & 1 and taken < k:
-                surv |= 1 << i
-                taken += 1
         corrupt = False
         out = bytearray(obj)
         for s in range(stripes):
@@ -410,7 +522,8 @@ def main():
                     for w, word in enumerate(words(row)):
                         pars.append((rank, w == words_n - 1, word))
         if sing_final:
-            cpls.append((job, ST_SINGULAR, tier, profile, unit_code, pool, clen, length, erase, 0))
+            cpls.append((job, ST_SINGULAR, tier, profile, unit_code, pool, clen, length,
+                         erase | surv << 32, 0))
             continue
         # every rebuilt data shard is checked against the crc in the record
         for j in data_erased:
@@ -442,7 +555,8 @@ def main():
             status = ST_DMA
         elif corrupt or gend_status == ST_CORRUPT:
             status = ST_CORRUPT
-        cpls.append((job, status, tier, profile, unit_code, pool, clen, length, erase, 0))
+        cpls.append((job, status, tier, profile, unit_code, pool, clen, length,
+                     erase | surv << 32, 0))
 
     os.makedirs(build, exist_ok=True)
     with open(os.path.join(build, "mem.hex"), "w") as out:
@@ -500,8 +614,8 @@ def main():
         for flag in cmd_sing:
             out.write("%x\n" % flag)
     with open(os.path.join(build, "prof.hex"), "w") as out:
-        for k, m in PROFILES:
-            out.write("%x %x\n" % (k, m))
+        for (k, m, l), rows in zip(profiles, supports):
+            out.write("%x %x %x %s\n" % (k, m, l, " ".join("%x" % row for row in rows)))
 
 
 if __name__ == "__main__":

@@ -1,4 +1,4 @@
-// covers: REQ-GET-003 REQ-GET-004 REQ-GET-030 REQ-GET-031 REQ-GET-040 REQ-GET-041 REQ-GET-042 REQ-GET-043 REQ-GET-044 REQ-GET-045 REQ-GET-046 REQ-GET-047 REQ-GET-048 REQ-GET-049 REQ-GET-050 REQ-GET-051 REQ-GET-052 REQ-GET-053 REQ-GET-054 REQ-GET-055 REQ-GET-056 REQ-GET-057 REQ-GET-058
+// covers: REQ-GET-003 REQ-GET-004 REQ-GET-030 REQ-GET-031 REQ-GET-040 REQ-GET-041 REQ-GET-042 REQ-GET-043 REQ-GET-044 REQ-GET-045 REQ-GET-046 REQ-GET-047 REQ-GET-048 REQ-GET-049 REQ-GET-050 REQ-GET-051 REQ-GET-052 REQ-GET-053 REQ-GET-054 REQ-GET-055 REQ-GET-056 REQ-GET-057 REQ-GET-058 REQ-GET-059 REQ-GET-060 REQ-GET-061 REQ-GET-062 REQ-GET-063
 module en_get_ctl_tb;
 
   import tb_expect_pkg::*;
@@ -23,6 +23,12 @@ module en_get_ctl_tb;
   int early_min = 0;
   int singular_min = 0;
   int solve_delay = 0;
+  // stripes that read fewer than k survivors, and completions of the locally repairable run
+  int lrc_min = 0;
+  int short_stripes = 0, invalid_cpls = 0, unrec_cpls = 0;
+  // cycles in which a verify result waited for the early pass of its job
+  int wait_min = 0;
+  int early_waits = 0;
   int str_first = -1;
   int str_final = 0;
   int overlaps = 0;
@@ -75,7 +81,8 @@ module en_get_ctl_tb;
   int chks[$];
   longint rpt_addr[$];
   logic [127:0] rpt_data[$];
-  int prof_k[8], prof_m[8];
+  int prof_k[8], prof_m[8], prof_l[8];
+  logic [63:0] prof_rows[8];
   int gend_of_job[16];
   job_t line_of_job[16];
   longint madm_exp[$][8];
@@ -122,7 +129,8 @@ module en_get_ctl_tb;
     par_t p;
     int g[3];
     longint e[8];
-    int v0, v1;
+    int v0, v1, v2;
+    logic [15:0] s0, s1, s2, s3;
     logic [127:0] r;
     alt_t alt;
     fd = open_hex("mem.hex");
@@ -235,10 +243,12 @@ module en_get_ctl_tb;
     fd = open_hex("prof.hex");
     n  = 0;
     while ($fscanf(
-        fd, "%h %h\n", v0, v1
-    ) == 2) begin
-      prof_k[n] = v0;
-      prof_m[n] = v1;
+        fd, "%h %h %h %h %h %h %h\n", v0, v1, v2, s0, s1, s2, s3
+    ) == 7) begin
+      prof_k[n]    = v0;
+      prof_m[n]    = v1;
+      prof_l[n]    = v2;
+      prof_rows[n] = {s3, s2, s1, s0};
       n++;
     end
     close_hex(fd, "prof.hex");
@@ -506,10 +516,10 @@ module en_get_ctl_tb;
     for (int p = 0; p < 8; p++) begin
       prof_cfg_k[p*5+:5] = prof_k[p][4:0];
       prof_cfg_m[p*3+:3] = prof_m[p][2:0];
-      prof_cfg_l[p*3+:3] = 3'd0;
-      prof_cfg_valid[p]  = prof_k[p] >= 1 && prof_k[p] <= 16 && prof_m[p] <= 4;
-      for (int r = 0; r < 4; r++)
-        prof_support[p*64+r*16+:16] = r < prof_m[p] && prof_k[p] <= 16 ? 16'((1 << prof_k[p]) - 1) : 16'd0;
+      prof_cfg_l[p*3+:3] = prof_l[p][2:0];
+      prof_cfg_valid[p]  = prof_k[p] >= 1 && prof_k[p] <= 16 && prof_m[p] <= 4 &&
+          prof_l[p] <= prof_m[p];
+      prof_support[p*64+:64] = prof_rows[p];
     end
   end
 
@@ -759,6 +769,7 @@ module en_get_ctl_tb;
 
   always @(posedge clk) begin
     early_seen <= rst_n && u_dut.pha_early;
+    if (rst_n && u_dut.ver_done_valid && !u_dut.fin_idle && u_dut.fin_early) early_waits++;
     if (!rst_n) begin
       enc_borrow    <= 1'b0;
       dec_cmd_ready <= 1'b0;
@@ -829,6 +840,7 @@ module en_get_ctl_tb;
             errors++;
           end
           cur_cmd = e;
+          if (!e.check && $countones(dec_cmd_surv) < prof_k[dec_cmd_profile]) short_stripes++;
           solve_flag = cmd_index < cmd_singular.size() && cmd_singular[cmd_index] != 0;
           if (solve_flag && was_early) kept_singular++;
           if (solve_flag && after_alt) fresh_singular++;
@@ -1052,6 +1064,8 @@ module en_get_ctl_tb;
       if (gcpl_valid && gcpl_ready) begin
         cpl_t e;
         if (gcpl_status == 8'd9) singular_cpls++;
+        if (gcpl_status == 8'd1) invalid_cpls++;
+        if (gcpl_status == 8'd6) unrec_cpls++;
         if (cpl_wait[gcpl_job].size() == 0) begin
           $error("completion of idle job %0d", gcpl_job);
           errors++;
@@ -1085,6 +1099,8 @@ module en_get_ctl_tb;
     void'($value$plusargs("early=%d", early_min));
     void'($value$plusargs("singular=%d", singular_min));
     void'($value$plusargs("solve_delay=%d", solve_delay));
+    void'($value$plusargs("lrc=%d", lrc_min));
+    void'($value$plusargs("wait=%d", wait_min));
     load();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1121,6 +1137,18 @@ module en_get_ctl_tb;
     if (singular_min != 0 && (stale_singular < singular_min || kept_singular == 0 ||
                               fresh_singular == 0)) begin
       $error("too few singular early stripes, kept or restarted");
+      errors++;
+    end
+    $display("%0d cycles of verify results waiting for an early pass", early_waits);
+    if (early_waits < wait_min) begin
+      $error("verify results waited %0d cycles for early passes, fewer than %0d", early_waits,
+             wait_min);
+      errors++;
+    end
+    $display("%0d stripes with fewer than k survivors, %0d INVALID, %0d UNRECOVERABLE completions",
+             short_stripes, invalid_cpls, unrec_cpls);
+    if (lrc_min != 0 && (short_stripes < lrc_min || invalid_cpls == 0 || unrec_cpls == 0)) begin
+      $error("too few stripes with fewer than k survivors, INVALID or UNRECOVERABLE completions");
       errors++;
     end
     if (perf != 0) begin
