@@ -80,13 +80,13 @@ Control part
 Requests and slots
 ~~~~~~~~~~~~~~~~~~
 
-The control part holds two job slots. A slot keeps the request fields, the record (version,
-profile, k, m, tier, pool, unit, len, clen, 20 handles and 20 CRCs), the erasure and survivor sets
-and the status flags of one job, from its intake until its completion is loaded into the output
-register. ``gadm_ready`` is high while the record stage is idle and a slot is free. A request with
-an unknown opcode, a record address that is not 64-byte aligned, a SCRUB whose report address is
-not 16-byte aligned or a MIGRATE whose new record address is not 64-byte aligned completes INVALID
-at once with no memory access.
+The control part holds two job slots. A slot keeps the request fields, the record (version, profile,
+k, m, l, tier, pool, unit, len, clen, 20 handles and 20 CRCs), the erasure and survivor sets and the
+status flags of one job, from its intake until its completion is loaded into the output register.
+``gadm_ready`` is high while the record stage is idle and a slot is free. A request with an unknown
+opcode, a record address that is not 64-byte aligned, a SCRUB whose report address is not 16-byte
+aligned or a MIGRATE whose new record address is not 64-byte aligned completes INVALID at once with
+no memory access.
 
 With two slots, the verify pass of a job runs while the previous job decodes, and its first
 phase A starts while the previous job is still in its last phase B. The next record fetch waits
@@ -136,7 +136,10 @@ job is set, and a GET completes UNRECOVERABLE when E holds more than m shards. O
 MIGRATE whose E holds a data shard asks en_get_plan for its repair plan (see Repair plan below),
 with the record's k, m and l and the four rows of its profile's ``prof_support``, and a plan with
 too few rows completes it UNRECOVERABLE in the same way. The plan's survivor set is written to the
-slot, and it is empty when E holds no data shard. The job then enters the phase B queue, and also
+slot, and it is empty when E holds no data shard. ``prof_support`` is decoded in en_rs from its
+coefficient flops and crosses the chip, so the stage selects the 64 bits of the job's profile and
+registers them in its first cycle, before the request. The profile has been busy since the record
+check, so the registered rows cannot go stale. The job then enters the phase B queue, and also
 the phase A queue when it uses en_rs. A GET uses en_rs when E holds a data shard, a SCRUB when m is
 not 0.
 
@@ -204,6 +207,18 @@ to the ``plan_ready`` port, and the longest path between registers, from the ste
 the count of shards left, has 470 ps of slack. ``SYNTH_KEEP=`` is needed because the filelist
 also names en_get and en_hfd, which synthesis would otherwise try to keep as units.
 
+With the unit in en_get_ctl, ``make synth TOP=en_get TOP_F=rtl/en_get.f`` synthesizes en_get alone,
+with en_hfd kept, into 255,120 cells (119,714 of them and 25,995 registers in en_get) and meets the
+clock with 48 ps to spare by the estimate. The latest path runs from the phase B address register
+to the ``phb_cmd_addr`` port and is not changed by the plan. The state before the integration gives
+118,567 cells and 25,688 registers in en_get and 61 ps. A run before the last change to the
+verify result stage (a ready check that could never fail, now removed) gave 68 ps with its latest
+path in en_hfd, so the figure moves by some 20 ps between such runs. ``make synth TOP=en_get_ctl
+TOP_F=rtl/en_get.f SYNTH_KEEP=`` meets the clock with 77 ps for the control part alone (45 ps
+before), where the worst path between registers (88 ps, phase A) and the worst from an input
+(127 ps, ``rpt_done_valid``) leave every path of the plan request and of the ``prof_support``
+register with more. The layout of en_get was not run again.
+
 Decode phase A
 ~~~~~~~~~~~~~~
 
@@ -212,11 +227,11 @@ decoder busy count, which raises ``dec_busy`` in the next cycle, and it starts o
 ``dec_busy`` is high and ``enc_borrow`` is low. ``dec_busy`` falls when phase B has taken the last
 row or check result of every such job.
 
-For every stripe the walker visits the shards in index order and pushes one column entry for each
-survivor (every shard for SCRUB) into an 8-entry column queue, together with a read command of the
-unit's bytes when the unit is not empty. The first column of a stripe carries the ``dec_cmd``
-fields: ``check``, the profile, the data shards of E in ``erase`` (0 for SCRUB) and the survivor
-set in ``surv`` (all k + m shards for SCRUB). The emitter sends ``dec_cmd`` and then the column,
+For every stripe the walker visits the shards in index order up to the highest survivor and pushes
+one column entry for each survivor (every shard for SCRUB) into an 8-entry column queue, together
+with a read command of the unit's bytes when the unit is not empty. The first column of a stripe
+carries the ``dec_cmd`` fields: ``check``, the profile, the data shards of E in ``erase`` (0 for
+SCRUB) and the survivor set in ``surv`` (all k + m shards for SCRUB). The emitter sends ``dec_cmd`` and then the column,
 ``words`` words long, where ``words`` is the length of data unit 0 of the stripe in 32-byte words.
 Word w of a column is half w mod 2 of the unit's beat w / 2 while w is below the unit's length, and
 zero beyond it. ``last`` marks the final word of the final column. Beats wait in a 128-beat queue
@@ -246,8 +261,8 @@ failed shards: it builds E0 (the named shards below k + m), takes the repair pla
 en_get_plan and writes E0 and the plan's survivor set to the slot. If E0 holds a data shard and no
 more than m shards and its plan has enough rows, phase A takes the job at once, counts it into the
 decoder busy count and sends stripe 0 on E0. It then holds before stripe 1 until the verify result
-is known. The early pass takes 3 cycles beside the plan, so at most 43 cycles, and a verify result
-that arrives meanwhile waits for it.
+is known. The early pass takes 3 cycles beside the plan, so at most 43 cycles (14 with the fixed
+schedule of en_get_plan), and a verify result that arrives meanwhile waits for it.
 
 The verify result then decides the early stripe:
 
@@ -411,11 +426,12 @@ open        en_get_ctl_rec   fills the free slot (lowest first) from ``gadm`` an
 rec_beat    en_get_ctl_rec   writes the record beat ``rec_beat_index`` into the slot, err sets DMA
 rec_busy    en_get_ctl_rec   marks the record's profile busy and drops the unknown-profile flag
 rec_check   en_get_ctl_rec   DMA_ERROR or INVALID and ready, or record accepted
-fin_eval    en_get_ctl_fin   E and the verify fail mask, DMA_ERROR or UNRECOVERABLE and ready
-                             (an early pass writes E0 and sets no flag)
+fin_eval    en_get_ctl_fin   E, the verify fail mask and the survivor set of the plan, DMA_ERROR
+                             or UNRECOVERABLE and ready (an early pass writes E0 and the plan of
+                             E0 and sets no flag). A job with a plan is written when the plan's
+                             result arrives, any other job in the cycle after its E is built
 mask        en_get_ctl_pha   the CRC mask of a check job
 fin_push    en_get_ctl_fin   the job entered the decode queues, whether it uses en_rs
-fin_surv    en_get_ctl_fin   the survivor set of the plan
 fin_mres    en_get_ctl_fin   ``mres`` fields, and refused MIGRATEs become ready
 mgo_load    en_get_ctl_cpl   clears the pending ``mgo``
 mdone       port             re-stripe done and its ok flag
@@ -533,8 +549,23 @@ rebuilt row, ``gend`` with DATA_CORRUPT and DMA_ERROR, SCRUBs with corrupt data 
 small report buffers, and MIGRATEs that are refused (UNCHANGED, TOO_LARGE, NO_BUFFER), succeed,
 meet a corrupt rebuilt row or a failed shard write. An en_tier and en_stripe model checks
 ``madm``, ``mobj`` and ``mgo`` and answers with ``mres`` and ``mdone``, whose clen is derived
-from the streamed length so that the completion shows which clen it carries. The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake,
-credit, bank and ordering assertions.
+from the streamed length so that the completion shows which clen it carries. The survivor set of
+every GET and MIGRATE comes from the plan of the reference model (``dv/model/enmodel/lrc.py``), and
+the testbench drives ``prof_cfg_l`` and ``prof_support`` from the generator's profiles. Outside
+get_ctl_lrc every profile has l = 0 and non-zero coefficients, so its supports are full and its
+survivor sets are those of release 1.0.
+
+The bound checker ``dv/checkers/en_get_ctl_chk.sv`` holds the handshake, credit, bank and ordering
+assertions, and these of the repair plan:
+
+- the supports of every plan request equal the current ``prof_support`` rows of the job's profile,
+- an early pass starts phase A only after a plan of E0 that is not unrecoverable,
+- a verify result waits at most 43 cycles for an early pass,
+- no ``dec_cmd`` survivor set is empty or holds an erased data shard,
+- a GET completion has result bits 51:32 zero for INVALID, UNRECOVERABLE or no erased data shard,
+  and otherwise, for OK, SINGULAR and DATA_CORRUPT, a survivor set outside E.
+
+The checker of en_get_plan is bound in this testbench too.
 
 ===================== ====================================================================
 Test                  Scenario
@@ -558,8 +589,10 @@ get_ctl_early_slow    as get_ctl_early with 50% ready and 150 cycles of latency
 get_ctl_early_tiny    32 GETs one at a time as in get_ctl_early with objects of at most 64k + 1
                       bytes, 100% ready and no added latency, so verify passes end while the
                       early stripe waits for its bank
-get_ctl_early_fast    24 such GETs of RS(2,2) with no read latency or jitter, so a verify
-                      result waits for the early pass of its own job
+get_ctl_early_fast    24 such GETs of RS(2,2) with no read latency or jitter, so the verify
+                      result arrives as the early pass of its own job ends
+get_ctl_early_wait    24 such GETs of RS(1,3) with every shard but one named, so the verify
+                      pass reads one unit and its result waits for the early pass
 get_ctl_early_skip    24 GETs one at a time as in get_ctl_early, about half of them with
                       m + 1 named erasures, so no early stripe is sent and they complete
                       UNRECOVERABLE
@@ -567,6 +600,8 @@ get_ctl_singular      32 GETs as in get_ctl_early, where the en_rs model reports
                       stripe, the stripes on the final erasure set, or both, as singular
 get_ctl_singular_late as get_ctl_singular with the setup result 40 cycles after the command,
                       60% ready and 100 cycles of latency
+get_ctl_lrc           48 requests one at a time, mostly of LRC(12,2,2) with some of
+                      LRC(8,2,2), LRC(6,1,2) and Reed-Solomon profiles (see below)
 ===================== ====================================================================
 
 In get_ctl_early and get_ctl_early_slow the testbench takes the first ``dec_cmd`` after an early
@@ -586,8 +621,27 @@ stripe that was not singular.
 
 get_ctl_perf fails when ``gstr`` carries fewer than 0.85 words per cycle from its first to its
 last word, or when the first ``dec_cmd`` of a job does not arrive while the previous job's object
-is still streaming. It measures 0.880 words per cycle (28.2 compressed bytes per cycle) with every
-next job's first stripe overlapping.
+is still streaming. It measures 0.905 words per cycle (29.0 compressed bytes per cycle) with every
+next job's first stripe overlapping, as does the state before the repair plan was integrated.
+
+get_ctl_early_fast no longer makes a verify result wait, because the early pass takes 14 cycles
+with the plan instead of 23 with the survivor build of release 1.0, while the verify pass of its
+jobs ends 14 to 19 cycles after the early pass starts. get_ctl_early_wait takes that case over and
+fails when no verify result waited for an early pass. It counts 73 such cycles.
+
+get_ctl_lrc runs 16 kinds of request three times each: one named data shard (a local row, 6
+survivors of LRC(12,2,2)), two in different groups (both local rows), two in one group (both global
+rows), E = {0, 1, 6}, a named shard with a failed shard found by the verify pass (restart), a named
+pattern whose plan is unrecoverable (no early start, no decode), a named shard with three failed
+shards that make the final plan unrecoverable (early stripe dropped), a clean GET, a singular
+four-erasure pattern such as {0, 1, 6, 7} (kept early stripe, SINGULAR), a record whose l differs
+from its profile or has bits 7:3 set (INVALID), parity shards only (empty survivor set), a MIGRATE
+of one named data shard, a MIGRATE whose plan is unrecoverable (no ``madm``), a SCRUB, a verify
+read error after an early start, and a Reed-Solomon GET. The en_rs model reports SINGULAR where the
+reference model's rank test finds the chosen rows singular. The test fails with fewer than 8 early
+starts, no restart, no dropped early stripe, fewer than 8 stripes with fewer than k survivors, or no
+INVALID or UNRECOVERABLE completion. It gives 24 early starts, 12 such stripes, 3 INVALID, 9
+UNRECOVERABLE and 3 SINGULAR completions.
 
 ``en_get_plan`` has a testbench of its own, ``dv/unit/en_get/plan/tb_en_get_plan.sv``, which
 drives every line of ``plan.txt`` from ``python3 dv/model/plan_case.py --out DIR`` (its file format
@@ -614,8 +668,14 @@ Under Verilator, built as the coverage run builds its testbenches, get_plan and 
 reach 11 of the 12 lines of en_get_plan and all 28 of its branches (``scripts/coverage.py --all
 get_plan get_plan_stall``). The line never reached is the default branch of the state register.
 The two tests are not yet in ``dv/coverage.txt``, which is written from a complete coverage run,
-so ``make coverage`` does not measure the unit. The en_get_ctl test get_ctl_lrc is planned,
-because en_get_ctl does not use the unit yet.
+and neither are get_ctl_lrc and get_ctl_early_wait. en_get_ctl instantiates the unit, so the
+en_get_ctl tests of that list reach it in ``make coverage``. Run alone in the same way, the 17
+en_get_ctl tests reach 152 of the 159 lines and 422 of the 424 branches of en_get_ctl, its sub-units
+and en_get_plan (``scripts/coverage.py --all`` with their names). The two branches never taken are
+the wait of the verify result stage for room in the decode queues and the wait of en_get_plan for
+``res_ready``. Neither can be taken there, because each queue holds two entries for the two slots
+and the stage takes every plan result in the cycle it arrives. The seven lines never reached are
+the default branches of state registers.
 
 ===================== ====================================================================
 Test                  Scenario
@@ -623,10 +683,6 @@ Test                  Scenario
 get_plan              every case of ``plan.txt`` back to back, ``res_ready`` always high
 get_plan_stall        the same cases with a request raised in 60% of the cycles in which
                       none waits, and ``res_ready`` high in 50% of cycles
-get_ctl_lrc           en_get_ctl with LRC(12,2,2) objects: single and double data
-                      erasures, E = {0, 1, 6}, UNRECOVERABLE plans, early passes on E0 and
-                      restarts, records whose l differs from the profile (INVALID), and
-                      the survivor set in ``dec_cmd``, the columns sent and ``gcpl``
 ===================== ====================================================================
 
 Archive decoder
