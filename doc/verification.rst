@@ -537,19 +537,25 @@ Verilator counts a block of statements as one line point and each arm of an if o
 as one branch point, so the totals are far below the line count of the sources. No unit is under
 90%. Of the 32 points never reached, the 11 below were analysed before the archive format. The 21
 others lie in en_hfc (14) and en_hfd (7), and ``build/coverage/missed.txt`` lists them. They have
-not been analysed yet. None of the 32 is left out of the figures:
+not been analysed yet. None of the 32 is left out of the figures. The line numbers of en_get below
+are those of the repair plan's integration into en_get_ctl, which also brings the two points of
+en_get_plan into the run. They were found by the en_get_ctl tests alone under Verilator, while the
+figures above are of the CI run before the integration:
 
 =================================== ============================================================
 Point                               Reason it is not reached
 =================================== ============================================================
-en_get_ctl_fin.v:163, else arm      both decode queues hold two entries and there are two slots
+en_get_ctl_fin.v:183, else arm      both decode queues hold two entries and there are two slots
                                     with at most one entry each, so a queue is never full
-en_get_ctl_pha.v:214,               default arms of state machines that use all eight codes
+en_get_ctl_pha.v:225,               default arms of state machines that use all eight codes
 en_get_ctl_phb.v:219,
 en_get_ctl_ver.v:159
-en_get_ctl_fin.v:167,               default arms of state registers that are reset and loaded
-en_get_ctl_rec.v:157,               only with named states
-en_get_ctl_phb.v:442
+en_get_ctl_fin.v:187,               default arms of state registers that are reset and loaded
+en_get_ctl_rec.v:161,               only with named states
+en_get_ctl_phb.v:442,
+en_get_plan.v:112
+en_get_plan.v:110, false arm        the verify result stage takes every plan result in the cycle
+                                    it arrives, so ``res_ready`` is never low there
 en_host_regs.v:272, false arm       with 64 queues a six-bit queue field is always below QUEUES
 en_lzc_parse.v:613, saturation      a 64 KiB block has at most 65,794 bytes of LZ4, far below the
                                     saturation point of the 18-bit size estimate
