@@ -48,12 +48,13 @@ tcpl            out   valid/ready, job[3:0], status[7:0]
 mres            out   valid/ready, job[3:0], status[7:0], tier[1:0], profile[2:0], unit[1:0],
                       pool[3:0], k[4:0], m[2:0], fmt
 splan           out   valid/ready, job, len, sgl, sglcnt
-wplan           out   valid/ready, job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                      tier[1:0], policy[5:0], len, ctime, rec, mig, fmt
+wplan           out   valid/ready, job, k[4:0], m[2:0], l[2:0], profile[2:0], unit[1:0],
+                      pool[3:0], tier[1:0], policy[5:0], len, ctime, rec, mig, fmt
 whdl            out   valid/ready, handle[63:0], last
 jrel            in    valid, job[3:0], abort
 prof_busy       out   [7:0], one bit per coefficient profile
-prof_cfg        in    k[39:0], m[23:0], valid[7:0], five and three bits per profile
+prof_cfg        in    k[39:0], m[23:0], l[23:0], valid[7:0], five bits per profile for k and
+                      three for m and l
 rd_cmd          out   valid/ready, addr[63:0], len[23:0], job (0), tagged (0), eop (1)
 rd_dat          in    valid, data[511:0], bytes[6:0], eop, err
 rd_credit       out   one pulse per beat freed
@@ -100,7 +101,7 @@ Cycles  Step
 0 - 8   read the eight policy rows, form age = now - ctime in four 16-bit parts
 9 - 10  compare the age with the four thresholds in 32-bit halves, choose the tier
 11      select the tier entry, and the profile REPL instead for a small object
-12 - 14 count the blocks, form the worst-case size, sample k, m and the pool state
+12 - 14 count the blocks, form the worst-case size, sample k, m, l and the pool state
 15 - 18 form the largest clen that fits, compare
 19      decide: complete on ``tcpl``, take buffers, or wait for the store
 ======= ==================================================================================
@@ -116,15 +117,15 @@ unwritten word reads as zero both for the admission and on ``treg``.
 
 The profile of a small object is chosen from REPL, while its pool, unit and format still come
 from the tier entry. ``prof_busy`` is set for the chosen profile from the cycle after the choice, and k,
-m and valid are sampled from ``prof_cfg`` two cycles later, so a profile write accepted by en_rs
-after ``prof_busy`` rose cannot change k and m under the admission.
+m, l and valid are sampled from ``prof_cfg`` two cycles later, so a profile write accepted by en_rs
+after ``prof_busy`` rose cannot change them under the admission.
 
 The checks, in order of priority:
 
 ============ ===============================================================================
 Status       Condition
 ============ ===============================================================================
-INVALID      VALID clear, unit code 3, the profile's k or m out of range (``prof_cfg`` valid
+INVALID      VALID clear, unit code 3, the profile's k, m or l out of range (``prof_cfg`` valid
              clear), or a small object whose profile has k other than 1
 TOO_LARGE    W > L, where W = len + 8 * ceil(len / 65536), U = 4096 << unit and
              L = (BUFSIZE / U) * k * U + floor64(BUFSIZE mod U)
@@ -169,6 +170,13 @@ queued for ``whdl``.
 - REQ-TIER-017: a policy write issued during an admission is seen by later admissions only.
 - REQ-TIER-018: ``prof_busy`` has the bit of a job's profile set from before k and m are sampled
   until the job's ``jrel``, and of a failed admission until its ``tcpl`` is taken.
+
+The plan also carries l, the number of local parity rows of the profile, which en_stripe writes
+into record byte 33. en_tier makes no other use of it. en_rs clears the profile's valid bit when
+l is above m, so such a profile completes INVALID through the check above.
+
+- REQ-TIER-060: the ``wplan`` of an admitted PUT or MIGRATE carries as l the l of its profile,
+  sampled together with k and m.
 
 MIGRATE
 ~~~~~~~
@@ -388,7 +396,8 @@ assertions.
 Test              Case
 ================= =========================================================================
 tier_rule         ctime later than now, age at and one below each threshold, thresholds out
-                  of order, invalid policy, unit code 3, invalid profile, read back
+                  of order, invalid policy, unit code 3, invalid profile, read back, an
+                  LRC(12,2,2) profile, l equal to m and l above m
 small             replication profile below SMALL, at SMALL, REPL with k other than 1
 too_large         limit, limit + 1 and limit - 1 for unit codes 0 to 2, k of 1, 3, 8 and 16,
                   three buffer sizes

@@ -40,6 +40,7 @@ module en_tier_chk (
     input logic [ 3:0] wplan_job,
     input logic [ 4:0] wplan_k,
     input logic [ 2:0] wplan_m,
+    input logic [ 2:0] wplan_l,
     input logic [ 3:0] wplan_pool,
     input logic [ 1:0] wplan_tier,
     input logic [ 7:0] prof_busy,
@@ -141,14 +142,15 @@ module en_tier_chk (
   a_wplan_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       wplan_valid && !wplan_ready |=> wplan_valid && $stable(
-      {wplan_job, wplan_k, wplan_m, wplan_pool, wplan_tier, wplan_mig, wplan_fmt, wplan_rec}
+      {wplan_job, wplan_k, wplan_m, wplan_l, wplan_pool, wplan_tier, wplan_mig, wplan_fmt, wplan_rec}
   ))
   else $error("en_tier: wplan dropped or changed while stalled");
 
   a_wplan_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wplan_valid |-> wplan_k >= 5'd1 && wplan_k <= 5'd16 && wplan_m <= 3'd4 && prof_busy[wplan_profile])
-  else $error("en_tier: plan k %0d m %0d or its profile not busy", wplan_k, wplan_m);
+      wplan_valid |-> wplan_k >= 5'd1 && wplan_k <= 5'd16 && wplan_m <= 3'd4 && wplan_l <= wplan_m &&
+      prof_busy[wplan_profile])
+  else $error("en_tier: plan k %0d m %0d l %0d or its profile not busy", wplan_k, wplan_m, wplan_l);
 
   // a waiting admission never loses buffers it counted, unless the pool fails or is disabled
   a_wait_avail :
@@ -217,6 +219,7 @@ bind en_tier en_tier_chk u_chk (
     .wplan_job     (wplan_job),
     .wplan_k       (wplan_k),
     .wplan_m       (wplan_m),
+    .wplan_l       (wplan_l),
     .wplan_pool    (wplan_pool),
     .wplan_tier    (wplan_tier),
     .prof_busy     (prof_busy),

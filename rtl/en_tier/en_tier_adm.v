@@ -70,6 +70,7 @@ module en_tier_adm (
     output reg  [ 3:0] wplan_job,
     output reg  [ 4:0] wplan_k,
     output reg  [ 2:0] wplan_m,
+    output reg  [ 2:0] wplan_l,
     output reg  [ 2:0] wplan_profile,
     output reg  [ 1:0] wplan_unit,
     output reg  [ 3:0] wplan_pool,
@@ -83,6 +84,7 @@ module en_tier_adm (
 
     input wire [39:0] prof_cfg_k,
     input wire [23:0] prof_cfg_m,
+    input wire [23:0] prof_cfg_l,
     input wire [ 7:0] prof_cfg_valid,
 
     output reg  [ 3:0] pq_pool,
@@ -208,6 +210,7 @@ module en_tier_adm (
   reg [33:0] ev_worst;
   reg [4:0] ev_k;
   reg [2:0] ev_m;
+  reg [2:0] ev_l;
   reg ev_prof_valid;
   reg [31:0] ev_bufsize;
   reg [31:0] ev_base;
@@ -585,10 +588,11 @@ module en_tier_adm (
       ev_worst <= ad_mig && !ad_archive ? {2'd0, ad_clen} : {2'd0, ad_len} + {14'd0, ev_blocks, 3'd0};
     end
 
-    // prof_busy has covered this profile for two cycles before k and m are sampled
+    // prof_busy has covered this profile for two cycles before k, m and l are sampled
     if ((adm_state == A_EVAL) && (ev_step == S_PROFILE)) begin
       ev_k          <= prof_cfg_k[ev_profile*5+:5];
       ev_m          <= prof_cfg_m[ev_profile*3+:3];
+      ev_l          <= prof_cfg_l[ev_profile*3+:3];
       ev_prof_valid <= prof_cfg_valid[ev_profile];
       ev_bufsize    <= pq_bufsize;
     end
@@ -622,6 +626,7 @@ module en_tier_adm (
       wplan_job     <= ad_job;
       wplan_k       <= ev_k;
       wplan_m       <= ev_m;
+      wplan_l       <= ev_l;
       wplan_profile <= ev_profile;
       wplan_unit    <= ev_unit;
       wplan_pool    <= ev_pool;

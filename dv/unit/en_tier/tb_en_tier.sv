@@ -1,4 +1,4 @@
-// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081 REQ-TIER-056 REQ-TIER-057 REQ-TIER-058 REQ-TIER-059 REQ-ARC-073
+// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081 REQ-TIER-056 REQ-TIER-057 REQ-TIER-058 REQ-TIER-059 REQ-TIER-060 REQ-ARC-073
 module tb_en_tier;
 
   `include "en_defs.vh"
@@ -63,7 +63,7 @@ module tb_en_tier;
   logic wplan_valid, wplan_ready;
   logic [3:0] wplan_job;
   logic [4:0] wplan_k;
-  logic [2:0] wplan_m, wplan_profile;
+  logic [2:0] wplan_m, wplan_l, wplan_profile;
   logic [1:0] wplan_unit, wplan_tier;
   logic [ 3:0] wplan_pool;
   logic [ 5:0] wplan_policy;
@@ -76,6 +76,7 @@ module tb_en_tier;
   logic [ 7:0] prof_busy;
   logic [39:0] prof_cfg_k;
   logic [23:0] prof_cfg_m;
+  logic [23:0] prof_cfg_l;
   logic [ 7:0] prof_cfg_valid;
   logic rd_cmd_valid, rd_cmd_ready, rd_cmd_tagged, rd_cmd_eop;
   logic [63:0] rd_cmd_addr;
@@ -156,6 +157,7 @@ module tb_en_tier;
   policy_t pol[64];
   int cfg_k[8];
   int cfg_m[8];
+  int cfg_l[8];
   longint unsigned bufsize[16];
   bit pool_enabled[16];
   bit pool_failed[16];
@@ -176,12 +178,14 @@ module tb_en_tier;
     reg_write(pol_addr(p, 6'h38), {31'd0, v.valid});
   endtask
 
-  task automatic set_profile(int c, int k, int m);
+  task automatic set_profile(int c, int k, int m, int l = 0);
     cfg_k[c] = k;
     cfg_m[c] = m;
+    cfg_l[c] = l;
     prof_cfg_k[c*5+:5] = 5'(k);
     prof_cfg_m[c*3+:3] = 3'(m);
-    prof_cfg_valid[c] = (k >= 1 && k <= 16 && m <= 4);
+    prof_cfg_l[c*3+:3] = 3'(l);
+    prof_cfg_valid[c] = (k >= 1 && k <= 16 && m <= 4 && l <= m);
   endtask
 
   // ---------------------------------------------------------------- free rings in host memory
@@ -279,6 +283,7 @@ module tb_en_tier;
     bit [3:0]  job;
     bit [4:0]  k;
     bit [2:0]  m;
+    bit [2:0]  l;
     bit [2:0]  profile;
     bit [1:0]  unit;
     bit [3:0]  pool;
@@ -358,6 +363,7 @@ module tb_en_tier;
         w.job = wplan_job;
         w.k = wplan_k;
         w.m = wplan_m;
+        w.l = wplan_l;
         w.profile = wplan_profile;
         w.unit = wplan_unit;
         w.pool = wplan_pool;
@@ -389,6 +395,7 @@ module tb_en_tier;
     int pool;
     int k;
     int m;
+    int l;
     int fmt;
   } expect_t;
 
@@ -418,7 +425,8 @@ module tb_en_tier;
     e.profile = is_small ? v.repl : v.prof[e.tier];
     e.k = cfg_k[e.profile];
     e.m = cfg_m[e.profile];
-    pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4);
+    e.l = cfg_l[e.profile];
+    pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4 && e.l <= e.m);
     if (!v.valid || e.unit == 3 || !pvalid || (is_small && e.k != 1)) e.status = EN_ST_INVALID;
     else if (worst_size(len) > fit_limit(bufsize[e.pool], e.unit, e.k)) e.status = EN_ST_TOO_LARGE;
     else if (!pool_enabled[e.pool] || pool_failed[e.pool]) e.status = EN_ST_POOL_ERROR;
@@ -434,7 +442,7 @@ module tb_en_tier;
     expect_t e = model(p, now, ctime, len, buffers);
     policy_t v = pol[p];
     bit is_small = (len < v.small_len);
-    bit pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4);
+    bit pvalid = (e.k >= 1 && e.k <= 16 && e.m <= 4 && e.l <= e.m);
     if (e.tier == old_tier) e.status = EN_ST_UNCHANGED;
     else if (!v.valid || e.unit == 3 || !pvalid || (is_small && e.k != 1)) e.status = EN_ST_INVALID;
     else if ((archive ? worst_size(len) : clen) > fit_limit(bufsize[e.pool], e.unit, e.k))
@@ -491,10 +499,10 @@ module tb_en_tier;
         checks++;
         if (tcpl_jobs.size() != ntcpl) fail($sformatf("job %0d: tcpl for an admitted job", job));
         if (w.job != job || w.tier != e.tier || w.profile != e.profile || w.unit != e.unit ||
-            w.pool != e.pool || w.k != e.k || w.m != e.m || w.policy != p || w.len != 32'(len) ||
+            w.pool != e.pool || w.k != e.k || w.m != e.m || w.l != e.l || w.policy != p || w.len != 32'(len) ||
             w.ctime != ctime || w.rec != 64'h9000_0000 + 64'(job) * 64'h140 || w.fmt != e.fmt)
           fail($sformatf(
-               "job %0d: plan tier %0d prof %0d unit %0d pool %0d k %0d m %0d, expected %0d %0d %0d %0d %0d %0d",
+               "job %0d: plan tier %0d prof %0d unit %0d pool %0d k %0d m %0d l %0d, expected %0d %0d %0d %0d %0d %0d %0d",
                job,
                w.tier,
                w.profile,
@@ -502,12 +510,14 @@ module tb_en_tier;
                w.pool,
                w.k,
                w.m,
+               w.l,
                e.tier,
                e.profile,
                e.unit,
                e.pool,
                e.k,
-               e.m
+               e.m,
+               e.l
                ));
         if (s.job != job || s.len != 32'(len) || s.sgl != 64'h7000_0000 + 64'(job) * 64'h100 ||
             s.sglcnt != 16'(job + 1))
@@ -599,12 +609,12 @@ module tb_en_tier;
              e.m
              ));
       if (w.job != job || !w.mig || w.tier != e.tier || w.profile != e.profile || w.fmt != e.fmt ||
-          w.unit != e.unit || w.pool != e.pool || w.k != e.k || w.m != e.m ||
+          w.unit != e.unit || w.pool != e.pool || w.k != e.k || w.m != e.m || w.l != e.l ||
           w.rec != aux_of(
               job
           ))
-        fail($sformatf("migrate job %0d: plan fields differ (mig %0d rec 0x%h)", job, w.mig, w.rec
-             ));
+        fail($sformatf("migrate job %0d: plan fields differ (mig %0d l %0d rec 0x%h)", job, w.mig,
+                       w.l, w.rec));
       got = hlists[nlist];
       if (got.size() != e.k + e.m)
         fail($sformatf("migrate job %0d: %0d handles, expected %0d", job, got.size(), e.k + e.m));
@@ -704,8 +714,8 @@ module tb_en_tier;
   task automatic common_setup();
     set_profile(0, 1, 2);  // replication, three copies
     set_profile(1, 4, 2);
-    set_profile(2, 8, 3);
-    set_profile(3, 16, 4);
+    set_profile(2, 8, 3, 1);
+    set_profile(3, 16, 4, 2);
     set_profile(4, 2, 0);
     set_profile(5, 1, 0);
     set_profile(6, 3, 1);
@@ -795,6 +805,16 @@ module tb_en_tier;
     v.prof[0] = 3'd7;
     set_policy(5, v);
     put(10, 5, 20000, now);
+    // locally repairable profiles, and l above m
+    set_profile(7, 12, 4, 2);
+    put(13, 5, 20000, now);
+    release_job(13, 0);
+    set_profile(7, 12, 4, 4);
+    put(14, 5, 20000, now);
+    release_job(14, 0);
+    set_profile(7, 12, 2, 3);
+    put(15, 5, 20000, now);
+    set_profile(7, 0, 0);
     // word 15 of a policy page is unmapped
     begin
       bit [31:0] d;
@@ -1773,6 +1793,7 @@ module tb_en_tier;
     jrel_abort = 0;
     prof_cfg_k = 0;
     prof_cfg_m = 0;
+    prof_cfg_l = 0;
     prof_cfg_valid = 0;
     rd_dat_valid = 0;
     rd_dat_data = 0;
