@@ -14,8 +14,8 @@ Ports
 =========== ===== ==============================================================================
 Port        Dir   Fields
 =========== ===== ==============================================================================
-pin         in    valid/ready, job[3:0], k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                  tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0], mig, fmt
+pin         in    valid/ready, job[3:0], k[4:0], m[2:0], l[2:0], profile[2:0], unit[1:0],
+                  pool[3:0], tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0], mig, fmt
 pout        out   the same fields, to ``wplan`` of en_stripe
 obj         in    valid/ready, data[255:0], bytes[5:0], last, job[3:0], clen[31:0]; from en_merge
 mobj        in    the same fields; from en_get
@@ -75,8 +75,8 @@ length of stream i in bits 16i+15:16i. With ``keep`` clear nothing is written to
 Unit top (en_hfc)
 -----------------
 
-en_hfc keeps every plan in a two-entry plan queue on its way to ``pout`` and copies the plan's mig
-and fmt bits into a four-entry order queue, whose head waits in a register slice. ``pin_ready`` is
+en_hfc keeps every plan, l included, in a two-entry plan queue on its way to ``pout`` and copies
+the plan's mig and fmt bits into a four-entry order queue, whose head waits in a register slice. ``pin_ready`` is
 low while either queue is full. The head of the order queue selects the source of the next object
 (``obj`` for mig = 0, ``mobj`` for mig = 1) and the output that carries it (``sobj`` or
 ``smobj``). The head is removed when the last byte of the object has been framed, and only then is

@@ -8,6 +8,7 @@ module en_hfc (
     input  [ 3:0] pin_job,
     input  [ 4:0] pin_k,
     input  [ 2:0] pin_m,
+    input  [ 2:0] pin_l,
     input  [ 2:0] pin_profile,
     input  [ 1:0] pin_unit,
     input  [ 3:0] pin_pool,
@@ -25,6 +26,7 @@ module en_hfc (
     output [ 3:0] pout_job,
     output [ 4:0] pout_k,
     output [ 2:0] pout_m,
+    output [ 2:0] pout_l,
     output [ 2:0] pout_profile,
     output [ 1:0] pout_unit,
     output [ 3:0] pout_pool,
@@ -98,7 +100,7 @@ module en_hfc (
   localparam [BYTES_W-1:0] WORD_FULL = 6'd32;
   localparam [BYTES_W-1:0] HDR_BYTES = EN_HDR_BYTES[BYTES_W-1:0];
 
-  localparam integer PLAN_W = 4 + 5 + 3 + 3 + 2 + 4 + 2 + 6 + 32 + 64 + 64 + 1 + 1;
+  localparam integer PLAN_W = 4 + 5 + 3 + 3 + 3 + 2 + 4 + 2 + 6 + 32 + 64 + 64 + 1 + 1;
   localparam integer PASS_W = WORD_W + BYTES_W + 2;
   localparam integer FILL_Q_W = WORD_W + BYTES_W + 3;
   localparam integer TICKET_W = 2 + JOB_W;
@@ -146,6 +148,7 @@ module en_hfc (
         pin_job,
         pin_k,
         pin_m,
+        pin_l,
         pin_profile,
         pin_unit,
         pin_pool,
@@ -163,6 +166,7 @@ module en_hfc (
         pout_job,
         pout_k,
         pout_m,
+        pout_l,
         pout_profile,
         pout_unit,
         pout_pool,

@@ -323,6 +323,8 @@ def main():
     CASES[args.case](case, args)
     os.makedirs(args.out, exist_ok=True)
     rnd = random.Random(args.seed + 1)
+    # l comes from a generator of its own, so the other plan fields stay as they were
+    local_rnd = random.Random(args.seed + 2)
     total_blocks = 0
     with open(os.path.join(args.out, "case.txt"), "w") as handle, \
             open(os.path.join(args.out, "check.txt"), "w") as modes:
@@ -332,6 +334,7 @@ def main():
             plan = [number % 16, rnd.randrange(1, 17), rnd.randrange(0, 5), rnd.randrange(8),
                     rnd.randrange(4), rnd.randrange(16), rnd.randrange(4), rnd.randrange(64),
                     rnd.getrandbits(32)]
+            plan.insert(3, local_rnd.randrange(plan[2] + 1))
             handle.write(" ".join(str(v) for v in plan))
             handle.write(f" {rnd.getrandbits(64):016x} {rnd.getrandbits(64):016x}"
                          f" {item['mig']} {item['fmt']} {len(item['obj'])} {len(out)}"

@@ -12,7 +12,7 @@ module tb_en_hfc;
   localparam integer HEADER_BYTES = 8;
   localparam integer MAX_MESSAGES = 30;
   localparam integer POINTS = 7;
-  localparam integer PLAN_BITS = 4 + 5 + 3 + 3 + 2 + 4 + 2 + 6 + 32 + 64 + 64 + 1 + 1;
+  localparam integer PLAN_BITS = 4 + 5 + 3 + 3 + 3 + 2 + 4 + 2 + 6 + 32 + 64 + 64 + 1 + 1;
   localparam integer OBJ_BITS = 256 + 6 + 1 + 4 + 32;
 
 
@@ -23,6 +23,7 @@ module tb_en_hfc;
   logic [  3:0] pin_job;
   logic [  4:0] pin_k;
   logic [  2:0] pin_m;
+  logic [  2:0] pin_l;
   logic [  2:0] pin_profile;
   logic [  1:0] pin_unit;
   logic [  3:0] pin_pool;
@@ -38,6 +39,7 @@ module tb_en_hfc;
   logic [  3:0] pout_job;
   logic [  4:0] pout_k;
   logic [  2:0] pout_m;
+  logic [  2:0] pout_l;
   logic [  2:0] pout_profile;
   logic [  1:0] pout_unit;
   logic [  3:0] pout_pool;
@@ -86,6 +88,7 @@ module tb_en_hfc;
       .pin_job     (pin_job),
       .pin_k       (pin_k),
       .pin_m       (pin_m),
+      .pin_l       (pin_l),
       .pin_profile (pin_profile),
       .pin_unit    (pin_unit),
       .pin_pool    (pin_pool),
@@ -101,6 +104,7 @@ module tb_en_hfc;
       .pout_job    (pout_job),
       .pout_k      (pout_k),
       .pout_m      (pout_m),
+      .pout_l      (pout_l),
       .pout_profile(pout_profile),
       .pout_unit   (pout_unit),
       .pout_pool   (pout_pool),
@@ -184,10 +188,10 @@ module tb_en_hfc;
   string                        want_points;
 
   function automatic logic [PLAN_BITS-1:0] plan_word(
-      logic [3:0] job, logic [4:0] k, logic [2:0] m, logic [2:0] profile, logic [1:0] unit,
-      logic [3:0] pool, logic [1:0] tier, logic [5:0] policy, logic [31:0] length,
-      logic [63:0] ctime, logic [63:0] rec, logic mig, logic fmt);
-    return {job, k, m, profile, unit, pool, tier, policy, length, ctime, rec, mig, fmt};
+      logic [3:0] job, logic [4:0] k, logic [2:0] m, logic [2:0] l, logic [2:0] profile,
+      logic [1:0] unit, logic [3:0] pool, logic [1:0] tier, logic [5:0] policy,
+      logic [31:0] length, logic [63:0] ctime, logic [63:0] rec, logic mig, logic fmt);
+    return {job, k, m, l, profile, unit, pool, tier, policy, length, ctime, rec, mig, fmt};
   endfunction
 
   function automatic string point_name(int p);
@@ -216,7 +220,7 @@ module tb_en_hfc;
 
   task automatic load_case();
     int fd;
-    int job, k, m, profile, unit, pool, tier, policy, mig, fmt, blocks;
+    int job, k, m, l, profile, unit, pool, tier, policy, mig, fmt, blocks;
     int in_start, in_end, out_start, out_end, coded, mask, slow;
     logic [31:0] length;
     logic [63:0] ctime;
@@ -239,10 +243,11 @@ module tb_en_hfc;
     for (int o = 0; o < object_count; o++) begin
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %d",
               job,
               k,
               m,
+              l,
               profile,
               unit,
               pool,
@@ -256,12 +261,13 @@ module tb_en_hfc;
               in_len[o],
               out_len[o],
               blocks
-          ) != 16)
+          ) != 17)
         $fatal(1, "%s: plan %0d unreadable", case_file, o);
       plan[o] = plan_word(
           4'(job),
           5'(k),
           3'(m),
+          3'(l),
           3'(profile),
           2'(unit),
           4'(pool),
@@ -382,8 +388,8 @@ module tb_en_hfc;
       return;
     end
     pin_valid <= 1'b1;
-    {pin_job, pin_k, pin_m, pin_profile, pin_unit, pin_pool, pin_tier, pin_policy, pin_len,
-     pin_ctime, pin_rec, pin_mig, pin_fmt} <= plan[plan_index];
+    {pin_job, pin_k, pin_m, pin_l, pin_profile, pin_unit, pin_pool, pin_tier, pin_policy,
+     pin_len, pin_ctime, pin_rec, pin_mig, pin_fmt} <= plan[plan_index];
   endtask
 
   task automatic drive_obj(bit free);
@@ -524,6 +530,7 @@ module tb_en_hfc;
       pout_job,
       pout_k,
       pout_m,
+      pout_l,
       pout_profile,
       pout_unit,
       pout_pool,
@@ -668,6 +675,7 @@ module tb_en_hfc;
       pout_job,
       pout_k,
       pout_m,
+      pout_l,
       pout_profile,
       pout_unit,
       pout_pool,
