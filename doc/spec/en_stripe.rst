@@ -226,10 +226,12 @@ an error on one data command, an error on the last parity command, a go held unt
 drain, and an error on the record command. Half of the PUT record commands fail as well, and
 their errors arrive after the next plan. The testbench checks that a MIGRATE record command is
 accepted only after its go and with no write outstanding, that no other record is written, and
-every ``mdone``, with its clen when ok = 1. Every plan carries a random ``fmt``, so the record
-comparison covers byte 32. en_stripe_lrc is planned and not built: the cases of en_stripe_layout
-with LRC(12,2,2) and random l on every plan, so that the record comparison covers byte 33
-(REQ-STRIPE-037). en_stripe_stall runs the MIGRATE cases with write client 1 taking no data for 200
+every ``mdone``, with its clen when ok = 1. Every plan of every test carries a random ``fmt`` and a
+random l from 0 to m, so the record comparison covers bytes 32 and 33 of PUT and MIGRATE records.
+en_stripe_lrc runs the cases of en_stripe_layout and ten more objects under LRC(12,2,2) (profile 6,
+loaded with the coefficients of the test data document), at the three unit sizes, ending exactly on
+a stripe boundary, one byte past it and 64 * k + 1 bytes past it, and one of three stripes and
+5,000 bytes. en_stripe_stall runs the MIGRATE cases with write client 1 taking no data for 200
 to 800 cycles at random times, so that a record finds the data queue of its writer nearly full
 and waits for room. The
 bound checkers dv/checkers/en_stripe_chk.sv and dv/checkers/en_stripe_wr_chk.sv hold the

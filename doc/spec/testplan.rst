@@ -451,5 +451,4 @@ top_lrc_migrate          degraded MIGRATEs between RS(8,3) and LRC(12,2,2) tiers
 get_ctl_lrc              en_get_ctl with LRC(12,2,2) objects (en_get document)
 en_rs_decode_lrc (LR-3)  en_rs rebuilds on the survivor sets of the LRC(12,2,2) plan (en_rs
                          document)
-en_stripe_lrc            records of PUTs and MIGRATEs with l in byte 33 (en_stripe document)
 ======================== ==========================================================================

@@ -8,6 +8,7 @@ module en_stripe (
     input  [ 3:0] wplan_job,
     input  [ 4:0] wplan_k,
     input  [ 2:0] wplan_m,
+    input  [ 2:0] wplan_l,
     input  [ 2:0] wplan_profile,
     input  [ 1:0] wplan_unit,
     input  [ 3:0] wplan_pool,
@@ -152,6 +153,7 @@ module en_stripe (
   reg [3:0] plan_job;
   reg [4:0] plan_k;
   reg [2:0] plan_m;
+  reg [2:0] plan_l;
   reg [2:0] plan_profile;
   reg [1:0] plan_unit;
   reg [3:0] plan_pool;
@@ -565,7 +567,10 @@ module en_stripe (
     EN_REC_VER_1
   };
   assign rec_image[EN_REC_HANDLE-1:EN_REC_FORMAT] = {
-    {(EN_REC_HANDLE - EN_REC_FORMAT - 1) {1'b0}}, plan_fmt
+    {(EN_REC_HANDLE - EN_REC_L - 3) {1'b0}},
+    plan_l,
+    {(EN_REC_L - EN_REC_FORMAT - 1) {1'b0}},
+    plan_fmt
   };
   assign rec_image[EN_REC_BYTES*8-1:EN_REC_CRC+EN_SHARDS*32] =
       {(EN_REC_BYTES * 8 - EN_REC_CRC - EN_SHARDS * 32) {1'b0}};
@@ -693,6 +698,7 @@ module en_stripe (
       plan_job     <= 4'd0;
       plan_k       <= 5'd0;
       plan_m       <= 3'd0;
+      plan_l       <= 3'd0;
       plan_profile <= 3'd0;
       plan_unit    <= 2'd0;
       plan_pool    <= 4'd0;
@@ -706,6 +712,7 @@ module en_stripe (
       plan_job     <= wplan_job;
       plan_k       <= wplan_k;
       plan_m       <= wplan_m;
+      plan_l       <= wplan_l;
       plan_profile <= wplan_profile;
       plan_unit    <= wplan_unit;
       plan_pool    <= wplan_pool;

@@ -125,6 +125,7 @@ localparam integer EN_REC_CTIME    = 192;
 localparam integer EN_REC_HANDLE   = 512;
 localparam integer EN_REC_CRC      = 1792;
 localparam integer EN_REC_FORMAT   = 256;
+localparam integer EN_REC_L        = 264;
 localparam [7:0]   EN_REC_VER_1    = 8'h01;
 
 // block header fields (bit offsets in the 64-bit header)

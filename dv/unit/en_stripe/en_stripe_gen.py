@@ -9,6 +9,9 @@ import crc32c
 import galois
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from enmodel import lrc  # noqa: E402
+
 GF = galois.GF(2**8, irreducible_poly=0x11D)
 UNIT_BYTES = (4096, 8192, 16384)
 
@@ -17,6 +20,10 @@ MIG_OUTCOMES = ("ok", "no_go", "data_error", "parity_error", "late_go", "record_
 
 # profile: (k, m)
 PROFILES = [(4, 2), (8, 3), (16, 4), (1, 3), (4, 0), (6, 1), (12, 4), (2, 2)]
+
+# profile 6 holds LRC(12,2,2) in the lrc cases
+LRC_PROFILE = 6
+LRC_L = 2
 
 
 def cauchy(k, rng):
@@ -73,7 +80,7 @@ def record(plan, clen, handles, crcs):
     head = struct.pack("<BBBBBBBBQQQ", 1, plan["profile"], plan["k"], plan["m"], plan["tier"],
                        plan["pool"], plan["unit"], plan["policy"], plan["len"], clen,
                        plan["ctime"])
-    body = head + bytes([plan["fmt"]]) + bytes(31)
+    body = head + bytes([plan["fmt"], plan["l"]]) + bytes(30)
     for i in range(20):
         body += struct.pack("<Q", handles[i] if i < len(handles) else 0)
     for i in range(20):
@@ -83,7 +90,7 @@ def record(plan, clen, handles, crcs):
     return body
 
 
-def cases(rng, small):
+def cases(rng, small, local):
     """(profile, unit code, clen) for every object."""
     out = []
     if small:
@@ -115,6 +122,14 @@ def cases(rng, small):
         profile = rng.randrange(len(PROFILES))
         unit = rng.randrange(3)
         out.append((profile, unit, rng.randrange(1, 40000)))
+    # LRC(12,2,2): a stripe exactly, one byte and 64 * k + 1 bytes past, several stripes
+    if local:
+        for unit in range(3):
+            stripe = 12 * UNIT_BYTES[unit]
+            out.append((LRC_PROFILE, unit, stripe))
+            out.append((LRC_PROFILE, unit, stripe + 1))
+            out.append((LRC_PROFILE, unit, stripe + 64 * 12 + 1))
+        out.append((LRC_PROFILE, 0, 3 * 12 * 4096 + 5000))
     return out
 
 
@@ -123,14 +138,23 @@ def main():
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
     small = len(sys.argv) > 3 and sys.argv[3] == "small"
     mig = len(sys.argv) > 3 and sys.argv[3] == "mig"
+    local = len(sys.argv) > 3 and sys.argv[3] == "lrc"
     rng = random.Random(seed)
     nrng = np.random.default_rng(seed)
+    # l of each plan comes from a generator of its own, so the other fields stay as they were
+    local_rng = random.Random(seed + 1)
 
     matrices = [cauchy(k, rng) for k, _ in PROFILES]
+    profile_l = [0] * len(PROFILES)
+    if local:
+        k, m = PROFILES[LRC_PROFILE]
+        matrices[LRC_PROFILE] = np.zeros((4, 16), dtype=np.uint8)
+        matrices[LRC_PROFILE][:m, :k] = lrc.lrc_matrix(k, m, LRC_L)
+        profile_l[LRC_PROFILE] = LRC_L
     regs = []
     for p, (k, m) in enumerate(PROFILES):
         base = 0x4000 + 0x100 * p
-        regs.append((base, k | (m << 8)))
+        regs.append((base, k | (m << 8) | (profile_l[p] << 16)))
         for r in range(4):
             for q in range(4):
                 word = int.from_bytes(bytes(matrices[p][r, 4 * q:4 * q + 4]), "little")
@@ -141,7 +165,7 @@ def main():
     mig_count = 0
     parity_total = 0
     next_buffer = 0x10_0000_0000
-    for index, (profile, unit_code, clen) in enumerate(cases(rng, small)):
+    for index, (profile, unit_code, clen) in enumerate(cases(rng, small, local)):
         k, m = PROFILES[profile]
         unit = UNIT_BYTES[unit_code]
         plan = {
@@ -149,7 +173,7 @@ def main():
             "pool": rng.randrange(16), "tier": rng.randrange(4), "policy": rng.randrange(64),
             "len": rng.randrange(1, 1 << 32), "ctime": rng.getrandbits(64),
             "rec": 0x2_0000_0000 + index * 0x1000 + 64 * rng.randrange(60),
-            "fmt": rng.randrange(2),
+            "fmt": rng.randrange(2), "l": local_rng.randrange(m + 1),
         }
         obj = bytes(nrng.integers(0, 256, size=clen, dtype=np.uint8))
         shards = layout(obj, k, unit)
@@ -190,7 +214,7 @@ def main():
         plans.append(plan["job"] | k << 4 | m << 9 | profile << 12 | unit_code << 15 |
                      plan["pool"] << 17 | plan["tier"] << 21 | plan["policy"] << 23 |
                      plan["len"] << 29 | plan["ctime"] << 61 | plan["rec"] << 125 |
-                     int(is_mig) << 189 | plan["fmt"] << 190)
+                     int(is_mig) << 189 | plan["fmt"] << 190 | plan["l"] << 191)
         for i, handle in enumerate(handles):
             handle_words.append(handle | int(i == len(handles) - 1) << 64)
 
@@ -229,7 +253,7 @@ def main():
                 handle.write(f"{value:0{digits}x}\n")
 
     dump("st_regs.hex", [a << 32 | d for a, d in regs], 12)
-    dump("st_plan.hex", plans, 48)
+    dump("st_plan.hex", plans, 49)
     dump("st_hdl.hex", handle_words, 17)
     dump("st_obj.hex", obj_words, 75)
     dump("st_exp.hex", expect, 80)

@@ -1,4 +1,4 @@
-// covers: REQ-STRIPE-030 REQ-STRIPE-031 REQ-STRIPE-032 REQ-STRIPE-033 REQ-STRIPE-034 REQ-GET-023 REQ-STRIPE-001 REQ-STRIPE-002 REQ-STRIPE-003 REQ-STRIPE-004 REQ-STRIPE-005 REQ-STRIPE-006 REQ-STRIPE-007 REQ-STRIPE-010 REQ-STRIPE-011 REQ-STRIPE-012 REQ-STRIPE-013 REQ-STRIPE-020 REQ-STRIPE-021 REQ-STRIPE-022 REQ-RS-001 REQ-RS-002 REQ-IF-080 REQ-STRIPE-035 REQ-STRIPE-036 REQ-ARC-071
+// covers: REQ-STRIPE-030 REQ-STRIPE-031 REQ-STRIPE-032 REQ-STRIPE-033 REQ-STRIPE-034 REQ-GET-023 REQ-STRIPE-001 REQ-STRIPE-002 REQ-STRIPE-003 REQ-STRIPE-004 REQ-STRIPE-005 REQ-STRIPE-006 REQ-STRIPE-007 REQ-STRIPE-010 REQ-STRIPE-011 REQ-STRIPE-012 REQ-STRIPE-013 REQ-STRIPE-020 REQ-STRIPE-021 REQ-STRIPE-022 REQ-RS-001 REQ-RS-002 REQ-IF-080 REQ-STRIPE-035 REQ-STRIPE-036 REQ-STRIPE-037 REQ-ARC-071
 module en_stripe_tb;
 
   localparam int MAX_REGS = 256;
@@ -15,7 +15,7 @@ module en_stripe_tb;
 
   // stimulus and expectations
   logic [47:0] reg_mem[MAX_REGS];
-  logic [191:0] plan_mem[MAX_PLANS];
+  logic [195:0] plan_mem[MAX_PLANS];
   logic [67:0] hdl_mem[MAX_HDL];
   logic [299:0] obj_mem[MAX_OBJ];
   logic [319:0] exp_mem[MAX_EXP];
@@ -36,7 +36,7 @@ module en_stripe_tb;
   // dut ports
   logic          wplan_valid;
   logic          wplan_ready;
-  logic  [191:0] plan_bus;
+  logic  [195:0] plan_bus;
   logic          whdl_valid;
   logic          whdl_ready;
   logic  [ 67:0] hdl_bus;
@@ -101,6 +101,7 @@ module en_stripe_tb;
       .wplan_job      (plan_bus[3:0]),
       .wplan_k        (plan_bus[8:4]),
       .wplan_m        (plan_bus[11:9]),
+      .wplan_l        (plan_bus[193:191]),
       .wplan_profile  (plan_bus[14:12]),
       .wplan_unit     (plan_bus[16:15]),
       .wplan_pool     (plan_bus[20:17]),
