@@ -164,6 +164,7 @@ module en_top (
   wire [                      3:0] wplan_job;
   wire [                      4:0] wplan_k;
   wire [                      2:0] wplan_m;
+  wire [                      2:0] wplan_l;
   wire [                      2:0] wplan_profile;
   wire [                      1:0] wplan_unit;
   wire [                      3:0] wplan_pool;
@@ -180,6 +181,7 @@ module en_top (
   wire [                      3:0] hplan_job;
   wire [                      4:0] hplan_k;
   wire [                      2:0] hplan_m;
+  wire [                      2:0] hplan_l;
   wire [                      2:0] hplan_profile;
   wire [                      1:0] hplan_unit;
   wire [                      3:0] hplan_pool;
@@ -200,7 +202,9 @@ module en_top (
   wire [                      7:0] hprof_busy;
   wire [                     39:0] prof_cfg_k;
   wire [                     23:0] prof_cfg_m;
+  wire [                     23:0] prof_cfg_l;
   wire [                      7:0] prof_cfg_valid;
+  wire [                    511:0] prof_support;
 
   // dma read clients
   wire [    EN_RD_CLIENTS_ALL-1:0] rd_cmd_valid;
@@ -600,6 +604,7 @@ module en_top (
       .wplan_job     (wplan_job),
       .wplan_k       (wplan_k),
       .wplan_m       (wplan_m),
+      .wplan_l       (wplan_l),
       .wplan_profile (wplan_profile),
       .wplan_unit    (wplan_unit),
       .wplan_pool    (wplan_pool),
@@ -641,6 +646,7 @@ module en_top (
       .prof_busy     (tier_prof_busy),
       .prof_cfg_k    (prof_cfg_k),
       .prof_cfg_m    (prof_cfg_m),
+      .prof_cfg_l    (prof_cfg_l),
       .prof_cfg_valid(prof_cfg_valid),
       .rd_cmd_valid  (rd_cmd_valid[EN_RC_TIER]),
       .rd_cmd_ready  (rd_cmd_ready[EN_RC_TIER]),
@@ -773,6 +779,7 @@ module en_top (
       .pin_job     (wplan_job),
       .pin_k       (wplan_k),
       .pin_m       (wplan_m),
+      .pin_l       (wplan_l),
       .pin_profile (wplan_profile),
       .pin_unit    (wplan_unit),
       .pin_pool    (wplan_pool),
@@ -788,6 +795,7 @@ module en_top (
       .pout_job    (hplan_job),
       .pout_k      (hplan_k),
       .pout_m      (hplan_m),
+      .pout_l      (hplan_l),
       .pout_profile(hplan_profile),
       .pout_unit   (hplan_unit),
       .pout_pool   (hplan_pool),
@@ -837,6 +845,7 @@ module en_top (
       .wplan_job      (hplan_job),
       .wplan_k        (hplan_k),
       .wplan_m        (hplan_m),
+      .wplan_l        (hplan_l),
       .wplan_profile  (hplan_profile),
       .wplan_unit     (hplan_unit),
       .wplan_pool     (hplan_pool),
@@ -938,7 +947,9 @@ module en_top (
       .prof_busy      (prof_busy),
       .prof_cfg_k     (prof_cfg_k),
       .prof_cfg_m     (prof_cfg_m),
+      .prof_cfg_l     (prof_cfg_l),
       .prof_cfg_valid (prof_cfg_valid),
+      .prof_support   (prof_support),
       .dec_busy       (dec_busy),
       .enc_busy       (enc_busy),
       .enc_borrow     (enc_borrow),
@@ -1038,7 +1049,9 @@ module en_top (
       .gprof_busy     (gprof_busy),
       .prof_cfg_k     (prof_cfg_k),
       .prof_cfg_m     (prof_cfg_m),
+      .prof_cfg_l     (prof_cfg_l),
       .prof_cfg_valid (prof_cfg_valid),
+      .prof_support   (prof_support),
       .dec_busy       (dec_busy),
       .enc_borrow     (enc_borrow),
       .dec_cmd_valid  (dec_cmd_valid),
