@@ -69,11 +69,13 @@ adm             host -> tier    job, queue[5:0], len[31:0], ctime[63:0], policy[
                                 sglcnt[15:0], rec[63:0]
 tcpl            tier -> host    job, status[7:0]; only for jobs that take no buffers
 splan           tier -> split   job, len[31:0], sgl[63:0], sglcnt[15:0]
-wplan           tier -> hfc     job, k[4:0], m[2:0], profile[2:0], unit[1:0], pool[3:0],
-                                tier[1:0], policy[5:0], len[31:0], ctime[63:0], rec[63:0],
-                                mig, fmt; mig is set for a MIGRATE, whose object comes on
-                                ``mobj``, and fmt is FORMAT of the chosen tier entry
-hplan           hfc -> stripe   the fields of ``wplan``, in plan order
+wplan           tier -> hfc     job, k[4:0], m[2:0], l[2:0], profile[2:0], unit[1:0],
+                                pool[3:0], tier[1:0], policy[5:0], len[31:0], ctime[63:0],
+                                rec[63:0], mig, fmt; mig is set for a MIGRATE, whose object
+                                comes on ``mobj``, fmt is FORMAT of the chosen tier entry, and
+                                k, m and l are those of the profile at admission
+hplan           hfc -> stripe   the fields of ``wplan``, in plan order; en_stripe writes fmt
+                                into record byte 32 and l into byte 33
 whdl            tier -> stripe  handle[63:0], last; k + m handles after each wplan, data
                                 shards first
 scpl            stripe -> host  job, tier, profile, unit, pool, k, m, clen[31:0]; after the
@@ -89,7 +91,10 @@ job_err         dma -> all      16-bit vector: the job had SLVERR, DECERR or a s
 split_short     split -> dma    job; pulse when a job's source list ends before len
 (pulse)
 prof_busy       tier -> rs      8-bit vector: a job in flight uses the profile
-prof_cfg        rs -> tier      per profile k[4:0], m[2:0], valid
+prof_cfg        rs -> tier,     per profile k[4:0], m[2:0], l[2:0], valid
+                get
+prof_support    rs -> get       512 bits, 16 per parity row of each profile: the data shards
+                                below k whose coefficient in the row is not zero
 =============== =============== =================================================================
 
 Register access
