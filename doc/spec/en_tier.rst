@@ -172,8 +172,8 @@ queued for ``whdl``.
   until the job's ``jrel``, and of a failed admission until its ``tcpl`` is taken.
 
 The plan also carries l, the number of local parity rows of the profile, which en_stripe writes
-into record byte 33. en_tier makes no other use of it. en_rs clears the profile's valid bit when
-l is above m, so such a profile completes INVALID through the check above.
+into record byte 33. en_tier makes no other use of it. A profile whose l is above m has its valid
+bit cleared by en_rs and completes INVALID through the check above.
 
 - REQ-TIER-060: the ``wplan`` of an admitted PUT or MIGRATE carries as l the l of its profile,
   sampled together with k and m.

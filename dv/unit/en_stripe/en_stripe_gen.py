@@ -141,7 +141,7 @@ def main():
     local = len(sys.argv) > 3 and sys.argv[3] == "lrc"
     rng = random.Random(seed)
     nrng = np.random.default_rng(seed)
-    # l of each plan comes from a generator of its own, so the other fields stay as they were
+    # a generator of its own for l keeps the other fields of every case as they were
     local_rng = random.Random(seed + 1)
 
     matrices = [cauchy(k, rng) for k, _ in PROFILES]
