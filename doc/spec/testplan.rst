@@ -448,5 +448,4 @@ top_lrc_scrub            SCRUB of LRC(12,2,2) objects with a corrupt data unit (
                          both global rows fail) and a corrupt local parity unit
 top_lrc_migrate          degraded MIGRATEs between RS(8,3) and LRC(12,2,2) tiers, the new record
                          holding the new l, then GETs of the new records
-en_stripe_lrc            records of PUTs and MIGRATEs with l in byte 33 (en_stripe document)
 ======================== ==========================================================================
