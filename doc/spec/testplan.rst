@@ -477,8 +477,4 @@ top_lrc_dma              SLVERR on a survivor line of stripe 0 under a local rep
                          read, so OK), DECERR on a data shard outside the survivor set, SLVERR
                          on a global parity shard of a global repair and on a local parity
                          shard under a SCRUB: DMA_ERROR where read, each followed by good GETs
-get_ctl_lrc              en_get_ctl with LRC(12,2,2) objects (en_get document)
-en_rs_decode_lrc (LR-3)  en_rs rebuilds on the survivor sets of the LRC(12,2,2) plan (en_rs
-                         document)
-en_stripe_lrc            records of PUTs and MIGRATEs with l in byte 33 (en_stripe document)
 ======================== ==========================================================================
