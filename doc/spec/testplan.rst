@@ -292,11 +292,13 @@ A record that did not is still read one time in eight, and otherwise a valid rec
 the same queue is read in its place, so the number of reads stays as drawn. The case generator fails
 when one completion in twenty or more is INVALID.
 
-In top_random_1 to top_random_3 and top_arc_random_2 two of the seven drawn profiles are replaced by
+In top_random_1, top_random_2 and top_arc_random_2 two of the seven drawn profiles are replaced by
 locally repairable ones, one of them LRC(12,2,2) and the other drawn from LRC(12,2,2), (8,2,2),
 (6,3,1), (16,2,2), (10,2,1), (4,1,2) and (9,3,1) (k, local rows, global rows), each built as the
-test data document defines. The slots are drawn, so the two can fall on one profile.
-top_arc_random_1 keeps the Reed-Solomon profiles of release 1.1.
+test data document defines. The slots are drawn, so the two can fall on one profile. top_random_3
+and top_arc_random_1 keep the Reed-Solomon profiles of release 1.1. The three changed cases together
+took as many cycles as before (867,841 against 878,713), while the same change to top_random_3
+drew its large object under RS(2,1) and took 516,867 cycles instead of 188,378.
 
 top_random_reset resets the block after the first completion, with a PUT, a GET with a named
 erasure, a SCRUB and a MIGRATE with a named erasure on four queues. The testbench counts the SQ

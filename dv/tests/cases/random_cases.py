@@ -587,9 +587,9 @@ def msi_calls():
 
 
 CASES = {
-    "random_1": lambda: settled(lambda readable: random_mix(101, readable=readable)),
+    "random_1": lambda: settled(lambda readable: random_mix(101, readable=readable, lrc=True)),
     "random_2": lambda: settled(lambda readable: random_mix(202, puts=12, reads=8, migrates=5,
-                                                            errors=1, readable=readable)),
+                                                            errors=1, readable=readable, lrc=True)),
     "random_3": lambda: settled(lambda readable: random_mix(303, puts=8, reads=12, migrates=4,
                                                             errors=2, readable=readable)),
     "random_reset": random_reset,
@@ -597,7 +597,8 @@ CASES = {
                                                                 archive=True)),
     "random_arc_2": lambda: settled(lambda readable: random_mix(505, puts=10, reads=10,
                                                                 migrates=6, errors=1,
-                                                                readable=readable, archive=True)),
+                                                                readable=readable, archive=True,
+                                                                lrc=True)),
     "random_arc_reset": lambda: random_reset((1, 0)),
     "disable_get": disable_get,
     "msi_calls": msi_calls,
