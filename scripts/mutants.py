@@ -4,7 +4,9 @@
 draw: lists the candidate lines of rtl/ (a line that holds an operator of OPERATORS, outside
 comments and declarations), or of one unit with --unit, splits them into control and data lines,
 draws half of the rows from each with shuf on a fixed seed, and appends them to
-dv/mutants/table.tsv. Rows already in the table are kept, so later draws only add rows.
+dv/mutants/table.tsv. Rows already in the table are kept, so later draws only add rows. With
+--since REV only the lines that git reports as added or changed since REV are candidates, so that
+a feature's rows fall on its own code.
 
 make mutants (see the Makefile) runs one job per row whose unit dv/mutants/units.txt lists (the
 rules come from `make`): `row ID` applies the row to a copy of the tree and runs there the tests
@@ -58,7 +60,7 @@ OPERATORS = [
     ("!", ""),
 ]
 # the tests that run against a mutant of each unit, as name patterns of scripts/run_tests.py
-TESTS = {"common": "common_", "en_get": "get_ctl_ get_out_", "en_hfc": "hfc_",
+TESTS = {"common": "common_", "en_get": "get_ctl_ get_out_ get_plan", "en_hfc": "hfc_",
          "en_hfd": "hfd_ get_arc_", "en_lzc": "lzc_", "en_lzd": "lzd_", "en_tier": "tier_",
          "top": "top_rs42_u4k"}
 CONTROL = re.compile(r"valid|ready|state|count|cnt|ptr|busy|err|last|grant|req|full|empty|"
@@ -115,10 +117,28 @@ def shuf(lines, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def changed_lines(since):
+    """(file, line) of every line of rtl/ added or changed since the revision since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            added = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            first, count = int(added.group(1)), int(added.group(2) or 1)
+            lines.update((path, number) for number in range(first, first + count))
+    return lines
+
+
 def draw(options):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
+    changed = changed_lines(options.since) if options.since else None
     pool = [c for c in candidates() if (c[0], str(c[1])) not in taken
+            and (changed is None or (c[0], c[1]) in changed)
             and (not options.unit or unit_of(os.path.join(ROOT, c[0])) == options.unit)]
     added = []
     shares = {"control": options.count // 2, "data": options.count // 2}
@@ -422,6 +442,7 @@ def main():
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw every row of this kind, to replace a row that left the table")
     parser.add_argument("--unit", help="draw or run only the rows of this unit")
+    parser.add_argument("--since", help="draw: only lines added or changed since this revision")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="threads of eqy in prove")
     parser.add_argument("--register", help="prove: the register whose two values need to agree "
