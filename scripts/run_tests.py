@@ -41,11 +41,13 @@ SECONDS = os.path.join(ROOT, "scripts", "seconds.txt")
 COVERAGE_LIST = os.path.join(ROOT, "dv", "coverage.txt")
 SIMULATORS = ("simulator", "verilator")
 KNOBS = ("BUDGET", "READY_PCT", "LATENCY", "JITTER", "RESET_AFTER_CQ", "FIRST_CYCLE",
-         "SLOW_SOURCE", "PERF_TARGET", "PEAK_MIN")
+         "SLOW_SOURCE", "PERF_TARGET", "PEAK_MIN", "READ_CHECK", "PERF_WINDOWS")
+# knobs that a test file may leave out, with the value it then gets
+DEFAULTS = {"READ_CHECK": "0", "PERF_WINDOWS": "0"}
 
 
 def knobs_of(path):
-    """The localparams of a test file, each of KNOBS exactly once."""
+    """The localparams of a test file, each of KNOBS exactly once unless it has a default."""
     with open(os.path.join(ROOT, path)) as handle:
         text = handle.read()
     values = {}
@@ -55,9 +57,10 @@ def knobs_of(path):
         if name in values:
             raise ValueError(f"{path}: {name} is set twice")
         values[name] = value.strip()
-    missing = [name for name in KNOBS if name not in values]
+    missing = [name for name in KNOBS if name not in values and name not in DEFAULTS]
     if missing:
         raise ValueError(f"{path}: no value for {' '.join(missing)}")
+    values = {name: values.get(name, DEFAULTS.get(name)) for name in KNOBS}
     for name, value in values.items():
         try:
             float(value) if name == "PERF_TARGET" else int(value, 0)

@@ -161,6 +161,9 @@ expect_cq.txt    ``cq QUEUE SLOT ADDR MASK DATA``: every CQ entry written, in co
 expect_regs.txt  ``rd REG MASK VALUE``: register values at the end
 expect_reset.txt ``busy QUEUE``: a queue that must have an SQ entry fetched and not yet completed
                  when a test with RESET_AFTER_CQ resets the block
+expect_reads.txt ``reads QUEUE JOBS BYTES`` (decimal): the GETs of a queue that use decode phase A
+                 and the bytes that phase A must read for them; written only for the read-path
+                 cases whose reads can be counted (test plan, "Phase A reads")
 jobs.txt         a summary of every command, its placement, shard handles and CRCs, and the
                  fetch order; for reading only
 ================ ==============================================================================

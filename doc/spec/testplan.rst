@@ -31,7 +31,8 @@ A test proceeds as follows:
 
 A top-level test is added as exactly two pieces: one file ``dv/tb/tests/top_<name>.sv`` and one
 line in ``dv/tb/tests.txt``. The file holds the test's ``covers:`` line and its knobs, each knob once,
-as the localparams of a package ``tb_test``. The line names the file with ``test=`` beside
+as the localparams of a package ``tb_test``. READ_CHECK and PERF_WINDOWS may be left out, and they
+are then 0. The line names the file with ``test=`` beside
 ``files=dv/tb/tb_top.f``. The file is not compiled. ``scripts/run_tests.py`` passes every knob to the
 testbench as a plusarg (``BUDGET`` as ``+budget=N``, and so on), and ``tb_top`` stops with a fatal
 error when one is missing, so every top-level test runs from a single build of ``tb_top`` per
@@ -55,6 +56,10 @@ PERF_TARGET             object bytes per cycle below which the test fails (0 for
 PEAK_MIN                read or write bursts outstanding that the test must reach at least once
                         in one direction, so a test meant to load the memory fails when it does
                         not
+READ_CHECK              1 compares the bytes read by decode phase A with ``expect_reads.txt``
+                        (see "Phase A reads")
+PERF_WINDOWS            1 measures every queue as a window of its own, and PERF_TARGET then
+                        applies to each window instead of the whole test
 ======================= ============================================================================
 
 Memory model
@@ -172,6 +177,36 @@ testbench latency of 120 cycles, so these runs only show how throughput falls wi
 
 top_perf prints the input bytes (the sum of the len fields of the CQ entries) divided by the cycles
 from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle.
+
+Throughput windows
+~~~~~~~~~~~~~~~~~~
+
+With PERF_WINDOWS set, every queue that completes a command is a window. The window opens at the
+first SQ_TAIL write to the queue and closes at its last CQ entry, and its rate is the sum of the
+len fields of its CQ entries over those cycles. The case rings each queue only after the CQ of the
+previous one is complete, and the test fails when a window opens before the previous window has
+closed, because the counts of the two would mix. Each window prints its rate and the bytes that
+decode phase A read in it.
+
+Phase A reads
+~~~~~~~~~~~~~
+
+The memory counts the beats of every read burst by its AXI ID at the address handshake. Decode
+phase A is the only user of ID 9, so its bytes are 64 times the beats of that ID. Every phase A
+command reads one whole unit at a 64-byte aligned address, so the count equals the bytes of the
+survivor units. For each GET whose erasure set holds a data shard, the model adds the lengths of
+the shards of the survivor set in its CQ result (bits 51:32), a parity shard having the length of
+data shard 0. It writes the jobs and bytes of each queue to ``expect_reads.txt``.
+
+An early phase A sends stripe 0 a second time when the verify pass then finds a shard that fails
+its CRC, and whether an early pass runs depends on the timing. The count is therefore exact only
+when every erasure is named and no read fails. ``get_case.py`` writes ``expect_reads.txt`` only for
+the cases of ``PHASE_A_COUNTED`` in ``get_cases.py``, and it stops with an error when such a case
+holds a command other than a GET, a DMA_ERROR, or a GET whose erasure set differs from its erase
+mask. A test with READ_CHECK fails when the file is missing, and READ_CHECK cannot be combined
+with RESET_AFTER_CQ, because the count runs from time 0. With READ_CHECK the total over the test
+must equal the sum of the file, and with PERF_WINDOWS each window must equal its queue's line.
+Every test with a PERF_TARGET prints the phase A bytes of the whole test.
 
 Read-path tests
 ---------------

@@ -105,6 +105,7 @@ module tb_axi_mem #(
   longint wr_beats = 0;
   longint rd_stall = 0;
   longint w_gaps = 0;
+  longint rd_id_beats[16] = '{default: 0};
 
   function automatic void fault(string text);
     faults++;
@@ -262,6 +263,7 @@ module tb_axi_mem #(
         rd_q[arid].push_back(r);
         rd_outstanding++;
         rd_bursts++;
+        rd_id_beats[arid] += longint'(arlen) + 1;
         if (rd_outstanding > rd_peak) rd_peak = rd_outstanding;
       end
 

@@ -11,6 +11,7 @@ module tb_top;
   localparam longint READS_WAIT = 50000;
   localparam longint MSI_WAIT = 200000;
   localparam logic [31:0] VERSION = 32'h0001_0001;
+  localparam int PHASE_A_ID = 9;
 
   // reset and clock
   logic   clk = 1'b0;
@@ -201,6 +202,8 @@ module tb_top;
   int     slow_source;
   real    perf_target;
   int     peak_min;
+  bit     read_check;
+  bit     perf_windows;
   int     failures = 0;
 
   function automatic longint knob(string name);
@@ -218,6 +221,10 @@ module tb_top;
     first_cycle = knob("first_cycle") != 0;
     slow_source = int'(knob("slow_source"));
     peak_min = int'(knob("peak_min"));
+    read_check = knob("read_check") != 0;
+    perf_windows = knob("perf_windows") != 0;
+    if (read_check && reset_after > 0)
+      $fatal(1, "+read_check=1 counts from time 0, so it cannot follow a reset in mid-run");
     if (!$value$plusargs("perf_target=%s", text)) $fatal(1, "no +perf_target= knob");
     perf_target = text.atoreal();
     u_mem.ready_pct = ready_pct;
@@ -314,6 +321,11 @@ module tb_top;
   int             ring_log            [QUEUES];
   longint         first_doorbell = -1;
 
+  // per queue: first doorbell, and the phase A beats read by then and by its latest completion
+  longint         doorbell_at         [QUEUES];
+  longint         phase_a_from        [QUEUES];
+  longint         phase_a_to          [QUEUES];
+
   function automatic void shadow(logic [15:0] addr, logic [31:0] data);
     int q;
     if (addr < 16'h1000 || addr >= 16'h2000) return;
@@ -329,7 +341,14 @@ module tb_top;
         cq_slot[q]  = 0;
         cq_phase[q] = 1'b1;
       end
-      6'h18:   if (first_doorbell < 0) first_doorbell = cycle;
+      6'h18: begin
+        if (first_doorbell < 0) first_doorbell = cycle;
+        if (doorbell_at[q] < 0) begin
+          doorbell_at[q]  = cycle;
+          phase_a_from[q] = u_mem.rd_id_beats[PHASE_A_ID];
+          phase_a_to[q]   = phase_a_from[q];
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -500,6 +519,9 @@ module tb_top;
       sq_base[q]  = '0;
       cq_base[q]  = '0;
       ring_log[q] = 0;
+      doorbell_at[q] = -1;
+      phase_a_from[q] = 0;
+      phase_a_to[q] = 0;
     end
     cq_count = 0;
     first_doorbell = -1;
@@ -549,6 +571,7 @@ module tb_top;
             if (!entry[24]) wrap_count++;
             cq_seen[q].push_back(entry);
             cq_time[q].push_back(cycle);
+            phase_a_to[q] = u_mem.rd_id_beats[PHASE_A_ID];
             cq_count++;
             last_cq = cycle;
             cq_slot[q]++;
@@ -720,10 +743,17 @@ module tb_top;
     logic [255:0] data;
   } cqe_t;
 
+  typedef struct {
+    int     queue;
+    int     jobs;
+    longint bytes;
+  } reads_t;
+
   step_t setup[$];
   step_t steps[$];
   cqe_t cq_expect[$];
   int busy_expect[$];
+  reads_t reads_expect[$];
 
   function automatic int open_file(string name);
     int fd;
@@ -894,6 +924,16 @@ module tb_top;
     foreach (msi_expect[i]) begin
       foreach (cq_expect[j]) begin
         if (cq_expect[j].queue == msi_expect[i].queue) msi_expect[i].total++;
+      end
+    end
+    reads_expect.delete();
+    if (read_check) begin
+      reads_t r;
+      read_table("expect_reads.txt", 1, lines);
+      foreach (lines[i]) begin
+        if ($sscanf(lines[i], "reads %d %d %d", r.queue, r.jobs, r.bytes) != 3)
+          bad_line("expect_reads.txt", lines[i]);
+        reads_expect.push_back(r);
       end
     end
   endfunction
@@ -1235,6 +1275,82 @@ module tb_top;
     end
   endtask
 
+  // phase A reads of the whole test against the survivor units of the case
+  function automatic void check_reads();
+    longint expected;
+    longint read;
+    int jobs;
+    expected = 0;
+    jobs = 0;
+    foreach (reads_expect[i]) begin
+      expected += reads_expect[i].bytes;
+      jobs += reads_expect[i].jobs;
+    end
+    read = 64 * u_mem.rd_id_beats[PHASE_A_ID];
+    $display("phase A: %0d bytes read on ID %0d, %0d expected for %0d jobs", read, PHASE_A_ID,
+             expected, jobs);
+    if (read != expected)
+      fail($sformatf("phase A read %0d bytes, expected %0d", read, expected));
+  endfunction
+
+  // each queue with completions is a window from its first doorbell to its last completion,
+  // taken in doorbell order
+  function automatic void report_windows();
+    bit     taken   [QUEUES];
+    int     previous;
+    int     q;
+    int     jobs;
+    longint bytes;
+    longint cycles;
+    longint read;
+    real    rate;
+    previous = -1;
+    for (int c = 0; c < QUEUES; c++) taken[c] = 0;
+    forever begin
+      q = -1;
+      for (int c = 0; c < QUEUES; c++)
+      if (!taken[c] && cq_time[c].size() > 0 && (q < 0 || doorbell_at[c] < doorbell_at[q])) q = c;
+      if (q < 0) break;
+      taken[q] = 1;
+
+      // a window must not overlap the one before, or its counts would mix
+      if (previous >= 0 && doorbell_at[q] < cq_time[previous][cq_time[previous].size()-1])
+        fail($sformatf("window of queue %0d opens at cycle %0d, before queue %0d ends at %0d", q,
+                       doorbell_at[q], previous,
+                       cq_time[previous][cq_time[previous].size()-1]));
+
+      bytes = 0;
+      jobs  = 0;
+      foreach (cq_expect[i]) begin
+        if (cq_expect[i].queue == q) begin
+          bytes += longint'(cq_expect[i].data[223:192]);
+          jobs++;
+        end
+      end
+      cycles = cq_time[q][cq_time[q].size()-1] - doorbell_at[q];
+      rate = real'(bytes) / real'(cycles);
+      read = 64 * (phase_a_to[q] - phase_a_from[q]);
+      if (perf_target > 0)
+        $display("perf: queue %0d: %0d object bytes in %0d cycles, %.2f bytes per cycle (target %.1f)",
+                 q, bytes, cycles, rate, perf_target);
+      else
+        $display("perf: queue %0d: %0d object bytes in %0d cycles, %.2f bytes per cycle (no target)",
+                 q, bytes, cycles, rate);
+      $display("perf: queue %0d: phase A read %0d bytes for %0d jobs, %0d per job", q, read, jobs,
+               read / longint'(jobs > 0 ? jobs : 1));
+      if (perf_target > 0 && rate < perf_target)
+        fail($sformatf("queue %0d: throughput below target", q));
+      if (read_check) begin
+        longint expected;
+        expected = 0;
+        foreach (reads_expect[i]) if (reads_expect[i].queue == q) expected += reads_expect[i].bytes;
+        if (read != expected)
+          fail($sformatf("queue %0d: phase A read %0d bytes, expected %0d", q, read, expected));
+      end
+      previous = q;
+    end
+  endfunction
+
   task automatic wait_completions();
     while (cq_count < longint'(cq_expect.size())) @(posedge clk);
   endtask
@@ -1317,18 +1433,24 @@ module tb_top;
            ));
     if (u_mem.w_gaps > 0) fail($sformatf("%0d gaps inside write bursts", u_mem.w_gaps));
 
+    if (read_check) check_reads();
+
     // a negative target reports the rate without a floor
     if (perf_target != 0) begin
       bytes = 0;
       foreach (cq_expect[i]) bytes += longint'(cq_expect[i].data[223:192]);
       rate = real'(bytes) / real'(last_cq - first_doorbell);
-      if (perf_target > 0)
+      if (perf_windows)
+        report_windows();
+      else if (perf_target > 0)
         $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (target %.1f)",
                  bytes, last_cq - first_doorbell, rate, perf_target);
       else
         $display("perf: %0d object bytes in %0d cycles, %.2f bytes per cycle (no target)", bytes,
                  last_cq - first_doorbell, rate);
-      if (perf_target > 0 && rate < perf_target) fail("throughput below target");
+      if (!perf_windows && perf_target > 0 && rate < perf_target) fail("throughput below target");
+      $display("perf: phase A read %0d bytes (read ID %0d)", 64 * u_mem.rd_id_beats[PHASE_A_ID],
+               PHASE_A_ID);
 
       for (int q = 0; q < QUEUES; q++)
       for (int i = 0; i < cq_time[q].size(); i++)
@@ -1341,7 +1463,7 @@ module tb_top;
                first_gstr - first_doorbell, first_dst - first_doorbell);
 
       // rate after the first completion, without the pipeline fill
-      if (cq_count > 1 && cq_expect.size() > 1) begin
+      if (!perf_windows && cq_count > 1 && cq_expect.size() > 1) begin
         longint first_cq;
         longint rest;
         first_cq = -1;

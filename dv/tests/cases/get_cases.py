@@ -1142,3 +1142,6 @@ CASES = {
 }
 
 LARGE = {"perf_get"}
+
+# cases whose phase A reads the testbench can count (expect_reads.txt)
+PHASE_A_COUNTED = set()
