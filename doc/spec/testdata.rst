@@ -284,6 +284,7 @@ err_record        DECERR on the last line of the record, then a good PUT
 err_cq            SLVERR on a CQ slot: RING_ERROR, lost index 0, the next doorbell is not fetched
 err_sq            DECERR on SQ entry 1: RING_ERROR, lost index 1, no CQ entry
 perf              16 objects of 1 MiB of 2:1 data, RS(8,3) at 16 KiB (generated at test time)
+perf_lrc          the objects of perf under LRC(12,2,2) at 16 KiB, 256 buffers of 144 KiB
 size_reset        four-entry rings, seven commands leave CQ_TAIL at 3 with phase 0, then the
                   queue is disabled, SIZE is written and two more commands run
 prod_refill       a ring of 14 entries announced in three PROD writes (6, 8 and 14) while the

@@ -131,6 +131,7 @@ top_reset_first                   rs42_u4k           a doorbell and a read of VE
                                                      below, then the case
 top_perf                          perf               16 objects of 1 MiB of 2:1 data, RS(8,3), 16 KiB
                                                      unit, 10% ready deassertion
+top_perf_lrc                      perf_lrc           the objects of top_perf under LRC(12,2,2)
 top_size_reset                    size_reset         a SIZE write zeroes the four ring indices, and
                                                      the next commands complete at CQ slots 0 and 1
                                                      with phase 1
@@ -176,7 +177,9 @@ and report its throughput against 28 input bytes per cycle. The customer's figur
 testbench latency of 120 cycles, so these runs only show how throughput falls with latency.
 
 top_perf prints the input bytes (the sum of the len fields of the CQ entries) divided by the cycles
-from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle.
+from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle. top_perf_lrc
+runs the same objects under the LRC(12,2,2) test profile with 256 buffers of 144 KiB, against the
+same figure.
 
 Throughput windows
 ~~~~~~~~~~~~~~~~~~
@@ -285,6 +288,13 @@ top_scrub                a clean object, a corrupt parity unit, a corrupt data u
                          the short last stripe
 top_perf_get (DR-6, 8)   the 16 objects of top_perf stored as RS(8,3) at 16 KiB and read back
                          behind one doorbell with data shards 0 and 5 erased by name
+top_perf_lrc_get         the 16 objects of top_perf stored as LRC(12,2,2) at 16 KiB, read back
+                         on queue 1 with data shard 0 erased by name, then on queue 2 with data
+                         shards 0 and 6 erased, each queue a window with its phase A reads
+                         counted
+top_perf_lrc_reads       the first object of top_perf stored as LRC(12,2,2) and as RS(12,4),
+                         each read back with data shard 0 and with data shards 0 and 6 erased,
+                         one GET per queue and window, with the phase A reads counted
 top_migrate_degraded     a 600,000-byte object from RS(8,3) at 16 KiB into RS(4,2) at 4 KiB
 (DR-1)                   with two data shards failing their CRC and a third named in the erase
                          mask, an RS(4,2) object into RS(8,3) with a failing parity shard and a
@@ -313,7 +323,9 @@ lose shards by CRC failures, and in top_migrate_degraded also by named erasures 
 which a MIGRATE's verify pass takes as a GET's does.
 
 top_perf_get prints the sum of the len fields of the CQ entries divided by the cycles from the GET
-doorbell to the last CQ entry, and fails below 24 bytes per cycle.
+doorbell to the last CQ entry, and fails below 24 bytes per cycle. top_perf_lrc_get fails when
+either of its two windows is below 24 bytes per cycle. top_perf_lrc_reads has no target, and it
+gives the phase A bytes of one GET under each profile and erasure set for the README's results.
 
 Constrained-random tests
 ------------------------

@@ -554,6 +554,49 @@ def perf_get():
     return case
 
 
+def perf_lrc_get():
+    case = Case("perf_lrc_get", "the 16 perf objects stored as LRC(12,2,2) at 16 KiB, read back "
+                "with data shard 0 lost on queue 1, then with data shards 0 and 6 on queue 2")
+    case.profile(0, 12, 4, l=2)
+    case.queue(1, size=5)
+    case.queue(2, size=5)
+    case.start()
+    stored = []
+    for index in range(16):
+        data = gen.gen_2to1(1 << 20, 5000 + index)
+        stored.append((case.store(data, 0, 2, keep=False), len(data)))
+    for queue, lost in ((1, [0]), (2, [0, 6])):
+        for record, length in stored:
+            case.get(queue, record, length, case.destination(length, fill=False),
+                     erase=shards_of(lost))
+
+    # the second window opens once the first has completed
+    case.doorbell(1)
+    case.wait_cq(1)
+    case.doorbell(2)
+    return case
+
+
+def perf_lrc_reads():
+    case = Case("perf_lrc_reads", "the first perf object stored as LRC(12,2,2) and as RS(12,4) "
+                "at 16 KiB, each read back with data shard 0 lost and with data shards 0 and 6, "
+                "one GET per queue")
+    case.profile(0, 12, 4, l=2)
+    case.profile(1, 12, 4)
+    data = gen.gen_2to1(1 << 20, 5000)
+    records = [case.store(data, profile, 2) for profile in (0, 1)]
+    gets = [(record, lost) for record in records for lost in ([0], [0, 6])]
+    for queue, (record, lost) in enumerate(gets, 1):
+        case.queue(queue)
+        case.get(queue, record, len(data), case.destination(len(data)), erase=shards_of(lost))
+    case.start()
+    for queue in range(1, len(gets) + 1):
+        if queue > 1:
+            case.wait_cq(queue - 1)
+        case.doorbell(queue)
+    return case
+
+
 # migrate
 def migrate_case(name, text, pools, policies):
     case = Case(name, text)
@@ -1124,6 +1167,8 @@ CASES = {
     "get_mixed": get_mixed,
     "scrub": top_scrub,
     "perf_get": perf_get,
+    "perf_lrc_get": perf_lrc_get,
+    "perf_lrc_reads": perf_lrc_reads,
     "migrate_degraded": migrate_degraded,
     "migrate_too_large": migrate_too_large,
     "migrate_shard_error": migrate_shard_error,
@@ -1141,7 +1186,7 @@ CASES = {
     "arc_perf_migrate_out": arc_perf_migrate_out,
 }
 
-LARGE = {"perf_get"}
+LARGE = {"perf_get", "perf_lrc_get"}
 
 # cases whose phase A reads the testbench can count (expect_reads.txt)
-PHASE_A_COUNTED = set()
+PHASE_A_COUNTED = {"perf_lrc_get", "perf_lrc_reads"}

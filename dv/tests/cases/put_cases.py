@@ -415,6 +415,19 @@ def perf():
     return case
 
 
+def perf_lrc():
+    case = Case("perf_lrc", "16 back-to-back 1 MiB objects of 2:1 data, LRC(12,2,2) at 16 KiB")
+    case.profile(0, 12, 4, l=2)
+    case.pool(0, 256, 147456)
+    case.policy(0, (0, 0, 2))
+    case.queue(0, size=5)
+    case.start()
+    for index in range(16):
+        case.put(0, gen.gen_2to1(1 << 20, 5000 + index))
+    case.doorbell(0)
+    return case
+
+
 def arc_perf():
     case = Case("arc_perf", "16 back-to-back 1 MiB objects of 2:1 data into archive tiers, RS(8,3) "
                 "at 16 KiB")
@@ -606,6 +619,7 @@ CASES = {
     "err_cq": error_case("err_cq", "SLVERR on a CQ write stops the queue", err_cq),
     "err_sq": error_case("err_sq", "DECERR on an SQ fetch stops the queue", err_sq),
     "perf": perf,
+    "perf_lrc": perf_lrc,
     "arc_perf": arc_perf,
     "size_reset": size_reset,
     "prod_refill": prod_refill,
@@ -616,4 +630,4 @@ CASES = {
     "deep": deep,
 }
 
-LARGE = {"sizes", "perf", "dr2", "disable_inflight_large", "deep"}
+LARGE = {"sizes", "perf", "perf_lrc", "dr2", "disable_inflight_large", "deep"}
