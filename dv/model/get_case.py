@@ -14,6 +14,7 @@ from enmodel.device import OP_GET, REC_BYTES, SQE_BYTES, Command  # noqa: E402
 from enmodel.readpath import Record  # noqa: E402
 from enmodel.tier import ST_DMA_ERROR, ST_INVALID, ST_UNRECOVERABLE, STATUS_NAMES  # noqa: E402
 from get_cases import CASES, PHASE_A_COUNTED  # noqa: E402
+from lrc_cases import CASES as LRC_CASES  # noqa: E402
 from put_case import verify as verify_puts  # noqa: E402
 
 
@@ -28,6 +29,9 @@ def verify(case):
             raise AssertionError(f"GET of record {done.record:#x}: no original bytes")
         if done.source != original:
             raise AssertionError(f"GET of record {done.record:#x} returns other bytes")
+
+
+CASES = {**CASES, **LRC_CASES}
 
 
 def phase_a_reads(case):
@@ -45,7 +49,8 @@ def phase_a_reads(case):
             continue
         record = Record.unpack(case.dev.mem.read(done.record, REC_BYTES))
         queue = case.dev.queues[done.queue]
-        command = Command.unpack(case.dev.mem.read(queue.sq + SQE_BYTES * done.sq_index, SQE_BYTES))
+        raw = case.dev.mem.read(queue.sq + SQE_BYTES * done.sq_index, SQE_BYTES)
+        command = Command.unpack(raw)
         if command.cmd_id != int.from_bytes(done.entry[0:2], "little"):
             raise ValueError(f"queue {done.queue} slot {done.slot}: SQ entry reused, erase unknown")
         named = command.erase & ((1 << (record.k + record.m)) - 1)
@@ -55,7 +60,7 @@ def phase_a_reads(case):
             continue
         survivors = done.result >> 32 & 0xFFFFF
         if not survivors:
-            raise ValueError(f"queue {done.queue} slot {done.slot}: the model gives no survivor set")
+            raise ValueError(f"queue {done.queue} slot {done.slot}: the model gives no survivors")
         lengths = record.lengths()
         queues[done.queue] = (jobs + 1,
                               total + sum(lengths[i] for i in range(len(lengths))
