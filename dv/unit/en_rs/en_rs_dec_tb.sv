@@ -27,6 +27,8 @@ module en_rs_dec_tb;
   logic [ 39:0] prof_cfg_k;
   logic [ 23:0] prof_cfg_m;
   logic [  7:0] prof_cfg_valid;
+  logic [ 23:0] prof_cfg_l;
+  logic [511:0] prof_support;
   logic         dec_busy;
   logic         enc_busy;
   logic         enc_borrow;
@@ -73,7 +75,9 @@ module en_rs_dec_tb;
       .prof_busy      (8'd0),
       .prof_cfg_k     (prof_cfg_k),
       .prof_cfg_m     (prof_cfg_m),
+      .prof_cfg_l     (prof_cfg_l),
       .prof_cfg_valid (prof_cfg_valid),
+      .prof_support   (prof_support),
       .dec_busy       (dec_busy),
       .enc_busy       (enc_busy),
       .enc_borrow     (enc_borrow),
@@ -469,9 +473,16 @@ module en_rs_dec_tb;
     forever begin
       @(posedge clk);
       if (barrier_req && !barrier_done) begin
+        // an entry with address 0 leaves its word as it was
         for (int i = 0; i < REWRITE_WORDS; i++) begin
-          creg(1'b1, rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32],
-               rewrite_mem[REWRITE_WORDS*barrier_count+i][31:0], rdata, err);
+          if (rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32] != 16'd0) begin
+            creg(1'b1, rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32],
+                 rewrite_mem[REWRITE_WORDS*barrier_count+i][31:0], rdata, err);
+            if (err) begin
+              $error("rewrite %h refused", rewrite_mem[REWRITE_WORDS*barrier_count+i][47:32]);
+              errors++;
+            end
+          end
         end
         barrier_count++;
         @(negedge clk);
