@@ -228,6 +228,13 @@ def lrc_singular():
     case.originals[target] = data
     case.get(GET_QUEUE, target, len(data), erase=shards_of([1]))
     case.get(GET_QUEUE, record, len(data))
+
+    # a job behind a MIGRATE can be admitted before that MIGRATE gives its buffers back, and the
+    # new record must be written before its GET is rung
+    case.doorbell(GET_QUEUE, 5)
+    case.wait_cq(GET_QUEUE)
+    case.doorbell(GET_QUEUE, 6)
+    case.wait_cq(GET_QUEUE)
     case.doorbell(GET_QUEUE)
 
     case.run()
