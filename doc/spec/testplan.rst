@@ -267,6 +267,32 @@ top_migrate_unrecover    four MIGRATEs of RS(4,2) objects with three failing sha
 top_migrate_corrupt      a data shard failing its CRC and parity row 0 changed with its CRC:
 (DR-4)                   DATA_CORRUPT with the old placement intact, then a good MIGRATE and a
                          GET of its new record
+top_lrc_get              a PUT of an LRC(12,2,2) object (record byte 33 holds 2) and a short
+                         one that fills only data shards 0 to 2, read back clean, with each
+                         data shard lost by name and by a failing CRC (6 units in the
+                         survivor set), with two lost in one group and in two groups, a lost
+                         local parity beside a data shard of its group, three and four
+                         erasures that complete OK, E = {0, 1, 14, 15} and {6, 7, 8, 14}
+                         (UNRECOVERABLE, too few rows) and five erasures, beside RS(8,3)
+                         GETs whose survivor sets are the k lowest-index shards outside E
+top_lrc_rewrite (LR-2)   an RS(16,4) PUT and degraded GET under profile 2, which is then
+                         rewritten as LRC(12,2,2) with columns 12 to 15 left as they were
+                         and read back; a PUT and a GET with E = {3} that completes OK with
+                         survivor set {0, 1, 2, 4, 5, 12}; CFG then written with l = 1, and a
+                         GET, a MIGRATE and a SCRUB of the object and a GET of the RS(16,4)
+                         object complete INVALID; a PUT to a profile with l above m completes
+                         INVALID
+top_lrc_singular (LR-4)  a GET and a MIGRATE of an LRC(12,2,2) object with E = {0, 1, 6, 7}
+                         and a GET with E = {2, 8, 11, 12}: SINGULAR, the destination and the
+                         new record's area unchanged; E = {0, 1, 6} (a zero first pivot)
+                         completes OK; a MIGRATE into RS(8,3) whose pool holds exactly one
+                         placement then completes OK on the buffers the singular MIGRATE gave
+                         back, and its new record reads back
+top_lrc_profile_busy     CFG writes that change only l and COEF writes to an LRC(12,2,2)
+(LR-1)                   profile once JOBS shows a degraded GET of it and again once its
+                         shard reads are in flight: refused, the registers read unchanged and
+                         the GET completes OK; l changed while idle makes the next GET
+                         INVALID, and with l restored a GET completes OK
 ======================== ==================================================================
 
 Every MIGRATE writes its new record into its own
@@ -276,6 +302,10 @@ POOL_ERROR and INVALID bytes 8 to 23 must be zero, and for UNRECOVERABLE, DMA_ER
 DATA_CORRUPT only cmd_id, status, phase, sq_index and queue are checked. The objects of these tests
 lose shards by CRC failures, and in top_migrate_degraded also by named erasures in the erase field,
 which a MIGRATE's verify pass takes as a GET's does.
+
+The top_lrc tests check the survivor set in the CQ entry of every GET. The testbench does not count
+the units that phase A reads, so the rule that a rebuild reads only its survivor set is checked by
+get_ctl_lrc (en_get document) and not at the top level.
 
 top_perf_get prints the sum of the len fields of the CQ entries divided by the cycles from the GET
 doorbell to the last CQ entry, and fails below 24 bytes per cycle.
@@ -428,22 +458,6 @@ Test                     Case
 ======================== ==========================================================================
 top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
                          100 Gb/s link rate of 26
-top_lrc_get              PUTs under the LRC(12,2,2) test profile (record byte 33 holds 2) read back
-                         clean, with one data shard lost in each group (6 units read per stripe,
-                         the survivor set in result bits 51:32), with E = {0, 1}, E = {0, 1, 6},
-                         a lost local parity shard beside a lost data shard of its group, and
-                         E = {0, 1, 14, 15} (UNRECOVERABLE with four erasures), beside RS(8,3)
-                         GETs whose results are those of release 1.0
-top_lrc_rewrite (LR-2)   profile 2 rewritten from RS(16,4) to LRC(12,2,2) with columns 12 to 15
-                         left as they were, then a PUT and a GET with E = {3} that completes OK
-                         with the 6-unit survivor set; CFG then written with l = 1, and a GET,
-                         a MIGRATE and a SCRUB of the object complete INVALID
-top_lrc_singular (LR-4)  a GET and a MIGRATE of an LRC(12,2,2) object with E = {0, 1, 6, 7}:
-                         SINGULAR, the destination unchanged, no new record and the new buffers
-                         returned
-top_lrc_profile_busy     CFG writes that change only l, and COEF writes, to an LRC(12,2,2)
-(LR-1)                   profile while a degraded GET of it is in flight: SLVERR with the
-                         registers unchanged, and the GET completes OK
 top_lrc_scrub            SCRUB of LRC(12,2,2) objects with a corrupt data unit (its local row and
                          both global rows fail) and a corrupt local parity unit
 top_lrc_migrate          degraded MIGRATEs between RS(8,3) and LRC(12,2,2) tiers, the new record
