@@ -195,13 +195,13 @@ Verification
   live within two cycles of its query, which no test times.
 - The constrained-random cases are each generated three times, so that they read back only records
   that the model saw written, and the random and larger GET tests take several minutes each.
-<<<<<<< HEAD
 - CI run time: ``.ci/run`` on two CPUs took 47 minutes 9 seconds with 5,603 s of CPU on the 8-core
   machine of this state (doc/verification.rst, "CI run time"), within the aim of 75 minutes. An
   earlier machine needed 1.86 times the CPU of this one for the same state, and at that ratio the run
   would take about 87 minutes there, within the limit of 2 hours but over the aim. The
   largest parts left are the top-level runs in the simulator (2,220 s; the checkers are about 34% to
-  43% of a top-level run), the proofs (1,004 s), the runs under Verilator (806 s) and the coverage
+  43% of a top-level run), the proofs (1,004 s, of which the engine settings of three tasks have since cut a quarter to a half
+  in each of the three, doc/verification.rst, "Proof engines"), the runs under Verilator (806 s) and the coverage
   builds (672 s, tb_top's 265 s). Long top-level runs take about three times as long under
   Verilator as in the simulator, so they stay there. The coverage
   run holds a list chosen from the data of one complete run, so a change of the RTL or the tests
@@ -209,24 +209,6 @@ Verification
   coverage COVERAGE_ALL=1`` followed by ``scripts/coverage.py --choose`` renews the list. A job
   missing from ``scripts/seconds.txt`` starts first, so a new long test does not end the run late,
   but its figure should be added once measured.
-=======
-- CI run time: ``.ci/run`` on two CPUs (``taskset -c 0,1``, clean clone, empty HOME) took 104
-  minutes 21 seconds (doc/verification.rst, "CI run time"), within the limit of 2 hours but over the
-  aim of 75 minutes, on the 8-core machine with other work on two to six of its other CPUs for most
-  of its first 75 minutes. The next features may add about 15 minutes of two-core time, about 1,800
-  s of CPU, before the limit is at risk, while the aim is missed already. The largest parts left are
-  the top-level simulations of ``make test`` (5,136 s; without the checkers two of them took 34% and
-  43% less time), the proofs (1,962 s, en_hfd_reject, en_rs_bmc and en_hfc_coded about 850 s of it,
-  which their engine settings have since cut by a quarter to a half in each of the three,
-  doc/verification.rst, "Proof engines"), the coverage builds (1,854 s, tb_top's 716 s), and the
-  preps (768 s, about 3 s of each put or get
-  case in the start-up of the galois package). The coverage run holds a list chosen from the data of
-  one complete run, so a change of the RTL or the tests can leave a point that only a test off the
-  list reaches: it then shows as missed, and ``make coverage COVERAGE_ALL=1`` followed by
-  ``scripts/coverage.py --choose`` renews the list. A job missing from ``scripts/seconds.txt``
-  starts first, so a new long test does not end the run late, but its figure should be added once
-  measured.
->>>>>>> wt-formal
 - The proofs of block order through en_hfc and en_hfd (``formal/en_hfc``, ``formal/en_hfd``) are
   bounded, except the task of a MIGRATE that never streams, which PDR proves. Every bounded task but
   coded runs one cycle past the end of its case in the fastest run, so each shows every block of its

@@ -225,8 +225,7 @@ either object is taken or emitted.
 
 The coded task stops short of its case. Its coded block leaves from cycle 29 and its drain takes 22
 cycles (10 head words, one per stream word and one per empty stream), so the case ends at cycle 57
-<<<<<<< HEAD
-at the earliest. Each frame of the bounded run past 30 costs 25 to 60 s of one core, and the run
+at the earliest. Each frame of the bounded run past 30 cost 25 to 60 s of one core with plain bmc3, and the run
 reached frame 32 after 240 s, so depth 33 is what the 400 s per task and the 1,200 s of the coders'
 proofs allow. It checks the first words of the coded block and everything ahead of it. en_hfc_coded
 is therefore a bounded proof to depth 33 of its 58-cycle case, and a bounded proof with its depth
@@ -234,14 +233,6 @@ stated is what the requirements ask for. The rest of the coded block, the block 
 second object are checked in simulation only, by the tests that catch a dropped stream word below
 (doc/known_issues.rst). PDR ran for 7 minutes on the pass task of the earlier set without closing
 it, and a run of the coded task with every model wait removed was no faster.
-=======
-at the earliest. Each frame of the bounded run past 30 cost 25 to 60 s of one core with plain bmc3,
-and the run reached frame 32 after 240 s, so depth 33 is what the 400 s per task and the 1,200 s of
-the coders' proofs allow. It checks the first words of the coded block and everything ahead of it.
-The rest of the coded block, the block behind it and the second object are checked in simulation
-only (doc/known_issues.rst). PDR ran for 7 minutes on the pass task of the earlier set without
-closing it, and a run of the coded task with every model wait removed was no faster.
->>>>>>> wt-formal
 
 A copy of the RTL with one planted fault failed each task, run once by hand and not kept: a drain
 that takes a block ticket without its command (coded, a_obj_clen), every pass segment ended at its
@@ -956,7 +947,6 @@ aim, so the aim holds on this machine and not on every machine that CI may use.
 What was run for this state
 ---------------------------
 
-<<<<<<< HEAD
 The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on clean
 clones with an empty HOME, as the table of "Measured runs" gives. The runs of d9d242b on two and on
 six CPUs are of the code of this state, and only documents changed after them. The six-CPU run
@@ -976,21 +966,6 @@ gate-level cases passed and read VERSION as 0x00010001. The synthesis estimate m
 42 ps (see "Synthesis"). The other units were neither laid out nor checked again, because their
 RTL did not change. ``make perf`` was not run on its own, because ``make test`` runs the same
 throughput tests and gave the README's figures.
-=======
-The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on a clean
-clone of 56c67aa with an empty HOME on two CPUs (``taskset -c 0,1``) and passed in 104 minutes 21
-seconds with 12,437 s of CPU: lint, the matrix of 392 requirements, 254 tests of ``make test`` of
-which 252 passed and top_latency_1000 and hfc_code_rate16 failed as known issues, elaboration, the
-56 tests of the coverage run (lines 99.2%, branches 99.4%, en_hfc 97.9% and 97.9%, en_hfd 98.8% and
-98.5%, every unit at 90% or more, 44 of 44 cover points), 20 of 20 proof and cover runs, and 44
-mutant rows (39 killed, 3 proved equivalent, 2 waived). After that run, only documents and the
-engine settings of three proof tasks changed, and those tasks were run on their own (see "Proof
-engines"). No 8-CPU run was made of this state. The RTL and the layout settings are those of the
-previous state, so ``make synth``, ``make gate`` and the layouts of the table below stand, and this
-state ran ``make pnr`` again for en_get and en_dma only and ``make eqcheck`` for en_hfc (its two
-jobs by hand), en_get and en_dma. ``make perf`` was not run on its own, because ``make test`` runs
-the same throughput tests and gave the README's figures.
->>>>>>> wt-formal
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
