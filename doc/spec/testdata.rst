@@ -161,6 +161,9 @@ expect_cq.txt    ``cq QUEUE SLOT ADDR MASK DATA``: every CQ entry written, in co
 expect_regs.txt  ``rd REG MASK VALUE``: register values at the end
 expect_reset.txt ``busy QUEUE``: a queue that must have an SQ entry fetched and not yet completed
                  when a test with RESET_AFTER_CQ resets the block
+expect_reads.txt ``reads QUEUE JOBS BYTES`` (decimal): the GETs of a queue that use decode phase A
+                 and the bytes that phase A must read for them; written only for the read-path
+                 cases whose reads can be counted (test plan, "Phase A reads")
 jobs.txt         a summary of every command, its placement, shard handles and CRCs, and the
                  fetch order; for reading only
 ================ ==============================================================================
@@ -281,6 +284,7 @@ err_record        DECERR on the last line of the record, then a good PUT
 err_cq            SLVERR on a CQ slot: RING_ERROR, lost index 0, the next doorbell is not fetched
 err_sq            DECERR on SQ entry 1: RING_ERROR, lost index 1, no CQ entry
 perf              16 objects of 1 MiB of 2:1 data, RS(8,3) at 16 KiB (generated at test time)
+perf_lrc          the objects of perf under LRC(12,2,2) at 16 KiB, 256 buffers of 144 KiB
 size_reset        four-entry rings, seven commands leave CQ_TAIL at 3 with phase 0, then the
                   queue is disabled, SIZE is written and two more commands run
 prod_refill       a ring of 14 entries announced in three PROD writes (6, 8 and 14) while the

@@ -31,7 +31,8 @@ A test proceeds as follows:
 
 A top-level test is added as exactly two pieces: one file ``dv/tb/tests/top_<name>.sv`` and one
 line in ``dv/tb/tests.txt``. The file holds the test's ``covers:`` line and its knobs, each knob once,
-as the localparams of a package ``tb_test``. The line names the file with ``test=`` beside
+as the localparams of a package ``tb_test``. READ_CHECK and PERF_WINDOWS may be left out, and they
+are then 0. The line names the file with ``test=`` beside
 ``files=dv/tb/tb_top.f``. The file is not compiled. ``scripts/run_tests.py`` passes every knob to the
 testbench as a plusarg (``BUDGET`` as ``+budget=N``, and so on), and ``tb_top`` stops with a fatal
 error when one is missing, so every top-level test runs from a single build of ``tb_top`` per
@@ -55,6 +56,10 @@ PERF_TARGET             object bytes per cycle below which the test fails (0 for
 PEAK_MIN                read or write bursts outstanding that the test must reach at least once
                         in one direction, so a test meant to load the memory fails when it does
                         not
+READ_CHECK              1 compares the bytes read by decode phase A with ``expect_reads.txt``
+                        (see "Phase A reads")
+PERF_WINDOWS            1 measures every queue as a window of its own, and PERF_TARGET then
+                        applies to each window instead of the whole test
 ======================= ============================================================================
 
 Memory model
@@ -126,6 +131,7 @@ top_reset_first                   rs42_u4k           a doorbell and a read of VE
                                                      below, then the case
 top_perf                          perf               16 objects of 1 MiB of 2:1 data, RS(8,3), 16 KiB
                                                      unit, 10% ready deassertion
+top_perf_lrc                      perf_lrc           the objects of top_perf under LRC(12,2,2)
 top_size_reset                    size_reset         a SIZE write zeroes the four ring indices, and
                                                      the next commands complete at CQ slots 0 and 1
                                                      with phase 1
@@ -171,7 +177,39 @@ and report its throughput against 28 input bytes per cycle. The customer's figur
 testbench latency of 120 cycles, so these runs only show how throughput falls with latency.
 
 top_perf prints the input bytes (the sum of the len fields of the CQ entries) divided by the cycles
-from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle.
+from the first SQ doorbell to the last CQ entry, and fails below 28 bytes per cycle. top_perf_lrc
+runs the same objects under the LRC(12,2,2) test profile with 256 buffers of 144 KiB, against the
+same figure.
+
+Throughput windows
+~~~~~~~~~~~~~~~~~~
+
+With PERF_WINDOWS set, every queue that completes a command is a window. The window opens at the
+first SQ_TAIL write to the queue and closes at its last CQ entry, and its rate is the sum of the
+len fields of its CQ entries over those cycles. The case rings each queue only after the CQ of the
+previous one is complete, and the test fails when a window opens before the previous window has
+closed, because the counts of the two would mix. Each window prints its rate and the bytes that
+decode phase A read in it.
+
+Phase A reads
+~~~~~~~~~~~~~
+
+The memory counts the beats of every read burst by its AXI ID at the address handshake. Decode
+phase A is the only user of ID 9, so its bytes are 64 times the beats of that ID. Every phase A
+command reads one whole unit at a 64-byte aligned address, so the count equals the bytes of the
+survivor units. For each GET whose erasure set holds a data shard, the model adds the lengths of
+the shards of the survivor set in its CQ result (bits 51:32), a parity shard having the length of
+data shard 0. It writes the jobs and bytes of each queue to ``expect_reads.txt``.
+
+An early phase A sends stripe 0 a second time when the verify pass then finds a shard that fails
+its CRC, and whether an early pass runs depends on the timing. The count is therefore exact only
+when every erasure is named and no read fails. ``get_case.py`` writes ``expect_reads.txt`` only for
+the cases of ``PHASE_A_COUNTED`` in ``get_cases.py``, and it stops with an error when such a case
+holds a command other than a GET, a DMA_ERROR, or a GET whose erasure set differs from its erase
+mask. A test with READ_CHECK fails when the file is missing, and READ_CHECK cannot be combined
+with RESET_AFTER_CQ, because the count runs from time 0. With READ_CHECK the total over the test
+must equal the sum of the file, and with PERF_WINDOWS each window must equal its queue's line.
+Every test with a PERF_TARGET prints the phase A bytes of the whole test.
 
 Read-path tests
 ---------------
@@ -250,6 +288,13 @@ top_scrub                a clean object, a corrupt parity unit, a corrupt data u
                          the short last stripe
 top_perf_get (DR-6, 8)   the 16 objects of top_perf stored as RS(8,3) at 16 KiB and read back
                          behind one doorbell with data shards 0 and 5 erased by name
+top_perf_lrc_get         the 16 objects of top_perf stored as LRC(12,2,2) at 16 KiB, read back
+                         on queue 1 with data shard 0 erased by name, then on queue 2 with data
+                         shards 0 and 6 erased, each queue a window with its phase A reads
+                         counted
+top_perf_lrc_reads       the first object of top_perf stored as LRC(12,2,2) and as RS(12,4),
+                         each read back with data shard 0 and with data shards 0 and 6 erased,
+                         one GET per queue and window, with the phase A reads counted
 top_migrate_degraded     a 600,000-byte object from RS(8,3) at 16 KiB into RS(4,2) at 4 KiB
 (DR-1)                   with two data shards failing their CRC and a third named in the erase
                          mask, an RS(4,2) object into RS(8,3) with a failing parity shard and a
@@ -267,6 +312,32 @@ top_migrate_unrecover    four MIGRATEs of RS(4,2) objects with three failing sha
 top_migrate_corrupt      a data shard failing its CRC and parity row 0 changed with its CRC:
 (DR-4)                   DATA_CORRUPT with the old placement intact, then a good MIGRATE and a
                          GET of its new record
+top_lrc_get              a PUT of an LRC(12,2,2) object (record byte 33 holds 2) and a short
+                         one that fills only data shards 0 to 2, read back clean, with each
+                         data shard lost by name and by a failing CRC (6 units in the
+                         survivor set), with two lost in one group and in two groups, a lost
+                         local parity beside a data shard of its group, three and four
+                         erasures that complete OK, E = {0, 1, 14, 15} and {6, 7, 8, 14}
+                         (UNRECOVERABLE, too few rows) and five erasures, beside RS(8,3)
+                         GETs whose survivor sets are the k lowest-index shards outside E
+top_lrc_rewrite (LR-2)   an RS(16,4) PUT and degraded GET under profile 2, which is then
+                         rewritten as LRC(12,2,2) with columns 12 to 15 left as they were
+                         and read back; a PUT and a GET with E = {3} that completes OK with
+                         survivor set {0, 1, 2, 4, 5, 12}; CFG then written with l = 1, and a
+                         GET, a MIGRATE and a SCRUB of the object and a GET of the RS(16,4)
+                         object complete INVALID; a PUT to a profile with l above m completes
+                         INVALID
+top_lrc_singular (LR-4)  a GET and a MIGRATE of an LRC(12,2,2) object with E = {0, 1, 6, 7}
+                         and a GET with E = {2, 8, 11, 12}: SINGULAR, the destination and the
+                         new record's area unchanged; E = {0, 1, 6} (a zero first pivot)
+                         completes OK; a MIGRATE into RS(8,3) whose pool holds exactly one
+                         placement then completes OK on the buffers the singular MIGRATE gave
+                         back, and its new record reads back
+top_lrc_profile_busy     CFG writes that change only l and COEF writes to an LRC(12,2,2)
+(LR-1)                   profile once JOBS shows a degraded GET of it and again once its
+                         shard reads are in flight: refused, the registers read unchanged and
+                         the GET completes OK; l changed while idle makes the next GET
+                         INVALID, and with l restored a GET completes OK
 ======================== ==================================================================
 
 Every MIGRATE writes its new record into its own
@@ -277,8 +348,14 @@ DATA_CORRUPT only cmd_id, status, phase, sq_index and queue are checked. The obj
 lose shards by CRC failures, and in top_migrate_degraded also by named erasures in the erase field,
 which a MIGRATE's verify pass takes as a GET's does.
 
+The top_lrc tests check the survivor set in the CQ entry of every GET. The testbench does not count
+the units that phase A reads, so the rule that a rebuild reads only its survivor set is checked by
+get_ctl_lrc (en_get document) and not at the top level.
+
 top_perf_get prints the sum of the len fields of the CQ entries divided by the cycles from the GET
-doorbell to the last CQ entry, and fails below 24 bytes per cycle.
+doorbell to the last CQ entry, and fails below 24 bytes per cycle. top_perf_lrc_get fails when
+either of its two windows is below 24 bytes per cycle. top_perf_lrc_reads has no target, and it
+gives the phase A bytes of one GET under each profile and erasure set for the README's results.
 
 Constrained-random tests
 ------------------------
@@ -436,22 +513,6 @@ Test                     Case
 ======================== ==========================================================================
 top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
                          100 Gb/s link rate of 26
-top_lrc_get              PUTs under the LRC(12,2,2) test profile (record byte 33 holds 2) read back
-                         clean, with one data shard lost in each group (6 units read per stripe,
-                         the survivor set in result bits 51:32), with E = {0, 1}, E = {0, 1, 6},
-                         a lost local parity shard beside a lost data shard of its group, and
-                         E = {0, 1, 14, 15} (UNRECOVERABLE with four erasures), beside RS(8,3)
-                         GETs whose results are those of release 1.0
-top_lrc_rewrite (LR-2)   profile 2 rewritten from RS(16,4) to LRC(12,2,2) with columns 12 to 15
-                         left as they were, then a PUT and a GET with E = {3} that completes OK
-                         with the 6-unit survivor set; CFG then written with l = 1, and a GET,
-                         a MIGRATE and a SCRUB of the object complete INVALID
-top_lrc_singular (LR-4)  a GET and a MIGRATE of an LRC(12,2,2) object with E = {0, 1, 6, 7}:
-                         SINGULAR, the destination unchanged, no new record and the new buffers
-                         returned
-top_lrc_profile_busy     CFG writes that change only l, and COEF writes, to an LRC(12,2,2)
-(LR-1)                   profile while a degraded GET of it is in flight: SLVERR with the
-                         registers unchanged, and the GET completes OK
 top_lrc_scrub            SCRUB of LRC(12,2,2) objects with a corrupt data unit (its local row and
                          both global rows fail), a corrupt local parity unit in a last stripe
                          whose second group holds no data, a corrupt global parity unit, two
