@@ -338,6 +338,31 @@ top_lrc_profile_busy     CFG writes that change only l and COEF writes to an LRC
                          shard reads are in flight: refused, the registers read unchanged and
                          the GET completes OK; l changed while idle makes the next GET
                          INVALID, and with l restored a GET completes OK
+top_lrc_scrub            SCRUB of LRC(12,2,2) objects with a corrupt data unit (its local
+                         row and both global rows fail), a corrupt local parity unit in a
+                         last stripe whose second group holds no data, a corrupt global
+                         parity unit, two failing stripes with room for one report entry,
+                         and the clean object of a PUT whose record holds l = 2
+top_lrc_migrate          a PUT under RS(8,3) at 16 KiB MIGRATEd to LRC(12,2,2) at 4 KiB
+                         with data shard 2 named and back with data shard 4 named (a local
+                         repair), ending with the shards and CRCs of the PUT; three
+                         LRC(12,2,2) objects MIGRATEd to RS(8,3) with E = {9}, a data shard
+                         failing its CRC, and E = {0, 6} beside a failing global parity
+                         shard; every new record holds the l of its profile, then GETs of
+                         the new records and of the LRC record with E = {7, 13}
+top_lrc_reset            reset at the first completion, that of a 300,000-byte PUT into the
+                         LRC(12,2,2) tier, while a local repair GET is in its rebuild and a
+                         GET with E = {0, 1} and a failing local parity shard, a short PUT
+                         and a MIGRATE out of the LRC tier are in flight, with the
+                         first-cycle accesses; then the whole case again, with GETs of the
+                         new records
+top_lrc_dma              SLVERR on a survivor line of stripe 0 under a local repair (read
+                         by the early phase A and the verify pass) and DECERR on another,
+                         each with a local repair GET behind it; SLVERR on the named shard
+                         (not read, so OK), DECERR on a data shard outside the survivor
+                         set, SLVERR on a global parity shard of a global repair and on a
+                         local parity shard under a SCRUB: DMA_ERROR where read, each
+                         followed by good GETs
 ======================== ==================================================================
 
 Every MIGRATE writes its new record into its own
@@ -409,6 +434,10 @@ top_arc_stripe_edges               objects whose stored length after coding ends
 top_arc_reset                      reset in mid-traffic with archive traffic, then a doorbell and a
                                    register access in the first cycle after reset
 top_arc_random_1, _2               constrained-random traffic over archive and LZ4 tiers
+top_lrc_arc                        PUTs into an LRC(12,2,2) archive tier at 4 and 8 KiB, read back
+                                   with E = {2}, {0, 7}, {0, 1} beside a data shard failing its
+                                   CRC, {5, 12}, the only data unit of a 700-byte object lost, and
+                                   a stored archive object with E = {10}
 top_perf_arc                       the 16 objects of top_perf into archive tiers, at least 14 input
                                    bytes per cycle
 top_perf_arc_get                   the same objects stored in the archive format, read back with two
@@ -513,31 +542,4 @@ Test                     Case
 ======================== ==========================================================================
 top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
                          100 Gb/s link rate of 26
-top_lrc_scrub            SCRUB of LRC(12,2,2) objects with a corrupt data unit (its local row and
-                         both global rows fail), a corrupt local parity unit in a last stripe
-                         whose second group holds no data, a corrupt global parity unit, two
-                         failing stripes with room for one report entry, and the clean object
-                         of a PUT whose record holds l = 2
-top_lrc_migrate          a PUT under RS(8,3) at 16 KiB MIGRATEd to LRC(12,2,2) at 4 KiB with
-                         data shard 2 named and back with data shard 4 named (a local repair),
-                         ending with the shards and CRCs of the PUT; three LRC(12,2,2) objects
-                         MIGRATEd to RS(8,3) with E = {9}, a data shard failing its CRC, and
-                         E = {0, 6} beside a failing global parity shard; every new record
-                         holds the l of its profile, then GETs of the new records and of the
-                         LRC record with E = {7, 13}
-top_lrc_arc              PUTs into an LRC(12,2,2) archive tier at 4 and 8 KiB, read back with
-                         E = {2}, {0, 7}, {0, 1} beside a data shard failing its CRC, {5, 12},
-                         the only data unit of a 700-byte object lost, and a stored archive
-                         object with E = {10}
-top_lrc_reset            reset at the first completion, that of a 300,000-byte PUT into the
-                         LRC(12,2,2) tier, while a local repair GET is in its rebuild and a GET
-                         with E = {0, 1} and a failing local parity shard, a short PUT and a
-                         MIGRATE out of the LRC tier are in flight, with the first-cycle
-                         accesses; then the whole case again, with GETs of the new records
-top_lrc_dma              SLVERR on a survivor line of stripe 0 under a local repair (read by
-                         the early phase A and the verify pass) and DECERR on another, each
-                         with a local repair GET behind it; SLVERR on the named shard (not
-                         read, so OK), DECERR on a data shard outside the survivor set, SLVERR
-                         on a global parity shard of a global repair and on a local parity
-                         shard under a SCRUB: DMA_ERROR where read, each followed by good GETs
 ======================== ==========================================================================
