@@ -11,6 +11,7 @@ dv/checkers/en_fifo_chk.sv
 dv/checkers/en_get_arc_chk.sv
 dv/checkers/en_get_ctl_chk.sv
 dv/checkers/en_get_out_chk.sv
+dv/checkers/en_get_plan_chk.sv
 dv/checkers/en_hfc_chk.sv
 dv/checkers/en_hfc_code_chk.sv
 dv/checkers/en_hfc_drain_chk.sv
