@@ -126,7 +126,7 @@ Global page
 ====== ========= ==== ======== ==================================================================
 Offset Name      Acc  Reset    Description
 ====== ========= ==== ======== ==================================================================
-0x000  VERSION   RO   0x10001  block version: bits 31:16 major, bits 15:0 minor (release 1.1)
+0x000  VERSION   RO   0x10002  block version: bits 31:16 major, bits 15:0 minor (release 1.2)
 0x004  CTRL      RW   0        bit 0 ENABLE: queues are fetched only while set
 0x008  STATUS    RW1C 0        bit 0 MSI_ERROR (write 1 to clear), bit 1 IDLE (read only)
 0x00C  JOBS      RO   0        bits 4:0 jobs in flight

@@ -10,7 +10,7 @@ module tb_top;
   localparam int MAX_REPORT = 20;
   localparam longint READS_WAIT = 50000;
   localparam longint MSI_WAIT = 200000;
-  localparam logic [31:0] VERSION = 32'h0001_0001;
+  localparam logic [31:0] VERSION = 32'h0001_0002;
   localparam int PHASE_A_ID = 9;
 
   // reset and clock

@@ -2,7 +2,7 @@
 // included inside module bodies, so every name is a localparam
 
 // version
-localparam [31:0] EN_VERSION = 32'h0001_0001;
+localparam [31:0] EN_VERSION = 32'h0001_0002;
 
 // job and queue space
 localparam integer EN_JOBS     = 16;

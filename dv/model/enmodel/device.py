@@ -24,7 +24,7 @@ SQE_BYTES = 64
 CQE_BYTES = 32
 SGLE_BYTES = 16
 REC_BYTES = 320
-VERSION = 0x10001
+VERSION = 0x10002
 
 # an age must stay this many ns below every threshold above it, because the clock keeps running
 # while a simulation admits the command
