@@ -132,10 +132,11 @@ eqcheck:
 	done; \
 	if [ -n "$$failed" ]; then echo "eqcheck failed:$$failed"; exit 1; fi
 
-# synthesized top level from unknown state: a PUT and a degraded GET of one object, once into an
-# LZ4 tier and once into an archive tier; each case runs with the knobs of its test top_CASE
+# synthesized top level from unknown state: a PUT and a degraded GET of one object, into an LZ4
+# tier, an archive tier and an LZ4 tier with LRC(12,2,2); each case runs with the knobs of its
+# test top_CASE
 GATE_NETLIST ?= build/synth/en_top.v
-GATE_CASES    = gate_put_get gate_arc
+GATE_CASES    = gate_put_get gate_arc gate_lrc
 
 gate:
 	test -s $(GATE_NETLIST) || $(MAKE) synth

@@ -10,7 +10,7 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "tests", "cases"))
 
 from enmodel.case import Table  # noqa: E402
-from enmodel.device import OP_GET, REC_BYTES, SQE_BYTES, Command  # noqa: E402
+from enmodel.device import OP_GET, OP_PUT, REC_BYTES, SQE_BYTES, Command  # noqa: E402
 from enmodel.readpath import Record  # noqa: E402
 from enmodel.tier import ST_DMA_ERROR, ST_INVALID, ST_UNRECOVERABLE, STATUS_NAMES  # noqa: E402
 from get_cases import CASES, PHASE_A_COUNTED  # noqa: E402
@@ -37,9 +37,12 @@ CASES = {**CASES, **LRC_CASES}
 def phase_a_reads(case):
     """Jobs and bytes of phase A per queue: every unit of the survivor set of each GET whose
     erasure set holds a data shard. Only GETs whose erasures are all named are counted, because
-    a shard that fails its CRC can send stripe 0 again after an early pass."""
+    a shard that fails its CRC can send stripe 0 again after an early pass. A PUT reads nothing
+    in phase A, so it is passed over."""
     queues = {}
     for done in case.dev.completions:
+        if done.opcode == OP_PUT:
+            continue
         if done.opcode != OP_GET:
             raise ValueError(f"queue {done.queue} slot {done.slot}: only GETs are counted")
         if done.status == ST_DMA_ERROR:

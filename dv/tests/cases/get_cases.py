@@ -782,6 +782,32 @@ def gate_put_get():
     return case
 
 
+def gate_lrc():
+    case = Case("gate_lrc", "an LRC(12,2,2) PUT, then a GET of the same object with data shard 2 "
+                "named lost, rebuilt by local row 0")
+    case.profile(0, 12, 4, l=2)
+    case.pool(0, 20)
+    case.policy(0, (0, 0, 0))
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+    data = gen.gen_random(21000, 3960)
+    records = put_then_get(case, [(data, 0)])
+    destination = case.destination(len(data))
+    case.get(GET_QUEUE, records[0], len(data), destination, erase=shards_of([2]))
+    case.doorbell(0)
+    case.wait_cq(0)
+    case.doorbell(GET_QUEUE)
+
+    # the raw block fills data shards 0 to 5, so every unit of the local rebuild holds data
+    case.run()
+    lengths = record_of(case, records[0]).lengths()
+    assert all(lengths[:6]) and not any(lengths[6:12])
+    survivors = shards_of([0, 1, 3, 4, 5, 12])
+    assert case.dev.completions[-1].result == shards_of([2]) | survivors << 32
+    return case
+
+
 # archive tiers
 ARCHIVE = 1
 ARC_BUSY = 0x01C
@@ -1156,6 +1182,7 @@ def arc_perf_migrate_out():
 CASES = {
     "gate_put_get": gate_put_get,
     "gate_arc": gate_arc,
+    "gate_lrc": gate_lrc,
     "get_clean": get_clean,
     "get_degraded": get_degraded,
     "get_unrecoverable": get_unrecoverable,
@@ -1189,4 +1216,4 @@ CASES = {
 LARGE = {"perf_get", "perf_lrc_get"}
 
 # cases whose phase A reads the testbench can count (expect_reads.txt)
-PHASE_A_COUNTED = {"perf_lrc_get", "perf_lrc_reads"}
+PHASE_A_COUNTED = {"perf_lrc_get", "perf_lrc_reads", "gate_lrc"}

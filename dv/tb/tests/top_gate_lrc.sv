@@ -1,0 +1,13 @@
+// covers: REQ-GET-002 REQ-GET-063 REQ-IF-064
+package tb_test;
+  localparam longint BUDGET = 400000;
+  localparam int READY_PCT = 0;
+  localparam int LATENCY = 20;
+  localparam int JITTER = 0;
+  localparam int RESET_AFTER_CQ = 0;
+  localparam bit FIRST_CYCLE = 0;
+  localparam int SLOW_SOURCE = 0;
+  localparam int PERF_TARGET = 0;
+  localparam int PEAK_MIN = 0;
+  localparam bit READ_CHECK = 1;
+endpackage
