@@ -647,45 +647,66 @@ its timing.
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         71,304    16,637    4      make synth
-en_dma     1         147,746   38,480    70     make synth
-en_tier    1         42,264    9,535     19     make synth
-en_split   1         23,572    6,388     0      make synth
-en_lzc     4         589,752   123,072   224    make synth
-en_merge   1         7,385     1,375     0      make synth
-en_hfc     1         758,583   118,449   32     make synth
-en_stripe  1         33,500    7,447     8      make synth
-en_rs      1         125,053   20,077    16     make synth
-en_get     1         119,136   25,633    24     make synth
-en_hfd     1         135,751   27,495    16     make synth
-en_lzd     2         223,046   27,530    16     make synth
-en_top     1         99        2         0      make synth
+en_host    1         71,174    16,637    4      make synth
+en_dma     1         147,839   38,480    70     make synth
+en_tier    1         42,416    9,541     19     make synth
+en_split   1         23,518    6,388     0      make synth
+en_lzc     4         588,032   123,072   224    make synth
+en_merge   1         7,366     1,375     0      make synth
+en_hfc     1         756,786   118,455   32     make synth
+en_stripe  1         33,771    7,450     8      make synth
+en_rs      1         126,644   20,101    16     make synth
+en_get     1         119,695   25,940    24     make synth
+en_hfd     1         135,516   27,495    16     make synth
+en_lzd     2         222,822   27,530    16     make synth
+en_top     1         100       2         0      make synth
 ========== ========= ========= ========= ====== ============
 
 The en_lzc and en_lzd rows count all their engines, en_get's row leaves out en_hfd, which sits in
 it, and the en_top row holds the reset synchronizer and the glue between units. In all, en_top has
-2,277,191 cells, 422,120 registers and 429 macros, and the estimate misses the clock by 42 ps
-(2.0%). The latest path runs in the parser of the first en_lzd, from ``pr_rem_base`` to
-``pr_win``, and the layout of one en_lzd meets setup with 214.8 ps to spare at WC. ``make synth
-JOBS=2`` took 224 s of wall time and 363 s of CPU, with a peak of 3,843 MB, on six CPUs shared
-with other work (``taskset -c 2-7``), and a second run wrote the same netlist.
+2,275,679 cells, 422,466 registers and 429 macros, and the estimate misses the clock by 128 ps
+(6.2%). The latest path runs in the parser of the fourth en_lzc, from ``parse_cmp_s8`` to
+``parse_start``, a unit that locally repairable codes did not change, and the layout of one
+en_lzc meets setup with 130.6 ps to spare at WC. ``make synth JOBS=3`` took 316 s of wall time and
+343 s of CPU, with a peak of 4,752 MB, on CPUs shared with other work.
 
-The state before, with VERSION at 0x00010000, gave 2,272,792 cells and 422,112 registers and
-missed the clock by 50 ps in the classifier of en_hfc's encoder (en_hfc_class at 16 lanes), from
-``slot_cur`` to ``lit_len``. A run of that state with ``JOBS=2`` beside this one gave the same
-figures again, so the difference comes from the constant, which only en_host's register block
+The state before locally repairable codes, synthesized again beside it, gave its earlier figures:
+2,277,191 cells, 422,120 registers and a miss of 42 ps (2.0%) in the parser of the first en_lzd,
+from ``pr_rem_base`` to ``pr_win``. The larger miss therefore comes with the changes of en_get,
+en_rs, en_tier, en_hfc, en_stripe and en_top, although its path lies in en_lzc. The log gives only
+the latest path of the whole, so each changed unit was also synthesized alone (``make synth
+TOP=UNIT TOP_F=rtl/UNIT.f``), beside the same unit of the state before. Every one of them meets
+the clock by its estimate, and none has less slack than before:
+
+========== =========== ================================================ ===========
+Unit       Slack (ps)  Latest path                                      Before (ps)
+========== =========== ================================================ ===========
+en_hfc     77          ``u_enc.u_class.slot_cur`` to ``lit_len``        70
+en_rs      52          ``u_dec.coef_s3`` to ``u_dec.prod_s4``           51
+en_get     48          ``u_ctl.u_phb.walk_addr`` to port                61
+                       ``phb_cmd_addr``
+en_tier    18          ``clk_inc`` to ``clk_carry``                     15
+en_stripe  5           ``u_wr1.add_valid_s0`` to the write data of a    0
+                       macro of ``u_wr1.u_data_fifo``
+========== =========== ================================================ ===========
+
+en_get is synthesized with en_hfd kept inside it, and its figure before is that of the state
+before the repair plan was integrated (en_get document, "Repair plan").
+
+The state before VERSION 1.1, with VERSION at 0x00010000, gave 2,272,792 cells and 422,112
+registers and missed the clock by 50 ps in the classifier of en_hfc's encoder (en_hfc_class at 16
+lanes), from ``slot_cur`` to ``lit_len``. A run of that state with ``JOBS=2`` beside the state of
+42 ps gave the same figures again, so that difference came from the constant, which only en_host's register block
 reads. Every unit but en_lzc and en_lzd still came out with another cell count (en_hfc 758,583
 instead of 757,037, en_hfd 135,751 instead of 134,014), and en_dma with 8 more registers. The
 state before ARC_BUSY had missed by 89 ps in the fourth en_lzc's parser, from ``parse_cmp_s8`` to
 ``parse_start``. The estimate of the whole therefore moves by tens of picoseconds with edits
 elsewhere in the block, and its latest path moves between units that did not change.
 
-Synthesized alone (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f``, run again for the ARC_BUSY
-state and not for the VERSION constant, which en_hfc does not read), en_hfc meets the clock with
-70 ps to spare on a path of the same classifier, from ``slot_cur`` to ``lit_len``, and holds
-760,898 cells, 118,263 of them registers, of which the 12 stream histograms of its fill side take
-about 44,000. en_hfd (the same with ``TOP=en_hfd``, not run again because its RTL did not change)
-met it with 41 ps on a path from the rebuild's sequence rotation to the credit of a literal
+Synthesized alone, en_hfc holds 760,109 cells, 118,263 of them registers, of which the 12 stream
+histograms of its fill side take about 44,000 (760,898 before locally repairable codes). en_hfd
+(``make synth TOP=en_hfd TOP_F=rtl/en_hfd.f``, not run again because its RTL did not change) met
+the clock with 41 ps on a path from the rebuild's sequence rotation to the credit of a literal
 decoder.
 
 Before the archive coders, en_top had 1,375,673 cells, 275,662 registers and 381 macros, and the
@@ -1126,32 +1147,40 @@ unused and merged 471, so the first step cannot pair registers. Its peak of 12.7
 check of the certificate. The two jobs were run by hand in the unit's folder, not through the make
 target end to end.
 
-``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,277,191 cells,
+``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,275,679 cells,
 en_hfc and en_hfd included) from unknown register values with the kit's cell models and without
-cell delays, on two cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in an LZ4 tier with
-RS(4,2) and 4 KiB units, and reads them back with data shard 1 named lost. top_gate_arc stores
-12,000 bytes of log text with the same code in a tier with FORMAT set, where en_hfc recodes its one
-block from 6,438 to 4,853 bytes of payload and sets the archive bit of its header. Its GET names
-data shard 0 lost, so the header and descriptor that en_hfd reads inside en_get are rebuilt from
-parity. top_gate_arc also waits for ARC_BUSY to show en_hfc busy during the PUT and en_hfd busy
-during the GET, which it read at cycles 2,030 (0x01) and 5,723 (0x10), and reads the register as 0
-at the end. Both cases end by reading VERSION as 0x00010001. Both passed with every expected
-memory line matched, and every control output of both ports was known on every cycle after reset.
+cell delays, on three cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in
+an LZ4 tier with RS(4,2) and 4 KiB units, and reads them back with data shard 1 named lost.
+top_gate_arc stores 12,000 bytes of log text with the same code in a tier with FORMAT set, where
+en_hfc recodes its one block from 6,438 to 4,853 bytes of payload and sets the archive bit of its
+header. Its GET names data shard 0 lost, so the header and descriptor that en_hfd reads inside
+en_get are rebuilt from parity. top_gate_arc also waits for ARC_BUSY to show en_hfc busy during
+the PUT and en_hfd busy during the GET, which it read at cycles 2,030 (0x01) and 5,713 (0x10), and
+reads the register as 0 at the end. top_gate_lrc stores 21,000 bytes of random data as a raw block
+in an LZ4 tier with the LRC(12,2,2) test profile and 4 KiB units, so that data shards 0 to 5 hold
+data and 6 to 11 are empty. Its GET names data shard 2 lost, which local row 0 rebuilds from data
+shards 0, 1, 3, 4 and 5 and local parity shard 12. The CQ entry gives that survivor set in result
+bits 51:32, and decode phase A read exactly those six units (21,056 bytes, ``READ_CHECK``). Every
+case ends by reading VERSION as 0x00010001. All three passed with every expected memory line
+matched, and every control output of both ports was known on every cycle after reset.
 
 =================== ============ ============= =================== ==========
 Test                Passed at    Memory lines  Cycles after reset  Wall (s)
                     cycle                      with known outputs
 =================== ============ ============= =================== ==========
-top_gate_put_get    2,802        325 of 325    2,784               54
-top_gate_arc        7,873        401 of 401    7,855               89
+top_gate_put_get    2,765        325 of 325    2,747               70
+top_gate_arc        7,863        401 of 401    7,845               98
+top_gate_lrc        6,372        923 of 923    6,354               84
 =================== ============ ============= =================== ==========
 
-The target fails when either case fails. The first case compiles the netlist and keeps its image,
-from which the second one starts, so only the first time includes the compile. The whole run took
-143 s with a peak of 4,052 MB, on six CPUs shared with other work (``taskset -c 2-7 make gate``),
-and a run before it, beside the equivalence check of en_host, passed at the same cycles in 137 s.
-On the netlist of the state before (2,272,792 cells) both cases had passed at the same cycles, the
-whole run in 309 s. Before the reads of ARC_BUSY, on the netlist of 2,273,213 cells, top_gate_arc
-had passed at cycle 7,835 and the whole run had taken 264 s on two CPUs of its own. The testbench
-leaves its probes of names inside en_get out of this run (``TB_NETLIST``), because the netlist
-does not keep them.
+The target fails when any case fails. The first case compiles the netlist and keeps its image,
+from which the others start, so only the first time includes the compile. The whole run took
+253 s with a peak of 4,145 MB, on CPUs shared with other work. In RTL simulation
+(``make test``) top_gate_lrc passes at cycle 6,400 and top_gate_put_get at 2,768. On the netlist
+of the state before locally repairable codes (2,277,191 cells), top_gate_put_get had passed at
+cycle 2,802 and top_gate_arc at 7,873, the whole run in 143 s on six CPUs shared with other work
+(``taskset -c 2-7 make gate``). Before the reads of ARC_BUSY, on the netlist of 2,273,213 cells,
+top_gate_arc had passed at cycle 7,835 and the whole run had taken 264 s on two CPUs of its own.
+The testbench leaves its probes of names inside en_get out of this run (``TB_NETLIST``), because
+the netlist does not keep them. Its count of phase A reads is taken at the memory model's port, so
+it runs on the netlist too.
