@@ -1035,38 +1035,41 @@ include fill and tap cells, and en_rs has parity buffers of 64 words instead of 
 Unit         Cells     Macros Area    Util. Setup   Hold    Recov.  Remov.  Setup   Hold    Recov.  Remov.  DRC Unrouted Time  Memory
                               (um2)   (%)   WC (ps) WC (ps) WC (ps) WC (ps) BC (ps) BC (ps) BC (ps) BC (ps)              (min) (GB)
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
-en_host      226,287   4      15,382  49.9  212.6   72.6    212.6   85.7    285.0   15.7    285.0   33.4    0   0        3     1.5
+en_host      226,835   4      15,327  49.7  205.8   50.5    205.8   80.1    277.5   15.1    277.5   26.4    0   0        3     1.5
 en_dma       557,734   46     63,167  50.2  215.9   54.6    553.2   126.0   745.5   16.1    881.2   46.2    0   0        14    3.5
-en_tier      151,237   19     14,248  48.5  86.5    47.2    319.9   154.0   290.0   16.1    744.4   49.8    0   0        7     1.1
+en_tier      152,489   19     14,181  48.2  88.9    50.4    370.1   106.3   297.9   15.1    767.8   36.0    0   0        4     1.2
 en_lzc (one) 716,960   56     84,914  44.2  130.6   27.8    325.6   377.0   659.5   10.5    734.8   198.4   0   0        44    3.6
-en_stripe    112,027   10     8,997   49.7  340.7   46.8    677.4   79.4    784.1   17.3    941.7   21.5    0   0        5     0.9
-en_rs        629,920   16     70,452  44.8  112.7   48.2    321.9   116.6   240.4   15.0    778.2   50.2    0   0        41    3.8
-en_get       1,106,053 40     126,222 47.0  13.6    12.8    227.6   103.2   588.3   12.2    695.5   35.7    0   0        27    5.8
+en_stripe    112,888   10     9,056   50.1  358.0   36.5    553.6   94.0    796.8   18.0    889.9   31.1    0   0        2     0.9
+en_rs        650,211   16     70,837  45.0  110.8   63.2    374.3   129.6   240.8   18.2    775.8   44.9    0   0        19    4.2
+en_get       1,113,909 40     127,001 47.1  28.1    44.5    306.3   289.8   609.9   15.9    687.8   155.1   0   0        15    5.3
 en_hfd       606,668   16     69,895  43.9  192.8   39.8    575.0   151.8   819.5   7.9     875.2   68.1    0   0        58    3.1
-en_hfc       2,642,771 32     220,497 44.6  163.0   70.5    266.5   191.9   703.1   6.6     703.1   76.5    0   0        86    12.1
+en_hfc       2,637,054 32     220,159 44.6  93.9    72.3    164.2   218.2   616.8   11.1    616.8   91.4    0   0        29    12.2
 en_lzd (one) 419,951   8      40,771  43.9  214.8   63.6    740.5   63.6    737.9   14.1    985.6   14.1    0   0        14    -
 en_split     71,349    0      4,789   56.3  118.4   70.2    948.7   90.7    279.2   17.3    1,077.6 28.0    0   0        3     -
 en_merge     25,896    0      1,616   55.9  21.5    75.5    964.2   101.6   195.9   18.2    1,079.2 31.9    0   0        2     -
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
 
-en_host was laid out again for the VERSION constant of release 1.1 (0x00010001), with
-``PNR_CORES=2`` on six CPUs shared with other work (``taskset -c 2-7``, load average 7 to 9), in
-3 minutes. en_get's row is that of its layout of the state before, which gave en_host the register
-ARC_BUSY and took the unused ``gjob_clen`` out of en_get, and it stands because en_get's RTL has
-not changed since. That layout ran beside the one of en_host of the same state, with
-``PNR_CORES=2`` and load averages of 11 to 16, in 27 minutes, and came out with the same figure
-in every column as the layout before it. The other ten rows stand, because the RTL of those units
-did not change.
+Locally repairable codes changed the RTL of en_rs, en_tier, en_hfc, en_stripe and en_get, and
+their rows are from new layouts of the current design. en_host was laid out again for VERSION 1.2
+(0x00010002), which en_host alone reads. The other six rows stand, because the RTL of those units
+did not change. Every time is the wall minutes of ``make pnr`` for the unit, synthesis included,
+and memory is the peak resident size of the largest process of the run, where it was measured.
 
-The times of the other units are wall minutes of ``make pnr`` for the unit, synthesis included, on
-a shared 8-core machine whose load average stood between 6 and 46, so several are longer than those
-of release 1.0 (en_lzc 32 min, en_rs 29). en_dma, en_tier, en_lzc, en_stripe, en_rs and en_hfd
-ran with ``PNR_CORES=2``, two at a time, en_hfc with ``PNR_CORES=3`` beside them, and en_lzd,
-en_split and en_merge one after another on two CPUs of their own. Memory is the peak resident size
-of the largest process of the run, where it was measured. en_hfc holds 1,583,938 fill cells of its 2,642,771, and its detailed route took
-12.1 GB. The reset input ends the worst setup-type path of en_host at both corners (212.6 ps at
-WC, 285.0 ps at BC), through an AND gate to the output ``s_axil_wready``. The worst release of a
-register of en_host has 424.8 ps at WC.
+The six new layouts ran on a shared 8-core machine whose load average stood between 9 and 28, at
+most two at a time. en_hfc ran with ``PNR_CORES=3`` beside en_rs, en_tier and en_stripe in turn,
+and then beside en_get. The others ran with ``PNR_CORES=2``, en_host after en_get. The first run
+of en_hfc stopped when the shared disk filled while the flow copied its routed database, and its
+row is from the run after it. en_hfc holds 1,579,041 fill cells of its 2,637,054, and its detailed
+route took 12.2 GB. en_get had 13.6 ps of setup slack at WC before the change and now has 28.1 ps,
+on the path from the input ``list_seg_len[2]`` to ``cut_seg_left[26]`` in ``u_out.u_wr``. The reset
+input ends the worst setup-type path of en_host at both corners (205.8 ps at WC, 277.5 ps at BC),
+through an AND gate to the output ``s_axil_awready``. The worst release of a register of en_host
+has 375.7 ps at WC.
+
+The other rows ran on the same machine whose load average then stood between 6 and 46, so several
+are longer than those of release 1.0 (en_lzc 32 min). en_dma, en_lzc and en_hfd ran with
+``PNR_CORES=2``, two at a time, and en_lzd, en_split and en_merge one after another on two CPUs of
+their own.
 
 en_get and en_dma failed their first layout on hold alone, with slacks of -5.8 ps at WC and
 -4.8 ps at BC from the record data inputs of en_get (rec_dat_data) into its slot table, and
@@ -1074,7 +1077,7 @@ en_get and en_dma failed their first layout on hold alone, with slacks of -5.8 p
 taken more than 25 ps from those paths after the last repair on the global routes, so both units
 now repair hold to 40 ps, as en_rs does. They were first laid out again from their placement by
 the flow's own steps from the clock tree on. A full ``make pnr`` of each with the margin then gave
-the same figure in every column of the table: en_get in 24 minutes with ``PNR_CORES=2`` (5.8 GB)
+the same figure in every column as that layout: en_get in 24 minutes with ``PNR_CORES=2`` (5.8 GB)
 and en_dma in 16 minutes on one core (3.6 GB), beside other work, and ``make eqcheck`` proved
 both routed netlists again, en_get in its two steps by the make target's defaults in 185 s and
 19 s on three threads, en_dma in 105 s. The time of en_dma in the table is that of its first
@@ -1082,28 +1085,29 @@ both routed netlists again, en_get in its two steps by the make target's default
 
 ``make eqcheck`` proved every routed netlist of the table equal to its RTL, in mode replace with
 the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
-en_host's check is that of its layout for the VERSION constant, run with ``make eqcheck
-UNIT=en_host JOBS=2`` beside the gate-level run, and the target took 28 s in all. en_get's is that
-of its layout of the state before, run with ``make eqcheck UNIT=en_get JOBS=3`` beside other work,
-and the others are those of the layouts in the table above. Those ran with ``JOBS=2`` beside a
-layout, but en_hfc's with three threads on three cores of its own. Times and memory are the checker's own.
+The checks of en_host, en_tier, en_stripe, en_rs, en_get and en_hfc are those of their new
+layouts, run with ``make eqcheck UNIT=...`` and its defaults, with ``JOBS=2`` beside a layout or the check
+of en_hfc, and en_hfc's with ``JOBS=3`` beside the layouts of en_get and en_host. The target took 19 s for
+en_host, 15 s for en_tier, 31 s for en_stripe, 110 s for en_rs, 132 s for en_get and 608 s for
+en_hfc. The other rows are those of the layouts in the table above. Times and memory are the
+checker's own.
 
 ========= ===== ========= ========================= ===========
 Unit      Boxes Check (s) Registers (RTL / netlist) Memory (GB)
 ========= ===== ========= ========================= ===========
-en_host   4     25        17,880 / 17,285           1.5
+en_host   4     18        17,880 / 17,285           1.4
 en_dma    46    80        35,726 / 34,770           2.4
-en_tier   19    54        9,853 / 9,532             1.0
+en_tier   19    14        9,859 / 9,538             1.1
 en_lzc    56    735       31,486 / 30,800           3.5
-en_stripe 10    35        7,677 / 7,456             0.9
-en_rs     16    545       20,060 / 20,049           2.6
+en_stripe 10    28        7,680 / 7,459             0.8
+en_rs     16    105       20,084 / 20,073           2.6
 en_hfd    16    161       27,808 / 27,492           2.6
 en_lzd    8     153       13,916 / 13,764           2.8
 en_split  0     11        6,444 / 6,444             0.5
 en_merge  0     6         1,675 / 1,609             0.3
-en_get    40    151 + 10  55,945 / 53,222 / 53,142  4.7
-en_hfc    32    1,878 +   122,137 / 118,258 /       12.7
-                75        118,258
+en_get    40    121 + 9   56,252 / 53,529 / 53,449  4.6
+en_hfc    32    576 + 28  122,143 / 118,265 /       13.7
+                          118,265
 ========= ===== ========= ========================= ===========
 
 The first checks of en_get and en_hfc, in one step, were stopped unfinished after 1,020 s and
@@ -1111,7 +1115,7 @@ The first checks of en_get and en_hfc, in one step, were stopped unfinished afte
 netlist that synthesis handed to the layout (``make eqcheck UNIT=en_get EQ_STEPS=en_get
 EQ_WALL=3600``): the RTL against that netlist in mode replace in 467 s, and that netlist against
 the routed one in mode strict, register by register, in 29 s. The two steps are now the default for
-en_get, and on the current RTL they took 151 s and 10 s, which its row gives with the registers of
+en_get, and on the current RTL they took 121 s and 9 s, which its row gives with the registers of
 the RTL, the synthesized and the routed netlist. en_hfc, with about 118,000 registers
 twice as many as en_get, was proved the same way: an earlier two-step run beside other layouts was
 stopped in its first step after 2,880 s, and the two jobs that ``make eqcheck UNIT=en_hfc
@@ -1119,8 +1123,9 @@ EQ_STEPS=en_hfc EQ_WALL=7200 JOBS=3`` writes then ran one after the other with a
 7,700 s, the RTL against the synthesized netlist in 1,878 s and that netlist against the routed
 one, register by register, in 75 s. Synthesis had removed 3,637 register bits as constant or
 unused and merged 471, so the first step cannot pair registers. Its peak of 12.7 GB was mostly the
-check of the certificate. The two jobs were run by hand in the unit's folder, not through the make
-target end to end.
+check of the certificate. Those two jobs were run by hand in the unit's folder. On the current
+RTL, ``make eqcheck UNIT=en_hfc JOBS=3`` ran both steps end to end on a less loaded machine, in
+576 s and 28 s with a peak of 13.7 GB, as its row gives.
 
 ``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,275,679 cells,
 en_hfc and en_hfd included) from unknown register values with the kit's cell models and without
