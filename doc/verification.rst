@@ -312,6 +312,91 @@ no block in hfc_archived, whose archive blocks arrive coded and leave unchanged 
 blocks are kept in their source form, nor in hfc_pass, whose objects have a format bit of 0.
 tb_en_hfc_code holds the code side without the drain.
 
+The en_get_plan proof is complete. Its wrapper resets the unit once and then drives every request
+field and ``res_ready`` freely in every cycle, with k from 1 to 8, m up to 4, l up to m, supports
+below k and E below k + m at each request. Because the inputs are free, the proof holds for every
+erasure set, l and support of those sizes. At every result the wrapper checks the properties below
+and compares the whole result with a reference plan that it computes row by row from the request
+as taken. Invariants tie the unit's copy of the request, its state and step, and its rows, union
+and count so far to the reference plan at each step of the fixed schedule, so k-induction closes
+at depth 1. The count of shards left is compared as the unit forms it, a quarter of the erased
+data shards in each local step, because that count can wrap below zero before the last quarter.
+
+k is held to 8, because the same wrapper with k up to 16 took 50 s of one core against 15 s. The
+erased data shards 8 to 15, which the unit counts in its last two local steps, and survivor bits 12
+to 19 are therefore checked only in simulation. The cover task reaches an unrecoverable plan with
+at most m erased data shards, a plan that uses both steps, two local rows that hold the same
+single shard, a plain Reed-Solomon plan of k = 8 with four erased data shards, and a result held
+for two cycles, all by step 13.
+
+A chosen local row whose support holds exactly one erased data shard can only come from step 1.
+Its shard is repaired by the row itself or by a lower local row, and step 2 takes only rows that
+hold a shard left over. a_local_once and a_local_rule therefore read the rows of step 1 from the
+result. The properties are checked at every result:
+
+============== =================================================================================
+Property       Requirement
+============== =================================================================================
+a_unrec_rule   ``res_unrecoverable`` is set exactly when the rows outside E and outside step 1
+               that hold a leftover shard are fewer than the leftover shards
+a_unrec_empty  an unrecoverable result has no row and no survivor
+a_rows_count   a recoverable result has as many rows as erased data shards
+a_rows_live    every chosen row is below m and its parity shard is outside E
+a_local_once   no two chosen local rows hold the same single erased data shard
+a_local_rule   in a recoverable result, the chosen local rows whose support holds exactly one
+               erased data shard are the rows of step 1, each the lowest local row outside E
+               whose support holds its shard as the only erased one
+a_solve_useful every other chosen row holds a leftover shard
+a_solve_order  no row that holds a leftover shard and is outside E, outside step 1 and not
+               chosen comes before a chosen row of step 2 (global rows first, then local rows)
+a_surv_support the survivor set is the chosen parity shards and the data shards outside E in
+               the support of a chosen row
+a_surv_lowest  with l = 0, every row's support holding all k data shards, and E holding a data
+               shard and at most m shards, the survivor set is the k lowest-index shards
+               outside E
+a_reference    the result equals the reference plan
+a_one_plan     ``plan_ready`` only while no plan is in flight
+a_res_owned    ``res_valid`` only while a plan is in flight
+a_bound        the result within 40 cycles of the request handshake
+a_res_held     a result that is not taken stays valid and unchanged
+============== =================================================================================
+
+a_rows_count, a_local_rule, a_solve_useful and a_solve_order fix the rows of a recoverable result,
+and a_surv_support its survivors, so a_reference adds a second statement of the same rule rather
+than a new check. Each fault below was planted in a copy of en_get_plan.v outside the tree and run
+once by hand. The bounded runs leave out the invariants, so that a property and not an invariant
+reports the fault, and run from reset to depth 14. The run of the stuck done state was made to
+depth 42 with a_bound alone, because the same run with every property did not end within 400 s.
+"Alone" marks a run with that property only. The prove task fails on every copy, because its
+induction fails.
+
+=================================================== ============================================
+Fault                                               Properties that fail, at step
+=================================================== ============================================
+step 2 goes on past the count of shards left        a_unrec_rule, a_reference (12)
+an unrecoverable result keeps its rows              a_unrec_empty, a_surv_support, a_reference
+                                                    (12)
+unrecoverable only with two or more shards left     a_rows_count, a_unrec_rule, a_reference (12)
+step 1 takes a local row whose parity shard is in E a_rows_live, a_local_rule, a_solve_useful,
+                                                    a_reference (12)
+step 1 takes a second row for a repaired shard      a_unrec_rule, a_reference (12), a_local_once
+                                                    alone (12)
+the highest local row is taken as a global row      a_local_rule, a_reference (12)
+step 2 takes any row with a support                 a_solve_useful, a_unrec_rule, a_reference
+                                                    (12)
+step 2 in reverse row order                         a_solve_order, a_reference (12),
+                                                    a_surv_lowest alone (12)
+the survivor set keeps the erased data shards       a_surv_support, a_reference (12)
+an unrecoverable plan stays in the done state       a_bound alone (41)
+the result is dropped without ``res_ready``         a_one_plan, a_res_held (13)
+``plan_ready`` while the result waits               a_one_plan (12)
+reset into the result state                         a_res_owned (1)
+=================================================== ============================================
+
+Every copy also failed get_plan_stall, and every copy but the dropped result failed get_plan, whose
+``res_ready`` is always high. In each failing run the concurrent assertion of the property above
+fired in en_get_plan_chk, a_local_once and a_surv_lowest included.
+
 The wall times below are those of one ``make formal`` run on 8 cores shared with simulations
 (load average about 40), 6 minutes 18 seconds in all.
 
@@ -335,6 +420,9 @@ en_host     a queue with DRAIN set has no job in flight 28 cycles later  abc bmc
             (8 queues, 2 job slots, PUT and read-path requests answered
             after one cycle)
 en_common   FIFO, arbiter, packer and realigner invariants               smtbmc     24          13 s
+en_get_plan the repair plan of every request with k up to 8, one plan    smtbmc     unbounded   15 s
+            at a time, the result within 40 cycles and held until taken  (k-ind.)   (induction
+                                                                                    depth 1)
 en_hfc      every byte of every block of two objects leaves once and in  abc bmc3   33, 22, 22, 571 s
             order, as itself or in the coded form of its whole block,    and abc    12;
             with first and last word, job, port and clen of its object,  pdr        unbounded
@@ -348,10 +436,11 @@ en_hfd      the same through en_hfd, in decoded or unchanged form, with  abc bmc
 
 The times of en_hfc and en_hfd are the CPU seconds of their tasks summed, from runs of their own
 (``python3 scripts/run_formal.py --run en_hfc_coded`` and so on, one task per core) with plain bmc3,
-and not from the run above. The engine settings of coded, reject and the bounded en_rs run have
-changed since (see "Proof engines"). The cover runs of en_dma, en_merge, en_rs and en_tier pass in
-the ``make formal`` run above. Each proof property has a concurrent assertion of the same name or
-content in the unit's checker:
+and not from the run above. The time of en_get_plan is the CPU of its prove task on a core of its
+own, and its cover task took 7 s more. The engine settings of coded, reject and the bounded en_rs
+run have changed since (see "Proof engines"). The cover runs of en_dma, en_merge, en_rs and en_tier
+pass in the ``make formal`` run above. Each proof property has a concurrent assertion of the same
+name or content in the unit's checker:
 
 =========== ===================================================== =================================
 Proof       Properties of the wrapper                             Concurrent assertions
@@ -371,6 +460,11 @@ en_host     p_drain_bound                                         en_host_chk: a
 en_common   count range, no overflow, one-hot grant, grant        en_fifo_chk, en_arb_rr_chk,
             requested, work conserving, full words                en_arb_wrr_chk, en_pack_chk,
                                                                   en_realign_chk
+en_get_plan a_unrec_rule, a_unrec_empty, a_rows_count,            en_get_plan_chk: the same names
+            a_rows_live, a_local_once, a_local_rule,
+            a_solve_useful, a_solve_order, a_surv_support,
+            a_surv_lowest, a_reference, a_one_plan, a_res_owned,
+            a_bound, a_res_held
 en_hfc      a_obj_order, a_obj_bytes, a_obj_end, a_obj_clen,      en_hfc_chk: a_order, a_sobj_bytes,
             a_obj_stream, a_plan_order, a_read_order,             a_smobj_bytes, a_obj_end, a_clen,
             a_mread_order, a_no_stall                             a_obj_stream, a_plan_count,
@@ -384,7 +478,8 @@ en_hfd      a_obj_order, a_obj_bytes, a_obj_end, a_obj_stream,    en_hfd_chk: a_
 
 The pairs were matched by name and content. Helper invariants of the en_tier wrapper that depend
 on its environment (the job range, the allocation's pool, the NEED_MAX bound), the FIFO pointer
-relation and the followed buffer stay in the wrapper only.
+relation and the followed buffer stay in the wrapper only, as do the invariants of the en_get_plan
+wrapper (``i_`` names), which tie the unit's registers to the reference plan.
 
 Mutants
 -------

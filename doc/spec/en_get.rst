@@ -608,7 +608,21 @@ at a time, the 40-cycle bound and these properties of every result:
 - every chosen row below m, its parity shard outside E and its support holding an erased data
   shard,
 - a survivor set that holds every chosen parity shard and no shard of E, and equals the chosen
-  parity shards together with the data shards outside E in the support of a chosen row.
+  parity shards together with the data shards outside E in the support of a chosen row,
+- an unrecoverable result exactly when the rows outside E and outside step 1 that hold a leftover
+  shard are fewer than the leftover shards,
+- chosen local rows whose support holds exactly one erased data shard that are the rows of step 1,
+  no two of them for the same shard,
+- every other chosen row holding a leftover shard, with no row that holds one and is not chosen
+  ahead of a chosen row in the order of step 2,
+- with l = 0, every row over all k data shards and E within m, the k lowest-index shards outside E
+  as the survivor set,
+- a whole result equal to the plan that the checker works out from the request by steps 1 to 3.
+
+The proof ``formal/en_get_plan`` holds the same properties as immediate assertions and proves them
+for every request with k up to 8, with ``res_ready`` free and one reset (the verification document,
+"Proofs"). It is complete, because its invariants close k-induction at depth 1, and takes about 15 s
+of one core.
 
 Under Verilator, built as the coverage run builds its testbenches, get_plan and get_plan_stall
 reach 11 of the 12 lines of en_get_plan and all 28 of its branches (``scripts/coverage.py --all
