@@ -75,8 +75,14 @@ def run_one(name, sby, task, limit):
         process.wait(timeout=limit)
         status = None
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
+        # the solvers run in process groups of their own, which only sby itself stops, so it is
+        # asked to end first and killed only when it does not
+        os.killpg(process.pid, signal.SIGTERM)
+        try:
+            process.wait(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
         status = f"TIMEOUT after {limit} s"
     path = os.path.join(folder, "status")
     if status is None:
