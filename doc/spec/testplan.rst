@@ -464,9 +464,9 @@ one as hit or not hit over all tests and fails when one is never hit, unless ``C
 ======================= ========================================================================
 Cover point             Event
 ======================= ========================================================================
-cp_status_ok to         a CQ entry with that status, one point for each of the nine statuses
-cp_status_unchanged     (ok, invalid, too_large, no_buffer, pool_error, dma_error,
-                        unrecoverable, data_corrupt, unchanged)
+cp_status_ok to         a CQ entry with that status, one point for each of the ten statuses
+cp_status_singular      (ok, invalid, too_large, no_buffer, pool_error, dma_error,
+                        unrecoverable, data_corrupt, unchanged, singular)
 cp_cq_wrap              a CQ entry written with phase 0, after its ring has wrapped
 cp_msi                  an MSI write
 cp_reset_busy           a reset with bursts in flight (RESET_AFTER_CQ)
@@ -476,6 +476,23 @@ cp_read_error           a read beat answered SLVERR or DECERR
 cp_write_error          a write answered SLVERR or DECERR
 cp_reads_64             64 read bursts outstanding at the memory
 cp_register_refused     a register write answered SLVERR
+======================= ========================================================================
+
+The bound checker of en_get_plan holds the cover points of the repair plan, each on a result that
+is taken and, but for cp_plan_too_few, not unrecoverable. It is bound in tb_top, in the testbench
+of en_get_ctl and in that of en_get_plan, and ``make coverage`` counts a point hit in any of them.
+
+======================= ========================================================================
+Cover point             Event
+======================= ========================================================================
+cp_plan_local           a row chosen in step 1
+cp_plan_solve           a row chosen in step 2
+cp_plan_tie             two usable local rows that each hold exactly one erased data shard, the
+                        same shard, so the lower row repairs it
+cp_plan_skip            a usable row left out of step 2 because its support holds no shard left
+                        over
+cp_plan_too_few         an unrecoverable plan, too few rows for the shards left over
+cp_plan_small           a rebuild whose survivor set holds fewer than k shards
 ======================= ========================================================================
 
 Coverage

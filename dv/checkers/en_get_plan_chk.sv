@@ -286,6 +286,29 @@ module en_get_plan_chk (
   else $error("en_get_plan: result %0d %h %h, the plan gives %0d %h %h", res_unrecoverable,
               res_rows, res_survivors, expected[24], expected[23:20], expected[19:0]);
 
+  // cover points of the test plan, one per taken result
+  logic       taken;
+  logic       tie;
+  logic [3:0] skipped;
+
+  always_comb begin
+    taken = res_valid && res_ready;
+    tie = 1'b0;
+    for (int r = 0; r < 4; r++)
+      for (int q = 0; q < r; q++)
+        if (candidate[q] && candidate[r] && hit[q] == hit[r]) tie = 1'b1;
+    for (int r = 0; r < 4; r++)
+      skipped[r] = usable[r] && !first[r] && leftover != 16'd0 && (sup[r] & leftover) == 16'd0;
+  end
+
+  cp_plan_local : cover property (taken && !res_unrecoverable && (res_rows & first) != 4'd0);
+  cp_plan_solve : cover property (taken && !res_unrecoverable && solved != 4'd0);
+  cp_plan_tie : cover property (taken && !res_unrecoverable && tie);
+  cp_plan_skip : cover property (taken && !res_unrecoverable && skipped != 4'd0);
+  cp_plan_too_few : cover property (taken && res_unrecoverable);
+  cp_plan_small : cover property (taken && !res_unrecoverable && erased_data != 20'd0 &&
+                                  $countones(res_survivors) < int'(req_k));
+
 endmodule
 
 bind en_get_plan en_get_plan_chk u_chk (

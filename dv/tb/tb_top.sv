@@ -478,7 +478,7 @@ module tb_top;
 
   // cover points of the test plan; each event bumps its count, and a point is hit in a cycle
   // after its count moved
-  int status_count[9] = '{default: 0};
+  int status_count[10] = '{default: 0};
   int wrap_count = 0;
   int msi_count = 0;
   int reset_busy_count = 0;
@@ -492,6 +492,7 @@ module tb_top;
   cp_status_unrecoverable: cover property (@(posedge clk) status_count[6] != $past(status_count[6]));
   cp_status_data_corrupt: cover property (@(posedge clk) status_count[7] != $past(status_count[7]));
   cp_status_unchanged: cover property (@(posedge clk) status_count[8] != $past(status_count[8]));
+  cp_status_singular: cover property (@(posedge clk) status_count[9] != $past(status_count[9]));
   cp_cq_wrap: cover property (@(posedge clk) wrap_count != $past(wrap_count));
   cp_msi: cover property (@(posedge clk) msi_count != $past(msi_count));
   cp_reset_busy: cover property (@(posedge clk) reset_busy_count != $past(reset_busy_count));
@@ -567,7 +568,7 @@ module tb_top;
           cq_polled[q] = u_mem.generation;
           if (entry[24] == cq_phase[q]) begin
             cq_polled[q] = -1;
-            if (entry[23:16] < 9) status_count[entry[19:16]]++;
+            if (entry[23:16] < 10) status_count[entry[19:16]]++;
             if (!entry[24]) wrap_count++;
             cq_seen[q].push_back(entry);
             cq_time[q].push_back(cycle);
