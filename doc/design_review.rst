@@ -545,10 +545,8 @@ built. The model self-test
 (``make test-selftest``) later confirmed the figures of LR-3 and LR-4 over all 2,516 patterns of
 one to four erasures, and showed that the 588 zero first pivots of LR-3 count the rows in the order
 the plan chooses them. en_rs orders the chosen rows by index, and in that order 374 of the 2,236
-rebuilt patterns have a zero first pivot and 890 meet a zero pivot in some column. Of the units
-the repair plan unit en_get_plan (not yet instantiated) and the en_rs part (l in CFG, the supports
-and rebuilds from any survivor set) are built, so their unit tests run, and every other RTL test
-below is planned.
+rebuilt patterns have a zero first pivot and 890 meet a zero pivot in some column. Every fix below
+is built, and each test named runs in ``make test`` or ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -571,8 +569,8 @@ below is planned.
      - Unit plan cases in which a global row's support misses the leftover shard (the rows of
        LRC(12,2,2) with l = 0 and l = 1). A CFG write that changes l of a profile in use returns
        SLVERR and changes nothing.
-     - model: lrc_plan_cases (rows {0, 2} and {2, 3}); runs: get_plan, get_plan_stall; planned:
-       top_lrc_profile_busy
+     - model: lrc_plan_cases (rows {0, 2} and {2, 3}); runs: get_plan, get_plan_stall,
+       top_lrc_profile_busy; proof: en_get_plan_prove (a_solve_useful, a_solve_order)
    * - LR-2
      - Profile 2 held RS(16,4) with non-zero coefficients in columns 12 to 15 and is rewritten as
        LRC(12,2,2) with columns 0 to 11 only. A kept support copy would still hold shards 12 to 15.
@@ -582,7 +580,7 @@ below is planned.
      - Rewrite a profile from RS(16,4) to LRC(12,2,2) leaving columns 12 to 15 as they were, then a
        degraded GET with E = {3} completes OK with the 6-unit survivor set.
      - model: lrc_plan_cases; runs: get_plan (the rewritten profile), en_rs_decode_lrc, en_rs_encode
-       and en_rs_encode_long (the supports); planned: top_lrc_rewrite
+       and en_rs_encode_long (the supports), top_lrc_rewrite
    * - LR-3
      - E = {0, 1, 6} picks row 1 for shard 6 and rows 2 and 3 for shards 0 and 1. In chosen order
        the first row is [0, 0, 1], so the first pivot is zero while the system is invertible. 588
@@ -607,5 +605,4 @@ below is planned.
      - Model self-test of every pattern against galois; top-level SINGULAR GET and MIGRATE with
        {0, 1, 6, 7}; the plan unit over all 2,516 patterns.
      - model: lrc_plan_against_galois (2,236 rebuilt, 252 UNRECOVERABLE, 13 SINGULAR, none of
-       three erasures); runs: get_plan (the plans of all 2,516 patterns); planned:
-       top_lrc_singular
+       three erasures); runs: get_plan (the plans of all 2,516 patterns), top_lrc_singular

@@ -7,9 +7,9 @@ rings (SQ) in host memory, announces them with doorbell writes, and collects 32-
 completion rings (CQ). Every byte the block reads or writes in host memory, including rings, lists,
 object data, shards, records, free rings and MSI messages, passes through ``m_axi``.
 
-This document describes release 1.1, which adds the archive format and ARC_BUSY to release 1.0,
-and the locally repairable codes specified since, which no release covers yet. All multi-byte
-fields in memory and in registers are little-endian. Requirements are numbered ``REQ-IF-nnn``.
+This document describes release 1.2, which adds locally repairable codes to release 1.1 (the
+archive format and ARC_BUSY) and release 1.0. All multi-byte fields in memory and in registers are
+little-endian. Requirements are numbered ``REQ-IF-nnn``.
 
 Ports
 -----

@@ -8,23 +8,9 @@ entries. A release has none of the first three kinds and no known data corruptio
 Features not built
 ------------------
 
-Every call of the interface document is built, the archive format included, and release 1.1 is
-declared in the README. Locally repairable codes, per-tenant encryption, deduplication fingerprints
-and bandwidth regulators are later work of the customer and are not part of this release.
-
-Locally repairable codes (interface document, "Locally repairable codes") are specified and partly
-built, but not integrated. The specification, the model and the repair plan unit en_get_plan with
-its unit tests get_plan and get_plan_stall (en_get document, "Repair plan") are done, but en_get_ctl
-does not instantiate en_get_plan yet. The release statement of 1.1 therefore does not cover locally
-repairable codes. The RTL has no l field in CFG, no supports in en_rs, no check of l in the record
-check, no byte 33 in the record and no survivor set in the CQ entry of a GET. Their tests are
-planned (test plan, "Planned tests"). Until the RTL is built, the GET and MIGRATE of the model
-(``dv/model/enmodel/readpath.py``) keep the survivor set of release 1.0, compare only k and m with
-the profile and leave result bits 51:32 of a GET zero, so the read-path cases still match the RTL.
-These requirements are therefore not built: REQ-IF-061, REQ-IF-062, REQ-IF-063, REQ-IF-064,
-REQ-IF-065, REQ-IF-066, REQ-IF-067, REQ-IF-072, REQ-IF-073, REQ-IF-082, REQ-GET-059, REQ-GET-060,
-REQ-GET-061, REQ-GET-062, REQ-GET-063, REQ-RS-015, REQ-RS-016, REQ-RS-045, REQ-RS-046,
-REQ-STRIPE-037, REQ-HOST-022.
+Every call of the interface document is built, the archive format and locally repairable codes
+included. Per-tenant encryption, deduplication fingerprints and bandwidth regulators are later work
+of the customer and are not part of any release.
 
 Failing tests
 -------------
@@ -182,6 +168,29 @@ Archive format
 - top_migrate_shard_error fails the last line of a parity shard only, and its good MIGRATE goes to
   another pool. A data-shard write error inside the object followed by an OK MIGRATE into the same
   pool is run only by top_arc_dma, whose source object is in the archive format.
+
+Locally repairable codes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The proof of the repair plan (``formal/en_get_plan``) holds for k up to 8. Data shards 8 to 15
+  and survivor bits 12 to 19 are checked in simulation only, by get_plan and get_plan_stall over
+  12,595 cases and by the checker's reference comparison in every test that binds it. The same
+  proof for k up to 16 took about 50 s of one core against 16 s.
+- A CFG write to a profile other than the job's own during the fetch window of REQ-HOST-022 is not
+  timed by any top-level test, because the window is a few cycles wide. top_lrc_profile_busy writes
+  CFG and COEF of the job's own profile while its degraded GET is in flight, and the unit tests of
+  en_rs and en_host check the refusal and the busy vector.
+- The top-level tests count the reads of decode phase A only in cases made of GETs whose erasures
+  are named or found by CRC (``READ_CHECK``), because an early phase A that is sent again reads
+  stripe 0 twice. The other cases check the survivor set of each GET in its CQ entry.
+- An early pass whose plan of E0 has too few rows writes E0 and an empty survivor set to the slot
+  and starts no phase A. The verify result overwrites both, so nothing reads them, but the slot
+  holds a set that no stripe uses until then.
+- get_ctl_early_fast no longer makes a verify result wait for the early pass of its own job,
+  because the pass now takes 14 cycles instead of 23. get_ctl_early_wait (RS(1,3) with all but one
+  shard named) makes that wait instead, for 73 cycles.
+- No unit test of en_get_ctl makes a SINGULAR MIGRATE. top_lrc_singular makes one at the top
+  level.
 
 Verification
 ~~~~~~~~~~~~

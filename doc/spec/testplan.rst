@@ -132,6 +132,8 @@ top_reset_first                   rs42_u4k           a doorbell and a read of VE
 top_perf                          perf               16 objects of 1 MiB of 2:1 data, RS(8,3), 16 KiB
                                                      unit, 10% ready deassertion
 top_perf_lrc                      perf_lrc           the objects of top_perf under LRC(12,2,2)
+top_perf_raw (DR-16)              perf_raw           incompressible data at RS(12,4); input bytes per
+                                                     cycle against the 100 Gb/s link rate of 26
 top_size_reset                    size_reset         a SIZE write zeroes the four ring indices, and
                                                      the next commands complete at CQ slots 0 and 1
                                                      with phase 1
@@ -547,16 +549,7 @@ start gives the flops behind it no edge, and they hold their random value until 
 edge. A testbench therefore drives its reset from high to low, and ``tb_top`` holds the output of
 the reset synchronizer high under Verilator until the reset input has fallen.
 
-``make test`` runs every test in the simulator, where the checkers' sequence operators are checked
-in full, and ``make coverage`` runs them again under Verilator. No test of ``make test`` runs under
-Verilator, so the two targets share no run.
-
-Planned tests
--------------
-
-======================== ==========================================================================
-Test                     Case
-======================== ==========================================================================
-top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
-                         100 Gb/s link rate of 26
-======================== ==========================================================================
+``make test`` runs most tests in the simulator, where the checkers' sequence operators are checked
+in full. The tests of ``dv/coverage.txt`` and those marked ``sim=verilator`` run once under
+Verilator, and that one run gives their result in ``make test`` and their data in
+``make coverage``.
