@@ -577,6 +577,39 @@ def lrc_dma():
     return case
 
 
+def lrc_overlap():
+    """Local rows over shards 0 to 4 and 3 to 7, so a lost shard 3 or 4 lies in both."""
+    case = Case("lrc_overlap", "LRC(8,1,2) whose local rows overlap: the lower row repairs a shard "
+                "that both hold alone")
+    local = [[int(j <= 4) for j in range(8)], [int(j >= 3) for j in range(8)]]
+    coef = local + [[gf_inv(8 ^ j) for j in range(8)]]
+    case.profile(0, 8, 3, coef=coef, l=2)
+    case.pool(0, 40)
+    case.policy(0, (0, 0, 0))
+    case.queue(0)
+    case.queue(GET_QUEUE)
+    case.start()
+    data = gen.gen_2to1(70000, 5300)
+    (record,) = put_then_get(case, [(data, 0)])
+    patterns = [[3], [4], [3, 4], [0, 7], [3, 10], [2, 6, 8]]
+    for erase in patterns:
+        case.get(GET_QUEUE, record, len(data), erase=shards_of(erase))
+    case.doorbell(0)
+    case.wait_cq(0)
+    case.doorbell(GET_QUEUE)
+    case.run()
+
+    support = lrc.supports(coef, 8)
+    jobs = [("OK", None)]
+    for erase in patterns:
+        plan = lrc.outcome(coef, 8, 3, 2, shards_of(erase))
+        jobs.append((plan["outcome"], shards_of(erase) | plan["survivors"] << 32))
+    assert lrc.plan(8, 3, 2, support, shards_of([3]))["repairs"] == [(0, 3)]
+    assert lrc.plan(8, 3, 2, support, shards_of([4]))["repairs"] == [(0, 4)]
+    expect(case, jobs)
+    return case
+
+
 CASES = {
     "lrc_get": lrc_get,
     "lrc_rewrite": lrc_rewrite,
@@ -587,4 +620,5 @@ CASES = {
     "lrc_arc": lrc_arc,
     "lrc_reset": lrc_reset,
     "lrc_dma": lrc_dma,
+    "lrc_overlap": lrc_overlap,
 }

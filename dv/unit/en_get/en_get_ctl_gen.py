@@ -23,7 +23,8 @@ ERR_BASE = 0x7000_0000
 # profile: (k, m, l), loaded into the configuration that en_rs would report
 PROFILES = [(4, 2, 0), (8, 3, 0), (16, 4, 0), (1, 3, 0), (4, 0, 0), (6, 1, 0), (12, 4, 0),
             (2, 2, 0)]
-# the lrc mode holds LRC(8,2,2), LRC(6,1,2) and the LRC(12,2,2) of the test data document
+# the lrc mode holds LRC(8,2,2) with overlapping local rows, LRC(6,1,2) and the LRC(12,2,2) of
+# the test data document
 LRC_PROFILES = [(4, 2, 0), (8, 4, 2), (16, 4, 0), (1, 3, 0), (4, 0, 0), (6, 3, 1), (12, 4, 2),
                 (2, 2, 0)]
 # a singular job follows a clean one, so that the decode side is empty and it starts early
@@ -65,6 +66,10 @@ def unit_span(clen, k, unit, s, j):
 
 
 def coefficients(k, m, l, rng):
+    # the local rows of LRC(8,2,2) overlap on shards 3 and 4, where the lower row repairs
+    if (k, m, l) == (8, 4, 2):
+        rows = lrc.lrc_matrix(k, m, l)
+        return [[int(j <= 4) for j in range(k)], [int(j >= 3) for j in range(k)]] + rows[2:]
     if l:
         return lrc.lrc_matrix(k, m, l)
     return [[rng.randrange(1, 256) for _ in range(k)] for _ in range(m)]
