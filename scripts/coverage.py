@@ -73,6 +73,10 @@ ARCHIVE = "archive throughput run of 1 MiB objects; every point it reaches is re
 LEFT_OUT.update({name: ARCHIVE for name in ("top_perf_arc", "top_perf_arc_get",
                                             "top_perf_arc_migrate_in", "top_perf_arc_migrate_out")})
 
+# the throughput runs of locally repairable codes likewise (doc/verification.rst)
+LRC = "LRC throughput run of 16 x 1 MiB objects; every point it reaches is reached by others"
+LEFT_OUT.update({name: LRC for name in ("top_perf_lrc", "top_perf_lrc_get")})
+
 CHOSEN = run_tests.COVERAGE_LIST
 
 # functions are split at 3,000 statements, because gcc's time at -O1 grows far faster than the
