@@ -132,6 +132,8 @@ top_reset_first                   rs42_u4k           a doorbell and a read of VE
 top_perf                          perf               16 objects of 1 MiB of 2:1 data, RS(8,3), 16 KiB
                                                      unit, 10% ready deassertion
 top_perf_lrc                      perf_lrc           the objects of top_perf under LRC(12,2,2)
+top_perf_raw (DR-16)              perf_raw           incompressible data at RS(12,4); input bytes per
+                                                     cycle against the 100 Gb/s link rate of 26
 top_size_reset                    size_reset         a SIZE write zeroes the four ring indices, and
                                                      the next commands complete at CQ slots 0 and 1
                                                      with phase 1
@@ -464,9 +466,9 @@ one as hit or not hit over all tests and fails when one is never hit, unless ``C
 ======================= ========================================================================
 Cover point             Event
 ======================= ========================================================================
-cp_status_ok to         a CQ entry with that status, one point for each of the nine statuses
-cp_status_unchanged     (ok, invalid, too_large, no_buffer, pool_error, dma_error,
-                        unrecoverable, data_corrupt, unchanged)
+cp_status_ok to         a CQ entry with that status, one point for each of the ten statuses
+cp_status_singular      (ok, invalid, too_large, no_buffer, pool_error, dma_error,
+                        unrecoverable, data_corrupt, unchanged, singular)
 cp_cq_wrap              a CQ entry written with phase 0, after its ring has wrapped
 cp_msi                  an MSI write
 cp_reset_busy           a reset with bursts in flight (RESET_AFTER_CQ)
@@ -476,6 +478,23 @@ cp_read_error           a read beat answered SLVERR or DECERR
 cp_write_error          a write answered SLVERR or DECERR
 cp_reads_64             64 read bursts outstanding at the memory
 cp_register_refused     a register write answered SLVERR
+======================= ========================================================================
+
+The bound checker of en_get_plan holds the cover points of the repair plan, each on a result that
+is taken and, but for cp_plan_too_few, not unrecoverable. It is bound in tb_top, in the testbench
+of en_get_ctl and in that of en_get_plan, and ``make coverage`` counts a point hit in any of them.
+
+======================= ========================================================================
+Cover point             Event
+======================= ========================================================================
+cp_plan_local           a row chosen in step 1
+cp_plan_solve           a row chosen in step 2
+cp_plan_tie             two usable local rows that each hold exactly one erased data shard, the
+                        same shard, so the lower row repairs it
+cp_plan_skip            a usable row left out of step 2 because its support holds no shard left
+                        over
+cp_plan_too_few         an unrecoverable plan, too few rows for the shards left over
+cp_plan_small           a rebuild whose survivor set holds fewer than k shards
 ======================= ========================================================================
 
 Coverage
@@ -530,16 +549,7 @@ start gives the flops behind it no edge, and they hold their random value until 
 edge. A testbench therefore drives its reset from high to low, and ``tb_top`` holds the output of
 the reset synchronizer high under Verilator until the reset input has fallen.
 
-``make test`` runs every test in the simulator, where the checkers' sequence operators are checked
-in full, and ``make coverage`` runs them again under Verilator. No test of ``make test`` runs under
-Verilator, so the two targets share no run.
-
-Planned tests
--------------
-
-======================== ==========================================================================
-Test                     Case
-======================== ==========================================================================
-top_perf_raw (DR-16)     incompressible data at RS(12,4); input bytes per cycle against the
-                         100 Gb/s link rate of 26
-======================== ==========================================================================
+``make test`` runs most tests in the simulator, where the checkers' sequence operators are checked
+in full. The tests of ``dv/coverage.txt`` and those marked ``sim=verilator`` run once under
+Verilator, and that one run gives their result in ``make test`` and their data in
+``make coverage``.
