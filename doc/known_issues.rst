@@ -80,12 +80,14 @@ Timing and layout
 - The 50 ps of extra hold margin at the macro inputs in layout is a measured figure, not a bound.
   The largest shift from the global route estimate to the routed wire was 121 ps, on a pin that had
   slack to spare. en_rs, en_dma and en_get repair hold to 40 ps, because routing took more than
-  25 ps from their input data paths after the last repair, and en_get still came out at 12.2 to
-  12.8 ps of hold. en_hfc's smallest hold slack is 6.6 ps at BC and en_hfd's 7.9 ps.
-- The extra hold buffers of en_get took its WC setup slack from 51.6 to 13.6 ps. In en_host the
-  reset input ends the worst setup-type path at both corners (212.6 ps at WC, through an AND gate
-  to the output ``s_axil_wready``), and every layout inserts as many hold buffers as the flow's cap
-  allows and relies on ``syn/cts_hold.tcl`` to finish the repair.
+  25 ps from their input data paths after the last repair, and en_get still came out at 15.9 ps of
+  hold at BC. en_hfd's smallest hold slack is 7.9 ps at BC and en_hfc's 11.1 ps.
+- The extra hold buffers of en_get took its WC setup slack from 51.6 to 13.6 ps in an earlier
+  layout. Its layout with the repair plan has 28.1 ps, on a path from the input ``list_seg_len``
+  into en_get_out's writer. In en_host the reset input ends the worst setup-type path at both
+  corners (205.8 ps at WC, through an AND gate to the output ``s_axil_awready``), and every layout
+  inserts as many hold buffers as the flow's cap allows and relies on ``syn/cts_hold.tcl`` to
+  finish the repair.
 - The reset tree is built by the flow's repair of the placed design, and its removal slack at BC
   is as low as 14.1 ps (en_lzd). The margin of the hold repair covers it, but no separate margin is
   set for the reset.

@@ -32,13 +32,13 @@ mutant rows run in the simulator only.
 ========================= ===== =====================================================================
 Where                     Tests Which
 ========================= ===== =====================================================================
-simulator                 179   every unit test not on the coverage list, the second seeds of the
-                                three testbenches that hold one test, and 41 top-level tests: the
+simulator                 196   every unit test not on the coverage list, the second seeds of the
+                                three testbenches that hold one test, and 57 top-level tests: the
                                 throughput, latency and constrained-random runs, the reset and
                                 gate-level cases and every top-level test that took more than
                                 about 23 s in the simulator
-Verilator, coverage list  56    the 43 unit tests and 13 top-level tests of ``dv/coverage.txt``
-Verilator, marked         24    short top-level tests marked ``sim=verilator`` in
+Verilator, coverage list  58    the 46 unit tests and 12 top-level tests of ``dv/coverage.txt``
+Verilator, marked         23    short top-level tests marked ``sim=verilator`` in
                                 ``dv/tb/tests.txt`` (top_invalid, the top_err_* cases, the
                                 top_rs42_* and top_rs83_* layouts and others)
 ========================= ===== =====================================================================
@@ -49,9 +49,10 @@ tb_top, and top_perf_get 85 s and 290 s of CPU. A short top-level test runs abou
 under Verilator, because the simulator loads an image of several hundred megabytes for each run:
 in the two-core CI run of 20d91ab, top_no_buffer took 6.4 s in the simulator and 2.7 s under
 Verilator, and top_ring_wrap 11.9 s and 5.2 s. The 24 marked tests took 400 s in the simulator in
-that run and 245 s under Verilator in a two-core run of them alone. Only top_reset_first and
-top_reset_mid of the reset cases run under Verilator, because the coverage list holds them. The
-other reset cases and the gate-level cases stay in the simulator, because Verilator's two-state
+that run and 245 s under Verilator in a two-core run of them alone (one of them, top_get_reset,
+has since moved to the coverage list). Only top_get_reset of the reset cases runs under
+Verilator, because the coverage list holds it. The other reset cases and the gate-level cases stay
+in the simulator, because Verilator's two-state
 start holds the reset synchronizer's output high for the first two time units (see the known
 issues).
 
@@ -99,17 +100,21 @@ en_lzd                   15       blocks from the lz4 library over the corpus an
                                   generator, every offset 1 to 64 at every lane, length edges,
                                   every malformed case followed by a good block, random
                                   corruption, backpressure, held output, resets, rate
-en_stripe, en_rs         15       layout, parity against galois, CRCs and record for RS(4,2) to
-                                  RS(16,4) and k = 1, DR-7 edges, coefficient writes while busy,
+en_stripe, en_rs         18       layout, parity against galois, CRCs and record for RS(4,2) to
+                                  RS(16,4), k = 1 and LRC(12,2,2) with l in the record, DR-7
+                                  edges, coefficient writes while busy, the l field and the row
+                                  supports, rebuilds from the survivor sets of the repair plan,
                                   a stalled write client, rebuild of 1 to 4 erasures and check
                                   against galois, row exchanges in the inverter, singular matrices
                                   of a non-Cauchy profile, the inverse table over all 256 inputs,
                                   inverse cache and profile reload, bank borrowing by role,
                                   MIGRATE objects
-en_get                   30       control part against a memory model (record, verify, early
+en_get                   34       repair plan over 12,595 cases, control part against a memory
+                                  model (record, verify, early
                                   phase A, its restart and its bank wait, skipped early starts,
                                   singular results, phases, scrub and its report write errors,
-                                  record and request faults, empty shards, overlap of jobs),
+                                  record and request faults, empty shards, overlap of jobs,
+                                  LRC objects with the plan's survivor sets),
                                   output part with stand-in engines (parsing, order, faults,
                                   destination alignment and write errors, a slow destination,
                                   rate), en_hfd in its place with objects coded by the model
@@ -124,13 +129,18 @@ en_hfd                   12       tables and symbol decoders (codes, kinds 3 to 
                                   every rejection kind, 1,000 random payloads under a valid
                                   header within the cycle bound, mixed objects, framing, aborts
                                   and rate
-top level                75       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
+top level                92       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
                                   MIGRATE with errors, resets and the throughput runs,
                                   constrained-random traffic over all four calls, the same for
                                   archive tiers (PUT, GET clean, degraded and with CRC failures,
                                   MIGRATE in both directions and between archive tiers, SCRUB,
                                   DMA errors, AR-1's drain cases, stripe edges after coding,
-                                  reset, random traffic, throughput), and the gate-level case
+                                  reset, random traffic, throughput), the same for LRC profiles
+                                  (GETs of every single and many multiple erasures, SINGULAR and
+                                  UNRECOVERABLE plans, a rewritten profile, CFG writes to a
+                                  profile in use, overlapping local rows, SCRUB, MIGRATE, an
+                                  archive tier, reset, DMA errors, throughput and the reads of
+                                  phase A), and the gate-level cases
 ======================== ======== ================================================================
 
 Every top-level test runs from one build of the top-level testbench, and takes its settings as
@@ -497,7 +507,7 @@ both copies, except that the named register may differ where the condition does 
 outputs and the next state must agree, the named register included wherever the condition holds in
 the next cycle, so two copies that start in the same state never differ.
 
-The table holds 44 rows, 22 in control logic and 22 in data logic: 26 of the first draw of 30, the
+The table holds 48 rows, 24 in control logic and 24 in data logic: 26 of the first draw of 30, the
 shares of en_lzd (M32 to M35), en_get (M38 to M41), en_hfc (M45 to M48) and en_hfd (M49 and M50)
 drawn when their tests first passed, and replacements for rows whose lines are gone (M31 for M22,
 M36 for M30, M37 for M12, M42 for M06, and M43 and M44 for M16 and M21, whose lines moved to
@@ -541,7 +551,26 @@ at a limit of 20 minutes. The one-cycle check (``scripts/mutants.py prove M50 --
 --when "rb_phase == 4'd2 || rb_phase == 4'd4 || rb_phase == 4'd5"``) passed with abc pdr in 17 s
 of CPU, and the same check with the condition left out (``--when "1'b0"``) fails, as it must.
 
-Across the table that makes 39 killed, three proved equivalent and two waived.
+M51 to M54 were drawn for locally repairable codes with ``scripts/mutants.py draw --count 4
+--since 66134db`` on the default seed, which takes only the lines of ``rtl/`` added or changed
+since release 1.1, and the table was committed before any of them ran. The draw put all four in
+en_get_ctl_fin.v, two in control logic and two in data logic by the script's rule. They name the
+tests ``get_ctl_``, ``get_out_`` and ``get_plan``, and each was run once with
+``scripts/mutants.py row`` on the shared machine:
+
+=== ====================== ======= =========================================== ============= ====
+Row Line                   Kind    Change                                      Killed by     Time
+=== ====================== ======= =========================================== ============= ====
+M51 en_get_ctl_fin.v:177   control a refused MIGRATE goes on to the decode     get_ctl_mix   15 s
+                                   queues and an OK one ends
+M52 en_get_ctl_fin.v:214   control the DMA_ERROR flag written outside the      get_ctl_mix   6 s
+                                   evaluation cycle
+M53 en_get_ctl_fin.v:166   data    a plan with too few rows leaves the early   get_ctl_lrc   51 s
+                                   flag set
+M54 en_get_ctl_fin.v:144   data    an early pass is never marked early         get_ctl_mix   16 s
+=== ====================== ======= =========================================== ============= ====
+
+Across the table that makes 43 killed, three proved equivalent and two waived.
 
 Coverage
 --------
@@ -579,35 +608,41 @@ figure for every unit, the same 32 points never reached and the same 44 cover po
 took 1,305 s of the 4,758 s of the coverage runs of that CI run (top_perf_arc_get 571 s,
 top_perf_arc 446 s).
 
-The coverage run holds only the tests of ``dv/coverage.txt``, 56 of the 245 tests that the two
-lists above leave in, on 20 of the 33 testbenches. ``scripts/coverage.py --choose`` wrote that list
-from the per-test data of a complete coverage run (``make coverage COVERAGE_ALL=1``, which runs
-every test but the nine throughput runs) by a greedy set cover: the next test is the one that
-reaches new line, branch or cover points at the least cost per point, its cost being its run's
-seconds and, for a testbench not yet built, that build's seconds, and a test that the others make
-redundant is then dropped. The data was that of the CI run of this state on 8 CPUs (244 tests with
-data, hfc_code_rate16 a known failure). Its report over all 244 tests and the report of the same
-data over the 56 (``scripts/coverage.py --report --all`` and ``--report``) both give 1,800 of 1,814
-lines and 3,184 of 3,202 branches, the same figure for every unit, the same 32 points never
-reached and all 44 cover points hit. The 56 runs took 707 s of the 5,005 s of the coverage runs of
-that CI run and their 20 builds 2,852 s of the 3,493 s of builds (wall seconds of each job on the
-loaded machine). Every test of the 189 left out still runs in ``make test``. A change of the RTL or
-of the tests can reach a point that only a test outside the list reaches, so after one the complete
-run and ``--choose`` are run again and the new list is committed.
+The two throughput runs of locally repairable codes (top_perf_lrc and top_perf_lrc_get) are left out
+the same way. A complete coverage run of the state of locally repairable codes (``make coverage
+COVERAGE_ALL=1 JOBS=5`` on the shared machine, 268 tests with data and hfc_code_rate16 a known
+failure, these two included) reached 5,028 of the 5,061 points (1,816 of 1,831 lines, 3,212 of
+3,230 branches) and all 63 cover points, and the report of the same data without the two gave the
+same figure for every unit, the same 33 points never reached and the same 63 cover points hit.
 
-In that CI run every test passed under coverage with the figures below. The 44 cover points are the
-18 of the test plan's table, the archive points of the unit testbenches and the checkers' cover
-statements, and every one was hit.
+The coverage run holds only the tests of ``dv/coverage.txt``, 58 of the 266 tests that the lists
+above leave in, on 22 of the 34 testbenches. ``scripts/coverage.py --choose`` wrote that list from
+the per-test data of that complete run by a greedy set cover: the next test is the one that reaches
+new line, branch or cover points at the least cost per point, its cost being its run's seconds and,
+for a testbench not yet built, that build's seconds, and a test that the others make redundant is
+then dropped. The report over all 266 tests and the report of the same data over the 58
+(``scripts/coverage.py --report --all`` and ``--report``) both give 1,816 of 1,831 lines and 3,212
+of 3,230 branches, the same figure for every unit, the same 33 points never reached and all 63
+cover points hit. The 58 runs took 606 s of the 4,048 s of the coverage runs of that run and their
+22 builds 738 s of the 814 s of builds (wall seconds of each job on the loaded machine). Every test
+left out still runs in ``make test``. A change of the RTL or of the tests can reach a point that
+only a test outside the list reaches, so after one the complete run and ``--choose`` are run again
+and the new list is committed.
+
+The 63 cover points are the 19 of the test plan's table in tb_top, the six of the repair plan in
+each of the three instances of its checker that the list runs (in tb_top and in the testbenches of
+en_get_ctl and en_get_plan), the archive points of the unit testbenches and the other checkers' cover statements,
+and every one was hit. The unit figures below are those of that report.
 
 ========== ================ ================ ==============
 Unit       Lines            Branches         Target name
 ========== ================ ================ ==============
 common     69/69 (100%)     138/138 (100%)   make coverage
 en_dma     86/86 (100%)     206/206 (100%)   make coverage
-en_get     200/206 (97.1%)  555/556 (99.8%)  make coverage
+en_get     214/221 (96.8%)  581/582 (99.8%)  make coverage
 en_hfc     228/233 (97.9%)  429/438 (97.9%)  make coverage
 en_hfd     165/167 (98.8%)  333/338 (98.5%)  make coverage
-en_host    161/161 (100%)   251/252 (99.6%)  make coverage
+en_host    163/163 (100%)   253/254 (99.6%)  make coverage
 en_lzc     238/238 (100%)   313/314 (99.7%)  make coverage
 en_lzd     137/137 (100%)   316/316 (100%)   make coverage
 en_merge   13/13 (100%)     52/52 (100%)     make coverage
@@ -615,18 +650,15 @@ en_rs      340/341 (99.7%)  235/236 (99.6%)  make coverage
 en_split   12/12 (100%)     46/46 (100%)     make coverage
 en_stripe  48/48 (100%)     106/106 (100%)   make coverage
 en_tier    103/103 (100%)   204/204 (100%)   make coverage
-total      1,786/1,800      3,152/3,170      make coverage
+total      1,816/1,831      3,212/3,230      make coverage
            (99.2%)          (99.4%)
 ========== ================ ================ ==============
 
 Verilator counts a block of statements as one line point and each arm of an if or case statement
 as one branch point, so the totals are far below the line count of the sources. No unit is under
-90%. Of the 32 points never reached, the 11 below were analysed before the archive format. The 21
-others lie in en_hfc (14) and en_hfd (7), and ``build/coverage/missed.txt`` lists them. They have
-not been analysed yet. None of the 32 is left out of the figures. The line numbers of en_get below
-are those of the repair plan's integration into en_get_ctl, which also brings the two points of
-en_get_plan into the run. They were found by the en_get_ctl tests alone under Verilator, while the
-figures above are of the CI run before the integration:
+90%. Of the 33 points never reached, the 12 below lie outside the archive coders and each has its
+reason. The 21 others lie in en_hfc (14) and en_hfd (7), and ``build/coverage/missed.txt`` lists
+them. They have not been analysed yet. None of the 33 is left out of the figures.
 
 =================================== ============================================================
 Point                               Reason it is not reached
@@ -640,12 +672,10 @@ en_get_ctl_fin.v:187,               default arms of state registers that are res
 en_get_ctl_rec.v:161,               only with named states
 en_get_ctl_phb.v:442,
 en_get_plan.v:112
-en_get_plan.v:110, false arm        the verify result stage takes every plan result in the cycle
-                                    it arrives, so ``res_ready`` is never low there
 en_host_regs.v:272, false arm       with 64 queues a six-bit queue field is always below QUEUES
 en_lzc_parse.v:613, saturation      a 64 KiB block has at most 65,794 bytes of LZ4, far below the
                                     saturation point of the 18-bit size estimate
-en_rs.v:564, empty take             the decoder's drain takes only banks of rebuild stripes, which
+en_rs.v:568, empty take             the decoder's drain takes only banks of rebuild stripes, which
                                     hold 1 to 4 rows, and check stripes free their bank without a
                                     drain
 en_rs_ginv.v:266, default arm       the case lists all 256 input values
