@@ -42,18 +42,21 @@ misses it (see below).
 Checks not met
 --------------
 
-- The full-size synthesis with both archive coders (``make synth``, 2,277,191 cells) misses
-  2,083 ps by 42 ps by its estimate of the layout, on a path in the parser of the first en_lzd
-  from ``pr_rem_base`` to ``pr_win``. The state before, with VERSION at 0x00010000, missed by
-  50 ps on a path in the classifier of en_hfc's encoder from ``slot_cur`` to ``lit_len``, and the
-  state before ARC_BUSY by 89 ps on a path in en_lzc's parser from ``parse_cmp_s8`` to
-  ``parse_start``. Each gives its figure again when run once more. None of these units changed
-  in between, so the estimate of the whole moves by tens of picoseconds with edits elsewhere in the
-  block. The classifier missed by 214 ps before its later hops were carried on one-hot cursors.
-  The log gives only the latest path of the whole, so it shows that no path misses by more than
-  42 ps, not that none misses. Synthesized alone, en_hfc meets the clock with 70 ps to spare and
-  en_hfd with 41 ps (``make synth TOP=en_hfc TOP_F=rtl/en_hfc.f`` and the same for en_hfd), and
-  the layout of every unit meets it at both corners.
+- The full-size synthesis of release 1.2 (``make synth``, 2,274,958 cells) misses 2,083 ps by
+  67 ps by its estimate of the layout, on a path in the parser of the fourth en_lzc from
+  ``parse_cmp_s8`` to ``parse_start``. An earlier run of the same design but for the VERSION
+  constant missed by 128 ps on the same path, and the state of release 1.1 by 42 ps on a path in
+  the parser of the first en_lzd from ``pr_rem_base`` to ``pr_win``, which it gave again when run
+  once more beside it. en_lzc and en_lzd did not change for locally repairable codes, so the
+  estimate of the whole moves by tens of picoseconds with edits elsewhere in the block. Each unit
+  changed for locally repairable codes meets the clock when synthesized alone (``make synth
+  TOP=UNIT TOP_F=rtl/UNIT.f``): en_hfc with 77 ps to spare, en_rs 52, en_get 48, en_tier 18 and
+  en_stripe 5. The log gives only the latest path of the whole, so it shows that no path misses by
+  more than 67 ps, not that none misses. The layout of every unit meets the clock at both corners.
+  Before locally repairable codes, the state with VERSION at 0x00010000 missed by 50 ps on a path
+  in the classifier of en_hfc's encoder from ``slot_cur`` to ``lit_len``, and the state before
+  ARC_BUSY by 89 ps on the en_lzc path above. The classifier missed by 214 ps before its later hops
+  were carried on one-hot cursors.
 - Before the archive coders, the full-size synthesis (``make synth``) missed 2,083 ps by 68 ps by
   its estimate of the layout, on a path in en_lzc's parser from ``parse_eq_cur`` to
   ``parse_start``. Two rounds of cuts took the miss from 84 to 34 ps while the ports were timed

@@ -763,28 +763,31 @@ its timing.
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         71,174    16,637    4      make synth
-en_dma     1         147,839   38,480    70     make synth
-en_tier    1         42,416    9,541     19     make synth
-en_split   1         23,518    6,388     0      make synth
+en_host    1         71,073    16,637    4      make synth
+en_dma     1         147,556   38,480    70     make synth
+en_tier    1         42,454    9,541     19     make synth
+en_split   1         23,527    6,388     0      make synth
 en_lzc     4         588,032   123,072   224    make synth
-en_merge   1         7,366     1,375     0      make synth
-en_hfc     1         756,786   118,455   32     make synth
-en_stripe  1         33,771    7,450     8      make synth
-en_rs      1         126,644   20,101    16     make synth
-en_get     1         119,695   25,940    24     make synth
-en_hfd     1         135,516   27,495    16     make synth
+en_merge   1         7,376     1,375     0      make synth
+en_hfc     1         756,479   118,455   32     make synth
+en_stripe  1         33,928    7,450     8      make synth
+en_rs      1         126,762   20,101    16     make synth
+en_get     1         119,454   25,940    24     make synth
+en_hfd     1         135,395   27,495    16     make synth
 en_lzd     2         222,822   27,530    16     make synth
 en_top     1         100       2         0      make synth
 ========== ========= ========= ========= ====== ============
 
 The en_lzc and en_lzd rows count all their engines, en_get's row leaves out en_hfd, which sits in
 it, and the en_top row holds the reset synchronizer and the glue between units. In all, en_top has
-2,275,679 cells, 422,466 registers and 429 macros, and the estimate misses the clock by 128 ps
-(6.2%). The latest path runs in the parser of the fourth en_lzc, from ``parse_cmp_s8`` to
+2,274,958 cells, 422,466 registers and 429 macros, and the estimate misses the clock by 67 ps
+(3.2%). The latest path runs in the parser of the fourth en_lzc, from ``parse_cmp_s8`` to
 ``parse_start``, a unit that locally repairable codes did not change, and the layout of one
-en_lzc meets setup with 130.6 ps to spare at WC. ``make synth JOBS=3`` took 316 s of wall time and
-343 s of CPU, with a peak of 4,752 MB, on CPUs shared with other work.
+en_lzc meets setup with 130.6 ps to spare at WC. This is the run of the final RTL, with VERSION
+1.2, made with ``taskset -c 2-7 make synth JOBS=3`` beside other work, and its netlist is the one
+that ``make gate`` ran below. A run of the same design with VERSION 1.1 missed by 128 ps (6.2%) on
+the same path, in 316 s of wall time and 343 s of CPU with a peak of 4,752 MB, so the estimate of
+the whole moves by tens of picoseconds with a change far from its latest path.
 
 The state before locally repairable codes, synthesized again beside it, gave its earlier figures:
 2,277,191 cells, 422,120 registers and a miss of 42 ps (2.0%) in the parser of the first en_lzd,
@@ -1252,7 +1255,7 @@ check of the certificate. Those two jobs were run by hand in the unit's folder. 
 RTL, ``make eqcheck UNIT=en_hfc JOBS=3`` ran both steps end to end on a less loaded machine, in
 576 s and 28 s with a peak of 13.7 GB, as its row gives.
 
-``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,275,679 cells,
+``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,274,958 cells,
 en_hfc and en_hfd included) from unknown register values with the kit's cell models and without
 cell delays, on three cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in
 an LZ4 tier with RS(4,2) and 4 KiB units, and reads them back with data shard 1 named lost.
@@ -1266,21 +1269,22 @@ in an LZ4 tier with the LRC(12,2,2) test profile and 4 KiB units, so that data s
 data and 6 to 11 are empty. Its GET names data shard 2 lost, which local row 0 rebuilds from data
 shards 0, 1, 3, 4 and 5 and local parity shard 12. The CQ entry gives that survivor set in result
 bits 51:32, and decode phase A read exactly those six units (21,056 bytes, ``READ_CHECK``). Every
-case ends by reading VERSION as 0x00010001. All three passed with every expected memory line
+case ends by reading VERSION as 0x00010002. All three passed with every expected memory line
 matched, and every control output of both ports was known on every cycle after reset.
 
 =================== ============ ============= =================== ==========
 Test                Passed at    Memory lines  Cycles after reset  Wall (s)
                     cycle                      with known outputs
 =================== ============ ============= =================== ==========
-top_gate_put_get    2,765        325 of 325    2,747               70
-top_gate_arc        7,863        401 of 401    7,845               98
-top_gate_lrc        6,372        923 of 923    6,354               84
+top_gate_put_get    2,765        325 of 325    2,747               31
+top_gate_arc        7,863        401 of 401    7,845               60
+top_gate_lrc        6,372        923 of 923    6,354               54
 =================== ============ ============= =================== ==========
 
 The target fails when any case fails. The first case compiles the netlist and keeps its image,
 from which the others start, so only the first time includes the compile. The whole run took
-253 s with a peak of 4,145 MB, on CPUs shared with other work. In RTL simulation
+145 s (``taskset -c 2-7 make gate``, on CPUs shared with other work). The same cases on the netlist
+of the run with VERSION 1.1 passed at the same cycles in 253 s, with a peak of 4,145 MB. In RTL simulation
 (``make test``) top_gate_lrc passes at cycle 6,400 and top_gate_put_get at 2,768. On the netlist
 of the state before locally repairable codes (2,277,191 cells), top_gate_put_get had passed at
 cycle 2,802 and top_gate_arc at 7,873, the whole run in 143 s on six CPUs shared with other work
