@@ -209,20 +209,20 @@ Verification
   live within two cycles of its query, which no test times.
 - The constrained-random cases are each generated three times, so that they read back only records
   that the model saw written, and the random and larger GET tests take several minutes each.
-- CI run time: ``.ci/run`` on two CPUs took 47 minutes 9 seconds with 5,603 s of CPU on the 8-core
-  machine of this state (doc/verification.rst, "CI run time"), within the aim of 75 minutes. An
-  earlier machine needed 1.86 times the CPU of this one for the same state, and at that ratio the run
-  would take about 87 minutes there, within the limit of 2 hours but over the aim. The
-  largest parts left are the top-level runs in the simulator (2,220 s; the checkers are about 34% to
-  43% of a top-level run), the proofs (1,004 s, of which the engine settings of three tasks have since cut a quarter to a half
-  in each of the three, doc/verification.rst, "Proof engines"), the runs under Verilator (806 s) and the coverage
-  builds (672 s, tb_top's 265 s). Long top-level runs take about three times as long under
-  Verilator as in the simulator, so they stay there. The coverage
-  run holds a list chosen from the data of one complete run, so a change of the RTL or the tests
-  can leave a point that only a test off the list reaches: it then shows as missed, and ``make
-  coverage COVERAGE_ALL=1`` followed by ``scripts/coverage.py --choose`` renews the list. A job
-  missing from ``scripts/seconds.txt`` starts first, so a new long test does not end the run late,
-  but its figure should be added once measured.
+- CI run time: ``.ci/run`` on two CPUs took 55 minutes 8 seconds on the 8-core machine for
+  release 1.2 (doc/verification.rst, "Measured runs"), within the aim of 75 minutes, 8 minutes
+  more than release 1.1, mostly for the tests of locally repairable codes. An earlier machine
+  needed 1.86 times the CPU of this one for the same state, and at that ratio the run would take
+  about 102 minutes there, within the limit of 2 hours but over the aim. The largest parts are the
+  top-level runs in the simulator (2,966 s of job seconds in that run; the checkers are about 34%
+  to 43% of a top-level run), the proofs (920 s), the runs under Verilator (842 s) and the coverage
+  builds. Long top-level runs take about three times as long under Verilator as in the simulator,
+  so they stay there. The coverage run holds a list chosen from the data of one complete run, so a
+  change of the RTL or the tests can leave a point that only a test off the list reaches: it then
+  shows as missed, and ``make coverage COVERAGE_ALL=1`` followed by ``scripts/coverage.py
+  --choose`` renews the list. A job missing from ``scripts/seconds.txt`` starts first, so a new
+  long test does not end the run late, but its figure should be added once measured. The figures
+  of the tests of locally repairable codes in that table are estimates from single runs.
 - The proofs of block order through en_hfc and en_hfd (``formal/en_hfc``, ``formal/en_hfd``) are
   bounded, except the task of a MIGRATE that never streams, which PDR proves. Every bounded task but
   coded runs one cycle past the end of its case in the fastest run, so each shows every block of its

@@ -1074,47 +1074,57 @@ Each on a clean clone with an empty HOME, on an 8-core machine shared with other
 layouts, proofs and simulations on the CPUs that the run did not use), so every wall time is an
 upper bound for a machine of its own:
 
-========================================= ======= ============ ========== ===========================
-Command                                   Commit  Wall         CPU        Result
-========================================= ======= ============ ========== ===========================
-``taskset -c 0,1 bash .ci/run`` (2 CPUs)  20d91ab 56 min 40 s  6,698 s    passed, the state before
-``taskset -c 0,1 bash .ci/run`` (2 CPUs)  462c652 49 min 44 s  5,922 s    passed
+========================================= ======= ============= ========== ===========================
+Command                                   Commit  Wall          CPU        Result
+========================================= ======= ============= ========== ===========================
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  20d91ab 56 min 40 s   6,698 s    passed, release 1.0 state
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  462c652 49 min 44 s   5,922 s    passed
 ``taskset -c 6,7 bash .ci/run`` (2 CPUs)  59f40d0 46 min 0 s    5,487 s    failed 4 tests (VERSION)
-``taskset -c 0,1 bash .ci/run`` (2 CPUs)  d9d242b 47 min 9 s  5,603 s    passed
-``taskset -c 2-7 bash .ci/run`` (6 CPUs)  d9d242b 21 min 38 s  6,253 s    passed
-========================================= ======= ============ ========== ===========================
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  d9d242b 47 min 9 s    5,603 s    passed, release 1.1
+``taskset -c 2-7 bash .ci/run`` (6 CPUs)  d9d242b 21 min 38 s   6,253 s    passed, release 1.1
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  db25945 55 min 8 s    -          passed, release 1.2
+``taskset -c 2-7 bash .ci/run`` (6 CPUs)  db25945 21 min 37 s   -          passed, release 1.2
+========================================= ======= ============= ========== ===========================
 
-The two runs of d9d242b ran at the same time, on CPUs 0 and 1 and on CPUs 2 to 7, so each shared
-the machine's memory with the other. No run on all eight CPUs was made of this state, because the
-time left after the run of 59f40d0 allowed only one round of runs. The six-CPU run stands for it,
-against the aim of 30 minutes for the whole CI run. The two-core runs are within the aim of 75
-minutes on this machine. An earlier machine ran 56c67aa, a state of the same tests, RTL and proofs
-as 20d91ab, in 104 minutes 21 seconds with 12,437 s of CPU, 1.86 times the CPU of 20d91ab here. At
-that ratio this state would take about 87 minutes there, within the 2-hour limit but over the
-aim, so the aim holds on this machine and not on every machine that CI may use.
+The two runs of d9d242b ran at the same time, on CPUs 0 and 1 and on CPUs 2 to 7, and so did the
+two runs of db25945, the code of release 1.2, which started 27 minutes apart. The CPU time of the
+two runs of db25945 was not recorded as a whole. The jobs' own seconds of the two-core run (the
+wall seconds of each job, each on a CPU of its own) were 2,966 s for the 56 top-level runs in the
+simulator (538 s of them the 11 tests of locally repairable codes), 138 s for the 138 unit runs in
+the simulator, 842 s for the 81 runs under Verilator and 920 s for the 22 proof and cover runs. The
+engine settings of three proof tasks saved about 80 s of that against the 1,004 s of 462c652, while
+the proof of the repair plan added 22 s.
+
+The two-core run of release 1.2 took 8 minutes more than that of release 1.1, mostly for the tests
+of locally repairable codes, and it is within the aim of 75 minutes on this machine. An earlier
+machine ran 56c67aa, a state of the same tests, RTL and proofs as 20d91ab, in 104 minutes 21
+seconds with 12,437 s of CPU, 1.86 times the CPU of 20d91ab here. At that ratio release 1.2 would
+take about 102 minutes there, within the 2-hour limit but over the aim, so the aim holds on this
+machine and not on every machine that CI may use. The six-CPU run took 21 minutes 37 seconds,
+within the aim of 30 minutes for the whole CI run.
 
 What was run for this state
 ---------------------------
 
 The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on clean
-clones with an empty HOME, as the table of "Measured runs" gives. The runs of d9d242b on two and on
-six CPUs are of the code of this state, and only documents changed after them. The six-CPU run
-passed: lint, the matrix of 393 requirements, 257 tests of ``make test`` (177 in the simulator and
-80 under Verilator) of which 255 passed and top_latency_1000 and hfc_code_rate16 failed as known
-issues, elaboration, the 56 tests of the coverage run (lines 99.2%, branches 99.4%, en_hfc 97.9%
-and 97.9%, en_hfd 98.8% and 98.5%, every unit at 90% or more, the same 32 points never reached as
-before, 44 of 44 cover points), 20 of 20 proof and cover runs, and 44 mutant rows (39 killed, 3
-proved equivalent, 2 waived). The two-core run gave the same results.
+clones with an empty HOME, as the table of "Measured runs" gives. The runs of db25945 on two and on
+six CPUs are of the code of release 1.2, and only documents and log excerpts changed after them.
+Both passed: lint, the matrix of 417 requirements with none untested, 277 tests of ``make test``
+(196 in the simulator and 81 under Verilator) of which 275 passed and top_latency_1000 and
+hfc_code_rate16 failed as known issues, elaboration, the 58 tests of the coverage run (lines
+99.2%, branches 99.4%, en_get 96.8% and 99.8%, every unit at 90% or more, 33 points never reached,
+63 of 63 cover points), 22 of 22 proof and cover runs, and 48 mutant rows (43 killed, 3 proved
+equivalent, 2 waived).
 
-The RTL changed after 20d91ab in en_host (the register ARC_BUSY and its two inputs, and VERSION
-1.1), in en_top (the wiring of ARC_BUSY) and in en_get (the unused ``gjob_clen`` removed). ``make
-pnr`` and ``make pnr-report`` were run for en_host and en_get, and ``make eqcheck`` for both, then
-once more for en_host with VERSION 1.1, and ``make synth`` and ``make gate`` for the whole block on
-the final RTL. Both layouts passed every check, every equivalence check ended in exit 0, and both
-gate-level cases passed and read VERSION as 0x00010001. The synthesis estimate misses the clock by
-42 ps (see "Synthesis"). The other units were neither laid out nor checked again, because their
+For locally repairable codes the RTL changed in en_rs, en_get, en_tier, en_hfc, en_stripe and
+en_top, and VERSION 1.2 changed en_host. ``make pnr``, ``make pnr-report`` and ``make eqcheck``
+were run for those six units, and ``make synth`` and ``make gate`` for the whole block on the final
+RTL (see "Layout, equivalence and gate level" and "Synthesis"). Every layout passed every check,
+every equivalence check ended in exit 0, and the three gate-level cases passed and read VERSION as
+0x00010002. The synthesis estimate of the whole misses the clock by 67 ps in en_lzc, and each
+changed unit meets it alone. The other units were neither laid out nor checked again, because their
 RTL did not change. ``make perf`` was not run on its own, because ``make test`` runs the same
-throughput tests and gave the README's figures.
+throughput tests and gave the README's figures, which the two-core run gave again.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
