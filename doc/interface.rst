@@ -78,8 +78,9 @@ m_axi_rready   out   1
 - REQ-IF-001: every AXI4 burst is INCR with at most 16 beats of 64 bytes and never crosses a 4 KiB
   address boundary.
 - REQ-IF-002: ``m_axi_bready`` and ``m_axi_rready`` are high whenever the block is out of reset. A read
-  burst is issued only when its destination has room for all of its beats, and the W beats of a
-  write burst follow its AW without gaps caused by the block.
+  burst is issued only when its destination has room for all of its beats. No idle cycle caused
+  by the block falls between the W beats of one write burst, and when the W channel is free the
+  first beat follows the AW handshake of its burst by at most 3 cycles.
 - REQ-IF-003: responses of one AXI ID are accepted in order. Responses of different IDs may arrive
   in any order, with their beats interleaved.
 - REQ-IF-004: at most 64 read bursts and 64 write bursts are outstanding.
@@ -128,7 +129,7 @@ Offset Name      Acc  Reset    Description
 ====== ========= ==== ======== ==================================================================
 0x000  VERSION   RO   0x10002  block version: bits 31:16 major, bits 15:0 minor (release 1.2)
 0x004  CTRL      RW   0        bit 0 ENABLE: queues are fetched only while set
-0x008  STATUS    RW1C 0        bit 0 MSI_ERROR (write 1 to clear), bit 1 IDLE (read only)
+0x008  STATUS    RW1C 0x2      bit 0 MSI_ERROR (write 1 to clear), bit 1 IDLE (read only)
 0x00C  JOBS      RO   0        bits 4:0 jobs in flight
 0x010  CLK_LO    RW   0        clock bits 31:0; a write stages them, a read returns the live value
                                and captures bits 63:32 for the next CLK_HI read
@@ -180,7 +181,8 @@ Offset Name      Acc  Reset Description
 0x04   SQ_HI     RW   0     SQ base bits 63:32
 0x08   CQ_LO     RW   0     CQ base bits 31:0 (32-byte aligned, bits 4:0 ignored)
 0x0C   CQ_HI     RW   0     CQ base bits 63:32
-0x10   SIZE      RW   0     bits 3:0 log2 of the ring size in entries (2 to 12), for SQ and CQ
+0x10   SIZE      RW   0     bits 3:0 log2 of the ring size in entries (2 to 12), for SQ and CQ;
+                            a write with any of bits 31:4 set is refused with SLVERR
 0x14   CTRL      RW   0     bit 0 ENABLE, bit 1 DRAIN, bits 15:8 WEIGHT (0 counts as 1)
 0x18   SQ_TAIL   RW   0     SQ tail doorbell (entry index)
 0x1C   SQ_HEAD   RO   0     next SQ entry to fetch
@@ -190,7 +192,7 @@ Offset Name      Acc  Reset Description
 0x2C   MSI_HI    RW   0     MSI address bits 63:32
 0x30   MSI_DATA  RW   0     MSI data word
 0x34   COAL      RW   0     bits 7:0 count (0 disables MSI), bits 31:8 time in cycles
-0x38   STATUS    RW1C 0     bit 0 RING_ERROR (write 1 to clear), bit 1 IDLE, bit 2 DRAINED,
+0x38   STATUS    RW1C 0x6   bit 0 RING_ERROR (write 1 to clear), bit 1 IDLE, bit 2 DRAINED,
                             bits 12:8 jobs in flight, bits 31:16 SQ index of the first lost
                             completion
 ====== ========= ==== ===== ======================================================================
@@ -204,6 +206,7 @@ and flips each time CQ_TAIL wraps to 0.
   entry beyond the entries reserved for its jobs in flight.
 - REQ-IF-031: queues with pending entries are served by weighted round robin: a queue takes up to
   WEIGHT entries in a row, then the next queue in index order with pending entries takes its turn.
+  After reset the lowest pending queue takes the first turn.
 - REQ-IF-032: CQ entries of one queue are written in SQ order, each only after every write of its
   job has its B response.
 - REQ-IF-037: a write to SIZE sets SQ_HEAD, SQ_TAIL, CQ_HEAD and CQ_TAIL to zero and the phase
@@ -248,14 +251,18 @@ Pool pages
 ====== ========= ==== ===== ======================================================================
 Offset Name      Acc  Reset Description
 ====== ========= ==== ===== ======================================================================
-0x00   RING_LO   RW   0     free-ring base bits 31:0 (64-byte aligned)
+0x00   RING_LO   RW   0     free-ring base bits 31:0 (64-byte aligned, bits 5:0 read back as
+                            written and are not used)
 0x04   RING_HI   RW   0     free-ring base bits 63:32
-0x08   SIZE      RW   0     bits 4:0 log2 of the free-ring size in entries (3 to 16)
+0x08   SIZE      RW   0     bits 4:0 log2 of the free-ring size in entries (3 to 16), bits 31:5
+                            ignored
 0x0C   PROD      RW   0     producer doorbell: software has placed entries up to this index
 0x10   CONS      RO   0     next entry the block reads
-0x14   BUFSIZE   RW   0     buffer size in bytes (multiple of 4096)
+0x14   BUFSIZE   RW   0     buffer size in bytes (multiple of 4096, other values are stored and
+                            used as written)
 0x18   STATUS    RO   0     bit 0 FAILED, bits 14:8 buffers in the store, bits 22:16 buffers held
-0x1C   CTRL      RW   0     bit 0 ENABLE, bit 1 CLEAR (write 1 clears FAILED and empties the store)
+0x1C   CTRL      RW   0     bit 0 ENABLE, bit 1 CLEAR (write 1 clears FAILED and empties the
+                            store, reads as 0)
 ====== ========= ==== ===== ======================================================================
 
 A free-ring entry is an 8-byte buffer handle: the buffer's address, 4 KiB aligned. The block reads
@@ -284,7 +291,8 @@ byte j in GF(2^8) with the polynomial 0x11D. For a Reed-Solomon profile (l = 0) 
 Cauchy matrix, so every square submatrix of the generator is invertible.
 
 - REQ-IF-060: a write to a profile page while any job using the profile is in flight is refused with
-  SLVERR and changes nothing.
+  SLVERR and changes nothing. For this rule a job is in flight until it has finished its memory
+  accesses, which is before its CQ entry is written.
 
 The profile of a GET, MIGRATE or SCRUB is known only once its record has been read. Until then,
 from the fetch of its SQ entry on, the job counts as using every profile. The opcode itself is
@@ -358,7 +366,8 @@ lies in no row's support.
   parity rows that steps 1 and 2 choose, including the lower-row rule for two local rows that hold
   the same shard and the order global rows first, then local rows, each in index order, of rows
   whose support holds a shard left over. The rebuild of every stripe reads only the units of the
-  survivor set of step 3.
+  survivor set of step 3, except that an early phase A started on the named shards is read again
+  for the final E when the verify pass changes E.
 - REQ-IF-065: when step 2 finds fewer rows than erased data shards left, a GET completes
   UNRECOVERABLE without reading its list or writing its destination, and a MIGRATE completes
   UNRECOVERABLE with nothing allocated or written.
@@ -379,7 +388,7 @@ SQ entry (64 bytes)
 Bytes   Field  Use
 ======= ====== ===========================================================================
 0       opcode 1 PUT, 2 GET, 3 MIGRATE, 4 SCRUB
-1       policy bits 5:0, PUT only
+1       policy bits 5:0, PUT only; bits 7:6 are ignored
 2-3     cmd_id returned in the CQ entry
 4-7     erase  GET, MIGRATE: bits 19:0 shards to treat as lost
 8-15    len    PUT: object length in bytes, 1 to 2^32 - 1
@@ -429,7 +438,7 @@ Bytes   Field    Use
                  survivor set of the repair plan (bits 51:32); SCRUB: failing stripes
                  (bits 15:0), overflow (bit 16), shards whose CRC does not match
                  (bits 51:32)
-24-27   len      object length
+24-27   len      object length, not defined for INVALID
 ======= ======== =====================================================================
 
 Completion status
@@ -598,6 +607,8 @@ abort return and allocation on one pool in   both take effect; the order is free
 one cycle
 PROD doorbell during a refill read           the next refill sees it (REQ-IF-051)
 pool CLEAR while an admission waits for it   SLVERR, nothing changes (REQ-IF-052)
+pool CTRL write while an admission waits     taken at once, and an admission whose pool it
+for that pool's buffers                      disables completes POOL_ERROR
 queue disabled with its jobs' bursts in      fetching stops; the jobs run to their end
 flight                                       (REQ-IF-035)
 a MIGRATE and PUTs waiting to be stored      stored one object at a time in admission order,

@@ -1150,8 +1150,8 @@ macro pins: once routed, those paths came out at BC up to 50 ps faster than esti
 and up to 121 ps in en_dma (99th percentile 40 to 45 ps), against at most 11 to 31 ps on paths
 between registers. The third repair therefore adds 50 ps of hold uncertainty on the macro clock
 pins, repairs, and removes it again before the constraints are written. Every unit repairs hold to
-20 ps beyond the check, and en_rs to 40 ps, because its input data paths moved by up to 23 ps in
-routing.
+20 ps beyond the check, except en_rs, en_get and en_dma, which repair to 40 ps, because routing
+moved their wide data input paths by more than 20 ps (``syn/config.mk``).
 
 The reset port ``rst_n`` carries a false path in ``syn/constraints.sdc`` up to placement, because
 the unbuffered net to thousands of registers would only mislead synthesis and placement. Before
