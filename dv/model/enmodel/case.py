@@ -328,6 +328,10 @@ class Case:
         assert self.image is not None, "a refused write follows a doorbell"
         self.steps.append(("wr", address, value & 0xFFFFFFFF, RESP_SLVERR))
 
+    def idle(self, cycles):
+        """Lets cycles clock cycles pass before the next step."""
+        self.steps.append(("idle", cycles))
+
     def wait_reads(self, count):
         """Waits until the memory holds at least count read bursts in flight."""
         self.steps.append(("reads", count))
@@ -406,6 +410,8 @@ class Case:
                     out.write(f"wr {step[1]:04x} {step[2]:08x} {step[3]}\n")
                 elif step[0] == "reads":
                     out.write(f"reads {step[1]}\n")
+                elif step[0] == "idle":
+                    out.write(f"idle {step[1]}\n")
                 elif step[0] == "poke":
                     value = int.from_bytes(step[3], "little")
                     out.write(f"poke {step[1]:016x} {step[2]:016x} {value:0128x}\n")
