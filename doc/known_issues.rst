@@ -134,8 +134,11 @@ Design
   previous use are outstanding, which en_host ensures today.
 - en_host fetches one SQ entry per read command, at most one every 7 cycles, and writes one CQ entry
   every 5 cycles. A CQ entry already being written when a ring error arrives is still written.
-- The drain bound of the en_host checker counts a job's len only for jobs admitted through ``adm``.
-  A GET, SCRUB or MIGRATE adds only its latency term.
+- The drain bound of REQ-HOST-020 adds the worst rate of every stage of a read-path job, so it lies
+  far above a real drain: top_drain_get drains in 73,176 cycles against a bound of 7,504,332. A
+  read-path job's term is known only from its ``gcpl``, so the checker catches a job that never
+  ends only at the cap of its term, which ``+drain_bytes`` brings down to the test's largest object.
+  Archive headers that the block did not write are outside the bound.
 - en_stripe serves one object at a time, and each object costs the last stripe's parity drain and
   about 40 cycles, so a stream of tiny objects runs at about one object per 52 cycles. A MIGRATE's
   ``mdone`` also waits for every open write of earlier PUTs.

@@ -415,20 +415,98 @@ Drain bound
   has no job in flight 28 cycles later. This is proved by bounded model checking to a depth of 64
   cycles from reset for QUEUES = 8 and SLOTS = 2, which covers every drain that starts by cycle 36.
 
-With a real memory the time to drain grows with the work ahead of the queue's last job. When DRAIN
-is set or ENABLE is cleared, let J be the number of jobs in flight in the block, W the sum of their
-len fields in bytes and L the memory latency in cycles, the largest of reads and writes including
-any jitter. Jobs pass en_split, en_merge and en_stripe in admission order, so every job that can
-delay the queue's jobs is among the J. This is the bound of REQ-CALL-030.
+With a real memory the time to drain grows with the work ahead of the queue's last job. Jobs pass
+en_split, en_merge and en_stripe in admission order and en_get takes its jobs in ``gadm`` order, so
+every job that can delay the queue's jobs is among the J jobs in flight in the block when DRAIN is
+set or ENABLE is cleared. L is the memory latency in cycles, the largest of reads and writes
+including any jitter. Each of the J jobs adds a term t, which depends on its kind and on the work it
+carries. G is the sglcnt of its entry, len its length in bytes, and C and N are the clen and len of
+its ``gcpl``, which are those of its record (the new clen for a MIGRATE that completes OK).
 
-- REQ-HOST-020: a queue with DRAIN set or ENABLE clear has no job in flight
-  D = 8,192 + 8 * J * L + W / 4 cycles later, with J, W and L taken when the drain starts.
+======================== ===================================================================
+Job                      Term t in cycles
+======================== ===================================================================
+PUT                      8 * L + len / 4 + G * (4 + L / 8)
+GET, MIGRATE, SCRUB      16 * L + 4,096 + 2 * C + 3 * N + (C + N) * L / 256 + G * (4 + L / 8)
+INVALID, fetch error     8 * L
+======================== ===================================================================
 
-The eight latencies per job cover the SQ fetch, free-ring refill, list fetch and first source read
-and the B responses of the shard, parity, record and CQ writes, taken one after another. W / 4
-allows half the rate of one compressor. ``en_host_chk`` computes D in the first cycle of every drain
-with jobs in flight. It learns a job's len at admission, so D rises when one of the J jobs is
-admitted after the drain has started. L comes from the plusarg ``+latency``, and is 120 without it.
+A PUT that ends through ``tcpl`` keeps the term of a PUT. This is the bound of REQ-CALL-030.
+
+- REQ-HOST-020: a queue with DRAIN set or ENABLE clear has no job in flight D cycles later, where
+  D is 8,192 plus the sum of t over the J jobs, with L taken when the drain starts.
+
+Every job is given eight latencies for its SQ fetch, free-ring refill, list fetch and first read
+and the B responses of its shard, parity, record and CQ writes, taken one after another. len / 4
+allows half the rate of one compressor. A list entry costs the walker one cycle (REQ-DMA-033) and
+at most three read or write commands, each waiting at most L / 32 cycles for one of the 32 places
+that a client keeps for its commands in flight.
+
+The term of a read-path job adds up the work of its stages as if they ran one after another, which
+bounds any overlap. It holds for the records and objects that the block writes, whose stored
+length is at most N plus 8 bytes per 64 KiB block (the archive specification, "Choice of form").
+The units of a shard are full except the last, so the data units of an object hold at most C + 64
+bytes, and each parity unit is no longer than data unit 0 of its stripe.
+
+=================================== ====================== ======================================
+Work                                Cycles                 Reason
+=================================== ====================== ======================================
+record fetch, first verify, phase   8 * L                  one latency each, beyond the eight of
+A and phase B beats, destination                           every job
+list, last destination write, new
+buffers and new record of a MIGRATE
+verify pass, phase A, phase B reads 11 * (C + 64) / 64     the verify pass and phase A read every
+                                                           unit at most once, so 5 * (C + 64)
+                                                           bytes each with m at most 4, and phase
+                                                           B reads the data units, at one 64-byte
+                                                           beat per cycle
+en_rs columns and rows              C + 64                 a stripe sends at most k + m columns of
+                                                           data unit 0's length at one 32-byte
+                                                           word per cycle, 5 * C / 32 cycles for
+                                                           full stripes and 20 * (C + 64) / 32 for
+                                                           the last, and at most four rows drain
+                                                           at a row pair per cycle
+en_hfd                              2,000 per block        the cycle bound B of en_hfd, with the
+                                    + C / 4 + N / 2        source forms of the blocks adding up to
+                                                           at most N
+en_lzd                              N / 4                  the engine decodes at least one
+                                                           sequence per cycle on the densest
+                                                           blocks (REQ-LZD-019), every sequence
+                                                           but a block's last gives 4 bytes or
+                                                           more, and longer runs move up to 32
+                                                           bytes per cycle
+block parser and destination writes N / 16                 32 bytes per cycle into the parser and
+                                                           one 64-byte beat per cycle of writes
+en_hfc and en_stripe of a MIGRATE   N / 8 + 1.1 * (S + 64) en_hfc takes 8 source bytes per cycle,
+                                                           and the new object of S bytes is
+                                                           encoded and written as the old one is
+                                                           read, with k + m columns per stripe
+latency beyond the credits          (C + N) * L / 256      a read client of en_get keeps at least
+                                                           128 beats in flight and writes move in
+                                                           bursts of 64 beats, so above L = 128
+                                                           a beat rate falls by at most L / 128
+=================================== ====================== ======================================
+
+The constant 4,096 takes the 2,000 cycles of one en_hfd block, the repair plan, the early pass, the
+CRC compare of a SCRUB and the padding terms of 64 bytes. Together the stages need at most
+1.42 * C + 0.84 * N cycles for a GET and 1.1 * C for a SCRUB. The old and new objects of a MIGRATE
+hold at most N plus 8 bytes per block. A MIGRATE that completes OK reports the new clen (S = C), so
+it needs at most 1.1 * C + 2.1 * N, and any other reports the old one, so it needs at most
+1.42 * C + 1.8 * N. The factors 2 and 3 leave the remainder for a memory whose ready is low in up
+to a quarter of the cycles. A stored object whose archive headers the block did not write can make
+en_hfd emit up to 65,536 bytes for every 296 stored bytes, which the term does not cover.
+
+``en_host_chk`` checks the bound. L comes from the plusargs ``+latency`` and ``+jitter``, and is 120
+without them. The checker learns a PUT's term at its ``adm`` transfer, G of a read-path job at its
+``gadm`` transfer and the job's term at its ``gcpl`` transfer. A job that leaves its slot without
+either has the term of an INVALID entry. In the first cycle of every drain with jobs in flight it
+takes the J jobs and the terms known so far, and adds each remaining term when it is learned. Until
+then the term counts at the largest value that a record allows, with C + N at most B and G at
+65,535 until the job is admitted, where B is 2^33 unless the plusarg ``+drain_bytes`` gives the
+largest C + N or PUT len of a test, which the checker then requires of every job. The checker fails
+when the queue still has jobs once the bound with these caps has passed, so a job that never ends
+is caught at the cap. When a drain ends after the terms known so far while some are still open, the
+checker waits for them and fails if the drain took D cycles or more.
 
 Timing
 ------

@@ -30,6 +30,16 @@ module en_host_chk #(
     input logic [3:0] adm_job,
     input logic [63:0] adm_sgl,
     input logic [31:0] adm_len,
+    input logic [15:0] adm_sglcnt,
+    input logic gadm_valid,
+    input logic gadm_ready,
+    input logic [3:0] gadm_job,
+    input logic [15:0] gadm_sglcnt,
+    input logic gcpl_valid,
+    input logic gcpl_ready,
+    input logic [3:0] gcpl_job,
+    input logic [31:0] gcpl_clen,
+    input logic [31:0] gcpl_len,
     input logic job_start_valid,
     input logic [3:0] job_start_job,
     input logic [15:0] cpl_slot_free,
@@ -104,67 +114,191 @@ module en_host_chk #(
   // drain bound from the work in flight
   localparam longint DrainBase = 8192;
   localparam longint DrainTrips = 8;
-  localparam longint DrainBytesPerCycle = 4;
+  localparam longint ReadBase = 4096;
+  localparam longint ListMax = 65535;
+  localparam longint RecordBytes = 64'd1 << 33;
 
   longint latency;
-  longint job_len[16];
-  longint drain_count[QUEUES];
-  longint drain_limit[QUEUES];
-  logic [15:0] drain_jobs[QUEUES];
+  longint jitter;
+  longint object_bytes;
+  longint job_term[16];
+  longint job_list[16];
+  logic [15:0] job_known;
+  logic [15:0] job_listed;
 
   initial begin
-    if (!$value$plusargs("latency=%d", latency)) latency = MEM_LATENCY;
+    if (!$value$plusargs("latency=%d", latency)) latency = longint'(MEM_LATENCY);
+    if ($value$plusargs("jitter=%d", jitter)) latency += jitter;
+    if (!$value$plusargs("drain_bytes=%d", object_bytes)) object_bytes = RecordBytes;
   end
 
-  always_ff @(posedge clk) begin
-    if (job_start_valid) job_len[job_start_job] <= 0;
-    if (adm_valid && adm_ready) job_len[adm_job] <= longint'(adm_len);
+  function automatic longint list_term(longint entries);
+    return entries * 4 + entries * latency / 8;
+  endfunction
+
+  function automatic longint put_term(longint len, longint entries);
+    return len / 4 + list_term(entries);
+  endfunction
+
+  function automatic longint read_term(longint clen, longint len, longint entries);
+    return ReadBase + DrainTrips * latency + 2 * clen + 3 * len + (clen + len) * latency / 256 +
+        list_term(entries);
+  endfunction
+
+  // an unknown term counts as the largest object the test may hold
+  function automatic longint cap_term(logic [3:0] j);
+    return ReadBase + DrainTrips * latency + 3 * object_bytes + object_bytes * latency / 256 +
+        list_term(job_listed[j] ? job_list[j] : ListMax);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_known  <= '0;
+      job_listed <= '0;
+    end else begin
+      if (job_start_valid) begin
+        job_term[job_start_job]   <= 0;
+        job_known[job_start_job]  <= 1'b0;
+        job_listed[job_start_job] <= 1'b0;
+      end
+      if (adm_valid && adm_ready) begin
+        job_term[adm_job]  <= put_term(longint'(adm_len), longint'(adm_sglcnt));
+        job_known[adm_job] <= 1'b1;
+      end
+      if (gadm_valid && gadm_ready) begin
+        job_list[gadm_job]   <= longint'(gadm_sglcnt);
+        job_listed[gadm_job] <= 1'b1;
+      end
+      if (gcpl_valid && gcpl_ready) begin
+        job_term[gcpl_job] <= read_term(longint'(gcpl_clen), longint'(gcpl_len), job_list[gcpl_job]);
+        job_known[gcpl_job] <= 1'b1;
+      end
+    end
   end
 
-  // a job fetched but not yet admitted adds its len once it is admitted
-  function automatic longint bound_of(logic [15:0] jobs);
-    longint bytes = 0;
-    for (int j = 0; j < 16; j++) if (jobs[j]) bytes += job_len[j];
-    return DrainBase + $countones(jobs) * DrainTrips * latency + bytes / DrainBytesPerCycle;
+  a_drain_bytes_put :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_valid && adm_ready |-> longint'(adm_len) <= object_bytes)
+  else $error("en_host: PUT of %0d bytes above +drain_bytes=%0d", adm_len, object_bytes);
+
+  a_drain_bytes_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcpl_valid && gcpl_ready |-> longint'(gcpl_clen) + longint'(gcpl_len) <= object_bytes)
+  else
+    $error(
+        "en_host: record of clen %0d and len %0d above +drain_bytes=%0d",
+        gcpl_clen,
+        gcpl_len,
+        object_bytes
+    );
+
+  a_gcpl_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcpl_valid && gcpl_ready |-> job_listed[gcpl_job])
+  else $error("en_host: gcpl of job %0d before its gadm", gcpl_job);
+
+  function automatic longint known_sum(logic [15:0] jobs);
+    longint sum = 0;
+    for (int j = 0; j < 16; j++) if (jobs[j] && job_known[j]) sum += job_term[j];
+    return sum;
+  endfunction
+
+  function automatic longint cap_sum(logic [15:0] jobs);
+    longint sum = 0;
+    for (int j = 0; j < 16; j++) if (jobs[j]) sum += cap_term(4'(j));
+    return sum;
+  endfunction
+
+  // a job leaves the open set when its term is known or its slot frees without one
+  function automatic logic [15:0] still_open(logic [15:0] jobs);
+    return jobs & ~job_known & ~cpl_slot_free;
   endfunction
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_drain
+    longint count;
+    longint base;
+    longint known;
+    logic [15:0] open;
+    longint settle_count;
+    longint settle_base;
+    longint settle_known;
+    logic [15:0] settle_open;
+    logic settling;
+    logic draining;
+    logic ending;
+    logic unsettled;
+
+    assign draining = (cfg_q_drain[q] || !cfg_q_enable[q]) && sts_q_inflight[q*5+:5] != 5'd0;
+    assign ending = !draining && count != 0;
+    assign unsettled = count >= base + known + known_sum(open) && still_open(open) != 0;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        drain_count[q] <= 0;
-        drain_limit[q] <= 0;
-        drain_jobs[q]  <= '0;
-      end else if ((cfg_q_drain[q] || !cfg_q_enable[q]) && sts_q_inflight[q*5+:5] != 5'd0) begin
-        drain_count[q] <= drain_count[q] + 1;
-        if (drain_count[q] == 0) begin
-          drain_jobs[q]  <= ~cpl_slot_free;
-          drain_limit[q] <= bound_of(~cpl_slot_free);
-        end else begin
-          drain_jobs[q] <= drain_jobs[q] & ~cpl_slot_free;
-          if (bound_of(drain_jobs[q]) > drain_limit[q]) drain_limit[q] <= bound_of(drain_jobs[q]);
-        end
+        count <= 0;
+        open <= '0;
+        settling <= 1'b0;
+        settle_open <= '0;
       end else begin
-        if (drain_count[q] != 0)
-          $display(
-              "en_host: queue %0d drained in %0d cycles, bound %0d",
-              q,
-              drain_count[q],
-              drain_limit[q]
-          );
-        drain_count[q] <= 0;
+        if (settling) begin
+          settle_known <= settle_known + known_sum(settle_open);
+          settle_open  <= still_open(settle_open);
+          if (settle_count < settle_base + settle_known || settle_open == 0) settling <= 1'b0;
+        end
+
+        if (draining) begin
+          count <= count + 1;
+          if (count == 0) begin
+            base  <= DrainBase + $countones(~cpl_slot_free) * DrainTrips * latency;
+            known <= known_sum(~cpl_slot_free);
+            open  <= still_open(~cpl_slot_free);
+          end else begin
+            known <= known + known_sum(open);
+            open  <= still_open(open);
+          end
+        end else if (ending) begin
+          $display("en_host: queue %0d drained in %0d cycles, bound %0d%s", q, count,
+                   base + known + known_sum(open), still_open(open) != 0 ? " so far" : "");
+          count <= 0;
+
+          // ended above the terms known so far, so the others decide
+          if (unsettled) begin
+            settling <= 1'b1;
+            settle_count <= count;
+            settle_base <= base;
+            settle_known <= known + known_sum(open);
+            settle_open <= still_open(open);
+          end
+        end
       end
     end
 
     a_drain_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        drain_count[q] == 0 || drain_count[q] < drain_limit[q])
+        count == 0 || count < base + known + cap_sum(open))
     else
       $error(
-          "en_host: queue %0d still has jobs %0d cycles after drain (bound %0d)",
+          "en_host: queue %0d still has jobs %0d cycles after drain (bound %0d%s)",
           q,
-          drain_count[q],
-          drain_limit[q]
+          count,
+          base + known + cap_sum(open),
+          open != 0 ? ", unknown terms at their cap" : ""
       );
+
+    a_drain_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settling && settle_open == 0 |-> settle_count < settle_base + settle_known)
+    else
+      $error(
+          "en_host: queue %0d drained in %0d cycles, above its bound %0d",
+          q,
+          settle_count,
+          settle_base + settle_known
+      );
+
+    a_drain_settle_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settling && ending && unsettled |-> settle_count < settle_base + settle_known)
+    else $error("en_host: queue %0d drained again before its previous bound was known", q);
   end
 
 endmodule
@@ -200,6 +334,16 @@ bind en_host en_host_chk #(
     .adm_job        (adm_job),
     .adm_sgl        (adm_sgl),
     .adm_len        (adm_len),
+    .adm_sglcnt     (adm_sglcnt),
+    .gadm_valid     (gadm_valid),
+    .gadm_ready     (gadm_ready),
+    .gadm_job       (gadm_job),
+    .gadm_sglcnt    (gadm_sglcnt),
+    .gcpl_valid     (gcpl_valid),
+    .gcpl_ready     (gcpl_ready),
+    .gcpl_job       (gcpl_job),
+    .gcpl_clen      (gcpl_clen),
+    .gcpl_len       (gcpl_len),
     .job_start_valid(job_start_valid),
     .job_start_job  (job_start_job),
     .cpl_slot_free  (cpl_slot_free),

@@ -1,4 +1,4 @@
-// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-023 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019
+// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-023 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019 REQ-HOST-020
 module tb_en_host;
 
   `include "en_defs.vh"
@@ -1364,12 +1364,14 @@ module tb_en_host;
     reg_write(EN_R_CTRL, 1);
     hold_ends = 1;
     for (int n = 0; n < 12; n++) begin
-      c = new_cmd(4, n % 3 == 0 ? EndTier : EndStripe, 50);
+      c = new_cmd(4, n % 4 == 1 ? EndRead : (n % 3 == 0 ? EndTier : EndStripe), 50);
+      if (n % 4 == 1) cmds[c].opcode = n == 5 ? EN_OP_SCRUB : EN_OP_GET;
       put_cmd(c);
     end
     ring_doorbell(4);
     for (int n = 0; n < 4; n++) begin
-      c = new_cmd(7, EndStripe, 50);
+      c = new_cmd(7, n == 2 ? EndRead : EndStripe, 50);
+      if (n == 2) cmds[c].opcode = EN_OP_MIGRATE;
       put_cmd(c);
     end
     ring_doorbell(7);
