@@ -284,6 +284,10 @@ top_get_mixed            GETs on queues 1 and 2 and two SCRUBs of objects with a
                          unit on queue 2 beside PUTs on queue 0, then GETs of those PUTs on queue
                          3 beside more PUTs, at 30% ready deassertion, a latency of 200 cycles
                          and up to 100 cycles of jitter
+top_drain_get            fifteen GETs of four objects of 90 to 120 KB of 2:1 data, RS(8,3) at
+                         16 KiB, rung together on queues 1 to 3, then a GET on queue 0 200
+                         cycles later, whose queue is drained 20 cycles after its fetch while
+                         the GET waits behind the others in en_get, at a latency of 61 cycles
 top_scrub                a clean object, a corrupt parity unit, a corrupt data unit, four
                          failing stripes with room for two report entries, three shards failing
                          their CRC, and RS(8,3) with a corrupt padding byte and parity byte in

@@ -1081,6 +1081,37 @@ def arc_drain():
     return case
 
 
+def drain_get():
+    case = Case("drain_get", "fifteen GETs of RS(8,3) objects at 16 KiB on queues 1 to 3, then a "
+                "GET on queue 0, which is drained while it waits behind them in en_get")
+    case.profile(0, 8, 3)
+    for queue in range(4):
+        case.queue(queue)
+    case.start()
+    records = []
+    for index, length in enumerate((90000, 101000, 112000, 120000)):
+        data = gen.gen_2to1(length, 5900 + index)
+        records.append((case.store(data, 0, 2), length))
+    for number in range(15):
+        record, length = records[number % 4]
+        case.get(1 + number % 3, record, length, case.destination(length))
+    record, length = records[3]
+    case.get(0, record, length, case.destination(length))
+
+    page = 0x1000
+    for queue in (1, 2, 3):
+        case.doorbell(queue)
+    case.idle(200)
+    case.doorbell(0)
+    case.wait(page + 0x1C, 0xFFFF, 1)
+    case.idle(20)
+    case.reg(page + 0x14, 1 | (1 << 8) | 2)
+    case.wait(page + 0x38, 0x4, 0x4)
+    case.check(page + 0x24, 0xFFFF, 1)
+    case.reg(page + 0x14, 1 | (1 << 8))
+    return case
+
+
 def arc_stripe_edges():
     case = arc_setup("arc_stripe_edges", "archive objects that end on a stripe boundary and one "
                      "byte past it", [(4, 2), (8, 3)], [(80, 1 << 20)],
@@ -1207,6 +1238,7 @@ CASES = {
     "arc_scrub": arc_scrub,
     "arc_dma": arc_dma,
     "arc_drain": arc_drain,
+    "drain_get": drain_get,
     "arc_stripe_edges": arc_stripe_edges,
     "arc_perf_get": arc_perf_get,
     "arc_perf_migrate_in": arc_perf_migrate_in,
