@@ -144,29 +144,36 @@ Files
 All numbers are hexadecimal without a prefix. Addresses are 16 digits, register addresses 4 and
 register values 8.
 
-================ ==============================================================================
-File             Lines
-================ ==============================================================================
-mem.txt          ``ADDR MASK DATA``: the initial memory, one 64-byte line per row
-regs.txt         ``wr REG VALUE RESP``: register writes to apply in order after reset
-steps.txt        ``wr REG VALUE RESP``, ``wait REG MASK VALUE``, ``any REG MASK``,
-                 ``rd REG MASK VALUE``, ``reads COUNT`` or ``poke ADDR MASK DATA``, applied in
-                 order after regs.txt
-errors.txt       ``err KIND LOW HIGH RESP``: error ranges of the memory, and ``slow LOW HIGH
-                 EXTRA``: a range whose bursts answer EXTRA cycles late
-expect_msi.txt   ``msi QUEUE ADDR DATA COUNT TIME WRITES``: the MSI settings of a queue and the
-                 number of MSI writes it must send
-expect_mem.txt   ``ADDR MASK DATA``: memory contents at the end
-expect_cq.txt    ``cq QUEUE SLOT ADDR MASK DATA``: every CQ entry written, in completion order
-expect_regs.txt  ``rd REG MASK VALUE``: register values at the end
-expect_reset.txt ``busy QUEUE``: a queue that must have an SQ entry fetched and not yet completed
-                 when a test with RESET_AFTER_CQ resets the block
-expect_reads.txt ``reads QUEUE JOBS BYTES`` (decimal): the GETs of a queue that use decode phase A
-                 and the bytes that phase A must read for them; written only for the read-path
-                 cases whose reads can be counted (test plan, "Phase A reads")
-jobs.txt         a summary of every command, its placement, shard handles and CRCs, and the
-                 fetch order; for reading only
-================ ==============================================================================
+================= =============================================================================
+File              Lines
+================= =============================================================================
+mem.txt           ``ADDR MASK DATA``: the initial memory, one 64-byte line per row
+regs.txt          ``wr REG VALUE RESP``: register writes to apply in order after reset
+steps.txt         ``wr REG VALUE RESP``, ``wait REG MASK VALUE``, ``any REG MASK``,
+                  ``rd REG MASK VALUE``, ``reads COUNT``, ``poke ADDR MASK DATA``,
+                  ``delay CYCLES``, ``head QUEUE COUNT`` or ``ring QUEUE CYCLES``, applied in
+                  order after regs.txt
+errors.txt        ``err KIND LOW HIGH RESP``: error ranges of the memory,
+                  ``slow LOW HIGH EXTRA``: a range whose bursts answer EXTRA cycles late, and
+                  ``latency LOW HIGH SHORTEST LONGEST``: a range whose bursts answer SHORTEST
+                  to LONGEST cycles after their address handshake
+expect_msi.txt    ``msi QUEUE ADDR DATA COUNT TIME WRITES``: the MSI settings of a queue and
+                  the number of MSI writes it must send
+expect_mem.txt    ``ADDR MASK DATA``: memory contents at the end
+expect_cq.txt     ``cq QUEUE SLOT ADDR MASK DATA``: every CQ entry written, in completion order
+expect_regs.txt   ``rd REG MASK VALUE``: register values at the end
+expect_reset.txt  ``busy QUEUE``: a queue that must have an SQ entry fetched and not yet
+                  completed when a test with RESET_AFTER_CQ resets the block
+expect_queues.txt ``bound QUEUE INDEX CYCLES``: the completion of SQ entry INDEX must land
+                  within CYCLES of the queue's last doorbell before it, and
+                  ``fetches QUEUE COUNT``: the queue's SQ entries that the memory must see read
+                  in the whole run (decimal)
+expect_reads.txt  ``reads QUEUE JOBS BYTES`` (decimal): the GETs of a queue that use decode
+                  phase A and the bytes that phase A must read for them; written only for the
+                  read-path cases whose reads can be counted (test plan, "Phase A reads")
+jobs.txt          a summary of every command, its placement, shard handles and CRCs, and the
+                  fetch order; for reading only
+================= =============================================================================
 
 Every file but jobs.txt ends with a line ``end N`` (N decimal), where N counts the lines above it.
 The testbench stops with a fatal error on a file without that line, on a count that differs, on a
@@ -183,7 +190,8 @@ register until its value ANDed with MASK equals VALUE, and an ``rd`` line reads 
 the same. An ``any`` line reads the register back to back until a bit under MASK is set. A
 ``reads`` line waits until the memory holds at least COUNT read bursts in flight (decimal). A
 ``poke`` line writes the masked bytes of one memory line at that point of the run, so
-a case can corrupt a stored shard between two commands. A write the block must refuse because a job in flight uses the register is listed with
+a case can corrupt a stored shard between two commands. A ``delay`` line waits CYCLES cycles.
+A write the block must refuse because a job in flight uses the register is listed with
 RESP 2 and is not applied to the model, which runs every job to its end at its doorbell. The last
 line of steps.txt waits for JOBS to read 0, after which every write of the block has its response
 and the end state can be checked.
@@ -195,7 +203,20 @@ A ``slow`` line (EXTRA in decimal) delays every burst that touches a byte in LOW
 EXTRA cycles. An ``err`` line makes every burst of KIND (``r`` for reads, ``w`` for writes) that
 touches a byte in LOW to HIGH - 1 answer RESP (2 SLVERR, 3 DECERR) on every beat. LOW and HIGH are
 64-byte aligned. A write burst that gets an error changes no memory, and a read burst returns zero
-data.
+data. A ``latency`` line (SHORTEST and LONGEST in decimal) gives every burst that touches the range
+a latency drawn from SHORTEST to LONGEST in place of the test's latency and jitter, and the first
+line that a burst touches applies.
+
+The ``head`` and ``ring`` steps and expect_queues.txt check SQ fetches at the memory port, where an
+SQ entry counts as read at its AR and as answered at its R beat. Entries are numbered from the
+queue's last SIZE write. A ``head`` line waits until COUNT entries of QUEUE have been read and then
+reads its SQ_HEAD once. The read must end with an entry still unanswered, and SQ_HEAD must equal
+some n modulo the ring size with n from the entries completed when the read starts to the entries
+answered when it ends, so that it has passed no entry whose fetch has not returned. The step fails
+when those bounds span the whole ring. A ``ring`` line waits for the first SQ entry of QUEUE
+answered with an error and then reads the queue's STATUS back to back. RING_ERROR must read set in
+a read that ends within CYCLES (decimal) of that beat. A ``bound`` line measures from the response
+of the doorbell write to the cycle in which the testbench finds the CQ entry in memory.
 
 Results
 ~~~~~~~

@@ -70,6 +70,13 @@ module tb_axi_mem #(
     logic [1:0]  resp;
   } range_t;
 
+  typedef struct {
+    logic [63:0] low;
+    logic [63:0] high;
+    int          shortest;
+    int          longest;
+  } timed_t;
+
   // storage, one entry per 64-byte line, and a count of the writes into it
   logic [511:0] lines[logic [57:0]];
   longint generation = 0;
@@ -79,6 +86,7 @@ module tb_axi_mem #(
   int latency = LATENCY;
   int jitter = 0;
   range_t errors[$];
+  timed_t timed[$];
   logic [63:0] slow_low = 0;
   logic [63:0] slow_high = 0;
   int slow_extra = 0;
@@ -165,6 +173,18 @@ module tb_axi_mem #(
     slow_extra = extra;
   endfunction
 
+  // bursts that touch the range answer shortest to longest cycles after their handshake, in place
+  // of the latency and jitter
+  function automatic void add_latency(logic [63:0] low, logic [63:0] high, int shortest,
+                                      int longest);
+    timed_t t;
+    t.low      = low;
+    t.high     = high;
+    t.shortest = shortest;
+    t.longest  = longest;
+    timed.push_back(t);
+  endfunction
+
   function automatic int outstanding();
     return rd_outstanding + wr_outstanding;
   endfunction
@@ -182,6 +202,10 @@ module tb_axi_mem #(
 
   function automatic longint due_of(logic [63:0] addr, int beats);
     longint due;
+    foreach (timed[i]) begin
+      if (addr < timed[i].high && timed[i].low < addr + 64 * beats)
+        return cycle + longint'($urandom_range(timed[i].shortest, timed[i].longest));
+    end
     due = cycle + longint'(latency);
     if (jitter > 0) due += longint'($urandom_range(0, jitter));
     if (slow_extra > 0 && addr < slow_high && slow_low < addr + 64 * beats)

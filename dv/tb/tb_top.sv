@@ -308,6 +308,7 @@ module tb_top;
   // completions, collected by phase bit, with the B responses of their writes
   logic   [255:0] cq_seen             [QUEUES] [$];
   longint         cq_time             [QUEUES] [$];
+  longint         cq_wait             [QUEUES] [$];
   longint         cq_acked            [QUEUES];
   int             cq_slot             [QUEUES];
   bit             cq_phase            [QUEUES];
@@ -323,8 +324,19 @@ module tb_top;
 
   // per queue: first doorbell, and the phase A beats read by then and by its latest completion
   longint         doorbell_at         [QUEUES];
+  longint         last_doorbell       [QUEUES];
   longint         phase_a_from        [QUEUES];
   longint         phase_a_to          [QUEUES];
+
+  // sq entries fetched and answered per queue, counted from the bursts that fall in each ring,
+  // the cycle of the first one answered with an error, and the counts at the last SIZE write,
+  // from which a ring numbers its entries
+  longint         sq_fetched          [QUEUES];
+  longint         sq_landed           [QUEUES];
+  longint         sq_error_at         [QUEUES];
+  longint         fetched_at_size     [QUEUES];
+  longint         landed_at_size      [QUEUES];
+  longint         done_at_size        [QUEUES];
 
   function automatic void shadow(logic [15:0] addr, logic [31:0] data);
     int q;
@@ -340,8 +352,12 @@ module tb_top;
         ring_log[q] = int'(data[3:0]);
         cq_slot[q]  = 0;
         cq_phase[q] = 1'b1;
+        fetched_at_size[q] = sq_fetched[q];
+        landed_at_size[q] = sq_landed[q];
+        done_at_size[q] = cq_seen[q].size();
       end
       6'h18: begin
+        last_doorbell[q] = cycle;
         if (first_doorbell < 0) first_doorbell = cycle;
         if (doorbell_at[q] < 0) begin
           doorbell_at[q]  = cycle;
@@ -457,9 +473,39 @@ module tb_top;
     write_reg(queue_reg(q, 'h18), tail, 2'b00);
   endtask
 
-  // sq entries fetched per queue, counted from the read bursts that fall in each ring
-  longint sq_fetched[QUEUES];
+  // ring of each read burst in flight, by ID, so that its beats count as answered SQ entries
+  int ar_queue[16][$];
 
+  function automatic int sq_queue_of(logic [63:0] addr);
+    for (int q = 0; q < QUEUES; q++) begin
+      if (sq_base[q] != 0 && ring_log[q] != 0) begin
+        logic [63:0] base;
+        base = {sq_base[q][63:6], 6'd0};
+        if (addr >= base && addr < base + (64'(64) << ring_log[q])) return q;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 16; i++) ar_queue[i].delete();
+    end else begin
+      if (m_axi_arvalid && m_axi_arready)
+        ar_queue[m_axi_arid].push_back(sq_queue_of(m_axi_araddr));
+      if (m_axi_rvalid && m_axi_rready && ar_queue[m_axi_rid].size() > 0) begin
+        int q;
+        q = ar_queue[m_axi_rid][0];
+        if (q >= 0) begin
+          sq_landed[q]++;
+          if (m_axi_rresp[1] && sq_error_at[q] < 0) sq_error_at[q] = cycle;
+        end
+        if (m_axi_rlast) void'(ar_queue[m_axi_rid].pop_front());
+      end
+    end
+  end
+
+  // sq entries fetched
   always @(posedge clk) begin
     if (rst_n && m_axi_arvalid && m_axi_arready) begin
       for (int q = 0; q < QUEUES; q++) begin
@@ -510,8 +556,14 @@ module tb_top;
   function automatic void cq_reset();
     for (int q = 0; q < QUEUES; q++) begin
       sq_fetched[q] = 0;
+      sq_landed[q] = 0;
+      sq_error_at[q] = -1;
+      fetched_at_size[q] = 0;
+      landed_at_size[q] = 0;
+      done_at_size[q] = 0;
       cq_seen[q].delete();
       cq_time[q].delete();
+      cq_wait[q].delete();
       cq_acked[q] = 0;
       msi_seen[q] = 0;
       cq_slot[q]  = 0;
@@ -521,6 +573,7 @@ module tb_top;
       cq_base[q]  = '0;
       ring_log[q] = 0;
       doorbell_at[q] = -1;
+      last_doorbell[q] = -1;
       phase_a_from[q] = 0;
       phase_a_to[q] = 0;
     end
@@ -572,6 +625,7 @@ module tb_top;
             if (!entry[24]) wrap_count++;
             cq_seen[q].push_back(entry);
             cq_time[q].push_back(cycle);
+            cq_wait[q].push_back(cycle - last_doorbell[q]);
             phase_a_to[q] = u_mem.rd_id_beats[PHASE_A_ID];
             cq_count++;
             last_cq = cycle;
@@ -722,7 +776,10 @@ module tb_top;
     STEP_ANY,
     STEP_READ,
     STEP_READS,
-    STEP_POKE
+    STEP_POKE,
+    STEP_DELAY,
+    STEP_HEAD,
+    STEP_RING
   } step_kind_e;
 
   typedef struct {
@@ -750,11 +807,19 @@ module tb_top;
     longint bytes;
   } reads_t;
 
+  typedef struct {
+    int     queue;
+    int     index;
+    longint value;
+  } queue_expect_t;
+
   step_t setup[$];
   step_t steps[$];
   cqe_t cq_expect[$];
   int busy_expect[$];
   reads_t reads_expect[$];
+  queue_expect_t bound_expect[$];
+  queue_expect_t fetch_expect[$];
 
   function automatic int open_file(string name);
     int fd;
@@ -867,6 +932,27 @@ module tb_top;
         s.value = a;
         s.resp  = 0;
         list.push_back(s);
+      end else if ($sscanf(line, "delay %d", a) == 1) begin
+        s.kind  = STEP_DELAY;
+        s.addr  = '0;
+        s.mask  = '0;
+        s.value = a;
+        s.resp  = 0;
+        list.push_back(s);
+      end else if ($sscanf(line, "head %d %d", a, b) == 2) begin
+        s.kind  = STEP_HEAD;
+        s.addr  = 16'(a);
+        s.mask  = '0;
+        s.value = b;
+        s.resp  = 0;
+        list.push_back(s);
+      end else if ($sscanf(line, "ring %d %d", a, b) == 2) begin
+        s.kind  = STEP_RING;
+        s.addr  = 16'(a);
+        s.mask  = '0;
+        s.value = b;
+        s.resp  = 0;
+        list.push_back(s);
       end else begin
         bad_line(name, line);
       end
@@ -895,6 +981,8 @@ module tb_top;
     logic [63:0] low;
     logic [63:0] high;
     int resp;
+    int shortest;
+    int longest;
     cqe_t e;
     load_memory();
     load_steps("regs.txt", setup);
@@ -905,7 +993,21 @@ module tb_top;
         u_mem.add_error(low, high, kind == "w", 2'(resp));
       else if ($sscanf(lines[i], "slow %h %h %d", low, high, resp) == 3)
         u_mem.set_slow(low, high, resp);
+      else if ($sscanf(lines[i], "latency %h %h %d %d", low, high, shortest, longest) == 4)
+        u_mem.add_latency(low, high, shortest, longest);
       else bad_line("errors.txt", lines[i]);
+    end
+    bound_expect.delete();
+    fetch_expect.delete();
+    read_table("expect_queues.txt", 0, lines);
+    foreach (lines[i]) begin
+      queue_expect_t x;
+      x.index = 0;
+      if ($sscanf(lines[i], "bound %d %d %d", x.queue, x.index, x.value) == 3)
+        bound_expect.push_back(x);
+      else if ($sscanf(lines[i], "fetches %d %d", x.queue, x.value) == 2)
+        fetch_expect.push_back(x);
+      else bad_line("expect_queues.txt", lines[i]);
     end
     load_msi();
     busy_expect.delete();
@@ -962,6 +1064,75 @@ module tb_top;
     else $display("%0d read bursts in flight at cycle %0d", u_mem.rd_outstanding, cycle);
   endtask
 
+  // SQ_HEAD read while fetches of the queue are unanswered: in the ring's own numbering from its
+  // SIZE write, the head must lie between the entries completed and the entries answered
+  task automatic check_head(int q, int count);
+    logic   [31:0] data;
+    longint        start;
+    longint        done;
+    longint        landed;
+    longint        issued;
+    longint        entries;
+    bit            found;
+    start = cycle;
+    while (sq_fetched[q] - fetched_at_size[q] < count && cycle - start < READS_WAIT)
+      @(posedge clk);
+    if (sq_fetched[q] - fetched_at_size[q] < count) begin
+      fail($sformatf("queue %0d: only %0d SQ entries read, waited for %0d", q,
+                     sq_fetched[q] - fetched_at_size[q], count));
+      return;
+    end
+    done = longint'(cq_seen[q].size()) - done_at_size[q];
+    read_reg(queue_reg(q, 'h1C), data);
+    landed  = sq_landed[q] - landed_at_size[q];
+    issued  = sq_fetched[q] - fetched_at_size[q];
+    entries = longint'(1) << ring_log[q];
+    $display("queue %0d: SQ_HEAD reads %0d at cycle %0d, %0d entries read, %0d answered, %0d done",
+             q, data[15:0], cycle, issued, landed, done);
+    if (issued == landed) begin
+      fail($sformatf("queue %0d: every SQ read was answered before the SQ_HEAD read ended", q));
+      return;
+    end
+    if (landed - done + 1 >= entries) begin
+      fail($sformatf("queue %0d: %0d entries answered and %0d completed leave SQ_HEAD unchecked",
+                     q, landed, done));
+      return;
+    end
+    found = 0;
+    for (longint h = done; h <= landed; h++) if (h % entries == longint'(data[15:0])) found = 1;
+    if (!found)
+      fail($sformatf("queue %0d: SQ_HEAD reads %0d with %0d of %0d SQ reads answered", q,
+                     data[15:0], landed, issued));
+  endtask
+
+  // queue STATUS read back to back from the first SQ read of the queue answered with an error,
+  // until RING_ERROR is set or the bound has passed
+  task automatic check_ring_error(int q, int bound);
+    logic [31:0] data;
+    longint      start;
+    start = cycle;
+    while (sq_error_at[q] < 0 && cycle - start < READS_WAIT) @(posedge clk);
+    if (sq_error_at[q] < 0) begin
+      fail($sformatf("queue %0d: no SQ read answered with an error", q));
+      return;
+    end
+    do read_reg(queue_reg(q, 'h38), data); while (!data[0] && cycle - sq_error_at[q] <= bound);
+    if (data[0] && cycle - sq_error_at[q] <= bound) begin
+      $display("queue %0d: RING_ERROR read set at cycle %0d, %0d cycles after the error beat", q,
+               cycle, cycle - sq_error_at[q]);
+      return;
+    end
+    fail($sformatf("queue %0d: RING_ERROR not read set within %0d cycles of the error beat at %0d",
+                   q, bound, sq_error_at[q]));
+    while (!data[0] && cycle - sq_error_at[q] < READS_WAIT) begin
+      repeat (32) @(posedge clk);
+      read_reg(queue_reg(q, 'h38), data);
+    end
+    if (data[0])
+      $display("queue %0d: RING_ERROR read set at cycle %0d, %0d cycles after the error beat", q,
+               cycle, cycle - sq_error_at[q]);
+  endtask
+
   task automatic run_steps();
     foreach (steps[i]) begin
       case (steps[i].kind)
@@ -970,6 +1141,9 @@ module tb_top;
         STEP_READ:  check_reg(steps[i].addr, steps[i].mask, steps[i].value);
         STEP_READS: wait_reads(int'(steps[i].value));
         STEP_POKE:  u_mem.write_line(steps[i].line_addr, steps[i].line_mask, steps[i].line_data);
+        STEP_DELAY: repeat (steps[i].value) @(posedge clk);
+        STEP_HEAD:  check_head(int'(steps[i].addr), int'(steps[i].value));
+        STEP_RING:  check_ring_error(int'(steps[i].addr), int'(steps[i].value));
         default:    write_reg(steps[i].addr, steps[i].value, steps[i].resp);
       endcase
     end
@@ -1352,6 +1526,35 @@ module tb_top;
     end
   endfunction
 
+  // completion times against the bounds of the case, and SQ reads against the model's fetches
+  function automatic void check_queues();
+    foreach (bound_expect[i]) begin
+      int q;
+      int seen;
+      q = bound_expect[i].queue;
+      seen = 0;
+      for (int j = 0; j < cq_seen[q].size(); j++) begin
+        if (int'(cq_seen[q][j][47:32]) == bound_expect[i].index) begin
+          seen++;
+          $display("queue %0d: SQ %0d completed %0d cycles after its doorbell, bound %0d", q,
+                   bound_expect[i].index, cq_wait[q][j], bound_expect[i].value);
+          if (cq_wait[q][j] > bound_expect[i].value)
+            fail($sformatf("queue %0d: SQ %0d completed %0d cycles after its doorbell, bound %0d",
+                           q, bound_expect[i].index, cq_wait[q][j], bound_expect[i].value));
+        end
+      end
+      if (seen == 0)
+        fail($sformatf("queue %0d: no completion of SQ %0d to bound", q, bound_expect[i].index));
+    end
+    foreach (fetch_expect[i]) begin
+      int q;
+      q = fetch_expect[i].queue;
+      if (sq_fetched[q] != fetch_expect[i].value)
+        fail($sformatf("queue %0d: %0d SQ entries read, expected %0d", q, sq_fetched[q],
+                       fetch_expect[i].value));
+    end
+  endfunction
+
   task automatic wait_completions();
     while (cq_count < longint'(cq_expect.size())) @(posedge clk);
   endtask
@@ -1415,6 +1618,7 @@ module tb_top;
     run_case();
     wait_msi();
     check_cq();
+    check_queues();
     check_memory();
     check_regs();
 

@@ -47,6 +47,9 @@ class Case:
         self.cmd_id = 1
         self.sources = {}
         self.slow_ranges = []
+        self.latencies = []
+        self.bounds = []
+        self.counted = []
         self.msi_queues = []
         self.busy_at_reset = []
         self.originals = {}
@@ -336,6 +339,33 @@ class Case:
         """Bursts touching [low, high) answer extra cycles late."""
         self.slow_ranges.append((low // 64 * 64, (high + 63) // 64 * 64, extra))
 
+    def latency(self, low, high, shortest, longest=None):
+        """Bursts touching [low, high) answer shortest to longest cycles after their handshake."""
+        self.latencies.append((low // 64 * 64, (high + 63) // 64 * 64, shortest,
+                               shortest if longest is None else longest))
+
+    def delay(self, cycles):
+        self.steps.append(("delay", cycles))
+
+    def check_head(self, queue, count):
+        """Once count SQ entries of the queue have been read, reads SQ_HEAD while some of those
+        reads are unanswered; it must not have passed one of them."""
+        self.steps.append(("head", queue, count))
+
+    def check_ring_error(self, queue, cycles):
+        """RING_ERROR of the queue must read set within cycles of the first SQ read of the queue
+        that the memory answers with an error."""
+        self.steps.append(("ring", queue, cycles))
+
+    def bound(self, queue, index, cycles):
+        """The completion of SQ entry index of the queue lands within cycles of the last doorbell
+        of the queue before it."""
+        self.bounds.append((queue, index, cycles))
+
+    def count_fetches(self, queue):
+        """The memory must see exactly the SQ reads of the queue that the model fetches."""
+        self.counted.append(queue)
+
     def msi(self, queue, address, data, count, time):
         """MSI registers of a queue. The case must make the time window cover every completion
         left after the last full count, so the queue sends completions / count MSIs, rounded up."""
@@ -413,6 +443,10 @@ class Case:
                     out.write(f"rd {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
                 elif step[0] == "any":
                     out.write(f"any {step[1]:04x} {step[2]:08x}\n")
+                elif step[0] == "delay":
+                    out.write(f"delay {step[1]}\n")
+                elif step[0] in ("head", "ring"):
+                    out.write(f"{step[0]} {step[1]} {step[2]}\n")
                 else:
                     out.write(f"wait {step[1]:04x} {step[2]:08x} {step[3]:08x}\n")
         with Table(directory, "errors.txt") as out:
@@ -420,6 +454,8 @@ class Case:
                 out.write(f"err {kind} {low:016x} {high:016x} {resp}\n")
             for low, high, extra in self.slow_ranges:
                 out.write(f"slow {low:016x} {high:016x} {extra}\n")
+            for low, high, shortest, longest in self.latencies:
+                out.write(f"latency {low:016x} {high:016x} {shortest} {longest}\n")
         with Table(directory, "expect_msi.txt") as out:
             for queue, address, data, count, time in self.msi_queues:
                 total = sum(1 for c in self.dev.completions if c.queue == queue and c.written)
@@ -428,6 +464,12 @@ class Case:
         with Table(directory, "expect_reset.txt") as out:
             for queue in self.busy_at_reset:
                 out.write(f"busy {queue}\n")
+        with Table(directory, "expect_queues.txt") as out:
+            for queue, index, cycles in self.bounds:
+                out.write(f"bound {queue} {index} {cycles}\n")
+            for queue in self.counted:
+                fetches = sum(1 for index, _ in self.dev.fetch_order if index == queue)
+                out.write(f"fetches {queue} {fetches}\n")
         with Table(directory, "expect_mem.txt") as out:
             for line in sorted(self.dev.checked):
                 mask = self.dev.checked[line]
