@@ -72,7 +72,8 @@ take space. Its behaviour is given below.
 Property                    Behaviour
 =========================== =======================================================================
 latency                     LATENCY cycles from the address handshake to the first R beat or to
-                            B, plus the jitter and the slow region's extra latency
+                            B, plus the jitter and the slow region's extra latency, or the
+                            latency drawn for a latency range that the burst touches
 outstanding                 up to 64 read and 64 write bursts are accepted; more is a fault
 ready                       AWREADY, WREADY and ARREADY low in a random READY_PCT percent of cycles
 ordering                    responses of one ID in order, IDs chosen at random among those due,
@@ -124,6 +125,14 @@ top_err_shard                     err_shard          shard write SLVERR, buffers
 top_err_record                    err_record         record write DECERR
 top_err_cq                        err_cq             CQ write SLVERR stops the queue, other queues go on
 top_err_sq                        err_sq             SQ fetch DECERR stops the queue
+top_sq_streams                    sq_streams         a PUT beside six GETs held by slow shard
+                                                     reads, and a GET beside eight PUTs held by
+                                                     slow free-ring reads, each within its bound
+top_sq_error_credit               sq_error_credit    an SQ fetch SLVERR while PUTs hold fifteen job
+                                                     slots sets RING_ERROR at once and stops the
+                                                     queue's fetch
+top_sq_head_reuse                 sq_head_reuse      SQ entries written again once SQ_HEAD has
+                                                     passed them, with slow SQ reads
 top_reset_mid                     back_to_back       reset with jobs in flight, register reset values,
                                                      then the whole case again
 top_reset_first                   rs42_u4k           a doorbell and a read of VERSION from the first
@@ -173,6 +182,26 @@ flight, and the doorbell for more entries follows. Once DRAINED is set, SQ_HEAD 
 read the number of jobs fetched before the disable and no job may be in flight. The queue is
 enabled again and the remaining entries complete. The en_host checker asserts that the drain ends
 within the bound of REQ-HOST-020, computed from the jobs in flight, their lengths and the latency.
+
+The three top_sq tests hold the admission and fetch paths of en_host against the memory's
+latency. top_sq_streams rings six GETs of 20,000 to 24,000-byte RS(4,2) objects on queue 0, whose
+shard reads answer 15,000 cycles after the AR, and a 1,000-byte PUT on queue 1 300 cycles later.
+The PUT must complete within 2,000 cycles of its doorbell. Once all have completed, pool 1, whose
+free-ring reads answer 12,000 cycles after the AR, is enabled with an empty store, eight PUTs into
+it are rung on queue 0, and a GET of a 20,000-byte object is rung on queue 1 400 cycles later. The
+GET must complete within 4,000 cycles of its doorbell.
+
+top_sq_error_credit rings fifteen PUTs of 100 to 1,990 bytes on queue 0, whose source reads answer
+1,500 to 3,000 cycles after the AR. Once JOBS reads 15, queue 1 (SIZE 3) is rung with seven
+entries of opcode 7, and the memory answers the read of its first entry with SLVERR. RING_ERROR of
+queue 1 must read set in a STATUS read that ends within 40 cycles of the SLVERR beat, and the
+memory must see no further read of queue 1's SQ.
+
+top_sq_head_reuse runs queue 1 with SIZE 2, whose SQ reads answer 200 to 500 cycles after the AR.
+Three PUTs are rung, SQ_HEAD is read once all three entries have been read and none answered, and
+once SQ_HEAD reads 3 the commands with cmd_id 4, 5 and 6 are written into SQ 3, 0 and 1 and
+SQ_TAIL is written with 2. After CQ_HEAD has been written, SQ_HEAD is read again while the three
+new entries are unanswered. Every command must complete once, with its own cmd_id.
 
 top_latency_400 and top_latency_1000 run the case of top_perf at latencies of 400 and 1,000 cycles
 and report its throughput against 28 input bytes per cycle. The customer's figure applies to the

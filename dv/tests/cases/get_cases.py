@@ -10,7 +10,7 @@ sys.path.insert(0, HERE)
 
 from enmodel import archive, gen  # noqa: E402
 from enmodel.block import HEADER_BYTES, compress_object, crc32c, parse_object  # noqa: E402
-from enmodel.case import Case  # noqa: E402
+from enmodel.case import STORE_REGION, Case  # noqa: E402
 from enmodel.lz4fmt import offset_positions  # noqa: E402
 from enmodel.readpath import Record  # noqa: E402
 from enmodel.stripe import UNIT_BYTES, gf_inv, replication, shard_lengths  # noqa: E402
@@ -1179,6 +1179,55 @@ def arc_perf_migrate_out():
                             "an archive tier to an LZ4 tier, RS(8,3) at 16 KiB", ARCHIVE, 0)
 
 
+# cycles from a doorbell to the completion of the PUT beside the waiting GETs, and of the GET
+# beside the waiting PUTs
+PUT_BOUND = 2000
+GET_BOUND = 4000
+
+
+def sq_streams():
+    case = Case("sq_streams", "a PUT beside GETs that wait on slow shard reads, then a GET beside "
+                "PUTs that wait on slow free-ring reads")
+    case.profile(0, 4, 2)
+    case.pool(0, 32)
+    case.pool(1, 64, enable=False)
+    case.policy(0, (0, 0, 0))
+    case.policy(1, (1, 0, 0))
+    case.queue(0)
+    case.queue(1)
+    case.start()
+    ring = case.dev.pools[1].ring
+    case.latency(ring, ring + (8 << case.dev.pools[1].size), 12000)
+
+    # GETs of 20 to 24 KB objects whose shard reads answer 15,000 cycles after the AR
+    for index in range(6):
+        data = gen.gen_2to1(20000 + 800 * index, 4500 + index)
+        record = case.store(data, 0, 0)
+        case.get(0, record, len(data))
+    case.latency(STORE_REGION, case.next[STORE_REGION], 15000)
+    put = case.put(1, mixed(1000, 4510))
+
+    # PUTs into pool 1, whose store is empty, and a GET of a 20 KB object
+    for index in range(8):
+        case.put(0, mixed(500 + 200 * index, 4520 + index), policy=1)
+    data = gen.gen_2to1(20000, 4530)
+    get = case.get(1, case.store(data, 0, 0), len(data))
+
+    case.doorbell(0, 6)
+    case.delay(300)
+    case.doorbell(1, 1)
+    case.bound(1, put, PUT_BOUND)
+    case.wait_cq(0)
+    case.wait_cq(1)
+
+    case.reg(0x3040 + 0x1C, 1)
+    case.doorbell(0)
+    case.delay(400)
+    case.doorbell(1)
+    case.bound(1, get, GET_BOUND)
+    return case
+
+
 CASES = {
     "gate_put_get": gate_put_get,
     "gate_arc": gate_arc,
@@ -1211,6 +1260,7 @@ CASES = {
     "arc_perf_get": arc_perf_get,
     "arc_perf_migrate_in": arc_perf_migrate_in,
     "arc_perf_migrate_out": arc_perf_migrate_out,
+    "sq_streams": sq_streams,
 }
 
 LARGE = {"perf_get", "perf_lrc_get"}

@@ -7,7 +7,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from enmodel import archive, gen  # noqa: E402
 from enmodel.block import compress_object, encode_block, split_blocks  # noqa: E402
-from enmodel.case import CLOCK, Case  # noqa: E402
+from enmodel.case import CLOCK, DATA_REGION, Case  # noqa: E402
+from enmodel.device import SQE_BYTES, Command  # noqa: E402
 from enmodel.lzc import compress  # noqa: E402
 from enmodel.stripe import UNIT_BYTES, replication  # noqa: E402
 
@@ -529,6 +530,74 @@ def profile_busy():
     return case
 
 
+# cycles from the SLVERR beat of an SQ fetch to the end of the STATUS read that shows RING_ERROR
+RING_ERROR_BOUND = 40
+
+
+def sq_error_credit():
+    case = Case("sq_error_credit", "an SQ fetch error while PUTs with slow sources hold fifteen "
+                "job slots")
+    case.profile(0, 4, 2)
+    case.pool(0, 96)
+    case.policy(0, (0, 0, 0))
+    case.queue(0)
+    case.queue(1, size=3)
+    case.start()
+    sources = case.next[DATA_REGION]
+    for index in range(15):
+        case.put(0, mixed(100 + 135 * index, 2600 + index))
+    case.latency(sources, case.next[DATA_REGION], 1500, 3000)
+    for _ in range(7):
+        case.put(1, b"", opcode=7, length=100, sglcnt=1)
+    sq = case.dev.queues[1].sq
+    case.error(sq, sq + SQE_BYTES, "r", 2)
+
+    # the first fetch of queue 1 takes the last free slot and answers SLVERR
+    case.doorbell(0)
+    case.wait(0x00C, 0x1F, 15)
+    case.doorbell(1)
+    case.check_ring_error(1, RING_ERROR_BOUND)
+    case.count_fetches(1)
+    return case
+
+
+def sq_head_reuse():
+    case = Case("sq_head_reuse", "SQ entries written again once SQ_HEAD has passed them, with "
+                "slow SQ reads")
+    case.profile(0, 4, 2)
+    case.pool(0, 48)
+    case.policy(0, (0, 0, 0))
+    case.queue(1, size=2)
+    case.start()
+    queue = case.dev.queues[1]
+    case.latency(queue.sq, queue.sq + SQE_BYTES * queue.entries, 200, 500)
+    for index in range(3):
+        case.put(1, mixed(1000 + 500 * index, 2620 + index))
+
+    # commands 4 to 6 go into SQ 3, 0 and 1 once SQ_HEAD reads 3
+    later = []
+    for index in range(3):
+        source = mixed(1200 + 500 * index, 2630 + index)
+        sgl, count = case.source(source)
+        later.append(Command(1, 0, case.cmd_id, 0, len(source), CLOCK - 1_000_000, sgl, count,
+                             case.record(), 0, 0))
+        case.cmd_id += 1
+
+    page = 0x1040
+    case.doorbell(1, 3)
+    case.check_head(1, 3)
+    case.wait(page + 0x1C, 0xFFFF, 3)
+    for slot, command in zip((3, 0, 1), later):
+        case.rewrite(queue.sq + SQE_BYTES * slot, command.pack())
+    case.count[1] = 6
+    case.doorbell(1)
+    case.wait(page + 0x24, 0xFFFF, 3)
+    case.cq_consume(1)
+    case.check_head(1, 6)
+    case.wait_cq(1)
+    return case
+
+
 MSI_REGION = 0x0000_0000_7000_0000
 
 
@@ -628,6 +697,8 @@ CASES = {
     "disable_inflight": disable_inflight,
     "disable_inflight_large": lambda: disable_inflight(1 << 19),
     "deep": deep,
+    "sq_error_credit": sq_error_credit,
+    "sq_head_reuse": sq_head_reuse,
 }
 
 LARGE = {"sizes", "perf", "perf_lrc", "dr2", "disable_inflight_large", "deep"}

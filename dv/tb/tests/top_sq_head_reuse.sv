@@ -1,0 +1,12 @@
+// covers: REQ-HOST-010 REQ-IF-030 REQ-IF-032
+package tb_test;
+  localparam longint BUDGET = 200000;
+  localparam int READY_PCT = 10;
+  localparam int LATENCY = 120;
+  localparam int JITTER = 16;
+  localparam int RESET_AFTER_CQ = 0;
+  localparam bit FIRST_CYCLE = 0;
+  localparam int SLOW_SOURCE = 0;
+  localparam int PERF_TARGET = 0;
+  localparam int PEAK_MIN = 0;
+endpackage
