@@ -189,13 +189,16 @@ shard reads answer 15,000 cycles after the AR, and a 1,000-byte PUT on queue 1 3
 The PUT must complete within 2,000 cycles of its doorbell. Once all have completed, pool 1, whose
 free-ring reads answer 12,000 cycles after the AR, is enabled with an empty store, eight PUTs into
 it are rung on queue 0, and a GET of a 20,000-byte object is rung on queue 1 400 cycles later. The
-GET must complete within 4,000 cycles of its doorbell.
+GET must complete within 4,000 cycles of its doorbell. The PUT takes about 940 cycles and the GET
+about 2,430, the same as behind one GET or four PUTs.
 
 top_sq_error_credit rings fifteen PUTs of 100 to 1,990 bytes on queue 0, whose source reads answer
 1,500 to 3,000 cycles after the AR. Once JOBS reads 15, queue 1 (SIZE 3) is rung with seven
 entries of opcode 7, and the memory answers the read of its first entry with SLVERR. RING_ERROR of
 queue 1 must read set in a STATUS read that ends within 40 cycles of the SLVERR beat, and the
-memory must see no further read of queue 1's SQ.
+memory must see no further read of queue 1's SQ. The en_host document (Ring errors) sets RING_ERROR
+12 cycles after the beat when en_dma holds no other beat ahead of it, and the STATUS read that
+shows it ends 16 cycles after the beat.
 
 top_sq_head_reuse runs queue 1 with SIZE 2, whose SQ reads answer 200 to 500 cycles after the AR.
 Three PUTs are rung, SQ_HEAD is read once all three entries have been read and none answered, and

@@ -1,4 +1,4 @@
-// covers: REQ-HOST-010 REQ-IF-030 REQ-IF-032
+// covers: REQ-HOST-010 REQ-HOST-025 REQ-IF-032
 package tb_test;
   localparam longint BUDGET = 200000;
   localparam int READY_PCT = 10;

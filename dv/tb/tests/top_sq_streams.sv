@@ -1,4 +1,4 @@
-// covers: REQ-HOST-006 REQ-IF-030
+// covers: REQ-HOST-023
 package tb_test;
   localparam longint BUDGET = 1000000;
   localparam int READY_PCT = 10;
