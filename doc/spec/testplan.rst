@@ -18,12 +18,14 @@ A test proceeds as follows:
 3. The steps are run in order. A write step rings a doorbell or changes a register, a wait step
    reads a register until its masked value matches, a read step reads it once and compares its
    masked value, and a reads step waits until the memory holds a given number of read bursts in
-   flight.
+   flight. A delay step waits a number of cycles, and head and ring steps check SQ_HEAD and
+   RING_ERROR against the SQ reads seen at the memory port.
 4. CQ entries are collected by their phase bit as they land in memory, until every expected entry
    has arrived. A SIZE write restarts the collection of its queue at slot 0 with phase 1. When the
    case expects MSI writes, the test then waits for them and for 2,000 cycles more.
 5. Every collected CQ entry is compared with the model's entry under its byte mask, and no further
-   entry may have been written. Every expected byte of memory (shards with their padding, records,
+   entry may have been written. Completion times and SQ read counts are compared with
+   expect_queues.txt. Every expected byte of memory (shards with their padding, records,
    CQ entries) is compared at its address, and the registers of the expected register list are
    read until they match or a limit of 64 reads is reached.
 6. The test passes when every check passed, the memory saw no protocol fault and no gap inside a

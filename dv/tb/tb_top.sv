@@ -1064,8 +1064,8 @@ module tb_top;
     else $display("%0d read bursts in flight at cycle %0d", u_mem.rd_outstanding, cycle);
   endtask
 
-  // SQ_HEAD read while fetches of the queue are unanswered: in the ring's own numbering from its
-  // SIZE write, the head must lie between the entries completed and the entries answered
+  // SQ_HEAD read while fetches of the queue are unanswered. Counted from the ring's SIZE write,
+  // the head must lie between the entries completed and the entries answered
   task automatic check_head(int q, int count);
     logic   [31:0] data;
     longint        start;
