@@ -341,6 +341,30 @@ def device_put_round_trip():
 
 
 @test
+def held_returns():
+    case = Case("selftest")
+    case.profile(0, 4, 2)
+    handles = case.pool(0, 200, bufsize=16384, size=8)
+    case.policy(0, (0, 0, 0))
+    case.queue(0)
+    case.start()
+    records = [case.record() for _ in range(12)]
+    for record in records:
+        case.put(0, gen.gen_2to1(1000, 30), record=record)
+    case.error(records[0], records[-1] + 320, "w")
+    case.dev.hold_returns()
+    case.doorbell(0)
+    assert [done.status for done in case.dev.completions] == [tier.ST_DMA_ERROR] * 12
+    taken = [h for done in case.dev.completions for h in done.handles]
+    assert taken == handles[:72]
+    pool = case.dev.pools[0]
+    assert case.dev.read_reg(0x3018) == len(pool.store) << 8 and pool.cons == 128
+    case.dev.release_returns()
+    assert list(pool.store) == handles[72:136] + taken
+    assert case.dev.read_reg(0x3018) == 127 << 8 and 0 in case.dev.returned
+
+
+@test
 def generators_are_fixed():
     assert crc32c_package.crc32c(gen.gen_2to1(65536, 1)) == GOLDEN["sequence"]
     for name, data in gen.corpus_parts():

@@ -382,7 +382,7 @@ class Case:
                 checks.append((page + 0x18, 0x7F0001, int(pool.failed)))
                 continue
             pool.refill(self.dev.mem)
-            checks.append((page + 0x18, 0x7F7F01, int(pool.failed) | len(pool.store) << 8))
+            checks.append((page + 0x18, 0x7F7F01, self.dev.read_reg(page + 0x18)))
             checks.append((page + 0x10, 0xFFFF, pool.cons))
         return checks
 

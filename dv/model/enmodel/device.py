@@ -164,6 +164,7 @@ class Device:
         self.pools = [Pool() for _ in range(16)]
         self.profiles = [Profile() for _ in range(8)]
         self.returned = set()
+        self.holding = None
         self.wrr_queue = 0
         self.wrr_taken = 0
         self.fetch_order = []
@@ -356,7 +357,7 @@ class Device:
             if offset == 0x10:
                 return pool.cons
             if offset == 0x18:
-                return int(pool.failed) | (min(len(pool.store), 64) << 8)
+                return int(pool.failed) | (min(len(pool.store), 127) << 8)
         if 0x4000 <= address < 0x4800:
             profile = self.profiles[(address - 0x4000) >> 8]
             offset = address & 0xFF
@@ -366,6 +367,29 @@ class Device:
                 row, column = divmod(offset - 0x40, 16)
                 return int.from_bytes(bytes(profile.coef[row][column:column + 4]), "little")
         return None
+
+    # buffers of failed jobs
+    def give_back(self, index, handles):
+        """Returns a failed job's buffers to the store of pool index, or keeps them with the job
+        while returns are held."""
+        self.returned.add(index)
+        if self.holding is None:
+            self.pools[index].give_back(handles)
+        else:
+            self.holding.append((index, handles))
+
+    def hold_returns(self):
+        """Failed jobs keep their buffers until release_returns, as jobs do whose aborts come
+        after every later admission of the run."""
+        self.holding = []
+
+    def release_returns(self):
+        """The held buffers reach their stores in job order, behind the ring entries that refill
+        has read meanwhile."""
+        held, self.holding = self.holding or [], None
+        for index, handles in held:
+            self.pools[index].refill(self.mem)
+            self.pools[index].give_back(handles)
 
     # fetch
     def _fetchable(self, queue):
@@ -505,8 +529,7 @@ class Device:
             for handle, shard in zip(handles, shards if stage != "list" else []):
                 if stage == "shard":
                     self.expect_unknown(handle, len(shard))
-            pool.give_back(handles)
-            self.returned.add(placement.pool)
+            self.give_back(placement.pool, handles)
             return tiers.ST_DMA_ERROR
         return tiers.ST_OK
 

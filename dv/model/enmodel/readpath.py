@@ -458,8 +458,7 @@ def migrate(dev, command):
             outcome.note = f"archive block {rejected[0]} rejected"
         for handle, shard in zip(handles, new_shards):
             dev.expect_unknown(handle, len(shard))
-        pool.give_back(handles)
-        dev.returned.add(placement.pool)
+        dev.give_back(placement.pool, handles)
         return outcome
     for handle, shard in zip(handles, new_shards):
         dev.expect_write(handle, shard)
