@@ -150,8 +150,8 @@ File             Lines
 mem.txt          ``ADDR MASK DATA``: the initial memory, one 64-byte line per row
 regs.txt         ``wr REG VALUE RESP``: register writes to apply in order after reset
 steps.txt        ``wr REG VALUE RESP``, ``wait REG MASK VALUE``, ``any REG MASK``,
-                 ``rd REG MASK VALUE``, ``reads COUNT`` or ``poke ADDR MASK DATA``, applied in
-                 order after regs.txt
+                 ``rd REG MASK VALUE``, ``reads COUNT``, ``idle CYCLES`` or
+                 ``poke ADDR MASK DATA``, applied in order after regs.txt
 errors.txt       ``err KIND LOW HIGH RESP``: error ranges of the memory, and ``slow LOW HIGH
                  EXTRA``: a range whose bursts answer EXTRA cycles late
 expect_msi.txt   ``msi QUEUE ADDR DATA COUNT TIME WRITES``: the MSI settings of a queue and the
@@ -181,7 +181,8 @@ checked.
 RESP is the AXI response of a register write, 0 for OKAY and 2 for SLVERR. A ``wait`` line polls the
 register until its value ANDed with MASK equals VALUE, and an ``rd`` line reads it once and requires
 the same. An ``any`` line reads the register back to back until a bit under MASK is set. A
-``reads`` line waits until the memory holds at least COUNT read bursts in flight (decimal). A
+``reads`` line waits until the memory holds at least COUNT read bursts in flight (decimal), and
+an ``idle`` line lets the block run CYCLES cycles (decimal) before the next step. A
 ``poke`` line writes the masked bytes of one memory line at that point of the run, so
 a case can corrupt a stored shard between two commands. A write the block must refuse because a job in flight uses the register is listed with
 RESP 2 and is not applied to the model, which runs every job to its end at its doorbell. The last

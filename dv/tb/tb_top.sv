@@ -722,7 +722,8 @@ module tb_top;
     STEP_ANY,
     STEP_READ,
     STEP_READS,
-    STEP_POKE
+    STEP_POKE,
+    STEP_IDLE
   } step_kind_e;
 
   typedef struct {
@@ -867,6 +868,13 @@ module tb_top;
         s.value = a;
         s.resp  = 0;
         list.push_back(s);
+      end else if ($sscanf(line, "idle %d", a) == 1) begin
+        s.kind  = STEP_IDLE;
+        s.addr  = '0;
+        s.mask  = '0;
+        s.value = a;
+        s.resp  = 0;
+        list.push_back(s);
       end else begin
         bad_line(name, line);
       end
@@ -970,6 +978,7 @@ module tb_top;
         STEP_READ:  check_reg(steps[i].addr, steps[i].mask, steps[i].value);
         STEP_READS: wait_reads(int'(steps[i].value));
         STEP_POKE:  u_mem.write_line(steps[i].line_addr, steps[i].line_mask, steps[i].line_data);
+        STEP_IDLE:  repeat (int'(steps[i].value)) @(posedge clk);
         default:    write_reg(steps[i].addr, steps[i].value, steps[i].resp);
       endcase
     end

@@ -332,6 +332,10 @@ class Case:
         """Waits until the memory holds at least count read bursts in flight."""
         self.steps.append(("reads", count))
 
+    def idle(self, cycles):
+        """Lets the block run this many cycles before the next step."""
+        self.steps.append(("idle", cycles))
+
     def slow(self, low, high, extra):
         """Bursts touching [low, high) answer extra cycles late."""
         self.slow_ranges.append((low // 64 * 64, (high + 63) // 64 * 64, extra))
@@ -406,6 +410,8 @@ class Case:
                     out.write(f"wr {step[1]:04x} {step[2]:08x} {step[3]}\n")
                 elif step[0] == "reads":
                     out.write(f"reads {step[1]}\n")
+                elif step[0] == "idle":
+                    out.write(f"idle {step[1]}\n")
                 elif step[0] == "poke":
                     value = int.from_bytes(step[3], "little")
                     out.write(f"poke {step[1]:016x} {step[2]:016x} {value:0128x}\n")
