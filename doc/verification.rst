@@ -32,11 +32,13 @@ mutant rows run in the simulator only.
 ========================= ===== =====================================================================
 Where                     Tests Which
 ========================= ===== =====================================================================
-simulator                 196   every unit test not on the coverage list, the second seeds of the
-                                three testbenches that hold one test, and 57 top-level tests: the
+simulator                 198   every unit test not on the coverage list, the second seeds of the
+                                three testbenches that hold one test, and 59 top-level tests: the
                                 throughput, latency and constrained-random runs, the reset and
-                                gate-level cases and every top-level test that took more than
-                                about 23 s in the simulator
+                                gate-level cases, every top-level test that took more than
+                                about 23 s in the simulator, and top_pool_return_sets and
+                                top_cons_refill, whose handle ownership is checked by
+                                en_tier_pool_chk, which Verilator does not build
 Verilator, coverage list  58    the 46 unit tests and 12 top-level tests of ``dv/coverage.txt``
 Verilator, marked         23    short top-level tests marked ``sim=verilator`` in
                                 ``dv/tb/tests.txt`` (top_invalid, the top_err_* cases, the

@@ -223,7 +223,7 @@ DRAIN set. An SQ fetch error advances SQ_HEAD past the failed entry, and a CQ wr
 CQ_TAIL. For every pool that an admission chose it checks STATUS (FAILED, stored and held) and CONS,
 unless a failed job returned buffers to it, in which case only FAILED and held are checked. The
 store is taken to be refilled by ring reads of min(8, ring entries, entries up to the ring's end)
-entries for as long as the read fits in the 64-entry store.
+entries for as long as it then holds at most 64 entries.
 
 Memory map
 ~~~~~~~~~~
@@ -297,10 +297,24 @@ msi               six PUTs on queue 0 with COAL count 3, three on queue 1 with c
 disable_inflight  six PUTs of 16 KiB of 2:1 data, RS(8,3) at 16 KiB; the queue is
                   disabled while three are reading
 deep              three 1 MiB PUTs of 2:1 data, RS(8,3) at 16 KiB (generated at test time)
+pool_return_sets  pool 8 with 192 buffers of 16 KiB in a ring of 256, sixteen PUTs of 500 to 3,000
+                  bytes to it under RS(6,2) on queues 0 and 1 whose record lines answer SLVERR
+                  5,880 cycles late, three PUTs of 500 bytes to pool 0 (30 buffers, RS(4,2)),
+                  then 48 PUTs of one 40-byte object to pool 8 under a k = 1 profile with m = 3
+cons_refill       pool 7 with a ring of 8 entries and an empty store, seven handles announced,
+                  seven more written behind CONS and announced with the ring wrapped, then four
+                  RS(2,1) PUTs of 100 to 8,000 bytes one after another
 ================= ==================================================================================
 
 Every error case uses pool 1 for the failing job and pool 0 for the good one, so the order in which
 returned buffers reach a store never changes an expected handle.
+
+pool_return_sets is the exception. Its failing jobs are admitted from two queues, whose order is
+free, and their buffers come back in an order the model does not know. The model keeps the
+buffers of the failing jobs until all sixteen have completed, so that each job holds buffers of
+its own, and the case leaves out the failing jobs' shards and the handles of the later records to
+pool 8 from the check. Those later PUTs all store one object in identical copies, so every
+buffer of the pool is still checked.
 
 
 Locally repairable profiles

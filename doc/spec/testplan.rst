@@ -149,6 +149,13 @@ top_disable_inflight              disable_inflight   a queue disabled with 64 re
 top_deep                          deep               three 1 MiB objects at a latency of 2,000
                                                      cycles with no ready deassertion, 60 bursts
                                                      outstanding at least once
+top_pool_return_sets              pool_return_sets   sixteen PUTs to pool 8 fail on their record
+                                                     writes and return 128 buffers, then PUTs to
+                                                     pool 0 complete OK and PUTs to pool 8 take
+                                                     each of its 192 buffers once
+top_cons_refill                   cons_refill        CONS read while refill reads are in flight,
+                                                     ring entries written again behind CONS, and
+                                                     four PUTs that each get buffers of their own
 ================================= ================== ====================================================
 
 The register checks of top_reset_first run on queue 9, pool 15, profile 7 and policy 63, which the
@@ -166,6 +173,23 @@ entries. An MSI that closes a window by time must come no earlier than COAL.time
 after the oldest CQ entry it covers landed in memory. Each queue must send exactly the expected
 number of MSI writes, which is the number of completions divided by the count, rounded up, because
 every time window of the case is long enough to cover all of the remaining completions.
+
+top_pool_return_sets holds all 16 job slots with PUTs to pool 8, whose record writes answer SLVERR
+about 6,000 cycles after their address, so that every job holds its 8 buffers while the store
+refills to 64 behind them. Once they have completed DMA_ERROR, pool 8's store holds its 64
+refilled buffers and the 128 returned ones, and STATUS shows the stored count saturated at 127.
+Three PUTs to pool 0 follow, each rung 2,000 cycles after the completion of the one before, and
+must complete OK, because no buffer of another pool can keep an admission from its own. Then 48
+PUTs of one 40-byte object under a k = 1 profile with three copies take all 192 buffers of pool 8.
+Every copy is the same, so each buffer must hold it wherever the returned buffers lie in the store,
+and a buffer given to two jobs would leave another unwritten. STATUS and CONS of pool 8 then read
+0 stored, 0 held and 192.
+
+top_cons_refill runs at a memory latency of 200 cycles with up to 400 of jitter. It announces
+seven ring entries of pool 7, whose store is empty, and reads CONS while their refill read is in
+flight: it must read 0. Once CONS reads 7, entries 7 and 0 to 5 are written with seven new
+handles, PROD is set to 6 and CONS must read 7 while the read of entry 7 is in flight. Four
+RS(2,1) PUTs then take 12 of the 14 handles in ring order, and the other two stay in the store.
 
 top_disable_inflight rings PUTs of 1 MiB at a latency of 400 cycles, waits until the memory holds
 64 read bursts in flight, and clears CTRL.ENABLE. DRAINED must then read clear with the jobs in

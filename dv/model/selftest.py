@@ -206,7 +206,8 @@ def case_statuses():
                                     "cases"))
     from put_cases import CASES
     for name, expected in (("no_buffer", [3, 3, 0, 3, 4, 0]), ("invalid", [1] * 12 + [0]),
-                           ("err_record", [5, 0])):
+                           ("err_record", [5, 0]), ("pool_return_sets", [5] * 16 + [0] * 51),
+                           ("cons_refill", [0] * 4)):
         case = CASES[name]()
         case.finish()
         assert [done.status for done in case.dev.completions] == expected, name

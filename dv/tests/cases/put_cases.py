@@ -1,6 +1,7 @@
 """PUT scenarios for the top-level testbench, built on the device model."""
 
 import os
+import struct
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
@@ -9,7 +10,8 @@ from enmodel import archive, gen  # noqa: E402
 from enmodel.block import compress_object, encode_block, split_blocks  # noqa: E402
 from enmodel.case import CLOCK, Case  # noqa: E402
 from enmodel.lzc import compress  # noqa: E402
-from enmodel.stripe import UNIT_BYTES, replication  # noqa: E402
+from enmodel.stripe import UNIT_BYTES, replication, shard_lengths  # noqa: E402
+from enmodel.tier import ST_DMA_ERROR, ST_OK  # noqa: E402
 
 SECOND = 1_000_000_000
 KINDS = {
@@ -588,6 +590,123 @@ def deep():
     return case
 
 
+def pool_return_sets():
+    case = Case("pool_return_sets", "sixteen failed PUTs return 128 buffers of pool 8, then PUTs to "
+                "pool 0 and PUTs that take every buffer of pool 8")
+    case.profile(0, 4, 2)
+    case.profile(6, 6, 2)
+    case.profile(7, 1, 3, replication(3))
+    case.pool(0, 30, bufsize=16384)
+    handles = case.pool(8, 192, bufsize=16384, size=8)
+    case.policy(0, (0, 0, 0))
+    case.policy(8, (8, 6, 0))
+    case.policy(9, (8, 7, 0))
+    case.queue(0)
+    case.queue(1)
+    case.start()
+
+    # sixteen PUTs whose record writes answer SLVERR about 6,000 cycles after their address
+    records = [case.record() for _ in range(16)]
+    for index in range(16):
+        case.put(index % 2, data("2to1", 500 + 2500 * index // 15, 2600 + index), policy=8,
+                 record=records[index])
+    case.error(records[0], records[-1] + 320, "w", 2)
+    case.slow(records[0], records[-1] + 320, 5880)
+
+    # three PUTs to pool 0, then four-way copies of one object that take all 192 buffers of pool 8
+    for index in range(3):
+        case.put(0, data("2to1", 500, 2620 + index))
+    copy = data("random", 40, 2630)
+    for index in range(48):
+        case.put(index % 2, copy, policy=9)
+
+    page = 0x3000 + 0x40 * 8
+    case.run()
+    case.wait(page + 0x18, 0x7F00, 64 << 8)
+    case.dev.hold_returns()
+    case.doorbell(0, 8)
+    case.doorbell(1, 8)
+
+    # all sixteen hold their buffers (held saturates at 127) and the store has refilled
+    case.wait(page + 0x18, 0x7F7F00, 127 << 16 | 64 << 8)
+    case.wait_cq(0)
+    case.wait_cq(1)
+    case.wait(0x00C, 0x1F, 0)
+    case.dev.release_returns()
+    failed = case.dev.completions[-16:]
+    assert all(done.status == ST_DMA_ERROR for done in failed)
+    assert sorted(h for done in failed for h in done.handles) == handles[:128]
+
+    # the order between the two queues' admissions is free, so a failed job's shards may lie in
+    # other buffers than the model's
+    for done in failed:
+        lengths = shard_lengths(done.clen, 6, UNIT_BYTES[0])
+        for handle, length in zip(done.handles, lengths + [lengths[0]] * 2):
+            case.dev.expect_unknown(handle, length)
+
+    for index in range(3):
+        if index:
+            case.idle(2000)
+        case.doorbell(0, 9 + index)
+        case.wait_cq(0)
+    assert [done.status for done in case.dev.completions[-3:]] == [ST_OK] * 3
+    case.check(page + 0x18, 0x7F7F01, case.dev.read_reg(page + 0x18))
+
+    # every copy is the same, so each of the 192 buffers must hold it whichever job it went to,
+    # and none can have gone to two jobs. Only the handles in the records depend on the order.
+    case.doorbell(0)
+    case.doorbell(1)
+    case.wait_cq(0)
+    case.wait_cq(1)
+    case.wait(0x00C, 0x1F, 0)
+    copies = case.dev.completions[-48:]
+    assert all(done.status == ST_OK for done in copies)
+    assert sorted(h for done in copies for h in done.handles) == handles
+    for done in copies:
+        case.dev.expect_unknown(done.record + 64, 8 * 4)
+    case.check(page + 0x18, 0x7F7F01, case.dev.read_reg(page + 0x18))
+    case.check(page + 0x10, 0xFFFF, case.dev.read_reg(page + 0x10))
+    return case
+
+
+def cons_refill():
+    case = Case("cons_refill", "CONS passes ring entries only once their refill read has returned")
+    case.profile(0, 2, 1)
+    first = case.pool(7, 7, bufsize=16384, size=3, prod=0)
+    second = [first[-1] + 16384 * (1 + index) for index in range(7)]
+    case.policy(7, (7, 0, 0))
+    case.queue(0)
+    case.start()
+    for index, length in enumerate((100, 2000, 5000, 8000)):
+        case.put(0, mixed(length, 2700 + index), policy=7)
+    case.run()
+
+    # the test's memory answers 200 cycles or more after the address, so the reads are still in
+    # flight when CONS is read
+    page = 0x3000 + 0x40 * 7
+    pool = case.dev.pools[7]
+    case.reg(page + 0x0C, 7)
+    case.wait_reads(1)
+    case.check(page + 0x10, 0xFFFF, 0)
+    case.wait(page + 0x10, 0xFFFF, 7)
+    pool.refill(case.dev.mem)
+
+    # entries behind CONS written again, and the ring wrapped
+    for entry, handle in zip((7, 0, 1, 2, 3, 4, 5), second):
+        case.rewrite(pool.ring + 8 * entry, struct.pack("<Q", handle))
+    case.reg(page + 0x0C, 6)
+    case.wait_reads(1)
+    case.check(page + 0x10, 0xFFFF, 7)
+
+    for index in range(4):
+        case.doorbell(0, index + 1)
+        case.wait_cq(0)
+    given = [h for done in case.dev.completions for h in done.handles]
+    assert len(given) == 12 and set(given) < set(first + second)
+    assert list(pool.store) == second[-2:]
+    return case
+
+
 CASES = {
     "rs42_u4k": code_case(4, 2, 0),
     "rs42_u8k": code_case(4, 2, 1),
@@ -628,6 +747,8 @@ CASES = {
     "disable_inflight": disable_inflight,
     "disable_inflight_large": lambda: disable_inflight(1 << 19),
     "deep": deep,
+    "pool_return_sets": pool_return_sets,
+    "cons_refill": cons_refill,
 }
 
 LARGE = {"sizes", "perf", "perf_lrc", "dr2", "disable_inflight_large", "deep"}
