@@ -1,20 +1,22 @@
 module en_tier_pool_chk #(
     parameter int POOLS       = 16,
-    parameter int STORE_DEPTH = 64,
+    parameter int STORE_DEPTH = 384,
+    parameter int PREFETCH    = 64,
     parameter int SETS        = 16,
     parameter int JOBS        = 16,
     parameter int PIDX_W      = 4,
     parameter int SET_W       = 4,
-    parameter int STORE_AW    = 6,
+    parameter int ADDR_W      = 13,
+    parameter int CNT_W       = 9,
     parameter int RET_AW      = 9
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [ POOLS*8-1:0] pool_fill_all,
-    input logic [ POOLS*8-1:0] pool_stored_all,
-    input logic [POOLS*STORE_AW-1:0] pool_head_all,
-    input logic [POOLS*STORE_AW-1:0] pool_tail_all,
+    input logic [POOLS*CNT_W-1:0] pool_fill_all,
+    input logic [POOLS*CNT_W-1:0] pool_stored_all,
+    input logic [POOLS*ADDR_W-1:0] pool_head_all,
+    input logic [POOLS*ADDR_W-1:0] pool_tail_all,
     input logic [POOLS*10-1:0] pool_ret_all,
     input logic [POOLS*10-1:0] pool_held_all,
     input logic [    JOBS-1:0] job_live,
@@ -39,6 +41,9 @@ module en_tier_pool_chk #(
     input logic              ar_return,
     input logic              ar_valid_s1,
     input logic              ar_direct_s1,
+    input logic              ar_valid_s2,
+    input logic              ar_direct_s2,
+    input logic [      63:0] ar_handle_s2,
     input logic              al_active,
     input logic [       4:0] al_direct,
     input logic [       4:0] al_issued,
@@ -47,7 +52,6 @@ module en_tier_pool_chk #(
     input logic [RET_AW-1:0] al_base,
     input logic [       4:0] ar_slot_s1,
     input logic [PIDX_W-1:0] al_pool,
-    input logic [      63:0] store_rd_data,
     input logic              mv_active,
     input logic [ SET_W-1:0] mv_set,
     input logic [RET_AW-1:0] mv_base,
@@ -56,6 +60,8 @@ module en_tier_pool_chk #(
     input logic              mv_wr_valid,
     input logic [PIDX_W-1:0] mv_wr_pool,
     input logic [      63:0] ret_rd_data,
+    input logic              pq_wait,
+    input logic              free_any,
     input logic              alloc_start,
     input logic [       3:0] alloc_job,
     input logic [       4:0] pq_need,
@@ -87,10 +93,11 @@ module en_tier_pool_chk #(
   localparam int RET = -3;
   localparam int SLOTS = 20;
   localparam int REL_LIMIT = 24;
+  localparam int SET_WAIT_LIMIT = SETS * SLOTS + 2 * SETS + 8;
 
   // counters are passed in, so that assertions see their sampled values
-  function automatic int count8(logic [POOLS*8-1:0] all, int p);
-    return int'(all[p*8+:8]);
+  function automatic int count8(logic [POOLS*CNT_W-1:0] all, int p);
+    return int'(all[p*CNT_W+:CNT_W]);
   endfunction
   function automatic int count10(logic [POOLS*10-1:0] all, int p);
     return int'(all[p*10+:10]);
@@ -148,7 +155,7 @@ module en_tier_pool_chk #(
 
   // fifo level
   a_whdl_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_s1 |-> whdl_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_s2 |-> whdl_in_ready)
   else $error("en_tier_pool: handle fifo overflow");
 
   // store accounting
@@ -206,21 +213,48 @@ module en_tier_pool_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !set_over)
   else $error("en_tier_pool: a set holds more than %0d handles", SLOTS);
 
-  // refill may raise fill + ret to the store size at most, and returns add to it only
+  // refill may raise fill + ret to the prefetch depth at most, and returns add to it only
   for (genvar p = 0; p < POOLS; p++) begin : g_room
     int room_now;
-    int room_past;
+    int window_now;
     assign room_now = count8(pool_fill_all, p) + count10(pool_ret_all, p);
+    // handles of the pool in the block, counting those that an allocation has not yet read once
+    assign window_now = room_now + count10(pool_held_all, p) -
+        ((al_active && al_pool == p) ? int'(al_count) - int'(al_issued) : 0);
     a_refill_room :
     assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> room_now <= (($past(
         room_now
-    ) > STORE_DEPTH) ? $past(
+    ) > PREFETCH) ? $past(
         room_now
-    ) : STORE_DEPTH) + $past(
+    ) : PREFETCH) + $past(
         returned[p]
     ))
     else $error("en_tier_pool: pool %0d fill + ret rose to %0d beyond the returns", p, room_now);
+
+    // every waiting return has room in the window
+    a_window :
+    assert property (@(posedge clk) disable iff (!rst_n) window_now <= STORE_DEPTH)
+    else $error("en_tier_pool: pool %0d has %0d handles for a window of %0d", p, window_now,
+                STORE_DEPTH);
+
+    a_return_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count10(pool_ret_all, p) != 0 |-> count8(pool_fill_all, p) < STORE_DEPTH)
+    else $error("en_tier_pool: pool %0d has waiting returns and a full window", p);
   end
+
+  // an admission that finds no free set gets one from the mover in bounded time
+  int set_wait_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set_wait_cycles <= 0;
+    else if (pq_wait && !free_any && !alloc_start) set_wait_cycles <= set_wait_cycles + 1;
+    else set_wait_cycles <= 0;
+  end
+
+  a_set_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) set_wait_cycles <= SET_WAIT_LIMIT)
+  else $error("en_tier_pool: an admission waited %0d cycles for a return set", set_wait_cycles);
 
   a_move_source :
   assert property (@(posedge clk) disable iff (!rst_n) mv_issue |-> count10(
@@ -247,11 +281,25 @@ module en_tier_pool_chk #(
   logic [POOLS-1:0] bad_fill_q;
 
   for (genvar p = 0; p < POOLS; p++) begin : g_ring
+    int head_index;
+    int tail_index;
+    assign head_index = int'(pool_head_all[p*ADDR_W+:ADDR_W]) - p * STORE_DEPTH;
+    assign tail_index = int'(pool_tail_all[p*ADDR_W+:ADDR_W]) - p * STORE_DEPTH;
     a_store_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pool_tail_all[p*STORE_AW+:STORE_AW] ==
-        pool_head_all[p*STORE_AW+:STORE_AW] + pool_stored_all[p*8+:STORE_AW])
-    else $error("en_tier_pool: pool %0d store pointers differ from its count", p);
+        head_index >= 0 && head_index < STORE_DEPTH && tail_index >= 0 &&
+        tail_index < STORE_DEPTH &&
+        tail_index == (head_index + count8(pool_stored_all, p)) % STORE_DEPTH)
+    else
+      $error(
+          "en_tier_pool: pool %0d window pointers %0d and %0d differ from its count %0d",
+          p,
+          head_index,
+          tail_index,
+          count8(
+              pool_stored_all, p
+          )
+      );
   end
 
   a_fill_sum :
@@ -284,6 +332,12 @@ module en_tier_pool_chk #(
       al_active && al_issued != 0 && ar_direct_s1 == (al_issued - 5'd1 < al_direct) &&
       int'(ar_slot_s1) == ((al_slot == 0) ? SLOTS - 1 : int'(al_slot) - 1))
   else $error("en_tier_pool: handle read does not match the allocation");
+
+  a_alloc_read_s2 :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_s2 |->
+      al_active && int'(al_issued) > int'(ar_valid_s1) &&
+      ar_direct_s2 == (int'(al_issued) - 1 - int'(ar_valid_s1) < int'(al_direct)))
+  else $error("en_tier_pool: registered handle does not match the allocation");
 
   a_mover_state :
   assert property (@(posedge clk) disable iff (!rst_n) mv_active |->
@@ -412,21 +466,19 @@ module en_tier_pool_chk #(
       if (bw_write) reserved[tag_pool]--;
       if (bw_drop) reserved[tag_pool] -= int'(tag_entries);
       bad_refill_q <= bw_write && owner_of(bw_handle) != SW;
-      bad_alloc_q <= ar_valid_s1 && (ar_direct_s1 ? owner_of(
-          ret_rd_data
-      ) != RET : owner_of(
-          store_rd_data
-      ) != BLOCK);
+      bad_alloc_q <= ar_valid_s2 && owner_of(ar_handle_s2) != (ar_direct_s2 ? RET : BLOCK);
       bad_move_q <= mv_wr_valid && owner_of(ret_rd_data) != RET;
       bad_jrel_q <= jr_valid && job_live[jr_job] && ghost_job[jr_job] != int'(job_count[jr_job]);
       for (int p = 0; p < POOLS; p++) begin
         bad_block_q[p] <= ghost_block[p] != count8(
             pool_stored_all, p
-        ) + int'(ar_valid_s1 && !ar_direct_s1 && al_pool == p);
+        ) + int'(ar_valid_s1 && !ar_direct_s1 && al_pool == p) +
+            int'(ar_valid_s2 && !ar_direct_s2 && al_pool == p);
         bad_ret_q[p] <= ghost_ret[p] != count10(
             pool_ret_all, p
         ) + int'(mv_wr_valid && mv_wr_pool == p) +
-            int'(ar_valid_s1 && ar_direct_s1 && al_pool == p);
+            int'(ar_valid_s1 && ar_direct_s1 && al_pool == p) +
+            int'(ar_valid_s2 && ar_direct_s2 && al_pool == p);
       end
 
       bad_order_q <= ar_return && took_store;
@@ -467,13 +519,10 @@ module en_tier_pool_chk #(
         own_pool[bw_handle] = int'(tag_pool);
         ghost_block[tag_pool]++;
       end
-      if (ar_valid_s1 && ar_direct_s1) begin
-        own[ret_rd_data] = alloc_owner;
-        ghost_ret[own_pool[ret_rd_data]]--;
-        ghost_job[alloc_owner]++;
-      end else if (ar_valid_s1) begin
-        own[store_rd_data] = alloc_owner;
-        ghost_block[own_pool[store_rd_data]]--;
+      if (ar_valid_s2) begin
+        own[ar_handle_s2] = alloc_owner;
+        if (ar_direct_s2) ghost_ret[own_pool[ar_handle_s2]]--;
+        else ghost_block[own_pool[ar_handle_s2]]--;
         ghost_job[alloc_owner]++;
       end
       if (mv_wr_valid) begin
@@ -489,11 +538,13 @@ endmodule
 bind en_tier_pool en_tier_pool_chk #(
     .POOLS      (POOLS),
     .STORE_DEPTH(STORE_DEPTH),
+    .PREFETCH   (PREFETCH),
     .SETS       (SETS),
     .JOBS       (EN_JOBS),
     .PIDX_W     (PIDX_W),
     .SET_W      (SET_W),
-    .STORE_AW   (STORE_AW),
+    .ADDR_W     (ADDR_W),
+    .CNT_W      (CNT_W),
     .RET_AW     (RET_AW)
 ) u_chk (
     .clk            (clk),
@@ -525,6 +576,9 @@ bind en_tier_pool en_tier_pool_chk #(
     .ar_return      (ar_return),
     .ar_valid_s1    (ar_valid_s1),
     .ar_direct_s1   (ar_direct_s1),
+    .ar_valid_s2    (ar_valid_s2),
+    .ar_direct_s2   (ar_direct_s2),
+    .ar_handle_s2   (ar_handle_s2),
     .al_active      (al_active),
     .al_direct      (al_direct),
     .al_issued      (al_issued),
@@ -533,7 +587,6 @@ bind en_tier_pool en_tier_pool_chk #(
     .al_base        (al_base),
     .ar_slot_s1     (ar_slot_s1),
     .al_pool        (al_pool),
-    .store_rd_data  (store_rd_data),
     .mv_active      (mv_active),
     .mv_set         (mv_set),
     .mv_base        (mv_base),
@@ -542,6 +595,8 @@ bind en_tier_pool en_tier_pool_chk #(
     .mv_wr_valid    (mv_wr_valid),
     .mv_wr_pool     (mv_wr_pool),
     .ret_rd_data    (ret_rd_data),
+    .pq_wait        (pq_wait),
+    .free_any       (free_any),
     .alloc_start    (alloc_start),
     .alloc_job      (alloc_job),
     .pq_need        (pq_need),

@@ -1,13 +1,14 @@
 module en_tier_refill_chk #(
     parameter int POOLS       = 16,
-    parameter int STORE_DEPTH = 64,
+    parameter int STORE_DEPTH = 384,
     parameter int PIDX_W      = 4,
+    parameter int CNT_W       = 9,
     parameter int BEATS       = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [        POOLS*8-1:0] pool_fill_all,
+    input logic [    POOLS*CNT_W-1:0] pool_fill_all,
     input logic [       POOLS*10-1:0] pool_ret_all,
     input logic                       rf_reserve,
     input logic [         PIDX_W-1:0] rf_pool,
@@ -26,6 +27,7 @@ module en_tier_refill_chk #(
     input logic [$clog2(BEATS+1)-1:0] beat_count,
     input logic                       rd_credit,
     input logic                       tag_valid,
+    input logic [                3:0] bt_entries,
     input logic [                3:0] tag_entries,
     input logic                       beat_valid,
     input logic                       beat_err,
@@ -64,8 +66,14 @@ module en_tier_refill_chk #(
 
   a_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bw_lane != 0 |-> tag_valid && beat_valid && !beat_err && {1'b0, bw_lane} < tag_entries)
+      bw_lane != 0 |-> beat_valid && !beat_err && {1'b0, bw_lane} < tag_entries)
   else $error("en_tier_refill: lane %0d past the %0d entries of its beat", bw_lane, tag_entries);
+
+  // beats return in command order, so the oldest tag names the arriving beat
+  a_beat_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_dat_valid |-> tag_valid && rd_dat_bytes == {bt_entries, 3'd0})
+  else $error("en_tier_refill: beat of %0d bytes for a read of %0d entries", rd_dat_bytes, bt_entries);
 
   // beats received less credits returned are the beats still buffered
   int beats_in;
@@ -98,6 +106,7 @@ bind en_tier_refill en_tier_refill_chk #(
     .POOLS      (POOLS),
     .STORE_DEPTH(STORE_DEPTH),
     .PIDX_W     (PIDX_W),
+    .CNT_W      (CNT_W),
     .BEATS      (BEATS)
 ) u_chk (
     .clk          (clk),
@@ -121,6 +130,7 @@ bind en_tier_refill en_tier_refill_chk #(
     .beat_count   (beat_count),
     .rd_credit    (rd_credit),
     .tag_valid    (tag_valid),
+    .bt_entries   (bt_entries),
     .tag_entries  (tag_entries),
     .beat_valid   (beat_valid),
     .beat_err     (beat_data[512]),

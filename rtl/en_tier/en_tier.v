@@ -1,6 +1,7 @@
 module en_tier #(
     parameter integer POOLS       = 16,
-    parameter integer STORE_DEPTH = 64,
+    parameter integer STORE_DEPTH = 384,
+    parameter integer PREFETCH    = 64,
     parameter integer SETS        = 16,
     parameter integer SLOTS       = 20,
     parameter integer BEATS       = 4
@@ -177,7 +178,6 @@ module en_tier #(
   wire pq_ok;
   wire [17:0] pq_avail;
   wire pq_serve;
-  wire pq_stuck;
   wire pq_live;
   wire pq_wait;
   wire [31:0] pq_bufsize;
@@ -362,7 +362,6 @@ module en_tier #(
       .pq_ok         (pq_ok),
       .pq_avail      (pq_avail),
       .pq_serve      (pq_serve),
-      .pq_stuck      (pq_stuck),
       .pq_live       (pq_live),
       .pq_wait       (pq_wait),
       .pq_bufsize    (pq_bufsize),
@@ -376,6 +375,7 @@ module en_tier #(
   en_tier_pool #(
       .POOLS      (POOLS),
       .STORE_DEPTH(STORE_DEPTH),
+      .PREFETCH   (PREFETCH),
       .SETS       (SETS),
       .SLOTS      (SLOTS),
       .BEATS      (BEATS)
@@ -396,7 +396,6 @@ module en_tier #(
       .pq_ok         (pq_ok),
       .pq_avail      (pq_avail),
       .pq_serve      (pq_serve),
-      .pq_stuck      (pq_stuck),
       .pq_live       (pq_live),
       .pq_wait       (pq_wait),
       .pq_bufsize    (pq_bufsize),

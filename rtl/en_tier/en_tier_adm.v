@@ -93,7 +93,6 @@ module en_tier_adm (
     input  wire        pq_ok,
     input  wire [17:0] pq_avail,
     input  wire        pq_serve,
-    input  wire        pq_stuck,
     input  wire        pq_live,
     output wire        pq_wait,
     input  wire [31:0] pq_bufsize,
@@ -468,10 +467,9 @@ module en_tier_adm (
           end
         end
 
-        // the count behind NO_BUFFER cannot fall while the pool stays usable. The wait also
-        // ends when no set can be had, because only another allocation could free one.
-        // pq_live is the pool state of this cycle, so a pool that fails while pq_serve is
-        // in flight is not used.
+        // the count behind NO_BUFFER cannot fall while the pool stays usable, and the mover frees
+        // a set in bounded time. pq_live is the pool state of this cycle, so a pool that fails
+        // while pq_serve is in flight is not used.
         A_WAIT: begin
           if (!pq_ok || !pq_live) begin
             tcpl_status <= EN_ST_POOL_ERROR;
@@ -487,12 +485,6 @@ module en_tier_adm (
             wplan_valid <= 1'b1;
             mres_valid  <= ad_mig;
             adm_state   <= A_ALLOC;
-          end else if (pq_stuck) begin
-            tcpl_status <= EN_ST_NO_BUFFER;
-            mres_status <= EN_ST_NO_BUFFER;
-            tcpl_valid  <= !ad_mig;
-            mres_valid  <= ad_mig;
-            adm_state   <= A_CPL;
           end
         end
 

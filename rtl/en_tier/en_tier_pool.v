@@ -1,6 +1,7 @@
 module en_tier_pool #(
     parameter integer POOLS       = 16,
-    parameter integer STORE_DEPTH = 64,
+    parameter integer STORE_DEPTH = 384,
+    parameter integer PREFETCH    = 64,
     parameter integer SETS        = 16,
     parameter integer SLOTS       = 20,
     parameter integer CMDS        = 8,
@@ -24,7 +25,6 @@ module en_tier_pool #(
     output reg         pq_ok,
     output reg  [17:0] pq_avail,
     output reg         pq_serve,
-    output reg         pq_stuck,
     output wire        pq_live,
     input  wire        pq_wait,
     output reg  [31:0] pq_bufsize,
@@ -65,8 +65,9 @@ module en_tier_pool #(
   // verilator lint_on UNUSEDPARAM
 
   localparam integer PIDX_W = $clog2(POOLS);
-  localparam integer STORE_AW = $clog2(STORE_DEPTH);
-  localparam integer CNT_W = 8;
+  localparam integer ADDR_W = $clog2(POOLS * STORE_DEPTH);
+  localparam integer CNT_W = $clog2(STORE_DEPTH + 1);
+  localparam integer SUM_W = ((CNT_W > 5) ? CNT_W : 5) + 1;
   localparam integer SET_W = $clog2(SETS);
   localparam integer RET_DEPTH = SETS * SLOTS;
   localparam integer RET_AW = $clog2(RET_DEPTH);
@@ -86,13 +87,13 @@ module en_tier_pool #(
   wire [POOLS*32-1:0] pool_ring_lo_all;
   wire [POOLS*32-1:0] pool_ring_hi_all;
   wire [POOLS*RING_W-1:0] pool_prod_all;
-  wire [POOLS*RING_W-1:0] pool_cons_all;
+  wire [POOLS*RING_W-1:0] pool_next_all;
   wire [POOLS*RING_W-1:0] pool_mask_all;
   wire [POOLS*32-1:0] pool_bufsize_all;
   wire [POOLS-1:0] pool_enable_all;
   wire [POOLS-1:0] pool_failed_all;
-  wire [POOLS*STORE_AW-1:0] pool_head_all;
-  wire [POOLS*STORE_AW-1:0] pool_tail_all;
+  wire [POOLS*ADDR_W-1:0] pool_head_all;
+  wire [POOLS*ADDR_W-1:0] pool_tail_all;
   wire [POOLS*CNT_W-1:0] pool_stored_all;
   wire [POOLS*CNT_W-1:0] pool_fill_all;
   wire [POOLS*OWN_W-1:0] pool_ret_all;
@@ -103,6 +104,9 @@ module en_tier_pool #(
   wire [PIDX_W-1:0] rf_pool;
   wire [3:0] rf_entries;
   wire rf_idle;
+  wire bt_arrive;
+  wire [PIDX_W-1:0] bt_pool;
+  wire [3:0] bt_entries;
   wire bw_write;
   wire bw_drop;
   wire [HDL_W-1:0] bw_handle;
@@ -120,7 +124,7 @@ module en_tier_pool #(
   wire sw_valid = mv_wr_valid || bw_write;
   wire [PIDX_W-1:0] sw_pool = mv_wr_valid ? mv_wr_pool : tag_pool;
   wire [HDL_W-1:0] sw_data = mv_wr_valid ? ret_rd_data : bw_handle;
-  wire [STORE_AW-1:0] sw_tail = pool_tail_all[sw_pool*STORE_AW+:STORE_AW];
+  wire [ADDR_W-1:0] sw_addr = pool_tail_all[sw_pool*ADDR_W+:ADDR_W];
   wire [HDL_W-1:0] store_rd_data;
 
   // jobs and sets
@@ -140,7 +144,6 @@ module en_tier_pool #(
   reg [SET_W-1:0] free_set;
   reg take_any;
   reg [SET_W-1:0] take_set;
-  reg live_any;
   reg al_active;
   reg [3:0] al_job;
   reg jh_valid;
@@ -167,14 +170,19 @@ module en_tier_pool #(
   reg ar_direct_s1;
   reg [4:0] ar_slot_s1;
   reg ar_last_s1;
+  reg ar_valid_s2;
+  reg ar_direct_s2;
+  reg [4:0] ar_slot_s2;
+  reg ar_last_s2;
+  reg [HDL_W-1:0] ar_handle_s2;
   wire [$clog2(WHDL_DEPTH+1)-1:0] whdl_count;
   wire                     ar_valid = al_active && (al_issued != al_count) &&
-                                      (({1'b0, whdl_count} + {3'b0, ar_valid_s1}) < WHDL_LIMIT);
+                                      (({1'b0, whdl_count} + {3'b0, ar_valid_s1} + {3'b0, ar_valid_s2}) <
+                                       WHDL_LIMIT);
   wire ar_direct = al_issued < al_direct;
   wire ar_store = ar_valid && !ar_direct;
   wire ar_return = ar_valid && ar_direct;
-  wire [HDL_W-1:0] ar_handle_s1 = ar_direct_s1 ? ret_rd_data : store_rd_data;
-  wire [STORE_AW-1:0] ar_head = pool_head_all[al_pool*STORE_AW+:STORE_AW];
+  wire [ADDR_W-1:0] ar_head = pool_head_all[al_pool*ADDR_W+:ADDR_W];
   wire [PIDX_W-1:0] pq_index = pq_pool[PIDX_W-1:0];
 
   // set taken by an allocation, decided with pq_serve and used a cycle later
@@ -224,6 +232,9 @@ module en_tier_pool #(
       .rf_reserve      (rf_reserve),
       .rf_pool         (rf_pool),
       .rf_entries      (rf_entries),
+      .bt_arrive       (bt_arrive),
+      .bt_pool         (bt_pool),
+      .bt_entries      (bt_entries),
       .sw_valid        (sw_valid),
       .sw_pool         (sw_pool),
       .ar_store        (ar_store),
@@ -243,7 +254,7 @@ module en_tier_pool #(
       .pool_ring_lo_all(pool_ring_lo_all),
       .pool_ring_hi_all(pool_ring_hi_all),
       .pool_prod_all   (pool_prod_all),
-      .pool_cons_all   (pool_cons_all),
+      .pool_next_all   (pool_next_all),
       .pool_mask_all   (pool_mask_all),
       .pool_bufsize_all(pool_bufsize_all),
       .pool_enable_all (pool_enable_all),
@@ -266,8 +277,10 @@ module en_tier_pool #(
   reg              pq_free_s1;
   reg              pq_take_s1;
   reg [ SET_W-1:0] pq_take_set_s1;
-  reg [ CNT_W-1:0] pq_take_wait_s1;
-  reg              pq_busy_s1;
+  reg [       4:0] pq_take_wait_s1;
+  wire [SUM_W-1:0] pq_stored_w = {{(SUM_W - CNT_W) {1'b0}}, pq_stored_s1};
+  wire [SUM_W-1:0] pq_take_wait_w = {{(SUM_W - 5) {1'b0}}, pq_take_wait_s1};
+  wire [SUM_W-1:0] pq_need_w = {{(SUM_W - 5) {1'b0}}, pq_need};
 
   assign pq_live = pool_enable_all[pq_index] && !pool_failed_all[pq_index];
 
@@ -282,12 +295,10 @@ module en_tier_pool #(
       pq_free_s1      <= 1'b0;
       pq_take_s1      <= 1'b0;
       pq_take_set_s1  <= {SET_W{1'b0}};
-      pq_take_wait_s1 <= {CNT_W{1'b0}};
-      pq_busy_s1      <= 1'b0;
+      pq_take_wait_s1 <= 5'd0;
       pq_ok           <= 1'b0;
       pq_avail        <= {AVAIL_W{1'b0}};
       pq_serve        <= 1'b0;
-      pq_stuck        <= 1'b0;
       pq_take         <= 1'b0;
       pq_take_set     <= {SET_W{1'b0}};
       al_take         <= 1'b0;
@@ -297,7 +308,7 @@ module en_tier_pool #(
       pq_fill_s1 <= pool_fill_all[pq_index*CNT_W+:CNT_W];
       pq_ret_s1 <= pool_ret_all[pq_index*OWN_W+:OWN_W];
       pq_stored_s1 <= pool_stored_all[pq_index*CNT_W+:CNT_W];
-      pq_ring_s1   <= (pool_prod_all[pq_index*RING_W+:RING_W] - pool_cons_all[pq_index*RING_W+:RING_W]) &
+      pq_ring_s1   <= (pool_prod_all[pq_index*RING_W+:RING_W] - pool_next_all[pq_index*RING_W+:RING_W]) &
                       pool_mask_all[pq_index*RING_W+:RING_W];
       pq_ok_s1 <= pool_enable_all[pq_index] && !pool_failed_all[pq_index];
       pq_mapped_s1 <= ({28'd0, pq_pool} < POOLS);
@@ -307,12 +318,10 @@ module en_tier_pool #(
       pq_free_s1 <= free_any;
       pq_take_s1 <= take_any;
       pq_take_set_s1 <= take_set;
-      pq_take_wait_s1 <= {{(CNT_W - 5) {1'b0}}, set_wait[take_set]};
-      pq_busy_s1 <= live_any || mv_active || mv_pick_any;
-      pq_serve     <= (pq_free_s1 ? (pq_stored_s1 >= {{(CNT_W-5){1'b0}}, pq_need}) :
-                       (pq_take_s1 && (pq_stored_s1 + pq_take_wait_s1 >= {{(CNT_W-5){1'b0}}, pq_need}))) &&
+      pq_take_wait_s1 <= set_wait[take_set];
+      pq_serve     <= (pq_free_s1 ? (pq_stored_w >= pq_need_w) :
+                       (pq_take_s1 && (pq_stored_w + pq_take_wait_w >= pq_need_w))) &&
                       !alloc_start && !al_active;
-      pq_stuck <= !pq_free_s1 && !pq_take_s1 && !pq_busy_s1;
       pq_take <= !pq_free_s1;
       pq_take_set <= pq_take_set_s1;
       al_take <= pq_take;
@@ -324,6 +333,7 @@ module en_tier_pool #(
   en_tier_refill #(
       .POOLS      (POOLS),
       .STORE_DEPTH(STORE_DEPTH),
+      .PREFETCH   (PREFETCH),
       .CMDS       (CMDS),
       .BEATS      (BEATS)
   ) u_refill (
@@ -332,7 +342,7 @@ module en_tier_pool #(
       .pool_ring_lo_all(pool_ring_lo_all),
       .pool_ring_hi_all(pool_ring_hi_all),
       .pool_prod_all   (pool_prod_all),
-      .pool_cons_all   (pool_cons_all),
+      .pool_next_all   (pool_next_all),
       .pool_mask_all   (pool_mask_all),
       .pool_enable_all (pool_enable_all),
       .pool_failed_all (pool_failed_all),
@@ -342,6 +352,9 @@ module en_tier_pool #(
       .rf_pool         (rf_pool),
       .rf_entries      (rf_entries),
       .rf_idle         (rf_idle),
+      .bt_arrive       (bt_arrive),
+      .bt_pool         (bt_pool),
+      .bt_entries      (bt_entries),
       .store_busy      (mv_wr_valid),
       .bw_write        (bw_write),
       .bw_drop         (bw_drop),
@@ -363,7 +376,7 @@ module en_tier_pool #(
       .rd_credit       (rd_credit)
   );
 
-
+  // pool windows side by side, addressed by the window pointers themselves
   en_ram_1r1w #(
       .WIDTH(HDL_W),
       .DEPTH(POOLS * STORE_DEPTH),
@@ -371,10 +384,10 @@ module en_tier_pool #(
   ) u_store (
       .clk    (clk),
       .rd_en  (rst_n && ar_store),
-      .rd_addr({al_pool, ar_head}),
+      .rd_addr(ar_head),
       .rd_data(store_rd_data),
       .wr_en  (rst_n && sw_valid),
-      .wr_addr({sw_pool, sw_tail}),
+      .wr_addr(sw_addr),
       .wr_data(sw_data)
   );
 
@@ -384,7 +397,6 @@ module en_tier_pool #(
     free_set    = {SET_W{1'b0}};
     take_any    = 1'b0;
     take_set    = {SET_W{1'b0}};
-    live_any    = 1'b0;
     mv_pick_any = 1'b0;
     mv_pick     = {SET_W{1'b0}};
     for (idx = SETS - 1; idx >= 0; idx = idx - 1) begin
@@ -395,9 +407,6 @@ module en_tier_pool #(
       if ((set_wait[idx] != 5'd0) && (set_live[idx] == 5'd0) && (set_pool[idx] == pq_index)) begin
         take_any = 1'b1;
         take_set = idx[SET_W-1:0];
-      end
-      if (set_live[idx] != 5'd0) begin
-        live_any = 1'b1;
       end
       if ((set_wait[idx] != 5'd0) && pool_room_all[set_pool[idx]]) begin
         mv_pick_any = 1'b1;
@@ -448,6 +457,10 @@ module en_tier_pool #(
       ar_direct_s1 <= 1'b0;
       ar_slot_s1   <= 5'd0;
       ar_last_s1   <= 1'b0;
+      ar_valid_s2  <= 1'b0;
+      ar_direct_s2 <= 1'b0;
+      ar_slot_s2   <= 5'd0;
+      ar_last_s2   <= 1'b0;
       mv_active    <= 1'b0;
       mv_set       <= {SET_W{1'b0}};
       mv_pool      <= {PIDX_W{1'b0}};
@@ -500,7 +513,7 @@ module en_tier_pool #(
         al_issued              <= 5'd0;
         al_direct              <= al_pick_direct;
         al_slot                <= al_pick_slot;
-      end else if (al_active && (al_issued == al_count) && !ar_valid_s1) begin
+      end else if (al_active && (al_issued == al_count) && !ar_valid_s1 && !ar_valid_s2) begin
         al_active <= 1'b0;
       end
       if (ar_valid) begin
@@ -511,6 +524,10 @@ module en_tier_pool #(
       ar_direct_s1 <= ar_direct;
       ar_slot_s1   <= al_slot;
       ar_last_s1   <= (al_issued + 5'd1 == al_count);
+      ar_valid_s2  <= ar_valid_s1;
+      ar_direct_s2 <= ar_direct_s1;
+      ar_slot_s2   <= ar_slot_s1;
+      ar_last_s2   <= ar_last_s1;
 
       // mover
       mv_wr_valid  <= mv_issue;
@@ -543,10 +560,17 @@ module en_tier_pool #(
       .rd_en  (rst_n && (mv_issue || ar_return)),
       .rd_addr(ar_return ? ret_take_addr : ret_move_addr),
       .rd_data(ret_rd_data),
-      .wr_en  (rst_n && ar_valid_s1 && !ar_direct_s1),
-      .wr_addr(al_base + {{(RET_AW - 5) {1'b0}}, ar_slot_s1}),
-      .wr_data(store_rd_data)
+      .wr_en  (rst_n && ar_valid_s2 && !ar_direct_s2),
+      .wr_addr(al_base + {{(RET_AW - 5) {1'b0}}, ar_slot_s2}),
+      .wr_data(ar_handle_s2)
   );
+
+  // the read of the store, a wide row select, ends in a register before it goes on
+  always @(posedge clk) begin
+    if (ar_valid_s1) begin
+      ar_handle_s2 <= ar_direct_s1 ? ret_rd_data : store_rd_data;
+    end
+  end
 
   en_fifo #(
       .WIDTH(HDL_W + 1),
@@ -554,9 +578,9 @@ module en_tier_pool #(
   ) u_whdl (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ar_valid_s1),
+      .in_valid (ar_valid_s2),
       .in_ready (whdl_in_ready),
-      .in_data  ({ar_last_s1, ar_handle_s1}),
+      .in_data  ({ar_last_s2, ar_handle_s2}),
       .out_valid(whdl_valid),
       .out_ready(whdl_ready),
       .out_data ({whdl_last, whdl_handle}),

@@ -28,6 +28,9 @@ module en_tier_pool_regs #(
     input wire                     rf_reserve,
     input wire [$clog2(POOLS)-1:0] rf_pool,
     input wire [              3:0] rf_entries,
+    input wire                     bt_arrive,
+    input wire [$clog2(POOLS)-1:0] bt_pool,
+    input wire [              3:0] bt_entries,
     input wire                     sw_valid,
     input wire [$clog2(POOLS)-1:0] sw_pool,
     input wire                     ar_store,
@@ -49,24 +52,25 @@ module en_tier_pool_regs #(
     output wire [                 POOLS*32-1:0] pool_ring_lo_all,
     output wire [                 POOLS*32-1:0] pool_ring_hi_all,
     output wire [                 POOLS*16-1:0] pool_prod_all,
-    output wire [                 POOLS*16-1:0] pool_cons_all,
+    output wire [                 POOLS*16-1:0] pool_next_all,
     output wire [                 POOLS*16-1:0] pool_mask_all,
     output wire [                 POOLS*32-1:0] pool_bufsize_all,
     output wire [                    POOLS-1:0] pool_enable_all,
     output wire [                    POOLS-1:0] pool_failed_all,
-    output wire [POOLS*$clog2(STORE_DEPTH)-1:0] pool_head_all,
-    output wire [POOLS*$clog2(STORE_DEPTH)-1:0] pool_tail_all,
-    output wire [                  POOLS*8-1:0] pool_stored_all,
-    output wire [                  POOLS*8-1:0] pool_fill_all,
+    output wire [  POOLS*$clog2(POOLS*STORE_DEPTH)-1:0] pool_head_all,
+    output wire [  POOLS*$clog2(POOLS*STORE_DEPTH)-1:0] pool_tail_all,
+    output wire [    POOLS*$clog2(STORE_DEPTH+1)-1:0] pool_stored_all,
+    output wire [    POOLS*$clog2(STORE_DEPTH+1)-1:0] pool_fill_all,
     output wire [                 POOLS*10-1:0] pool_ret_all,
     output wire [                    POOLS-1:0] pool_room_all
 );
 
   localparam integer PIDX_W = $clog2(POOLS);
-  localparam integer STORE_AW = $clog2(STORE_DEPTH);
-  localparam integer CNT_W = 8;
+  localparam integer ADDR_W = $clog2(POOLS * STORE_DEPTH);
+  localparam integer CNT_W = $clog2(STORE_DEPTH + 1);
   localparam integer OWN_W = 10;
   localparam integer RING_W = 16;
+  localparam integer READS_W = 4;
   localparam [CNT_W-1:0] STORE_FULL = STORE_DEPTH[CNT_W-1:0];
 
   // pool page offsets
@@ -84,6 +88,8 @@ module en_tier_pool_regs #(
   genvar gi;
 
   wire [POOLS*5-1:0] pool_size_all;
+  wire [POOLS*RING_W-1:0] pool_cons_all;
+  wire [POOLS-1:0] pool_reading_all;
   wire [POOLS*OWN_W-1:0] pool_held_all;
 
   // register access
@@ -95,6 +101,7 @@ module en_tier_pool_regs #(
   wire [PIDX_W-1:0] pr_index = pr_pool[PIDX_W-1:0];
   wire pr_mapped = ({28'd0, pr_pool} < POOLS);
   wire pr_enable = pool_enable_all[pr_index];
+  wire pr_reading = pool_reading_all[pr_index];
   wire [4:0] pr_size = pool_size_all[pr_index*5+:5];
   wire [RING_W-1:0] pr_mask = pool_mask_all[pr_index*RING_W+:RING_W];
   wire pr_size_ok = (pr_wdata[4:0] >= SIZE_MIN) && (pr_wdata[4:0] <= SIZE_MAX);
@@ -109,16 +116,24 @@ module en_tier_pool_regs #(
   // pools
   generate
     for (gi = 0; gi < POOLS; gi = gi + 1) begin : g_pool
+      // window of this pool in the store, held as store addresses
+      localparam integer FIRST = gi * STORE_DEPTH;
+      localparam integer LAST = FIRST + STORE_DEPTH - 1;
+      localparam [ADDR_W-1:0] WINDOW_BASE = FIRST[ADDR_W-1:0];
+      localparam [ADDR_W-1:0] WINDOW_LAST = LAST[ADDR_W-1:0];
+
       reg [31:0] ring_lo;
       reg [31:0] ring_hi;
       reg [4:0] size;
       reg [RING_W-1:0] prod;
       reg [RING_W-1:0] cons;
+      reg [RING_W-1:0] next;
+      reg [READS_W-1:0] reads;
       reg [31:0] bufsize;
       reg enable;
       reg failed;
-      reg [STORE_AW-1:0] head;
-      reg [STORE_AW-1:0] tail;
+      reg [ADDR_W-1:0] head;
+      reg [ADDR_W-1:0] tail;
       reg [CNT_W-1:0] stored;
       reg [CNT_W-1:0] fill;
       reg [OWN_W-1:0] ret;
@@ -127,6 +142,7 @@ module en_tier_pool_regs #(
       wire hit_reg = pr_go && pr_write && !pr_fault && (pr_index == gi);
       wire hit_clear = hit_reg && (pr_offset == OFF_CTRL) && pr_wdata[1];
       wire hit_reserve = rf_reserve && (rf_pool == gi);
+      wire hit_arrive = bt_arrive && (bt_pool == gi);
       wire hit_write = sw_valid && (sw_pool == gi);
       wire hit_alloc = ar_store && (al_pool == gi);
       wire hit_direct = ar_return && (al_pool == gi);
@@ -135,6 +151,8 @@ module en_tier_pool_regs #(
       wire hit_start = alloc_start && (pq_index == gi);
       wire hit_release = jr_live && (jr_pool == gi);
       wire hit_return = hit_release && jr_abort;
+      wire [ADDR_W-1:0] head_next = (head == WINDOW_LAST) ? WINDOW_BASE : head + 1'b1;
+      wire [ADDR_W-1:0] tail_next = (tail == WINDOW_LAST) ? WINDOW_BASE : tail + 1'b1;
       wire [     CNT_W-1:0] fill_add = fill + (hit_reserve ? {{(CNT_W-4){1'b0}}, rf_entries} : {CNT_W{1'b0}})
                                        + {{(CNT_W-1){1'b0}}, hit_move};
       wire [     CNT_W-1:0] fill_sub = (hit_drop ? {{(CNT_W-4){1'b0}}, tag_entries} : {CNT_W{1'b0}})
@@ -148,11 +166,13 @@ module en_tier_pool_regs #(
           size    <= 5'd0;
           prod    <= {RING_W{1'b0}};
           cons    <= {RING_W{1'b0}};
+          next    <= {RING_W{1'b0}};
+          reads   <= {READS_W{1'b0}};
           bufsize <= 32'd0;
           enable  <= 1'b0;
           failed  <= 1'b0;
-          head    <= {STORE_AW{1'b0}};
-          tail    <= {STORE_AW{1'b0}};
+          head    <= WINDOW_BASE;
+          tail    <= WINDOW_BASE;
           stored  <= {CNT_W{1'b0}};
           fill    <= {CNT_W{1'b0}};
           ret     <= {OWN_W{1'b0}};
@@ -168,28 +188,38 @@ module en_tier_pool_regs #(
               default:     ;
             endcase
           end
+          // a size write is refused while reads are in flight, so no beat can follow it
           if (hit_reg && (pr_offset == OFF_SIZE)) begin
             size <= pr_wdata[4:0];
             prod <= {RING_W{1'b0}};
             cons <= {RING_W{1'b0}};
+            next <= {RING_W{1'b0}};
           end else begin
             if (hit_reg && (pr_offset == OFF_PROD)) begin
               prod <= pr_wdata[RING_W-1:0];
             end
             if (hit_reserve) begin
-              cons <= (cons + {{(RING_W - 4) {1'b0}}, rf_entries}) & mask;
+              next <= (next + {{(RING_W - 4) {1'b0}}, rf_entries}) & mask;
+            end
+            if (hit_arrive) begin
+              cons <= (cons + {{(RING_W - 4) {1'b0}}, bt_entries}) & mask;
             end
           end
+          reads <= reads + {{(READS_W - 1) {1'b0}}, hit_reserve} - {{(READS_W - 1) {1'b0}}, hit_arrive};
 
-          // store ring
+          // store window
           if (hit_clear) begin
             head   <= tail;
             stored <= {{(CNT_W - 1) {1'b0}}, hit_write};
           end else begin
-            head <= head + {{(STORE_AW - 1) {1'b0}}, hit_alloc};
+            if (hit_alloc) begin
+              head <= head_next;
+            end
             stored <= stored + {{(CNT_W-1){1'b0}}, hit_write} - {{(CNT_W-1){1'b0}}, hit_alloc};
           end
-          tail <= tail + {{(STORE_AW - 1) {1'b0}}, hit_write};
+          if (hit_write) begin
+            tail <= tail_next;
+          end
           fill <= fill_add - fill_sub;
           failed <= hit_drop || (failed && !hit_clear);
 
@@ -206,12 +236,14 @@ module en_tier_pool_regs #(
       assign pool_size_all[gi*5+:5]               = size;
       assign pool_prod_all[gi*RING_W+:RING_W]     = prod;
       assign pool_cons_all[gi*RING_W+:RING_W]     = cons;
+      assign pool_next_all[gi*RING_W+:RING_W]     = next;
+      assign pool_reading_all[gi]                 = (reads != {READS_W{1'b0}});
       assign pool_mask_all[gi*RING_W+:RING_W]     = mask;
       assign pool_bufsize_all[gi*32+:32]          = bufsize;
       assign pool_enable_all[gi]                  = enable;
       assign pool_failed_all[gi]                  = failed;
-      assign pool_head_all[gi*STORE_AW+:STORE_AW] = head;
-      assign pool_tail_all[gi*STORE_AW+:STORE_AW] = tail;
+      assign pool_head_all[gi*ADDR_W+:ADDR_W]     = head;
+      assign pool_tail_all[gi*ADDR_W+:ADDR_W]     = tail;
       assign pool_stored_all[gi*CNT_W+:CNT_W]     = stored;
       assign pool_fill_all[gi*CNT_W+:CNT_W]       = fill;
       assign pool_ret_all[gi*OWN_W+:OWN_W]        = ret;
@@ -232,8 +264,8 @@ module en_tier_pool_regs #(
     pr_fault = !pr_mapped;
     if (pr_write) begin
       case (pr_offset)
-        OFF_RING_LO, OFF_RING_HI: pr_fault = pr_fault || pr_enable;
-        OFF_SIZE:                 pr_fault = pr_fault || pr_enable || !pr_size_ok;
+        OFF_RING_LO, OFF_RING_HI: pr_fault = pr_fault || pr_enable || pr_reading;
+        OFF_SIZE:                 pr_fault = pr_fault || pr_enable || pr_reading || !pr_size_ok;
         OFF_PROD:                 pr_fault = pr_fault || !pr_prod_ok;
         OFF_CTRL:                 pr_fault = pr_fault || pr_clear_waits;
         OFF_BUFSIZE:              ;
@@ -249,7 +281,8 @@ module en_tier_pool_regs #(
 
   wire [OWN_W-1:0] pr_held = pool_held_all[pr_index*OWN_W+:OWN_W];
   wire [      6:0] pr_held_sat = (pr_held > 10'd127) ? 7'd127 : pr_held[6:0];
-  wire [      6:0] pr_stored = pool_stored_all[pr_index*CNT_W+:7];
+  wire [OWN_W-1:0] pr_stored = {{(OWN_W - CNT_W) {1'b0}}, pool_stored_all[pr_index*CNT_W+:CNT_W]};
+  wire [      6:0] pr_stored_sat = (pr_stored > 10'd127) ? 7'd127 : pr_stored[6:0];
 
   always @(*) begin
     case (pr_offset)
@@ -259,7 +292,7 @@ module en_tier_pool_regs #(
       OFF_PROD:    pr_value = {16'd0, pool_prod_all[pr_index*RING_W+:RING_W]};
       OFF_CONS:    pr_value = {16'd0, pool_cons_all[pr_index*RING_W+:RING_W]};
       OFF_BUFSIZE: pr_value = pool_bufsize_all[pr_index*32+:32];
-      OFF_STATUS:  pr_value = {9'd0, pr_held_sat, 1'b0, pr_stored, 7'd0, pool_failed_all[pr_index]};
+      OFF_STATUS:  pr_value = {9'd0, pr_held_sat, 1'b0, pr_stored_sat, 7'd0, pool_failed_all[pr_index]};
       OFF_CTRL:    pr_value = {31'd0, pr_enable};
       default:     pr_value = 32'd0;
     endcase

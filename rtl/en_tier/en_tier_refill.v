@@ -1,6 +1,7 @@
 module en_tier_refill #(
     parameter integer POOLS       = 16,
-    parameter integer STORE_DEPTH = 64,
+    parameter integer STORE_DEPTH = 384,
+    parameter integer PREFETCH    = 64,
     parameter integer CMDS        = 8,
     parameter integer BEATS       = 4
 ) (
@@ -10,17 +11,21 @@ module en_tier_refill #(
     input wire [POOLS*32-1:0] pool_ring_lo_all,
     input wire [POOLS*32-1:0] pool_ring_hi_all,
     input wire [POOLS*16-1:0] pool_prod_all,
-    input wire [POOLS*16-1:0] pool_cons_all,
+    input wire [POOLS*16-1:0] pool_next_all,
     input wire [POOLS*16-1:0] pool_mask_all,
     input wire [   POOLS-1:0] pool_enable_all,
     input wire [   POOLS-1:0] pool_failed_all,
-    input wire [ POOLS*8-1:0] pool_fill_all,
+    input wire [POOLS*$clog2(STORE_DEPTH+1)-1:0] pool_fill_all,
     input wire [POOLS*10-1:0] pool_ret_all,
 
     output wire                     rf_reserve,
     output reg  [$clog2(POOLS)-1:0] rf_pool,
     output reg  [              3:0] rf_entries,
     output wire                     rf_idle,
+
+    output wire                     bt_arrive,
+    output wire [$clog2(POOLS)-1:0] bt_pool,
+    output wire [              3:0] bt_entries,
 
     input  wire                     store_busy,
     output wire                     bw_write,
@@ -53,13 +58,13 @@ module en_tier_refill #(
   // verilator lint_on UNUSEDPARAM
 
   localparam integer PIDX_W = $clog2(POOLS);
-  localparam integer CNT_W = 8;
+  localparam integer CNT_W = $clog2(STORE_DEPTH + 1);
   localparam integer OWN_W = 10;
   localparam integer RING_W = 16;
   localparam integer HDL_W = 64;
   localparam integer TAG_W = PIDX_W + 4;
   localparam integer CMD_W = EN_ADDR_W + 4;
-  localparam [OWN_W-1:0] STORE_LIMIT = STORE_DEPTH[OWN_W-1:0];
+  localparam [OWN_W-1:0] PREFETCH_LIMIT = PREFETCH[OWN_W-1:0];
 
   // scan states
   localparam [1:0] RF_LOOK = 2'd0;
@@ -69,18 +74,18 @@ module en_tier_refill #(
   // refill
   reg [1:0] rf_state;
   reg [RING_W-1:0] rf_prod;
-  reg [RING_W-1:0] rf_cons;
+  reg [RING_W-1:0] rf_next;
   reg [RING_W-1:0] rf_mask;
   reg rf_want;
-  wire [RING_W-1:0] rf_avail = (rf_prod - rf_cons) & rf_mask;
-  wire [RING_W:0] rf_to_end = {1'b0, rf_mask - rf_cons} + 1'b1;
+  wire [RING_W-1:0] rf_avail = (rf_prod - rf_next) & rf_mask;
+  wire [RING_W:0] rf_to_end = {1'b0, rf_mask - rf_next} + 1'b1;
   wire [RING_W:0] rf_fit = ({1'b0, rf_avail} < rf_to_end) ? {1'b0, rf_avail} : rf_to_end;
   wire [3:0] rf_take = (rf_fit > 17'd8) ? 4'd8 : rf_fit[3:0];
   wire [CNT_W-1:0] rf_fill = pool_fill_all[rf_pool*CNT_W+:CNT_W];
   wire [OWN_W-1:0] rf_ret = pool_ret_all[rf_pool*OWN_W+:OWN_W];
   wire rf_ok = pool_enable_all[rf_pool] && !pool_failed_all[rf_pool];
   wire                     rf_fits = ({{(OWN_W-CNT_W){1'b0}}, rf_fill} + rf_ret + {{(OWN_W-4){1'b0}}, rf_entries})
-                                     <= STORE_LIMIT;
+                                     <= PREFETCH_LIMIT;
   wire tag_in_ready;
   assign rf_reserve = (rf_state == RF_RESERVE) && rf_want && rf_ok && rf_fits && tag_in_ready;
   reg ad_valid_s1;
@@ -105,15 +110,21 @@ module en_tier_refill #(
   wire [$clog2(BEATS+1)-1:0] beat_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // beats
+  // beats, each with the tag of its read, which leaves the tag fifo when the beat arrives
   wire beat_valid;
-  wire [512:0] beat_data;
+  wire [TAG_W+512:0] beat_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // a tag is always waiting when a beat arrives, which the bound checker holds
   wire tag_valid;
+  // verilator lint_on UNUSEDSIGNAL
   wire [TAG_W-1:0] tag_data;
-  assign tag_pool = tag_data[TAG_W-1:4];
-  assign tag_entries = tag_data[3:0];
+  assign bt_arrive = rd_dat_valid;
+  assign bt_pool = tag_data[TAG_W-1:4];
+  assign bt_entries = tag_data[3:0];
+  assign tag_pool = beat_data[TAG_W+512:517];
+  assign tag_entries = beat_data[516:513];
   reg [2:0] bw_lane;
-  wire bw_ready = beat_valid && tag_valid;
+  wire bw_ready = beat_valid;
   assign bw_drop = bw_ready && beat_data[512];
   wire bw_last = ({1'b0, bw_lane} + 4'd1 == tag_entries);
   wire bw_pop = bw_drop || (bw_write && bw_last);
@@ -125,7 +136,7 @@ module en_tier_refill #(
       rf_state   <= RF_LOOK;
       rf_pool    <= {PIDX_W{1'b0}};
       rf_prod    <= {RING_W{1'b0}};
-      rf_cons    <= {RING_W{1'b0}};
+      rf_next    <= {RING_W{1'b0}};
       rf_mask    <= {RING_W{1'b0}};
       rf_entries <= 4'd0;
       rf_want    <= 1'b0;
@@ -133,7 +144,7 @@ module en_tier_refill #(
       case (rf_state)
         RF_LOOK: begin
           rf_prod  <= pool_prod_all[rf_pool*RING_W+:RING_W];
-          rf_cons  <= pool_cons_all[rf_pool*RING_W+:RING_W];
+          rf_next  <= pool_next_all[rf_pool*RING_W+:RING_W];
           rf_mask  <= pool_mask_all[rf_pool*RING_W+:RING_W];
           rf_state <= RF_CHECK;
         end
@@ -178,7 +189,7 @@ module en_tier_refill #(
       if (rf_reserve) begin
         ad_pool_s1    <= rf_pool;
         ad_entries_s1 <= rf_entries;
-        ad_offset_s1  <= {rf_cons, 3'd0};
+        ad_offset_s1  <= {rf_next, 3'd0};
       end
       if (ad_valid_s1) begin
         ad_lo_s2      <= {1'b0, ad_base_lo} + {14'd0, ad_offset_s1};
@@ -203,7 +214,7 @@ module en_tier_refill #(
       .in_ready (tag_in_ready),
       .in_data  ({rf_pool, rf_entries}),
       .out_valid(tag_valid),
-      .out_ready(bw_pop),
+      .out_ready(rd_dat_valid),
       .out_data (tag_data),
       .count    (tag_count)
   );
@@ -231,14 +242,14 @@ module en_tier_refill #(
 
   // beats from the free rings, taken without back-pressure because of the credits
   en_fifo #(
-      .WIDTH(513),
+      .WIDTH(TAG_W + 513),
       .DEPTH(BEATS)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rd_dat_valid),
       .in_ready (beat_in_ready),
-      .in_data  ({rd_dat_err, rd_dat_data}),
+      .in_data  ({tag_data, rd_dat_err, rd_dat_data}),
       .out_valid(beat_valid),
       .out_ready(bw_pop),
       .out_data (beat_data),

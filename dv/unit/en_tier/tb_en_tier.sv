@@ -1,4 +1,4 @@
-// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081 REQ-TIER-056 REQ-TIER-057 REQ-TIER-058 REQ-TIER-059 REQ-TIER-060 REQ-ARC-073
+// covers: REQ-TIER-001 REQ-TIER-050 REQ-TIER-051 REQ-TIER-052 REQ-TIER-053 REQ-TIER-054 REQ-TIER-055 REQ-GET-020 REQ-GET-022 REQ-TIER-002 REQ-TIER-003 REQ-TIER-004 REQ-TIER-010 REQ-TIER-011 REQ-TIER-012 REQ-TIER-013 REQ-TIER-014 REQ-TIER-015 REQ-TIER-016 REQ-TIER-017 REQ-TIER-018 REQ-TIER-030 REQ-TIER-031 REQ-TIER-032 REQ-TIER-033 REQ-TIER-034 REQ-TIER-035 REQ-TIER-036 REQ-TIER-037 REQ-TIER-038 REQ-TIER-039 REQ-TIER-061 REQ-TIER-062 REQ-TIER-040 REQ-TIER-041 REQ-CALL-013 REQ-IF-052 REQ-IF-011 REQ-IF-012 REQ-IF-020 REQ-IF-021 REQ-IF-040 REQ-IF-050 REQ-IF-081 REQ-TIER-056 REQ-TIER-057 REQ-TIER-058 REQ-TIER-059 REQ-TIER-060 REQ-ARC-073
 module tb_en_tier;
 
   `include "en_defs.vh"
@@ -97,6 +97,8 @@ module tb_en_tier;
 
   // ---------------------------------------------------------------- stimulus knobs
   int dma_latency = DMA_LATENCY_DEFAULT;
+  // reads answer in order, each dma_latency plus up to latency_spread cycles after the command
+  int latency_spread = 0;
   int ready_percent = 100;
   bit hold_whdl = 0;
   longint unsigned err_lo = 0;
@@ -247,7 +249,7 @@ module tb_en_tier;
         rd_t c;
         c.addr = rd_cmd_addr;
         c.len  = rd_cmd_len;
-        c.due  = cycle + 64'(dma_latency);
+        c.due  = cycle + 64'(dma_latency) + 64'($urandom_range(latency_spread));
         rd_q.push_back(c);
         rd_cmds++;
         if (rd_cmd_len == 0 || rd_cmd_len > 64 || rd_cmd_addr[2:0] != 0 || !rd_cmd_eop || rd_cmd_tagged)
@@ -1115,13 +1117,14 @@ module tb_en_tier;
                st, 16
            )
            ));
+    // the window has room for every return, so all 40 move back at once
     release_job(0, 1);
     release_job(1, 1);
     drain_idle(100);
     reg_read(pool_addr(0, 6'h18), st);
-    if (pool_status_field(st, 8) != 64 || pool_status_field(st, 16) != 0)
+    if (pool_status_field(st, 8) != 100 || pool_status_field(st, 16) != 0)
       fail($sformatf(
-           "after abort store %0d held %0d, expected 64 and 0",
+           "after abort store %0d held %0d, expected 100 and 0",
            pool_status_field(
                st, 8
            ),
@@ -1129,10 +1132,10 @@ module tb_en_tier;
                st, 16
            )
            ));
-    // the job slots are reused at once on another pool while 36 returns wait
+    // the job slots are reused at once on another pool
     for (int j = 0; j < 14; j++) put(j, 13, 100000, now);
     for (int j = 0; j < 14; j++) release_job(j, j % 2);
-    // pool 0 now serves 100 buffers: 64 stored and 36 returned, nothing more in its ring
+    // pool 0 now serves 100 buffers from its store, nothing more in its ring
     for (int j = 0; j < 5; j++) put(j, 12, 100000, now);
     put(5, 12, 100000, now, 0);
     for (int j = 0; j < 5; j++) release_job(j, 1);
@@ -1142,12 +1145,12 @@ module tb_en_tier;
     foreach (owner[h]) if (handle_pool[h] == 0 && owner[h] == -1) free_count++;
     reg_read(pool_addr(0, 6'h18), st);
     if (free_count != 100) fail($sformatf("test lost pool 0 handles: %0d free", free_count));
-    if (pool_status_field(st, 8) != 64 || pool_status_field(st, 16) != 0)
+    if (pool_status_field(st, 8) != 100 || pool_status_field(st, 16) != 0)
       fail($sformatf("final store %0d held %0d", pool_status_field(st, 8), pool_status_field(st, 16)
            ));
-    if (u_dut.u_pool.u_regs.g_pool[0].ret != 36)
-      fail($sformatf("%0d returns waiting, expected 36", u_dut.u_pool.u_regs.g_pool[0].ret));
-    // the waiting returns are taken next
+    if (u_dut.u_pool.u_regs.g_pool[0].ret != 0)
+      fail($sformatf("%0d returns waiting, expected none", u_dut.u_pool.u_regs.g_pool[0].ret));
+    // the returned buffers are taken next
     for (int j = 0; j < 5; j++) put(j, 12, 100000, now);
     for (int j = 0; j < 5; j++) release_job(j, 0);
     // an abort that arrives while the job's handles are still being read waits for them
@@ -1241,7 +1244,7 @@ module tb_en_tier;
     end
   end
 
-  // every set waits to return to a full store
+  // admissions while every set holds returns, and admissions over the waiting handles of a set
   task automatic case_setstall();
     bit [31:0] st;
     bit [31:0] cons;
@@ -1250,9 +1253,10 @@ module tb_en_tier;
     expect_t e;
     hlist_t got;
     int prof_cycle[4] = '{6, 2, 1, 3};
+    int take_cycle[5] = '{6, 6, 2, 1, 3};
     set_clock(now, 32'd0);
 
-    // sixteen aborted jobs leave every set waiting for a full store
+    // sixteen aborted jobs leave every set with returns, which the mover takes back to the store
     v.prof[0] = 3'd6;  // k 3, m 1
     set_policy(12, v);
     v.pool[0] = 4'd1;
@@ -1266,22 +1270,22 @@ module tb_en_tier;
     release_sync();
     drain_idle(300);
     reg_read(pool_addr(0, 6'h18), st);
-    if (pool_status_field(st, 8) != 64 || u_dut.u_pool.u_regs.g_pool[0].ret != 64 || u_dut.u_pool.free_any)
+    if (pool_status_field(st, 8) != 127 || u_dut.u_pool.u_regs.g_pool[0].stored != 128 ||
+        u_dut.u_pool.u_regs.g_pool[0].ret != 0 || !u_dut.u_pool.free_any)
       fail($sformatf(
-           "store %0d returns %0d free set %0d, expected 64, 64 and none",
+           "STATUS store %0d, store %0d returns %0d free set %0d, expected 127, 128, 0 and one",
            pool_status_field(
                st, 8
            ),
+           u_dut.u_pool.u_regs.g_pool[0].stored,
            u_dut.u_pool.u_regs.g_pool[0].ret,
            u_dut.u_pool.free_any
            ));
 
-    // another pool cannot get a set and completes at once
-    e = model(13, now, now, 100000, -1);
-    e.status = EN_ST_NO_BUFFER;
-    admit(0, 13, 100000, now, e, got);
+    // another pool is served
+    put(0, 13, 100000, now);
 
-    // the full pool serves from its waiting sets, with every profile size
+    // the pool serves jobs of every profile size while aborts come and go
     for (int n = 0; n < 48; n++) begin
       int job = n % 16;
       if (live_jobs.exists(job)) release_job(job, (n % 5) != 0);
@@ -1294,7 +1298,7 @@ module tb_en_tier;
     release_sync();
     drain_idle(400);
 
-    // a set refilled to 20 waiting handles serves jobs of four
+    // a set of 20 returns followed by jobs of four
     v = base_policy;
     v.prof[0] = 3'd3;
     set_policy(15, v);
@@ -1306,26 +1310,55 @@ module tb_en_tier;
     for (int j = 1; j < 5; j++) release_job(j, 1);
     release_sync();
     drain_idle(200);
+
+    // sixteen live jobs, job 0 with 20 buffers of pool 1. Job 0 is aborted one cycle before job j,
+    // so the mover is still busy with its 20 handles when the admission of j finds no free set
+    // and takes over the set that j has just left.
+    supply(1, 20);
+    drain_idle(300);
+    v = base_policy;
+    v.pool[0] = 4'd1;
+    v.prof[0] = 3'd3;
+    set_policy(14, v);
+    put(0, 14, 100000, now);
+    for (int j = 1; j < 16; j++) begin
+      v = base_policy;
+      v.prof[0] = 3'(take_cycle[j%5]);
+      set_policy(15, v);
+      put(j, 15, 100000, now);
+    end
+    for (int n = 0; n < 30; n++) begin
+      int job = 1 + n % 15;
+      v = base_policy;
+      v.prof[0] = 3'(take_cycle[(job+n/15+1)%5]);
+      set_policy(15, v);
+      release_job(0, 1);
+      release_job(job, 1);
+      put(job, 15, 100000, now);
+      put(0, 14, 100000, now);
+    end
+    foreach (live_jobs[j]) release_job(j, 1);
+    release_sync();
+    drain_idle(600);
     $display("setstall: sets taken over with fewer %0d, as many %0d, more %0d", takes[0], takes[1],
              takes[2]);
     if (takes[0] == 0 || takes[1] == 0 || takes[2] == 0)
       fail("a kind of set take-over was not seen");
 
-    // every returned handle is in the store or waiting
+    // every returned handle is in the store or in the ring
     reg_read(pool_addr(0, 6'h18), st);
     reg_read(pool_addr(0, 6'h10), cons);
     begin
       int free_count = 0;
-      int in_block = pool_status_field(st, 8) + int'(u_dut.u_pool.u_regs.g_pool[0].ret);
+      int in_block = int'(u_dut.u_pool.u_regs.g_pool[0].stored) +
+          int'(u_dut.u_pool.u_regs.g_pool[0].ret);
       foreach (owner[h]) if (handle_pool[h] == 0 && owner[h] == -1) free_count++;
       if (pool_status_field(st, 16) != 0)
         fail($sformatf("held %0d after the last abort", pool_status_field(st, 16)));
       if (in_block + ring_count(0, int'(cons)) != free_count)
         fail($sformatf(
              "store %0d, returns %0d, ring %0d, expected %0d free handles",
-             pool_status_field(
-                 st, 8
-             ),
+             u_dut.u_pool.u_regs.g_pool[0].stored,
              u_dut.u_pool.u_regs.g_pool[0].ret,
              ring_count(
                  0, int'(cons)
@@ -1333,6 +1366,143 @@ module tb_en_tier;
              free_count
              ));
     end
+  endtask
+
+  // sixteen aborted jobs of one pool hold eight buffers each while its store is full, and other
+  // pools are still served
+  int set_waits = 0;
+  int set_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_adm.adm_state == 3'd2 && !u_dut.u_pool.free_any) set_waits++;
+    else set_waits = 0;
+    if (set_waits > set_wait_max) set_wait_max = set_waits;
+  end
+
+  task automatic case_abort_flood();
+    bit [31:0] st;
+    policy_t v = base_policy;
+    longint unsigned now = 64'd5000;
+    int free_count = 0;
+    set_clock(now, 32'd0);
+    set_profile(7, 6, 2);
+    v.small_len = 32'd0;
+    v.prof[0] = 3'd7;
+    set_policy(12, v);
+    v.pool[0] = 4'd1;
+    v.prof[0] = 3'd1;  // RS(4,2)
+    set_policy(13, v);
+    setup_pool(0, 8, 64'd16384);
+    supply(0, 192);
+    supply(1, 30);
+    drain_idle(400);
+    reg_read(pool_addr(0, 6'h18), st);
+    if (pool_status_field(st, 8) != 64)
+      fail($sformatf("store of pool 0 holds %0d, expected 64", pool_status_field(st, 8)));
+
+    // sixteen jobs hold 128 buffers and the store fills again behind them
+    for (int j = 0; j < 16; j++) put(j, 12, 500 + 160 * j, now);
+    drain_idle(400);
+    reg_read(pool_addr(0, 6'h18), st);
+    if (pool_status_field(st, 8) != 64 || pool_status_field(st, 16) != 127 ||
+        u_dut.u_pool.u_regs.g_pool[0].held != 128)
+      fail($sformatf(
+           "store %0d held %0d, expected 64 and 128",
+           pool_status_field(st, 8),
+           u_dut.u_pool.u_regs.g_pool[0].held
+           ));
+
+    // all sixteen fail, and three PUTs to pool 0's neighbour follow one by one
+    for (int j = 0; j < 16; j++) release_job(j, 1);
+    set_wait_max = 0;
+    for (int j = 0; j < 3; j++) begin
+      put(j, 13, 500, now);
+      release_job(j, 0);
+      drain_idle(20);
+    end
+    $display("abort_flood: longest wait for a free set %0d cycles", set_wait_max);
+    drain_idle(400);
+
+    // every buffer of pool 0 is back in its store, and the status saturates
+    reg_read(pool_addr(0, 6'h18), st);
+    foreach (owner[h]) if (handle_pool[h] == 0 && owner[h] == -1) free_count++;
+    if (free_count != 192 || u_dut.u_pool.u_regs.g_pool[0].stored != 192 ||
+        u_dut.u_pool.u_regs.g_pool[0].ret != 0 || pool_status_field(st, 8) != 127 ||
+        pool_status_field(st, 16) != 0)
+      fail($sformatf(
+           "pool 0: %0d free, store %0d, returns %0d, STATUS store %0d held %0d",
+           free_count,
+           u_dut.u_pool.u_regs.g_pool[0].stored,
+           u_dut.u_pool.u_regs.g_pool[0].ret,
+           pool_status_field(st, 8),
+           pool_status_field(st, 16)
+           ));
+    reg_read(pool_addr(1, 6'h18), st);
+    if (pool_status_field(st, 8) + ring_count(1, int'(u_dut.u_pool.u_regs.g_pool[1].cons)) != 12)
+      fail($sformatf("pool 1 store %0d, expected 12 with its ring", pool_status_field(st, 8)));
+  endtask
+
+  // CONS passes an entry only when its read has returned, and software refills behind it
+  task automatic case_cons_late();
+    bit [31:0] d;
+    policy_t v = base_policy;
+    longint unsigned now = 64'd5000;
+    int written = 0;
+    int free_count = 0;
+    set_clock(now, 32'd0);
+    set_profile(7, 2, 1);
+    v.small_len = 32'd0;
+    v.prof[0] = 3'd7;
+    v.pool[0] = 4'd3;
+    set_policy(7, v);
+    setup_pool(3, 3, 64'd16384);
+    dma_latency = 200;
+    latency_spread = 400;
+    supply(3, 7);
+    fork
+      wait (rd_q.size() != 0);
+      repeat (100) @(posedge clk);
+    join_any
+    disable fork;
+    if (rd_q.size() == 0) fail("no refill read issued");
+    reg_read(pool_addr(3, 6'h10), d);
+    if (d != 0) fail($sformatf("CONS %0d while its read is in flight, expected 0", d));
+
+    // the ring cannot be moved or resized under a read in flight
+    reg_write(pool_addr(3, 6'h1C), 32'd0);
+    reg_write(pool_addr(3, 6'h08), 32'd3, 1);
+    reg_write(pool_addr(3, 6'h00), ring_base[3][31:0], 1);
+    reg_write(pool_addr(3, 6'h04), ring_base[3][63:32], 1);
+    reg_write(pool_addr(3, 6'h1C), 32'd1);
+
+    // software writes seven more handles into the entries that CONS has passed
+    while (written < 7) begin
+      int room;
+      reg_read(pool_addr(3, 6'h10), d);
+      room = 7 - ring_count(3, int'(d));
+      if (room > 7 - written) room = 7 - written;
+      if (room > 0) begin
+        supply(3, room);
+        written += room;
+      end else begin
+        repeat (20) @(posedge clk);
+      end
+    end
+    if (ring_prod[3] != 6) fail($sformatf("PROD %0d, expected 6", ring_prod[3]));
+
+    // four RS(2,1) PUTs take twelve of the fourteen handles, each once
+    for (int j = 0; j < 4; j++) put(j, 7, 100 + 2600 * j, now);
+    repeat (1500) @(posedge clk);
+    reg_read(pool_addr(3, 6'h10), d);
+    if (d != 6) fail($sformatf("CONS %0d after every read returned, expected 6", d));
+    foreach (owner[h]) if (handle_pool[h] == 3 && owner[h] == -1) free_count++;
+    if (free_count != 2 || u_dut.u_pool.u_regs.g_pool[3].stored != 2)
+      fail($sformatf("%0d free handles and %0d stored, expected 2", free_count,
+                     u_dut.u_pool.u_regs.g_pool[3].stored));
+    reg_write(pool_addr(3, 6'h1C), 32'd0);
+    reg_write(pool_addr(3, 6'h08), 32'd4);
+    dma_latency = DMA_LATENCY_DEFAULT;
+    latency_spread = 0;
   endtask
 
   // staged clock writes and the increment
@@ -1823,6 +1993,8 @@ module tb_en_tier;
         "rs16": case_rs16();
         "abort": case_abort();
         "setstall": case_setstall();
+        "abort_flood": case_abort_flood();
+        "cons_late": case_cons_late();
         "late_fail": case_late_fail();
         "clock": case_clock();
         "migrate": case_migrate();
