@@ -252,17 +252,19 @@ Offset Name      Acc  Reset Description
 0x04   RING_HI   RW   0     free-ring base bits 63:32
 0x08   SIZE      RW   0     bits 4:0 log2 of the free-ring size in entries (3 to 16)
 0x0C   PROD      RW   0     producer doorbell: software has placed entries up to this index
-0x10   CONS      RO   0     next entry the block reads
+0x10   CONS      RO   0     first entry whose read has not returned
 0x14   BUFSIZE   RW   0     buffer size in bytes (multiple of 4096)
-0x18   STATUS    RO   0     bit 0 FAILED, bits 14:8 buffers in the store, bits 22:16 buffers held
+0x18   STATUS    RO   0     bit 0 FAILED, bits 14:8 buffers in the store, bits 22:16 buffers held,
+                            both counts saturating at 127
 0x1C   CTRL      RW   0     bit 0 ENABLE, bit 1 CLEAR (write 1 clears FAILED and empties the store)
 ====== ========= ==== ===== ======================================================================
 
 A free-ring entry is an 8-byte buffer handle: the buffer's address, 4 KiB aligned. The block reads
-entries from CONS up to PROD into the pool's store and never writes the ring.
+entries up to PROD into the pool's store and never writes the ring. CONS advances as each read
+returns, so an entry behind CONS has been read and may be written again.
 
-- REQ-IF-050: writing RING_LO, RING_HI or SIZE while the pool is enabled is refused with SLVERR. A
-  SIZE write sets PROD and CONS to zero.
+- REQ-IF-050: writing RING_LO, RING_HI or SIZE while the pool is enabled, or while refill reads of
+  the pool are in flight, is refused with SLVERR. A SIZE write sets PROD and CONS to zero.
 - REQ-IF-052: a CLEAR of a pool while an admission waits for that pool's buffers is refused with
   SLVERR and changes nothing.
 - REQ-IF-051: a PROD doorbell in the same cycle as a refill read issue is seen by the next refill.

@@ -17,12 +17,13 @@ Module            Contents
 en_tier           register decode for ``treg``, the clock, response merge
 en_tier_adm       policy table, admission sequence, plans, ``tcpl`` and ``mres``
 en_tier_pool      admission view, pool store, return store, job and set tables, mover
-en_tier_pool_regs pool page registers, store ring pointers, fill, return and held counts
+en_tier_pool_regs pool page registers, window pointers, fill, return and held counts
 en_tier_refill    refill scan, read commands, beat buffer and the writes of ring entries
 ================= ==================================================================
 
 en_tier_pool_regs holds the state of every pool. en_tier_pool passes it each event that moves a
-count (reservation, store write and read, direct take, move, drop, allocation start and release)
+count (reservation, beat arrival, store write and read, direct take, move, drop, allocation start
+and release)
 with its pool, and reads the pool state back as vectors with pool 0 in the low bits.
 
 Register and memory layouts, status codes and the REQ-IF requirements are in the interface
@@ -60,8 +61,9 @@ rd_dat          in    valid, data[511:0], bytes[6:0], eop, err
 rd_credit       out   one pulse per beat freed
 =============== ===== ========================================================================
 
-The module parameters are POOLS (16), STORE_DEPTH (64), SETS (16), SLOTS (20) and BEATS (4). Only
-the formal proof uses other values. en_dma must start read client 1 with at most BEATS credits,
+The module parameters are POOLS (16), STORE_DEPTH (384), PREFETCH (64), SETS (16), SLOTS (20) and
+BEATS (4). STORE_DEPTH must be at least PREFETCH + SETS * SLOTS (see Pools). Only the formal proof
+uses other values. en_dma must start read client 1 with at most BEATS credits,
 because refill beats are buffered without back-pressure.
 
 Clock
@@ -131,7 +133,8 @@ TOO_LARGE    W > L, where W = len + 8 * ceil(len / 65536), U = 4096 << unit and
              L = (BUFSIZE / U) * k * U + floor64(BUFSIZE mod U)
 POOL_ERROR   the pool is FAILED or its ENABLE is clear
 NO_BUFFER    fewer than k + m buffers in the pool's store, its refill reads in flight, its
-             waiting returns and its ring (PROD - CONS modulo the ring size) together
+             waiting returns and its ring (PROD minus the read pointer, modulo the ring size)
+             together
 ============ ===============================================================================
 
 U is a power of two, so the quotient and remainder are bit fields, and k is at most 16, so the
@@ -143,9 +146,8 @@ the pool state of that cycle, so a pool that fails while the buffers arrive is n
 count behind the NO_BUFFER check cannot fall while the pool stays enabled and not failed,
 because a CLEAR of the pool is refused during the wait, so it is not repeated. The wait ends
 when a refill read or a move from the return store has brought the buffers, which is bounded by
-the read latency, or when a job releases its set. When no set is free, none is live, none waits
-for this pool and no waiting set can move, only another allocation could free a set, so the
-admission completes NO_BUFFER.
+the read latency, and, when no set is free, when the mover has emptied one, which takes at most
+360 cycles (see Return sets). No admission completes NO_BUFFER for want of a set.
 
 ``splan`` and ``wplan`` are offered together, and the handles follow on ``whdl``, first those
 taken from a waiting set and then those read from the store, data shards first and ``last`` on
@@ -239,10 +241,13 @@ which tells en_get whether the new tier keeps archive blocks.
 Pools
 -----
 
-Every pool has its registers in flops and a window of the pool store: 64 handles kept as a ring
-with head, tail and stored count. The pool store is one en_ram_1r1w of 1,024 x 64 bits addressed
-by pool and index. Its write port takes refill entries and moves from the return store, moves
-first, and its read port serves allocation alone.
+Every pool has its registers in flops and a window of the pool store, which keeps up to
+STORE_DEPTH = 384 handles as a ring with head, tail and stored count. The pool store is one
+en_ram_1r1w of 6,144 x 64 bits that holds the sixteen windows side by side, pool p at addresses
+384p to 384p + 383. Head and tail are held as store addresses and wrap from the last address of
+the window to its first, so no arithmetic lies between them and the memory. The write port takes
+refill entries and moves from the return store, moves first, and the read port serves allocation
+alone.
 
 Each pool keeps these counts:
 
@@ -255,17 +260,30 @@ ret      handles of aborted jobs waiting in the return store
 held     handles allocated and not yet released or returned
 ======== ===============================================================================
 
+The window is sized so that fill + ret + held never exceeds 384. Refill adds entries only while
+fill + ret stays within PREFETCH = 64, held and ret together never exceed the 320 slots of the
+return sets, and every other event moves a handle from one count to another or out of the block.
+A waiting handle therefore always has room in its window.
+
+The count behind NO_BUFFER is fill + ret + ring, so it covers the store, refill reads in flight,
+waiting returns and the entries from the read pointer up to PROD. Held buffers are not counted.
+
 Refill
 ~~~~~~
 
 A scan visits one pool every three cycles and stays on a pool while it keeps issuing. It issues a
 read of e = min(8, ring entries, entries up to the ring's end) entries when the pool is enabled
-and not failed and fill + ret + e <= 64. The read covers e * 8 bytes at RING + 8 * CONS with eop
-set, so it arrives as one beat. CONS advances when the read is issued, and the entries count in
-fill from then on. At most eight reads are outstanding. Beats enter a four-beat buffer and are
-written to the store one entry per cycle, and a credit is returned as each beat leaves the
-buffer. Held buffers do not limit refill, and waiting returns do, so a return is never overtaken
-by refill for the room it needs.
+and not failed and fill + ret + e <= 64. Ring entries are counted from a read pointer inside the
+block. The read covers e * 8 bytes at RING + 8 * read pointer with eop set, so it arrives as one
+beat, and the read pointer advances by e when the read is issued. The entries count in fill from
+then on. At most eight reads are in flight.
+
+Read client 1 returns beats in command order, so a FIFO of the pool and entry count of each read
+in flight names each arriving beat. CONS advances by the beat's entry count when the beat
+arrives, with ``err`` set or not. An entry behind CONS has therefore been read and may be
+written again. Beats enter a four-beat buffer with their pool and count, are written to the store
+one entry per cycle, and a credit is returned as each beat leaves the buffer. Held buffers do not
+limit refill, and waiting returns count against PREFETCH like stored handles.
 
 A beat with ``err`` set marks the pool FAILED, and its entries are dropped and leave fill. A
 failed pool issues no reads until software writes CLEAR. Beats already requested still land.
@@ -274,18 +292,20 @@ Allocation, release and return
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An allocation reads k + m handles from the head of the pool's window, one per cycle, and each
-handle leaves stored and fill as it is read. The handle goes to ``whdl`` and to the job's set in
+handle leaves stored and fill as it is read. The read data passes the row select of the store's 48
+macros into a register, and in the next cycle the handle goes to ``whdl`` and to the job's set in
 the return store. A handle is therefore in exactly one place: the store window, a job's set, or
-software. An allocation that takes over a waiting set first reads handles from that set, and
-each of them leaves ret as it is read and stays in its slot as the job's own.
+software. An allocation that takes over a waiting set first reads handles from that set, and each
+of them leaves ret as it is read and stays in its slot as the job's own.
 
 ``jrel`` with abort = 0 releases the job: held drops by k + m and the handles belong to software.
 With abort = 1 the job's handles become waiting handles of its set, held drops and ret grows by
-k + m, all in the cycle of the pulse. A mover takes sets with waiting handles one at a time and
-copies one handle per cycle back to the store of its pool while fill is below 64, and each copy
-moves one buffer from ret to fill. The mover pauses while an allocation runs, because both use
-the read port of the return store. A ``jrel`` for the job whose handles are still being read is
-held until the last one has been read, so a set never returns slots that were not yet written.
+k + m, all in the cycle of the pulse. A mover takes sets with waiting handles one at a time,
+lowest set first, and copies one handle per cycle back to the store of its pool while fill is
+below 384, and each copy moves one buffer from ret to fill. The mover pauses while an allocation
+runs, because both use the read port of the return store. A ``jrel`` for the job whose handles
+are still being read is held until the last one has been written, so a set never returns slots
+that were not yet written.
 
 Return sets
 ~~~~~~~~~~~
@@ -300,39 +320,43 @@ release drops them. A set is free when wait and live are both zero.
 
 An allocation takes a free set when there is one. Because an abort turns the job's own slots
 into waiting handles, a return never needs room and never waits, and the job number can be used
-again at once. Held buffers do not limit refill, so aborts can leave more waiting handles than a
-full store has room for, and then every set can be waiting for a pool whose store is full. Such a
-pool's store drains only by allocation, so an allocation with no free set takes over a waiting
-set of its own pool with no live job. With w waiting handles and a need of n, it takes the top
-d = min(w, n) waiting handles directly, then reads n - d handles from the store into the slots
-that follow. The set keeps w - d waiting handles below the new job. The store never needs room
-for this, and d handles leave ret.
+again at once. An admission that finds no free set waits until the mover has emptied one, or
+takes over a waiting set of its own pool with no live job. With w waiting handles and a need of
+n, it takes the top d = min(w, n) waiting handles directly, then reads n - d handles from the
+store into the slots that follow. The set keeps w - d waiting handles below the new job, and d
+handles leave ret.
 
-An admission to another pool can find every set waiting for full stores. Because the stores
-drain only by allocation and admissions are served in order, only a CLEAR or a failed refill
-read could then make room, so such an admission completes NO_BUFFER at once. Software can
-recover the returned buffers by a CLEAR of the full pool, which empties its store so that the
-mover can run.
+The wait for a set is bounded. At most 15 other jobs are live while an admission runs, because
+its own job number is free, so at least one set has no live job. No allocation runs during the
+wait, so the mover does not pause, and no handle enters a set. The mover therefore copies at
+most 320 handles and starts at most 31 times (once per set, and once more per abort that adds
+handles to the set it is draining) before that set is empty. With the three cycles in which the
+admission sees the free set and starts, an admission that finds no free set starts its
+allocation within 360 cycles.
 
 Pool registers
 ~~~~~~~~~~~~~~
 
 The rules of the interface document apply, with these additions.
 
-- A SIZE write refuses values outside 3 to 16, and sets PROD and CONS to zero.
+- A SIZE write refuses values outside 3 to 16, and sets PROD, CONS and the read pointer to zero.
+- A SIZE, RING_LO or RING_HI write is refused while refill reads of the pool are in flight, from
+  their issue until their beats arrive, so that no beat of the old ring can move the CONS of the
+  new one. Software disables the pool and writes again once the reads have returned, which takes
+  one read latency.
 - A PROD write refuses values not below 2^SIZE.
-- STATUS bits 14:8 are stored and bits 22:16 are held, which saturates at 127.
+- STATUS bits 14:8 are stored and bits 22:16 are held, both saturating at 127.
 - CLEAR empties the window (head to tail, stored out of fill) and clears FAILED. Refill reads
   in flight and waiting returns still arrive.
 - A CTRL write to the pool of an admission in progress waits until the admission ends, which
   takes a bounded number of cycles once it has its buffers. A CLEAR of that pool while the
-  admission waits for buffers is refused with SLVERR and changes nothing, because that wait has
-  no bound.
+  admission waits for buffers is refused with SLVERR and changes nothing, because the wait
+  relies on the count that the CLEAR would lower.
 - A pool register write waits while the refill scan is between its check and its reservation,
   which is at most two cycles.
 
 - REQ-TIER-030: refill reads of a pool are issued only while it is enabled and not failed, each
-  for 1 to 8 entries inside the ring, and never bring fill + ret above 64.
+  for 1 to 8 entries inside the ring, and never bring fill + ret above PREFETCH (64).
 - REQ-TIER-031: held buffers do not limit refill. Six RS(8,3) PUTs to one pool admitted while
   the earlier ones hold their buffers all succeed when store and ring hold 66 or more, and
   back-to-back RS(16,4) PUTs to one pool with entries in its ring never wait for buffers with a
@@ -347,14 +371,20 @@ The rules of the interface document apply, with these additions.
 - REQ-TIER-035: STATUS reports FAILED, stored and held as listed above.
 - REQ-TIER-036: pool register writes that break the rules above are refused with SLVERR and change
   nothing.
-- REQ-TIER-037: when all 16 sets hold waiting handles of a pool whose store is full, an admission
-  to that pool is admitted from a waiting set and the store, whether the set holds fewer, as many
-  or more handles than it needs, and every handle stays owned once.
-- REQ-TIER-038: an admission that can get no set, because every set is waiting for a pool other
-  than its own with no room to move, completes NO_BUFFER without waiting.
+- REQ-TIER-037: an admission that finds no free set while a set of its own pool holds only
+  waiting handles is admitted from that set and the store when they hold k + m together, whether
+  the set holds fewer, as many or more handles than it needs, and every handle stays owned once.
+- REQ-TIER-038: fill + ret + held of a pool never exceeds 384, and a pool with waiting returns
+  always has room in its window. While an admission waits, no more than 360 cycles pass in a row
+  without a free set before it starts, and no admission completes NO_BUFFER for want of a set.
 - REQ-TIER-039: an admission waiting for buffers completes POOL_ERROR when a refill read error
   fails its pool in the cycles in which its last buffers arrive. A CLEAR of its pool during the
   wait is answered with SLVERR, and a register access is never held while an admission waits.
+- REQ-TIER-061: CONS advances by a read's entry count only when the read's beat arrives, with or
+  without ``err``, so it never passes an entry whose read has not returned. A CONS read while a
+  read is in flight returns the value before that read.
+- REQ-TIER-062: a SIZE, RING_LO or RING_HI write while refill reads of the pool are in flight is
+  refused with SLVERR and changes nothing.
 
 Registers and reset
 -------------------
@@ -371,16 +401,21 @@ offsets, including policy word 0x3C and pool offsets 0x20 to 0x3C, answer SLVERR
 Memories
 --------
 
-=========== ===================== ===================================
-Memory      Organisation          Wrapper
-=========== ===================== ===================================
-policies    2 x 512 x 32 bits     en_ram_1r1w (fakeregfile_128x64)
-pool store  1,024 x 64 bits       en_ram_1r1w (fakeregfile_128x64)
-return sets 320 x 64 bits         en_ram_1r1w (fakeregfile_128x64)
-=========== ===================== ===================================
+=========== ===================== ===================================== ======
+Memory      Organisation          Wrapper                               Macros
+=========== ===================== ===================================== ======
+policies    2 x 512 x 32 bits     en_ram_1r1w (fakeregfile_128x64)      8
+pool store  6,144 x 64 bits       en_ram_1r1w (fakeregfile_128x64)      48
+return sets 320 x 64 bits         en_ram_1r1w (fakeregfile_128x64)      3
+=========== ===================== ===================================== ======
 
-Pool registers and counts, the job and set tables and the 1,024 written bits of the policy table
-are flops.
+Pool registers and counts, the window pointers, the job and set tables and the 1,024 written bits
+of the policy table are flops.
+
+The pool store's address and enables come from flops through the pool select of the window
+pointers and the row decode, with no adder. Its read data leaves the macros 218 ps after the
+clock and passes the 48-to-1 row select, driven by the registered row of the read, into a
+register, so the path ends there and has more than 1.7 ns for that select at 2,083 ps.
 
 Verification
 ------------
@@ -406,10 +441,21 @@ pool_error        ring read error, disabled pool, CLEAR, refused pool writes, re
                   during a wait
 six_puts          six RS(8,3) PUTs to one pool while the earlier ones hold buffers
 rs16              40 back-to-back RS(16,4) PUTs to one pool, no wait for buffers
-abort             aborts into a full store, job numbers reused on another pool, every handle
-                  back
-setstall          16 aborts leave every set waiting for a full store, an admission to another
-                  pool, 53 admissions to the full pool over waiting sets, every handle back
+abort             aborts with the store at its prefetch depth, all 40 and then 100 returns back
+                  in the store at once, job numbers reused on another pool, an abort held while
+                  the job's handles are read, every handle back
+setstall          16 aborts leave every set with returns, which all reach the store (STATUS
+                  saturates at 127), an admission to another pool, 53 admissions to the pool
+                  while aborts come and go, 30 admissions that find no free set and take over
+                  the set their job has just left, with fewer, as many and more waiting handles
+                  than they need, every handle back
+abort_flood       16 aborted jobs of RS(6,2) hold 128 buffers of a pool whose store has refilled
+                  to 64, then three PUTs to another pool complete OK, and all 192 buffers end in
+                  the store
+cons_late         a ring of 8 with PROD = 7 and reads answered 200 to 600 cycles late: CONS reads
+                  0 while the read is in flight, SIZE and RING writes are refused until it
+                  returns, software refills only the entries behind CONS, and four RS(2,1) PUTs
+                  get twelve distinct handles
 late_fail         refill read error right behind the buffers a waiting admission needs, CLEAR
                   during the wait
 migrate           UNCHANGED without side effects, a change from every other tier released by
@@ -428,12 +474,15 @@ clock             staged write, load, increment across bit 32, load in an admiss
 reset_access      register accesses from the first cycle after reset
 ================= =========================================================================
 
-The proof in ``formal/en_tier`` runs en_tier_pool with two pools of four buffers, two sets and
-allocations of one to three buffers. It watches one handle value chosen at reset and proves, by
-bounded model check to depth 38 from reset, that the handle is given to a job from a store only
-while it is free in the block and from a set only while it waits there after an abort, moves
+The proof in ``formal/en_tier`` runs en_tier_pool with two pools, a prefetch depth of four,
+windows of ten handles (four plus two sets of at most three), two sets of nine slots, four jobs and
+allocations of one to three buffers. It watches one handle value chosen at reset and proves by
+k-induction at depth 6, for runs of any length, that the handle is given to a job from a store
+only while it is free in the block and from a set only while it waits there after an abort, moves
 back to a store only after an abort, is in its store exactly once while free, is in the waiting
 returns exactly once after an abort, is recorded for its job alone while held, and is nowhere in
-the block after a release. Its cover task shows that the depth reaches the whole cycle: the
-first allocation of the handle at step 25, an abort of its job at step 28, its move back to the
-store at step 30, and a job that takes it straight from a waiting set at step 37.
+the block after a release. It also proves that CONS trails the read pointer, modulo the ring size,
+by exactly the entries whose beats have not arrived, and that each pool's count of reads in flight
+matches its tags. Its cover task, run to depth 44, reaches the whole cycle of the handle: the first
+allocation at step 26, a release at step 28, an abort of its job at step 29, its move back to the
+store at step 31, and a job that takes it straight from a waiting set at step 43.
