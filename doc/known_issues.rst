@@ -23,17 +23,6 @@ These tests run in ``make test`` and are marked ``known=`` in their lists, so th
   latency at the start of every block, because en_split issues a block's reads only once a
   compressor is free.
 
-- top_pool_return_sets: sixteen PUTs to pool 8 fail on their record writes while the store of
-  pool 8 holds 64 buffers, so their 128 buffers wait in all 16 return sets for a store with no
-  room. The three PUTs to pool 0 that follow then complete NO_BUFFER, although pool 0 holds 30
-  buffers (the Return sets section of the en_tier manual, REQ-TIER-038), and pool 8's STATUS
-  reads 64 stored. The returned buffers reach the store only as PUTs to pool 8 take buffers.
-
-- top_cons_refill: CONS advances when a refill read is issued, so it reads 7 while the read of
-  entries 0 to 6 is still in flight. Entries written again behind CONS are then read in place of
-  the ones announced first and once more after PROD wraps, the bound checker of en_tier_pool
-  reports a handle taken from the ring while the block owns it, and one buffer goes to two PUTs.
-
 - hfc_code_rate16: the fill of en_hfc (classification and histograms) takes 2:1 blocks at 15.84
   bytes per cycle against the fill budget of 16. The four blocks of the case take 8,287 steps of
   16 bytes, 53 second cycles for steps with more than four sequences (none for runs of 255 in a
