@@ -1,4 +1,4 @@
-// covers: REQ-CALL-020 REQ-TIER-033
+// covers: REQ-CALL-020 REQ-TIER-033 REQ-TIER-061
 package tb_test;
   localparam longint BUDGET = 300000;
   localparam int READY_PCT = 10;

@@ -1,4 +1,4 @@
-// covers: REQ-CALL-021 REQ-CALL-023 REQ-TIER-034 REQ-TIER-035
+// covers: REQ-CALL-021 REQ-CALL-023 REQ-TIER-034 REQ-TIER-035 REQ-TIER-038
 package tb_test;
   localparam longint BUDGET = 300000;
   localparam int READY_PCT = 10;
