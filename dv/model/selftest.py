@@ -206,7 +206,8 @@ def case_statuses():
                                     "cases"))
     from put_cases import CASES
     for name, expected in (("no_buffer", [3, 3, 0, 3, 4, 0]), ("invalid", [1] * 12 + [0]),
-                           ("err_record", [5, 0])):
+                           ("err_record", [5, 0]), ("pool_return_sets", [5] * 16 + [0] * 51),
+                           ("cons_refill", [0] * 4)):
         case = CASES[name]()
         case.finish()
         assert [done.status for done in case.dev.completions] == expected, name
@@ -338,6 +339,30 @@ def device_put_round_trip():
     assert record[0] == 1 and record[2] == 4 and record[3] == 2 and record[6] == 1
     assert struct.unpack_from("<QQ", record, 8) == (70000, done.clen)
     check_object(done.obj, data)
+
+
+@test
+def held_returns():
+    case = Case("selftest")
+    case.profile(0, 4, 2)
+    handles = case.pool(0, 200, bufsize=16384, size=8)
+    case.policy(0, (0, 0, 0))
+    case.queue(0)
+    case.start()
+    records = [case.record() for _ in range(12)]
+    for record in records:
+        case.put(0, gen.gen_2to1(1000, 30), record=record)
+    case.error(records[0], records[-1] + 320, "w")
+    case.dev.hold_returns()
+    case.doorbell(0)
+    assert [done.status for done in case.dev.completions] == [tier.ST_DMA_ERROR] * 12
+    taken = [h for done in case.dev.completions for h in done.handles]
+    assert taken == handles[:72]
+    pool = case.dev.pools[0]
+    assert case.dev.read_reg(0x3018) == len(pool.store) << 8 and pool.cons == 128
+    case.dev.release_returns()
+    assert list(pool.store) == handles[72:136] + taken
+    assert case.dev.read_reg(0x3018) == 127 << 8 and 0 in case.dev.returned
 
 
 @test
