@@ -18,7 +18,7 @@ en_host_regs   AXI4-Lite capture, access sequencer, global and queue registers,
 en_host_ctx    queue context memory, its clearing after reset and the arbiter of
                its read port
 en_host_fetch  queue eligibility, weighted round robin, SQ fetch commands, entry
-               decode and checks, admission queue, read credits
+               decode and checks, entry store, admission queues, read credits
 en_host_cpl    job table, job ends and buffer release, CQ entry writer, MSI
                coalescing, ring errors, per-queue counters
 en_host        wiring of the four
@@ -32,9 +32,11 @@ Name      Default Meaning
 ========= ======= ==================================================================
 QUEUES    64      number of ring pairs, a multiple of 8, with queue pages above it
                   unmapped
-CREDITS   4       read credits of client 0 and depth of each admission queue, which
-                  en_dma must use as the start count of client 0
-SLOTS     16      usable job slots, lower values are for proofs only
+CREDITS   4       read credits of client 0, which en_dma must use as the start count of
+                  client 0. Every beat is taken at once and its credit returned in the
+                  next cycle, so the value sets no queue depth
+SLOTS     16      usable job slots, and the entries of the entry store, the order FIFO
+                  and each admission queue. Lower values are for proofs only
 ========= ======= ==================================================================
 
 Ports
@@ -124,7 +126,7 @@ rd_dat_data     in    512    the SQ entry
 rd_dat_bytes    in    7      ignored
 rd_dat_eop      in    1      ignored
 rd_dat_err      in    1      the entry could not be read
-rd_credit       out   1      one beat freed
+rd_credit       out   1      one beat taken, in the cycle after the beat
 wr_cmd_valid    out   1      CQ entry or MSI write command
 wr_cmd_ready    in    1
 wr_cmd_addr     out   64     CQ slot address or MSI address
@@ -163,8 +165,11 @@ profile pages to en_rs. The request pulse leaves one cycle after decode and the 
 is given in the cycle after the done pulse, with SLVERR when the owner reports an error. A write
 with a strobe other than 4'hF is refused locally and never forwarded.
 
-A write to SIZE resets SQ_TAIL, SQ_HEAD, CQ_HEAD and CQ_TAIL to zero and the phase to 1, so a
-queue can be reprogrammed after a ring error.
+A write to SIZE resets SQ_TAIL, SQ_HEAD, the fetch pointer, CQ_HEAD and CQ_TAIL to zero and the
+phase to 1, so a queue can be reprogrammed after a ring error. SIZE and the ring bases are refused
+while the queue is enabled, has a job in flight or has a fetch in flight (see Status). A fetch
+holds its job slot until its entry has returned, so no beat of the former ring can arrive after an
+accepted SIZE write, move SQ_HEAD of the new ring or start a job with an old entry.
 
 - REQ-HOST-001: after reset every global and queue register reads its reset value, and every
   writable field reads back what was written, with the low address bits of SQ_LO (5:0), CQ_LO (4:0)
@@ -182,6 +187,10 @@ queue can be reprogrammed after a ring error.
   the written value when both name the same register. An access presented in the first cycle after
   reset is accepted in that cycle. Reads presented back to back, with ``rready`` low for any number
   of cycles, are each answered exactly once, in order and with their own data.
+- REQ-HOST-026: a write to SIZE, SQ_LO, SQ_HI, CQ_LO or CQ_HI is refused with SLVERR and changes
+  nothing while a fetch of the queue is in flight, from the cycle after its commit until its entry
+  has returned, as well as in the cases of REQ-IF-033. After an accepted SIZE write, SQ_HEAD moves
+  only for entries of the new ring.
 
 Context memory
 ~~~~~~~~~~~~~~
@@ -212,16 +221,19 @@ Status
 ~~~~~~
 
 A queue is pending when the global ENABLE and its own ENABLE are set, DRAIN and RING_ERROR are clear
-and SQ_HEAD differs from SQ_TAIL.
+and its fetch pointer differs from SQ_TAIL. It has a fetch in flight while its fetch pointer differs
+from SQ_HEAD, which is from the cycle after a commit until the entry has returned. A fetch holds a
+job slot for that whole time, but the slot reaches the queue's job count two cycles and JOBS three
+cycles after the commit, so the status below also looks at the fetches in flight.
 
 ======================== ===================================================================
 Field                    Value
 ======================== ===================================================================
-global STATUS.IDLE       no job in flight and no queue pending
+global STATUS.IDLE       no job or fetch in flight and no queue pending
 global JOBS              number of occupied job slots
 global ARC_BUSY          ``hfd_busy`` and ``hfc_busy`` as registered in en_host_regs
-queue STATUS.IDLE        no job of the queue in flight and the queue not pending
-queue STATUS.DRAINED     DRAIN set or ENABLE clear, and no job of the queue in flight
+queue STATUS.IDLE        no job or fetch of the queue in flight and the queue not pending
+queue STATUS.DRAINED     DRAIN set or ENABLE clear, and no job or fetch of the queue in flight
 queue STATUS jobs        jobs of the queue from slot allocation until the slot is freed
 queue STATUS lost index  SQ index of the first lost completion, kept until the next error
 ======================== ===================================================================
@@ -232,6 +244,11 @@ A read of ARC_BUSY therefore returns the vectors of the cycle before its decode 
 
 Fetch
 -----
+
+Each queue has a fetch pointer beside SQ_HEAD. The fetch pointer is the SQ index of the next entry
+to fetch and moves at the commit of a fetch. SQ_HEAD moves when the entry has returned, so the
+entries from SQ_HEAD up to the fetch pointer are being read, and software may write an entry again
+once SQ_HEAD has passed it.
 
 Every cycle a pending queue whose CQ has room requests service. CQ room means that the entries
 written and not yet consumed, plus the entries reserved for the queue's jobs whose CQ entry is not
@@ -244,16 +261,28 @@ while it requests and has taken fewer than WEIGHT entries in a row (0 counts as 
 grants the first requester after it in index order, wrapping at the end. A grant is made only when a
 job slot is free and the command FIFO is empty. The granted queue's indices and flags are then
 registered and its SQ base is read from the context memory, and the commit stage checks the queue
-again, takes the lowest free slot and advances SQ_HEAD. The SQ base and head are registered at the
-commit, and the entry's address is added and pushed as a read command in the next cycle, so the
-addition starts from flops. Because the arbiter sees its own commit only after the room flag has
-been recomputed, a grant is followed by six idle arbitration cycles, so one entry is fetched every
-seven cycles at most.
+again, takes the lowest free slot and advances the fetch pointer. The SQ base and the fetch pointer
+are registered at the commit, and the entry's address is added and pushed as a read command in the
+next cycle, so the addition starts from flops. Because the arbiter sees its own commit only after
+the room flag has been recomputed, a grant is followed by six idle arbitration cycles, so one entry
+is fetched every seven cycles at most.
 
-The returned beat is registered, checked and either pushed into the admission queue or dropped, and
-a credit is returned for every beat that does not enter the queue and for every admission that
-leaves it. Entries come back in command order, so an order FIFO gives the slot and queue of each
-beat.
+Every fetch holds its job slot from the commit, so at most SLOTS fetches are outstanding and at
+most SLOTS entries wait for admission. Entries come back in command order, so an order FIFO of
+SLOTS entries gives the slot, the queue and the next SQ index of each beat. The beat is registered
+and checked in the next cycle. In that cycle it sets SQ_HEAD of its queue to the index from the
+order FIFO, writes its entry into the entry store at its slot and, when it passes its checks,
+pushes the slot number into the admission queue of its stream. The credit of every beat is
+returned in the cycle after the beat, whatever becomes of its entry. en_dma therefore never holds
+an SQ beat for want of room in en_host, and entries waiting for en_tier and entries waiting for
+en_get share only the job slots.
+
+The entry store has one entry per slot and is written only by the returning beat of the slot. A
+PUT keeps its len, ctime, policy, list, sglcnt and record address there, and a GET, MIGRATE or SCRUB
+its opcode, record, list, sglcnt, erase mask, aux and auxlen. A good PUT is passed to en_tier on
+``adm`` and a good GET, MIGRATE or SCRUB to en_get on ``gadm``. Each stream has a FIFO of SLOTS
+slot numbers, which cannot fill, and its fields are those of the store entry named by the slot at
+the head of its FIFO.
 
 The checks made here depend on the opcode. Every entry needs a record address that is 64-byte
 aligned and one of the four opcodes. The other checks are listed below.
@@ -268,14 +297,11 @@ SCRUB   aux, the report buffer of 16-byte entries, is not 16-byte aligned
 ======= ====================================================================
 
 Policy checks need the policy registers and are made by en_tier, which completes such entries
-through ``tcpl``. A good PUT is passed to en_tier on ``adm``, and a good GET, MIGRATE or SCRUB to
-en_get on ``gadm``, which carries the opcode, record, list, erase mask, aux and auxlen of the entry.
-Each stream has its own queue of CREDITS entries, so a busy en_get never holds up a PUT, and a
-credit returns when an entry leaves either queue.
+through ``tcpl``.
 
-- REQ-HOST-006: every fetch is one read command of 64 bytes at SQ base + 64 * SQ_HEAD, untagged with
-  eop set, and the unit returns exactly one credit for every beat, never more beats outstanding than
-  CREDITS.
+- REQ-HOST-006: every fetch is one read command of 64 bytes at SQ base + 64 * i, with i the fetch
+  pointer of the queue, untagged with eop set, and the unit returns exactly one credit for every
+  beat, in the cycle after the beat.
 - REQ-HOST-007: with all queues enabled at once, the sequence of fetched queues equals that of the
   reference arbiter: the current queue keeps its turn for up to WEIGHT consecutive entries while it
   has entries, then the next queue in index order with entries takes its turn.
@@ -286,6 +312,14 @@ credit returns when an entry leaves either queue.
   queue and len, and produces no admission and no memory access other than its own fetch. A
   well-formed GET, MIGRATE or SCRUB is admitted on ``gadm`` with the fields of its entry and never
   on ``adm``.
+- REQ-HOST-023: every beat on ``rd_dat`` is taken in the cycle it is presented and its credit
+  returned in the next, whatever ``adm`` and ``gadm`` hold. Entries waiting on one stream therefore
+  never delay the return or the admission of entries of the other stream, and delay their fetch
+  only by the job slots they hold.
+- REQ-HOST-025: SQ_HEAD of a queue advances by one, modulo the ring size, two cycles after each
+  beat of the queue is presented on ``rd_dat``, and otherwise changes only at a SIZE write. An entry
+  that software writes again once SQ_HEAD has passed it is never read for an earlier command, so
+  every command completes once with its own cmd_id.
 
 Until en_get has read the record of a GET, MIGRATE or SCRUB, the profile of the job is not
 known. ``hprof_busy`` therefore marks every profile in use from the commit of any fetch, whose
@@ -398,6 +432,14 @@ and the ring bases can be written to restart the queue. The lost index is the fa
 index for a CQ write error, and for an SQ fetch error the SQ index of the queue's oldest job whose
 entry had not reached the writer's send stage. Other queues are not affected.
 
+An SQ fetch error is decoded like any other beat and reaches RING_ERROR four cycles after the beat
+is presented on ``rd_dat``. While the error is on its way, the commit stage refuses the queue from
+the second cycle after the beat, so a command of the queue committed before that reaches ``rd_cmd``
+before RING_ERROR is set and none follows. en_dma hands a beat to ``rd_dat`` eight cycles after its
+R beat when client 0 has credit and no other beat is read from its buffer ahead of it (the Reads
+section of the en_dma specification), so RING_ERROR is then set 12 cycles after the failing R beat.
+What the admission queues hold plays no part in this.
+
 - REQ-HOST-016: after a CQ write error, RING_ERROR is set, the lost index equals the SQ index of the
   failed entry, the queue fetches nothing more until RING_ERROR is cleared, every slot of the queue
   is freed and other queues complete normally.
@@ -407,6 +449,10 @@ entry had not reached the writer's send stage. Other queues are not affected.
   fetch error, whatever the timing of the B responses of the entries written before it, the job
   count of the queue returns to zero when its last job ends, and after RING_ERROR is cleared and
   SIZE is written the queue completes new entries from index 0.
+- REQ-HOST-024: an SQ fetch error presented on ``rd_dat`` in cycle t sets RING_ERROR of its queue
+  in cycle t + 4, whatever the ``adm`` and ``gadm`` queues hold. No fetch of the queue is committed
+  from cycle t + 2, and no read command of the queue is presented from the cycle in which
+  RING_ERROR is set until it is cleared.
 
 Drain bound
 ~~~~~~~~~~~
@@ -433,16 +479,18 @@ admitted after the drain has started. L comes from the plusarg ``+latency``, and
 Timing
 ------
 
-Every path is registered at both ends and the wide selections are split across stages. The
-register read path selects the queue in one stage and the register in the next. The arbiter
-works on registered requests in two stages. Queue fields are selected by a registered index before
-any addition. The context memory output is registered before the 58-bit and 59-bit ring address
-additions, which each have a stage of their own. The CQ room compare is split into a subtraction
-stage and a compare stage. MSI deadlines are compared for equality only, against a 24-bit cycle
-counter. The write client's ready and the decode of a fetch error reach only the writer's own
-state in the same cycle, because the per-queue counters, the CQ tails and the job table take an
-issue one cycle later and the writer compares its own queue with the failing one instead of
-looking up the job table.
+Every path is registered at both ends and the wide selections are split across stages. The register
+read path selects the queue in one stage and the register in the next. The arbiter works on
+registered requests in two stages. Queue fields are selected by a registered index before any
+addition. A returning beat writes SQ_HEAD with the next index that the commit computed and the order
+FIFO carried, so the head needs no addition at the return. The admission outputs are selected from
+the entry store by the slot number at the head of each admission FIFO. The context memory output is
+registered before the 58-bit and 59-bit ring address additions, which each have a stage of their
+own. The CQ room compare is split into a subtraction stage and a compare stage. MSI deadlines are
+compared for equality only, against a 24-bit cycle counter. The write client's ready and the decode
+of a fetch error reach only the writer's own state in the same cycle, because the per-queue
+counters, the CQ tails and the job table take an issue one cycle later and the writer compares its
+own queue with the failing one instead of looking up the job table.
 
 At 64 queues, synthesis at the slow corner meets 2,083 ps with 34 ps to spare by its layout
 estimate. The paths with less than 150 ps are the two ring address additions, which synthesis
@@ -453,8 +501,8 @@ Storage
 -------
 
 Only the queue context is a memory. Every other array is either read for all of its entries in
-every cycle or written by several sources for different entries in one cycle, and each is below the
-4,096 bits at which the wrapper places a macro.
+every cycle, written by several sources for different entries in one cycle or read at two ports,
+and each but the entry store is below the 4,096 bits at which the wrapper places a macro.
 
 =========================== ====== ====== =====================================================
 Storage                     Bits   Kind   Reason
@@ -465,8 +513,9 @@ COAL.time
 SIZE, ENABLE, DRAIN,        2,944  flops  read for every queue in every cycle by the
 WEIGHT, SQ_TAIL, CQ_HEAD,                 eligibility, the arbiter, the CQ room and the MSI
 COAL.count                                request
-SQ_HEAD, CQ_TAIL, phase     1,600  flops  compared with the tails and heads of every queue in
-                                          every cycle, updated by the fetch and the writer
+fetch pointer, SQ_HEAD,     2,368  flops  compared with the tails and heads of every queue in
+CQ_TAIL, phase                            every cycle, updated by the commit, the returning
+                                          beats and the writer
 job and in-flight counts,   3,584  flops  updated by allocation, issue, done and drop of
 room, coalescing count,                   different queues in one cycle, and the deadlines
 deadline                                  compared with the cycle counter in every cycle
@@ -476,7 +525,9 @@ ring error, lost index      1,088  flops  written by the error logic while the r
 job table                   3,632  flops  16 entries written by the decode, tcpl, scpl, gcpl,
                                           release and writer in one cycle, and the queue and
                                           dependency fields compared for every slot
-admission, order, command   2,572  flops  FIFOs below the wrapper's threshold
+entry store                 4,288  flops  read at two ports, by the heads of ``adm`` and
+                                          ``gadm``
+admission, order, command   756    flops  FIFOs below the wrapper's threshold
 and write tracking FIFOs
 =========================== ====== ====== =====================================================
 
@@ -508,6 +559,15 @@ reads       200 reads back to back with random ``rready``, local and forwarded
 msi_busy    an MSI on every entry of two queues while two other queues keep the
             fetch reading the context memory, so that MSI context reads wait
             behind fetch reads, with every entry covered by an MSI
+streams     six GETs held on ``gadm`` while a PUT of another queue is fetched
+            and admitted, and six PUTs held on ``adm`` while a GET of another
+            queue is fetched and admitted
+fetch_error an SQ fetch error while both admission queues hold entries, with
+            RING_ERROR four cycles after the beat and no later fetch of the
+            queue
+sq_head     SQ_HEAD read with fetches outstanding, software refilling only the
+            entries that SQ_HEAD has passed at memory latencies of 200 to 500
+            cycles, and SIZE and SQ_LO refused while a fetch is in flight
 =========== =====================================================================
 
 The testbench ``dv/unit/en_host/tb_en_host_cpl.sv`` drives en_host_cpl alone, as the fetch side
@@ -527,12 +587,14 @@ msi_deadline two entries with COAL.count 8, the second one counted from three
 The bound checkers ``en_host_chk``, ``en_host_fetch_chk``, ``en_host_cpl_chk`` and
 ``en_host_ctx_chk`` hold the handshake, overflow and job state assertions and the drain bound. A
 ``gcpl`` must name a running job, and a ``jrel`` of a read-path job needs rel. The fetch checker
-requires that a commit takes a slot that is still free and reads a head that is still current,
-which fails when two grants overlap. The completion checker compares each queue's job count and
-unissued count with the slots of the job table that belong to the queue, and requires that the
-writer's queue and mark are those of its job. The context checker requires one reader a cycle, no
-access before the clearing sweep has ended, no read of the word being written and a register read
-granted within eight cycles.
+requires that a commit takes a slot that is still free and reads a fetch pointer that is still
+current, which fails when two grants overlap. It also requires that no commit names a queue with
+RING_ERROR set, that the beats of a queue return in ring order, that every beat returns its credit
+in the next cycle and that no queue is reset with a fetch in flight. The completion checker compares
+each queue's job count and unissued count with the slots of the job table that belong to the queue,
+and requires that the writer's queue and mark are those of its job. The context checker requires one
+reader a cycle, no access before the clearing sweep has ended, no read of the word being written and
+a register read granted within eight cycles.
 
 Under ``make coverage`` the unit tests take every line and every branch of ``rtl/en_host`` but one.
 The queue page decode in en_host_regs checks that the queue number is below QUEUES, and with

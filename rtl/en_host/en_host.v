@@ -1,6 +1,9 @@
 module en_host #(
     parameter integer QUEUES  = 64,
+    // verilator lint_off UNUSEDPARAM
+    // en_dma starts client 0 with these credits, and every beat is taken as it arrives
     parameter integer CREDITS = 4,
+    // verilator lint_on UNUSEDPARAM
     parameter integer SLOTS   = 16
 ) (
     input wire clk,
@@ -138,6 +141,7 @@ module en_host #(
   wire [QUEUES*16-1:0] sts_q_lost;
   wire [QUEUES*5-1:0] sts_q_inflight;
   wire [QUEUES-1:0] sts_q_pending;
+  wire [QUEUES-1:0] sts_q_fetching;
   wire [4:0] sts_jobs;
   wire sts_msi_error;
   wire [QUEUES-1:0] cpl_q_rerr;
@@ -230,6 +234,7 @@ module en_host #(
       .sts_q_lost(sts_q_lost),
       .sts_q_inflight(sts_q_inflight),
       .sts_q_pending(sts_q_pending),
+      .sts_q_fetching(sts_q_fetching),
       .sts_jobs(sts_jobs),
       .sts_msi_error(sts_msi_error),
       .sts_arc_busy({hfd_busy, hfc_busy}),
@@ -279,8 +284,8 @@ module en_host #(
   );
 
   en_host_fetch #(
-      .QUEUES (QUEUES),
-      .CREDITS(CREDITS)
+      .QUEUES(QUEUES),
+      .SLOTS (SLOTS)
   ) u_fetch (
       .clk(clk),
       .rst_n(rst_n),
@@ -300,6 +305,7 @@ module en_host #(
       .cpl_slot_free(cpl_slot_free),
       .sts_q_sq_head(sts_q_sq_head),
       .sts_q_pending(sts_q_pending),
+      .sts_q_fetching(sts_q_fetching),
       .alloc_valid(alloc_valid),
       .alloc_job(alloc_job),
       .alloc_queue(alloc_queue),

@@ -1,6 +1,6 @@
 module en_host_fetch #(
-    parameter integer QUEUES  = 64,
-    parameter integer CREDITS = 4
+    parameter integer QUEUES = 64,
+    parameter integer SLOTS  = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,6 +28,7 @@ module en_host_fetch #(
     // status
     output wire [QUEUES*12-1:0] sts_q_sq_head,
     output reg  [   QUEUES-1:0] sts_q_pending,
+    output wire [   QUEUES-1:0] sts_q_fetching,
 
     // job allocation
     output reg         alloc_valid,
@@ -101,124 +102,133 @@ module en_host_fetch #(
   localparam integer GROUPS = QUEUES / GROUP;
   // cycles from a grant until the state it changed is seen again by the arbiter
   localparam [2:0] GRANT_GAP = 3'd6;
-  localparam integer ADM_W = 256;
-  localparam integer GADM_W = 278;
-  localparam integer CREDIT_W = $clog2(CREDITS + 1);
+  localparam integer ORDER_W = 22;
+  localparam integer SLOT_CNT_W = $clog2(SLOTS + 1);
 
-  integer                i;
-  integer                b;
+  integer                  i;
+  integer                  b;
 
   // ring state
-  reg     [        11:0] sq_head          [0:QUEUES-1];
+  reg     [          11:0] fetch_ptr        [0:QUEUES-1];
+  reg     [          11:0] sq_head          [0:QUEUES-1];
 
   // eligibility
-  reg     [  QUEUES-1:0] req_s1;
+  reg     [    QUEUES-1:0] req_s1;
 
   // arbiter stage one
-  reg     [  GROUPS-1:0] grp_any;
-  reg     [  GROUPS-1:0] grp_any_hi;
-  reg     [         2:0] grp_first        [0:GROUPS-1];
-  reg     [         2:0] grp_first_hi     [0:GROUPS-1];
-  reg     [  GROUPS-1:0] grp_any_s2;
-  reg     [  GROUPS-1:0] grp_any_hi_s2;
-  reg     [         2:0] grp_first_s2     [0:GROUPS-1];
-  reg     [         2:0] grp_first_hi_s2  [0:GROUPS-1];
-  reg                    cur_req_s2;
-  reg     [         7:0] cur_weight_s2;
-  reg     [         5:0] ptr_s2;
-  reg     [         7:0] count_s2;
+  reg     [    GROUPS-1:0] grp_any;
+  reg     [    GROUPS-1:0] grp_any_hi;
+  reg     [           2:0] grp_first        [0:GROUPS-1];
+  reg     [           2:0] grp_first_hi     [0:GROUPS-1];
+  reg     [    GROUPS-1:0] grp_any_s2;
+  reg     [    GROUPS-1:0] grp_any_hi_s2;
+  reg     [           2:0] grp_first_s2     [0:GROUPS-1];
+  reg     [           2:0] grp_first_hi_s2  [0:GROUPS-1];
+  reg                      cur_req_s2;
+  reg     [           7:0] cur_weight_s2;
+  reg     [           5:0] ptr_s2;
+  reg     [           7:0] count_s2;
 
   // arbiter stage two
-  reg     [         5:0] ptr;
-  reg     [         7:0] count;
-  reg     [         2:0] gap;
-  reg                    grant_valid_s3;
-  reg     [         5:0] grant_queue_s3;
-  reg                    pick_valid;
-  reg                    pick_hold;
-  reg                    grant_hold_s3;
-  reg                    hold_s4;
-  reg     [         5:0] pick_queue;
-  reg     [  GROUPS-1:0] hi_vec;
-  reg                    hi_found;
-  reg                    any_found;
-  wire                   can_fetch;
+  reg     [           5:0] ptr;
+  reg     [           7:0] count;
+  reg     [           2:0] gap;
+  reg                      grant_valid_s3;
+  reg     [           5:0] grant_queue_s3;
+  reg                      pick_valid;
+  reg                      pick_hold;
+  reg                      grant_hold_s3;
+  reg                      hold_s4;
+  reg     [           5:0] pick_queue;
+  reg     [    GROUPS-1:0] hi_vec;
+  reg                      hi_found;
+  reg                      any_found;
+  wire                     can_fetch;
 
   // commit
-  reg                    valid_s4;
-  reg     [         5:0] queue_s4;
-  reg                    push_s5;
-  reg     [        57:0] base_s5;
-  reg     [        11:0] head_s5;
-  reg     [        11:0] head_s4;
-  reg     [        11:0] tail_s4;
-  reg     [        11:0] mask_s4;
-  reg                    open_s4;
-  reg                    slot_ok_s4;
-  reg     [         3:0] slot_s4;
-  reg                    slot_found;
-  reg     [         3:0] slot_pick;
-  wire                   commit;
-  wire    [        11:0] head_next;
+  reg                      valid_s4;
+  reg     [           5:0] queue_s4;
+  reg                      push_s5;
+  reg     [          57:0] base_s5;
+  reg     [          11:0] head_s5;
+  reg     [          11:0] head_s4;
+  reg     [          11:0] tail_s4;
+  reg     [          11:0] mask_s4;
+  reg                      open_s4;
+  reg                      slot_ok_s4;
+  reg     [           3:0] slot_s4;
+  reg                      slot_found;
+  reg     [           3:0] slot_pick;
+  wire                     ring_stop;
+  wire                     commit;
+  wire    [          11:0] head_next;
 
   // command and order fifos
-  wire                   cmd_in_ready;
-  wire    [        57:0] cmd_out_data;
-  wire    [         1:0] cmd_count;
+  wire                     cmd_in_ready;
+  wire    [          57:0] cmd_out_data;
+  wire    [           1:0] cmd_count;
   // verilator lint_off UNUSEDSIGNAL
   // beats follow the commands, the fill levels are only checked
-  wire                   order_in_ready;
-  wire                   order_out_valid;
-  wire    [         9:0] order_out_data;
-  wire    [         4:0] order_count;
+  wire                     order_in_ready;
+  wire                     order_out_valid;
+  wire    [   ORDER_W-1:0] order_out_data;
+  wire    [SLOT_CNT_W-1:0] order_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // returned entries
-  reg                    beat_valid_s1;
+  reg                      beat_valid_s1;
   // verilator lint_off UNUSEDSIGNAL
   // reserved and other commands' fields
-  reg     [       511:0] beat_data_s1;
+  reg     [         511:0] beat_data_s1;
   // verilator lint_on UNUSEDSIGNAL
-  reg                    beat_err_s1;
-  reg     [         3:0] beat_job_s1;
-  reg     [         5:0] beat_queue_s1;
-  wire    [         7:0] beat_opcode;
-  wire    [        63:0] beat_len;
-  wire    [        31:0] beat_sglcnt;
-  wire    [        63:0] beat_rec;
-  wire    [        63:0] beat_aux;
-  wire                   beat_bad_put;
-  wire                   beat_bad_get;
-  wire                   beat_bad_migrate;
-  wire                   beat_bad_scrub;
-  reg                    beat_invalid_op;
-  wire                   beat_invalid;
-  wire                   beat_put;
-  wire                   beat_read;
+  reg                      beat_err_s1;
+  reg     [           3:0] beat_job_s1;
+  reg     [           5:0] beat_queue_s1;
+  reg     [          11:0] beat_next_s1;
+  wire    [           7:0] beat_opcode;
+  wire    [          63:0] beat_len;
+  wire    [          31:0] beat_sglcnt;
+  wire    [          63:0] beat_rec;
+  wire    [          63:0] beat_aux;
+  wire                     beat_bad_put;
+  wire                     beat_bad_get;
+  wire                     beat_bad_migrate;
+  wire                     beat_bad_scrub;
+  reg                      beat_invalid_op;
+  wire                     beat_invalid;
+  wire                     beat_put;
+  wire                     beat_read;
+  wire                     beat_is_put;
+  reg     [           5:0] dec_queue;
+  reg                      ferr_valid;
+  reg     [           5:0] ferr_queue;
+
+  // entry store, one entry per job slot
+  reg     [           5:0] entry_queue      [ 0:SLOTS-1];
+  reg     [          57:0] entry_rec        [ 0:SLOTS-1];
+  reg     [          63:0] entry_sgl        [ 0:SLOTS-1];
+  reg     [          15:0] entry_sglcnt     [ 0:SLOTS-1];
+  reg     [          63:0] entry_wide       [ 0:SLOTS-1];
+  reg     [          31:0] entry_word       [ 0:SLOTS-1];
+  reg     [           7:0] entry_code       [ 0:SLOTS-1];
+  reg     [          19:0] entry_erase      [ 0:SLOTS-1];
+
+  // admission queues of slot numbers
   // verilator lint_off UNUSEDSIGNAL
-  // credits keep the admission queue from overflow
-  wire                   adm_in_ready;
-  wire    [CREDIT_W-1:0] adm_count;
+  // a queue as deep as the slots cannot overflow, the fill levels are only checked
+  wire                     adm_in_ready;
+  wire    [SLOT_CNT_W-1:0] adm_count;
+  wire                     gadm_in_ready;
+  wire    [SLOT_CNT_W-1:0] gadm_count;
   // verilator lint_on UNUSEDSIGNAL
-  wire    [   ADM_W-1:0] adm_in_data;
-  wire    [   ADM_W-1:0] adm_out_data;
-  // verilator lint_off UNUSEDSIGNAL
-  // credits keep the read-path queue from overflow
-  wire                   gadm_in_ready;
-  wire    [CREDIT_W-1:0] gadm_count;
-  // verilator lint_on UNUSEDSIGNAL
-  wire    [  GADM_W-1:0] gadm_in_data;
-  wire    [  GADM_W-1:0] gadm_out_data;
-  reg     [CREDIT_W-1:0] credit_owed;
-  wire    [CREDIT_W-1:0] credit_freed;
-  reg                    unbound;
+  reg                      unbound;
 
   // eligibility per queue
   genvar q;
   generate
     for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
       wire pending = cfg_enable && cfg_q_enable[q] && !cfg_q_drain[q] && !cpl_q_rerr[q] &&
-          sq_head[q] != cfg_q_sq_tail[q*12+:12];
+          fetch_ptr[q] != cfg_q_sq_tail[q*12+:12];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -230,15 +240,25 @@ module en_host_fetch #(
         end
       end
 
+      // the fetch pointer moves at the commit, the head when the entry has been read
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) sq_head[q] <= 12'd0;
-        else if (cfg_q_reset[q]) sq_head[q] <= 12'd0;
-        else if (commit && queue_s4 == q) sq_head[q] <= head_next;
+        if (!rst_n) begin
+          fetch_ptr[q] <= 12'd0;
+          sq_head[q]   <= 12'd0;
+        end else if (cfg_q_reset[q]) begin
+          fetch_ptr[q] <= 12'd0;
+          sq_head[q]   <= 12'd0;
+        end else begin
+          if (commit && queue_s4 == q) fetch_ptr[q] <= head_next;
+          if (beat_valid_s1 && beat_queue_s1 == q) sq_head[q] <= beat_next_s1;
+        end
       end
 
       assign sts_q_sq_head[q*12+:12] = sq_head[q];
+      assign sts_q_fetching[q] = fetch_ptr[q] != sq_head[q];
     end
   endgenerate
+
 
   // arbiter stage one, per group
   always @(*) begin
@@ -357,14 +377,21 @@ module en_host_fetch #(
     else valid_s4 <= grant_valid_s3 && ctx_rd_grant;
   end
 
+  // A fetch error of the queue on its way to RING_ERROR stops the commit already, so that no
+  // command of the queue is presented once RING_ERROR is set.
+  assign ring_stop = (beat_valid_s1 && beat_err_s1 && beat_queue_s1 == grant_queue_s3) ||
+      (dec_valid && dec_err && dec_queue == grant_queue_s3) ||
+      (ferr_valid && ferr_queue == grant_queue_s3);
+
   always @(posedge clk) begin
     queue_s4 <= grant_queue_s3;
     hold_s4 <= grant_hold_s3;
-    head_s4 <= sq_head[grant_queue_s3];
+    head_s4 <= fetch_ptr[grant_queue_s3];
     tail_s4 <= cfg_q_sq_tail[grant_queue_s3*12+:12];
     mask_s4 <= ~(12'hFFF << cfg_q_size[grant_queue_s3*4+:4]);
     open_s4    <= cfg_enable && cfg_q_enable[grant_queue_s3] && !cfg_q_drain[grant_queue_s3] &&
-        !cpl_q_rerr[grant_queue_s3] && cpl_q_room[grant_queue_s3] && !cfg_q_reset[grant_queue_s3];
+        !cpl_q_rerr[grant_queue_s3] && cpl_q_room[grant_queue_s3] && !cfg_q_reset[grant_queue_s3] &&
+        !ring_stop;
     slot_ok_s4 <= slot_found;
     slot_s4 <= slot_pick;
   end
@@ -431,15 +458,16 @@ module en_host_fetch #(
   assign rd_cmd_tagged = 1'b0;
   assign rd_cmd_eop    = 1'b1;
 
+  // every fetch holds a slot, so the order fifo never holds more than SLOTS entries
   en_fifo #(
-      .WIDTH(10),
-      .DEPTH(16)
+      .WIDTH(ORDER_W),
+      .DEPTH(SLOTS)
   ) u_order_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (commit),
       .in_ready (order_in_ready),
-      .in_data  ({queue_s4, slot_s4}),
+      .in_data  ({head_next, queue_s4, slot_s4}),
       .out_valid(order_out_valid),
       .out_ready(rd_dat_valid),
       .out_data (order_out_data),
@@ -458,7 +486,14 @@ module en_host_fetch #(
       beat_err_s1   <= rd_dat_err;
       beat_job_s1   <= order_out_data[3:0];
       beat_queue_s1 <= order_out_data[9:4];
+      beat_next_s1  <= order_out_data[21:10];
     end
+  end
+
+  // the credit of every beat returns as it lands, whatever becomes of its entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_credit <= 1'b0;
+    else rd_credit <= rd_dat_valid;
   end
 
   // entry checks
@@ -484,98 +519,93 @@ module en_host_fetch #(
   end
 
   assign beat_invalid = beat_invalid_op || beat_rec[5:0] != 6'd0;
-  assign beat_put = beat_valid_s1 && !beat_err_s1 && !beat_invalid && beat_opcode == EN_OP_PUT;
-  assign beat_read = beat_valid_s1 && !beat_err_s1 && !beat_invalid && beat_opcode != EN_OP_PUT;
+  assign beat_is_put = beat_opcode == EN_OP_PUT;
+  assign beat_put = beat_valid_s1 && !beat_err_s1 && !beat_invalid && beat_is_put;
+  assign beat_read = beat_valid_s1 && !beat_err_s1 && !beat_invalid && !beat_is_put;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) dec_valid <= 1'b0;
-    else dec_valid <= beat_valid_s1;
+    if (!rst_n) begin
+      dec_valid  <= 1'b0;
+      ferr_valid <= 1'b0;
+    end else begin
+      dec_valid  <= beat_valid_s1;
+      ferr_valid <= dec_valid && dec_err;
+    end
   end
 
   always @(posedge clk) begin
     dec_job     <= beat_job_s1;
+    dec_queue   <= beat_queue_s1;
     dec_err     <= beat_err_s1;
     dec_invalid <= beat_invalid;
     dec_cmd_id  <= beat_data_s1[EN_SQE_CMDID+:16];
     dec_len     <= beat_len[31:0];
+    ferr_queue  <= dec_queue;
   end
 
-  // admission queue, one entry per credit
-  assign adm_in_data = {
-    beat_job_s1,
-    beat_queue_s1,
-    beat_len[31:0],
-    beat_data_s1[EN_SQE_CTIME+:64],
-    beat_data_s1[EN_SQE_POLICY+:6],
-    beat_data_s1[EN_SQE_SGL+:64],
-    beat_sglcnt[15:0],
-    beat_rec
-  };
+  // Every beat writes the entry of its own slot, which no queue names before this write. A PUT
+  // keeps ctime, len and policy where a read-path entry keeps aux, auxlen and its opcode.
+  always @(posedge clk) begin
+    if (beat_valid_s1) begin
+      entry_queue[beat_job_s1] <= beat_queue_s1;
+      entry_rec[beat_job_s1] <= beat_rec[63:6];
+      entry_sgl[beat_job_s1] <= beat_data_s1[EN_SQE_SGL+:64];
+      entry_sglcnt[beat_job_s1] <= beat_sglcnt[15:0];
+      entry_wide[beat_job_s1] <= beat_is_put ? beat_data_s1[EN_SQE_CTIME+:64] : beat_aux;
+      entry_word[beat_job_s1] <= beat_is_put ? beat_len[31:0] : beat_data_s1[EN_SQE_AUXLEN+:32];
+      entry_code[beat_job_s1] <= beat_is_put ? {2'd0, beat_data_s1[EN_SQE_POLICY+:6]} : beat_opcode;
+      entry_erase[beat_job_s1] <= beat_data_s1[EN_SQE_ERASE+:20];
+    end
+  end
 
+  // admission queue, PUT entries
   en_fifo #(
-      .WIDTH(ADM_W),
-      .DEPTH(CREDITS)
+      .WIDTH(4),
+      .DEPTH(SLOTS)
   ) u_adm_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (beat_put),
       .in_ready (adm_in_ready),
-      .in_data  (adm_in_data),
+      .in_data  (beat_job_s1),
       .out_valid(adm_valid),
       .out_ready(adm_ready),
-      .out_data (adm_out_data),
+      .out_data (adm_job),
       .count    (adm_count)
   );
 
-  assign {adm_job, adm_queue, adm_len, adm_ctime, adm_policy, adm_sgl, adm_sglcnt, adm_rec} =
-      adm_out_data;
+  assign adm_queue  = entry_queue[adm_job];
+  assign adm_len    = entry_word[adm_job];
+  assign adm_ctime  = entry_wide[adm_job];
+  assign adm_policy = entry_code[adm_job][5:0];
+  assign adm_sgl    = entry_sgl[adm_job];
+  assign adm_sglcnt = entry_sglcnt[adm_job];
+  assign adm_rec    = {entry_rec[adm_job], 6'd0};
 
   // read-path queue, GET, MIGRATE and SCRUB entries
-  assign gadm_in_data = {
-    beat_job_s1,
-    beat_queue_s1,
-    beat_opcode,
-    beat_rec,
-    beat_data_s1[EN_SQE_SGL+:64],
-    beat_sglcnt[15:0],
-    beat_data_s1[EN_SQE_ERASE+:20],
-    beat_aux,
-    beat_data_s1[EN_SQE_AUXLEN+:32]
-  };
-
   en_fifo #(
-      .WIDTH(GADM_W),
-      .DEPTH(CREDITS)
+      .WIDTH(4),
+      .DEPTH(SLOTS)
   ) u_gadm_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (beat_read),
       .in_ready (gadm_in_ready),
-      .in_data  (gadm_in_data),
+      .in_data  (beat_job_s1),
       .out_valid(gadm_valid),
       .out_ready(gadm_ready),
-      .out_data (gadm_out_data),
+      .out_data (gadm_job),
       .count    (gadm_count)
   );
 
-  assign {gadm_job, gadm_queue, gadm_op, gadm_rec, gadm_sgl, gadm_sglcnt, gadm_erase, gadm_aux,
-      gadm_auxlen} = gadm_out_data;
-
-  // credit return, one pulse per freed entry
-  assign credit_freed = {{(CREDIT_W - 1) {1'b0}}, beat_valid_s1 && !beat_put && !beat_read} +
-      {{(CREDIT_W - 1) {1'b0}}, adm_valid && adm_ready} +
-      {{(CREDIT_W - 1) {1'b0}}, gadm_valid && gadm_ready};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_owed <= {CREDIT_W{1'b0}};
-      rd_credit   <= 1'b0;
-    end else begin
-      credit_owed <= credit_owed + credit_freed -
-          {{(CREDIT_W - 1) {1'b0}}, credit_owed != {CREDIT_W{1'b0}}};
-      rd_credit <= credit_owed != {CREDIT_W{1'b0}};
-    end
-  end
+  assign gadm_queue  = entry_queue[gadm_job];
+  assign gadm_op     = entry_code[gadm_job];
+  assign gadm_rec    = {entry_rec[gadm_job], 6'd0};
+  assign gadm_sgl    = entry_sgl[gadm_job];
+  assign gadm_sglcnt = entry_sglcnt[gadm_job];
+  assign gadm_erase  = entry_erase[gadm_job];
+  assign gadm_aux    = entry_wide[gadm_job];
+  assign gadm_auxlen = entry_word[gadm_job];
 
   // A fetched entry may be a GET whose profile is known only once en_get has read its record, so
   // every profile counts as busy from the commit until the entry has left the read-path queue.

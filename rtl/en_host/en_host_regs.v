@@ -66,6 +66,7 @@ module en_host_regs #(
     input wire [QUEUES*16-1:0] sts_q_lost,
     input wire [ QUEUES*5-1:0] sts_q_inflight,
     input wire [   QUEUES-1:0] sts_q_pending,
+    input wire [   QUEUES-1:0] sts_q_fetching,
     input wire [          4:0] sts_jobs,
     input wire                 sts_msi_error,
     input wire [          6:0] sts_arc_busy,
@@ -160,6 +161,7 @@ module en_host_regs #(
   reg  [15:0] sel_lost_s2;
   reg  [ 4:0] sel_inflight_s2;
   reg         sel_pending_s2;
+  reg         sel_fetching_s2;
 
   wire        take_write;
   wire        take_read;
@@ -306,7 +308,9 @@ module en_host_regs #(
         EN_R_CTRL[7:0]: acc_global_rdata_s2 <= {31'd0, cfg_enable};
         EN_R_STATUS[7:0]:
         acc_global_rdata_s2 <= {
-          30'd0, sts_jobs == 5'd0 && sts_q_pending == {QUEUES{1'b0}}, sts_msi_error
+          30'd0,
+          sts_jobs == 5'd0 && sts_q_pending == {QUEUES{1'b0}} && sts_q_fetching == {QUEUES{1'b0}},
+          sts_msi_error
         };
         EN_R_JOBS[7:0]: begin
           acc_global_rdata_s2 <= {27'd0, sts_jobs};
@@ -336,11 +340,12 @@ module en_host_regs #(
       sel_lost_s2       <= sts_q_lost[acc_queue_s1*16+:16];
       sel_inflight_s2   <= sts_q_inflight[acc_queue_s1*5+:5];
       sel_pending_s2    <= sts_q_pending[acc_queue_s1];
+      sel_fetching_s2   <= sts_q_fetching[acc_queue_s1];
     end
   end
 
-  // queue read word and write checks
-  assign any_inflight = (sel_inflight_s2 != 5'd0);
+  // queue read word and write checks, a fetch counting before its slot reaches the job count
+  assign any_inflight = sel_inflight_s2 != 5'd0 || sel_fetching_s2;
 
   always @(*) begin
     size_mask = ~(12'hFFF << sel_size_s2);
