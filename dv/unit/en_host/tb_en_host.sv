@@ -1,4 +1,4 @@
-// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-023 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019
+// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-023 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019 REQ-HOST-023 REQ-HOST-024 REQ-HOST-025 REQ-HOST-026
 module tb_en_host;
 
   `include "en_defs.vh"
@@ -591,8 +591,14 @@ module tb_en_host;
 
   // read client model
   int rd_ready_pct = 70;
+  int rd_lat_min = 3;
+  int rd_lat_max = 40;
+  bit rd_hold = 0;
+  int rd_release = 0;
   int rd_credits;
   longint rd_err_addr[$];
+  int q_landed[64];
+  longint q_err_beat[64];
   typedef struct {
     longint due;
     longint unsigned addr;
@@ -618,21 +624,30 @@ module tb_en_host;
           $error("read outside the rings at 0x%h", rd_cmd_addr);
           errors++;
         end
-        r.due = cycle + $urandom_range(3, 40);
+        r.due = cycle + $urandom_range(rd_lat_min, rd_lat_max);
         if (rd_pending.size() != 0 && rd_pending[$].due > r.due) r.due = rd_pending[$].due;
         r.addr = rd_cmd_addr;
         rd_pending.push_back(r);
         fetch_order.push_back(q);
         q_fetches[q]++;
       end
-      if (rd_pending.size() != 0 && rd_pending[0].due <= cycle && credits > 0) begin
+      if (rd_pending.size() != 0 && rd_pending[0].due <= cycle && credits > 0 &&
+          (!rd_hold || rd_release > 0)) begin
         automatic rd_t r = rd_pending.pop_front();
+        automatic int  q = (r.addr - 64'h0000_0010_0000_0000) / 64'h10_0000;
         rd_dat_valid <= 1'b1;
         rd_dat_data  <= mem_line(r.addr);
         rd_dat_bytes <= 7'd64;
         rd_dat_eop   <= 1'b1;
         rd_dat_err   <= 1'b0;
-        foreach (rd_err_addr[i]) if (rd_err_addr[i] == r.addr) rd_dat_err <= 1'b1;
+        foreach (rd_err_addr[i]) begin
+          if (rd_err_addr[i] == r.addr) begin
+            rd_dat_err <= 1'b1;
+            q_err_beat[q] = cycle + 1;
+          end
+        end
+        q_landed[q]++;
+        if (rd_hold) rd_release--;
         credits--;
       end
       rd_credits <= credits;
@@ -784,6 +799,7 @@ module tb_en_host;
   bit job_tcpl[16];
   bit job_ended[16];
   int adm_count;
+  longint adm_at[MaxCmds];
   int jrel_count;
   int jrel_expected;
   int tcpl_q[$];
@@ -833,6 +849,7 @@ module tb_en_host;
         automatic int c = int'(adm_sgl[31:0]);
         automatic int job = adm_job;
         adm_count++;
+        if (c < MaxCmds) adm_at[c] = cycle;
         if (adm_sgl != sgl_key(
                 c
             ) || c >= ncmds || cmds[c].invalid || adm_queue != cmds[c].queue || adm_len !=
@@ -865,6 +882,7 @@ module tb_en_host;
         automatic int c = int'(gadm_sgl[31:0]);
         automatic int job = gadm_job;
         gadm_count++;
+        if (c < MaxCmds) adm_at[c] = cycle;
         if (gadm_sgl != sgl_key(
                 c
             ) || c >= ncmds || cmds[c].invalid || cmds[c].end_kind != EndRead ||
@@ -991,6 +1009,32 @@ module tb_en_host;
     if (rst_n && treg_valid && creg_valid) begin
       $error("two forwarded accesses at once");
       errors++;
+    end
+  end
+
+  // RING_ERROR of every queue as first seen set, and after an sq fetch error no command of the
+  // queue presented once it is set
+  localparam int RingErrorCycles = 4;
+  longint q_rerr_at[64];
+  bit rd_cmd_held;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_cmd_held = 0;
+      for (int q = 0; q < 64; q++) q_rerr_at[q] = -1;
+    end else begin
+      for (int q = 0; q < 64; q++) begin
+        if (!dut.cpl_q_rerr[q]) q_rerr_at[q] = -1;
+        else if (q_rerr_at[q] < 0) q_rerr_at[q] = cycle;
+      end
+      if (rd_cmd_valid && !rd_cmd_held) begin
+        automatic int q = (rd_cmd_addr - 64'h0000_0010_0000_0000) / 64'h10_0000;
+        if (q >= 0 && q < 64 && q_rerr_at[q] >= 0 && q_err_beat[q] >= 0) begin
+          $error("sq fetch of queue %0d presented %0d cycles after RING_ERROR was set", q,
+                 cycle - q_rerr_at[q]);
+          errors++;
+        end
+      end
+      rd_cmd_held = rd_cmd_valid && !rd_cmd_ready;
     end
   end
 
@@ -1787,6 +1831,228 @@ module tb_en_host;
     end
   endtask
 
+  // a read-path command set up on queue q, well formed, ending through gcpl
+  function automatic int new_get(int q, int delay);
+    int c;
+    c = new_cmd(q, EndRead, delay);
+    cmds[c].opcode = EN_OP_GET;
+    cmds[c].len = 64'd0;
+    cmds[c].erase = 20'h3;
+    return c;
+  endfunction
+
+  task automatic wait_admitted(int c, int limit, string what);
+    longint start;
+    start = cycle;
+    while (adm_at[c] < 0 && cycle - start < limit) @(posedge clk);
+    if (adm_at[c] < 0) begin
+      $error("%s not admitted %0d cycles after its doorbell", what, limit);
+      errors++;
+    end else begin
+      $display("%s admitted %0d cycles after its doorbell", what, adm_at[c] - start);
+    end
+  endtask
+
+  // entries held on one stream leave the other stream's fetch and admission alone
+  // covers: REQ-HOST-023
+  task automatic case_streams();
+    int c;
+    setup_queue(0, 4);
+    setup_queue(1, 4);
+    setup_queue(2, 4);
+    setup_queue(3, 4);
+    reg_write(EN_R_CTRL, 1);
+
+    // six GETs wait for en_get, then a PUT on another queue
+    gadm_ready_pct = 0;
+    for (int n = 0; n < 6; n++) begin
+      c = new_get(0, 20);
+      put_cmd(c);
+    end
+    ring_doorbell(0);
+    wait_cycles(300);
+    if (q_landed[0] != 6) begin
+      $error("%0d of six held GET entries read", q_landed[0]);
+      errors++;
+    end
+    c = new_cmd(1, EndTier, 5);
+    put_cmd(c);
+    ring_doorbell(1);
+    wait_admitted(c, 200, "PUT behind six held GETs");
+    gadm_ready_pct = 70;
+    wait_done();
+
+    // six PUTs wait for en_tier, then a GET on another queue
+    adm_ready_pct = 0;
+    for (int n = 0; n < 6; n++) begin
+      c = new_cmd(2, EndStripe, 20);
+      put_cmd(c);
+    end
+    ring_doorbell(2);
+    wait_cycles(300);
+    if (q_landed[2] != 6) begin
+      $error("%0d of six held PUT entries read", q_landed[2]);
+      errors++;
+    end
+    c = new_get(3, 5);
+    put_cmd(c);
+    ring_doorbell(3);
+    wait_admitted(c, 200, "GET behind six held PUTs");
+    adm_ready_pct = 80;
+    wait_done();
+  endtask
+
+  // an sq fetch error while both admission queues hold entries stops its queue at once
+  // covers: REQ-HOST-024
+  task automatic case_fetch_error();
+    int c;
+    bit [31:0] data;
+    longint start;
+    setup_queue(8, 4);
+    setup_queue(9, 4);
+    setup_queue(10, 4);
+    reg_write(EN_R_CTRL, 1);
+    adm_ready_pct  = 0;
+    gadm_ready_pct = 0;
+    for (int n = 0; n < 5; n++) begin
+      c = new_cmd(8, EndTier, 5);
+      put_cmd(c);
+      c = new_get(9, 5);
+      put_cmd(c);
+    end
+    ring_doorbell(8);
+    ring_doorbell(9);
+    wait_cycles(300);
+
+    // entry 2 of queue 10 fails, with fetches of the queue before and after it
+    q_tolerant[10] = 1;
+    rd_err_addr.push_back(sq_base(10) + 64 * 2);
+    q_err_beat[10] = -1;
+    for (int n = 0; n < 8; n++) begin
+      c = new_cmd(10, EndTier, 5);
+      put_cmd(c);
+    end
+    ring_doorbell(10);
+    start = cycle;
+    while (q_rerr_at[10] < 0 && cycle - start < 2000) @(posedge clk);
+    if (q_err_beat[10] < 0 || q_rerr_at[10] < 0) begin
+      $error("fetch error of queue 10: beat at %0d, RING_ERROR at %0d", q_err_beat[10],
+             q_rerr_at[10]);
+      errors++;
+    end else if (q_rerr_at[10] - q_err_beat[10] != RingErrorCycles) begin
+      $error("RING_ERROR of queue 10 set %0d cycles after the error beat, expected %0d",
+             q_rerr_at[10] - q_err_beat[10], RingErrorCycles);
+      errors++;
+    end else begin
+      $display("RING_ERROR of queue 10 set %0d cycles after the error beat",
+               q_rerr_at[10] - q_err_beat[10]);
+    end
+    if (!adm_valid || !gadm_valid) begin
+      $error("admission queues not both held at the fetch error");
+      errors++;
+    end
+    begin
+      int fetched = q_fetches[10];
+      wait_cycles(200);
+      if (q_fetches[10] != fetched) begin
+        $error("queue 10 fetched after RING_ERROR was set");
+        errors++;
+      end
+      if (fetched >= 8) begin
+        $error("queue 10 fetched all of its entries past the error");
+        errors++;
+      end
+    end
+
+    adm_ready_pct  = 80;
+    gadm_ready_pct = 70;
+    wait_done();
+    reg_read(qreg(10, EN_RQ_STATUS), data);
+    if (data[0] != 1 || data[31:16] != q_cq_writes[10] || data[12:8] != 0) begin
+      $error("queue 10 status 0x%h after %0d cq writes", data, q_cq_writes[10]);
+      errors++;
+    end
+    reg_check(qreg(8, EN_RQ_STATUS), 32'h2);
+    reg_check(qreg(9, EN_RQ_STATUS), 32'h2);
+    exp_cpl[10].delete();
+  endtask
+
+  // software refills what SQ_HEAD has passed while fetches are outstanding
+  // covers: REQ-HOST-025 REQ-HOST-026 REQ-IF-033
+  task automatic case_sq_head();
+    int c;
+    int size;
+    int total;
+    bit [31:0] head;
+    longint start;
+    size = 4;
+    setup_queue(1, 2);
+    reg_write(EN_R_CTRL, 1);
+    rd_lat_min = 200;
+    rd_lat_max = 500;
+
+    // three entries fetched, one read back
+    rd_hold = 1;
+    for (int n = 0; n < 3; n++) begin
+      c = new_cmd(1, EndTier, 5);
+      put_cmd(c);
+    end
+    ring_doorbell(1);
+    start = cycle;
+    while (q_fetches[1] < 3 && cycle - start < 500) @(posedge clk);
+    rd_release = 1;
+    while (q_landed[1] < 1 && cycle - start < 2000) @(posedge clk);
+    wait_cycles(5);
+    reg_check(qreg(1, EN_RQ_SQ_HEAD), 1);
+    reg_check(qreg(1, EN_RQ_STATUS), 32'h0000_0300, 32'h0000_1F02);
+
+    // software writes new commands only into entries that SQ_HEAD has passed
+    total = 3;
+    while (total < 60) begin
+      reg_read(qreg(1, EN_RQ_SQ_HEAD), head);
+      if (rd_hold && head != q_landed[1] % size) begin
+        $error("SQ_HEAD reads %0d with %0d entries read", head, q_landed[1]);
+        errors++;
+      end
+      for (int n = (head - q_tail[1] - 1 + 2 * size) % size; n > 0 && total < 60; n--) begin
+        c = new_cmd(1, EndTier, $urandom_range(2, 30));
+        put_cmd(c);
+        total++;
+      end
+      ring_doorbell(1);
+      reg_write(qreg(1, EN_RQ_CQ_HEAD), q_cq_next[1]);
+      rd_hold = $urandom_range(0, 1);
+      rd_release = 0;
+      wait_cycles($urandom_range(10, 400));
+      if (rd_hold) wait_cycles(3);
+    end
+    rd_hold = 0;
+    wait_done();
+    reg_write(qreg(1, EN_RQ_CQ_HEAD), q_cq_next[1]);
+
+    // a new ring is refused while a fetch of the queue is in flight
+    rd_hold = 1;
+    c = new_cmd(1, EndTier, 5);
+    put_cmd(c);
+    ring_doorbell(1);
+    start = cycle;
+    while (q_fetches[1] < total + 1 && cycle - start < 500) @(posedge clk);
+    reg_write(qreg(1, EN_RQ_CTRL), 0);
+    wait_cycles(600);
+    reg_check(qreg(1, EN_RQ_STATUS), 32'h0000_0100, 32'h0000_1F07);
+    reg_write(qreg(1, EN_RQ_SIZE), 3, EN_RESP_SLVERR);
+    reg_write(qreg(1, EN_RQ_SQ_LO), 0, EN_RESP_SLVERR);
+    reg_check(qreg(1, EN_RQ_SIZE), 2);
+    rd_hold = 0;
+    wait_done();
+    reg_check(qreg(1, EN_RQ_STATUS), 32'h6, 32'h1F07);
+    reg_check(qreg(1, EN_RQ_SQ_HEAD), q_tail[1]);
+    reg_write(qreg(1, EN_RQ_SIZE), 3);
+    reg_check(qreg(1, EN_RQ_SQ_HEAD), 0);
+    rd_lat_min = 3;
+    rd_lat_max = 40;
+  endtask
+
   string name;
 
   initial begin
@@ -1803,7 +2069,10 @@ module tb_en_host;
       q_coal_count[q] = 0;
       q_coal_time[q] = 0;
       q_size[q] = 1;
+      q_landed[q] = 0;
+      q_err_beat[q] = -1;
     end
+    for (int c = 0; c < MaxCmds; c++) adm_at[c] = -1;
     hfc_busy = 4'b0000;
     hfd_busy = 3'b000;
     if (!$value$plusargs("case=%s", name)) name = "regs";
@@ -1820,6 +2089,9 @@ module tb_en_host;
       "read": case_read();
       "reads": case_reads();
       "msi_busy": case_msi_busy();
+      "streams": case_streams();
+      "fetch_error": case_fetch_error();
+      "sq_head": case_sq_head();
       default: $fatal(1, "unknown case %s", name);
     endcase
     for (int q = 0; q < 64; q++) begin
