@@ -425,20 +425,50 @@ Ring errors
 An SQ fetch error or a CQ write error sets the queue's RING_ERROR, which stops its fetch, and marks
 every job of the queue lost. Lost jobs run to their end, including ``jrel``, and the writer drops
 their CQ entries in SQ order and frees their slots. A CQ entry that the writer had already presented
-when the error arrived is still written. A dropped entry and the B response of an earlier entry of
-the same queue can free two slots of the queue in one cycle, and the queue's job count takes both,
-so it reaches zero once the last job of the queue has ended. DRAINED and IDLE then follow, and SIZE
-and the ring bases can be written to restart the queue. The lost index is the failing entry's SQ
-index for a CQ write error, and for an SQ fetch error the SQ index of the queue's oldest job whose
-entry had not reached the writer's send stage. Other queues are not affected.
+when the error arrived is still written. A dropped entry, the B response of an earlier entry and the
+failed write of the same queue can free three slots of the queue in one cycle, and the queue's job
+count takes all of them, so it reaches zero once the last job of the queue has ended. DRAINED and
+IDLE then follow, and SIZE and the ring bases can be written to restart the queue. The lost index is
+the failing entry's SQ index for a CQ write error, and for an SQ fetch error the SQ index of the
+queue's oldest job whose entry had not reached the writer's send stage. Other queues are not
+affected.
 
-An SQ fetch error is decoded like any other beat and reaches RING_ERROR four cycles after the beat
-is presented on ``rd_dat``. While the error is on its way, the commit stage refuses the queue from
-the second cycle after the beat, so a command of the queue committed before that reaches ``rd_cmd``
-before RING_ERROR is set and none follows. en_dma hands a beat to ``rd_dat`` eight cycles after its
-R beat when client 0 has credit and no other beat is read from its buffer ahead of it (the Reads
-section of the en_dma specification), so RING_ERROR is then set 12 cycles after the failing R beat.
-What the admission queues hold plays no part in this.
+An SQ fetch error is decoded like any other beat and sets RING_ERROR four cycles after the beat is
+presented on ``rd_dat``, and the commit stage refuses the queue from the second cycle after the
+beat. en_host_cpl names the queue of a failed CQ write to the fetch in the cycle of its
+``wr_done``, and the commit stage refuses the queue from the next cycle. RING_ERROR follows three
+cycles after ``wr_done``, and the slot of the failed entry is freed in the same cycle, so the queue
+never reads IDLE before its RING_ERROR is set. The read command of a commit is presented two cycles
+after the commit, so in both cases the last command of the queue reaches ``rd_cmd`` before
+RING_ERROR is set and none follows. What the admission queues hold plays no part in this.
+
+Seen from ``m_axi``, a failed CQ write sets RING_ERROR exactly five cycles after its B response.
+en_dma takes every B response in the cycle it is presented, registers it, looks up the client of its
+ID and presents ``wr_done`` two cycles after it, with nothing that can hold it on the way.
+
+A failed SQ read has a longer path through en_dma (the Reads section of the en_dma specification).
+The R beat is taken in the cycle it is presented, registered, written into the read buffer in the
+next cycle and can be read from the buffer in the cycle after. Once read, it reaches ``rd_dat`` five
+cycles later, through the buffer output register and the three stages of the packer. A beat that is
+read as soon as it has landed therefore reaches ``rd_dat`` eight cycles after its R beat, and
+RING_ERROR is set 12 cycles after the R beat. Every cycle in which the landed beat is not read adds
+one cycle, and it has one of three causes:
+
+- Another beat is read. The buffer reads one beat per cycle, chosen round robin among its 12
+  clients (ten read clients and the two list ports), so while client 0 asks, at most one beat of
+  each of the other 11 clients goes ahead of it. Earlier SQ beats still in the buffer leave first.
+- A landing beat of any client is written into the same one of the four buffer banks.
+- Client 0 has no credit. A credit comes back seven cycles after its beat was read, so with
+  CREDITS = 4 this needs four SQ beats read in the six cycles before. One entry is fetched every
+  seven cycles at most, so SQ beats pile up only when the memory returns responses of ID 0 closer
+  together than they were requested or earlier SQ beats were held by the other causes.
+
+RING_ERROR of an SQ fetch error is thus set 12 cycles after the failing R beat, plus one cycle for
+every beat read from the buffer ahead of it and for every cycle in which its bank is written or
+client 0 has no credit. With every other client asking but no earlier SQ beat waiting and no bank
+written, that is at most 23 cycles. The number of bank writes has no fixed bound, because the R
+beats of every client land in the four banks, and each cycle in which a bank write keeps client 0
+from asking lets the arbiter start a new round of the other clients.
 
 - REQ-HOST-016: after a CQ write error, RING_ERROR is set, the lost index equals the SQ index of the
   failed entry, the queue fetches nothing more until RING_ERROR is cleared, every slot of the queue
@@ -452,6 +482,10 @@ What the admission queues hold plays no part in this.
 - REQ-HOST-024: an SQ fetch error presented on ``rd_dat`` in cycle t sets RING_ERROR of its queue
   in cycle t + 4, whatever the ``adm`` and ``gadm`` queues hold. No fetch of the queue is committed
   from cycle t + 2, and no read command of the queue is presented from the cycle in which
+  RING_ERROR is set until it is cleared.
+- REQ-HOST-027: a CQ write error presented on ``wr_done`` in cycle t sets RING_ERROR of its queue in
+  cycle t + 3 and frees the slot of the failed entry in that cycle. No fetch of the queue is
+  committed from cycle t + 1, and no read command of the queue is presented from the cycle in which
   RING_ERROR is set until it is cleared.
 
 Drain bound
@@ -490,7 +524,10 @@ own. The CQ room compare is split into a subtraction stage and a compare stage. 
 compared for equality only, against a 24-bit cycle counter. The write client's ready and the decode
 of a fetch error reach only the writer's own state in the same cycle, because the per-queue
 counters, the CQ tails and the job table take an issue one cycle later and the writer compares its
-own queue with the failing one instead of looking up the job table.
+own queue with the failing one instead of looking up the job table. A failed write done reaches
+the commit stage in its own cycle, as a compare of the failing job's queue with the granted queue
+that ends in the commit stage's open flag, and starts from the done and error flops of en_dma and
+the head of the write tracking FIFO.
 
 At 64 queues, synthesis at the slow corner meets 2,083 ps with 34 ps to spare by its layout
 estimate. The paths with less than 150 ps are the two ring address additions, which synthesis
@@ -589,12 +626,13 @@ The bound checkers ``en_host_chk``, ``en_host_fetch_chk``, ``en_host_cpl_chk`` a
 ``gcpl`` must name a running job, and a ``jrel`` of a read-path job needs rel. The fetch checker
 requires that a commit takes a slot that is still free and reads a fetch pointer that is still
 current, which fails when two grants overlap. It also requires that no commit names a queue with
-RING_ERROR set, that the beats of a queue return in ring order, that every beat returns its credit
-in the next cycle and that no queue is reset with a fetch in flight. The completion checker compares
-each queue's job count and unissued count with the slots of the job table that belong to the queue,
-and requires that the writer's queue and mark are those of its job. The context checker requires one
-reader a cycle, no access before the clearing sweep has ended, no read of the word being written and
-a register read granted within eight cycles.
+RING_ERROR set, that the read command of every commit is first presented two cycles after it with
+RING_ERROR of its queue still clear, that the beats of a queue return in ring order, that every beat
+returns its credit in the next cycle and that no queue is reset with a fetch in flight. The
+completion checker compares each queue's job count and unissued count with the slots of the job
+table that belong to the queue, and requires that the writer's queue and mark are those of its job.
+The context checker requires one reader a cycle, no access before the clearing sweep has ended, no
+read of the word being written and a register read granted within eight cycles.
 
 Under ``make coverage`` the unit tests take every line and every branch of ``rtl/en_host`` but one.
 The queue page decode in en_host_regs checks that the queue number is below QUEUES, and with

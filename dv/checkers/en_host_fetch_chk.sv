@@ -27,7 +27,9 @@ module en_host_fetch_chk #(
     input logic [$clog2(SLOTS+1)-1:0] adm_count,
     input logic [$clog2(SLOTS+1)-1:0] gadm_count,
     input logic grant_valid_s3,
-    input logic valid_s4
+    input logic valid_s4,
+    input logic rd_cmd_valid,
+    input logic rd_cmd_ready
 );
 
   // a queue as deep as the slots has room for every entry
@@ -89,6 +91,39 @@ module en_host_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !cpl_q_rerr[queue_s4])
   else $error("en_host_fetch: commit of queue %0d with RING_ERROR set", queue_s4);
 
+  // The command of a commit is first presented two cycles later, and RING_ERROR of its queue is
+  // still clear then, so no command follows a ring error.
+  logic [1:0] commit_d;
+  logic [5:0] commit_queue_d[2];
+  logic       cmd_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_d <= '0;
+      cmd_held <= 1'b0;
+    end else begin
+      commit_d <= {commit_d[0], commit};
+      cmd_held <= rd_cmd_valid && !rd_cmd_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    commit_queue_d[0] <= queue_s4;
+    commit_queue_d[1] <= commit_queue_d[0];
+  end
+
+  a_cmd_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_d[1] |-> rd_cmd_valid && !cmd_held)
+  else $error("en_host_fetch: command of queue %0d not presented two cycles after its commit",
+              commit_queue_d[1]);
+
+  a_cmd_before_ring_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (commit_d[0] |-> !cpl_q_rerr[commit_queue_d[0]]) and
+      (commit_d[1] |-> !cpl_q_rerr[commit_queue_d[1]]))
+  else $error("en_host_fetch: command of queue %0d presented with RING_ERROR set", commit_d[1] ?
+              commit_queue_d[1] : commit_queue_d[0]);
+
   // one grant in the loop at a time
   a_single_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid_s3 && valid_s4))
@@ -125,5 +160,7 @@ bind en_host_fetch en_host_fetch_chk #(
     .adm_count      (adm_count),
     .gadm_count     (gadm_count),
     .grant_valid_s3 (grant_valid_s3),
-    .valid_s4       (valid_s4)
+    .valid_s4       (valid_s4),
+    .rd_cmd_valid   (rd_cmd_valid),
+    .rd_cmd_ready   (rd_cmd_ready)
 );

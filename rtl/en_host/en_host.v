@@ -145,6 +145,8 @@ module en_host #(
   wire [4:0] sts_jobs;
   wire sts_msi_error;
   wire [QUEUES-1:0] cpl_q_rerr;
+  wire cpl_cqerr_valid;
+  wire [5:0] cpl_cqerr_queue;
   wire [QUEUES-1:0] cpl_q_room;
   wire [15:0] cpl_slot_free;
   wire alloc_valid;
@@ -301,6 +303,8 @@ module en_host #(
       .ctx_rd_grant(fetch_ctx_rd_grant),
       .ctx_sq_base(ctx_sq_base),
       .cpl_q_rerr(cpl_q_rerr),
+      .cpl_cqerr_valid(cpl_cqerr_valid),
+      .cpl_cqerr_queue(cpl_cqerr_queue),
       .cpl_q_room(cpl_q_room),
       .cpl_slot_free(cpl_slot_free),
       .sts_q_sq_head(sts_q_sq_head),
@@ -428,6 +432,8 @@ module en_host #(
       .wr_done_valid(wr_done_valid),
       .wr_done_err(wr_done_err),
       .cpl_q_rerr(cpl_q_rerr),
+      .cpl_cqerr_valid(cpl_cqerr_valid),
+      .cpl_cqerr_queue(cpl_cqerr_queue),
       .cpl_q_room(cpl_q_room),
       .cpl_slot_free(cpl_slot_free),
       .sts_q_cq_tail(sts_q_cq_tail),

@@ -83,6 +83,8 @@ module en_host_cpl #(
 
     // state for fetch and registers
     output wire [   QUEUES-1:0] cpl_q_rerr,
+    output wire                 cpl_cqerr_valid,
+    output wire [          5:0] cpl_cqerr_queue,
     output wire [   QUEUES-1:0] cpl_q_room,
     output wire [         15:0] cpl_slot_free,
     output wire [QUEUES*12-1:0] sts_q_cq_tail,
@@ -191,6 +193,11 @@ module en_host_cpl #(
   reg     [       3:0] done_job_s1;
   reg     [       5:0] done_queue_s1;
   reg                  done_err_s1;
+  wire    [       5:0] done_queue;
+  reg                  cqerr_s2;
+  reg     [       3:0] cqerr_job_s2;
+  reg     [       5:0] cqerr_queue_s2;
+  reg     [      11:0] cqerr_index_s2;
   reg                  cpl_done_s2;
   reg     [       5:0] cpl_queue_s2;
   reg     [      23:0] cpl_time_s2;
@@ -357,8 +364,9 @@ module en_host_cpl #(
             if (release_pick[j]) job_state[j] <= JOB_READY;
             if (issue_s1 && wr_job == j) job_state[j] <= JOB_ISSUED;
             if (wr_drop && wr_job == j) job_state[j] <= JOB_FREE;
-            if (done_valid_s1 && done_kind_s1 == TRACK_CQ && done_job_s1 == j)
+            if (done_valid_s1 && done_kind_s1 == TRACK_CQ && !done_err_s1 && done_job_s1 == j)
               job_state[j] <= JOB_FREE;
+            if (cqerr_s2 && cqerr_job_s2 == j) job_state[j] <= JOB_FREE;
           end
         end
       end
@@ -443,14 +451,32 @@ module en_host_cpl #(
     else done_valid_s1 <= wr_done_valid;
   end
 
+  assign done_queue = job_queue[track_out_data[3:0]];
+
   always @(posedge clk) begin
     done_kind_s1  <= track_out_data[4];
     done_job_s1   <= track_out_data[3:0];
-    done_queue_s1 <= job_queue[track_out_data[3:0]];
+    done_queue_s1 <= done_queue;
     done_err_s1   <= wr_done_err;
   end
 
+  // A failed CQ write is named to the fetch in the cycle of its done. RING_ERROR follows three
+  // cycles after the done, once the command of a commit made in that cycle has been presented,
+  // and the slot of the failed entry is freed with it so that the queue never reads idle first.
+  assign cpl_cqerr_valid = wr_done_valid && wr_done_err && track_out_data[4] == TRACK_CQ;
+  assign cpl_cqerr_queue = done_queue;
   assign cqerr_s1 = done_valid_s1 && done_kind_s1 == TRACK_CQ && done_err_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cqerr_s2 <= 1'b0;
+    else cqerr_s2 <= cqerr_s1;
+  end
+
+  always @(posedge clk) begin
+    cqerr_job_s2   <= done_job_s1;
+    cqerr_queue_s2 <= done_queue_s1;
+    cqerr_index_s2 <= job_index[done_job_s1];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,9 +511,10 @@ module en_host_cpl #(
       wire [7:0] coal_limit = cfg_q_coal_count[q*8+:8];
       wire alloc_hit = alloc_valid && alloc_queue == q;
       wire out_hit = (issue_s1 || wr_drop) && wr_queue == q;
-      wire done_hit = done_valid_s1 && done_kind_s1 == TRACK_CQ && done_queue_s1 == q;
+      wire done_hit = done_valid_s1 && done_kind_s1 == TRACK_CQ && !done_err_s1 &&
+          done_queue_s1 == q;
       wire drop_hit = wr_drop && wr_queue == q;
-      wire cqerr_hit = cqerr_s1 && done_queue_s1 == q;
+      wire cqerr_hit = cqerr_s2 && cqerr_queue_s2 == q;
       wire ferr_hit = ferr_valid_s1 && ferr_queue_s1 == q;
       wire count_hit = cpl_done_s2 && cpl_queue_s2 == q && coal_limit != 8'd0;
       wire msi_hit = msi_clear_s2 && msi_queue_s2 == q;
@@ -512,12 +539,14 @@ module en_host_cpl #(
           end
 
           q_unissued[q] <= q_unissued[q] + {4'd0, alloc_hit} - {4'd0, out_hit};
-          // a write done and a dropped entry of the queue can end two jobs in one cycle
-          q_inflight[q] <= q_inflight[q] + {4'd0, alloc_hit} - {4'd0, done_hit} - {4'd0, drop_hit};
+          // a write done, a failed write and a dropped entry of the queue can end three jobs in
+          // one cycle
+          q_inflight[q] <= q_inflight[q] + {4'd0, alloc_hit} - {4'd0, done_hit} - {4'd0, drop_hit} -
+              {4'd0, cqerr_hit};
 
           if ((cqerr_hit || ferr_hit) && !q_rerr[q]) begin
             q_rerr[q] <= 1'b1;
-            q_lost[q] <= {4'd0, cqerr_hit ? job_index[done_job_s1] : ferr_index_s1};
+            q_lost[q] <= {4'd0, cqerr_hit ? cqerr_index_s2 : ferr_index_s1};
           end else if (cfg_q_rerr_clear[q]) begin
             q_rerr[q] <= 1'b0;
           end

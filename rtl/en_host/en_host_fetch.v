@@ -22,6 +22,8 @@ module en_host_fetch #(
 
     // completion side state
     input wire [QUEUES-1:0] cpl_q_rerr,
+    input wire              cpl_cqerr_valid,
+    input wire [       5:0] cpl_cqerr_queue,
     input wire [QUEUES-1:0] cpl_q_room,
     input wire [      15:0] cpl_slot_free,
 
@@ -202,6 +204,10 @@ module en_host_fetch #(
   reg     [           5:0] dec_queue;
   reg                      ferr_valid;
   reg     [           5:0] ferr_queue;
+  reg                      cqerr_valid_s1;
+  reg                      cqerr_valid_s2;
+  reg     [           5:0] cqerr_queue_s1;
+  reg     [           5:0] cqerr_queue_s2;
 
   // entry store, one entry per job slot
   reg     [           5:0] entry_queue      [ 0:SLOTS-1];
@@ -377,11 +383,29 @@ module en_host_fetch #(
     else valid_s4 <= grant_valid_s3 && ctx_rd_grant;
   end
 
-  // A fetch error of the queue on its way to RING_ERROR stops the commit already, so that no
-  // command of the queue is presented once RING_ERROR is set.
+  // A fetch error or a CQ write error of the queue on its way to RING_ERROR stops the commit
+  // already, so that no command of the queue is presented once RING_ERROR is set.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cqerr_valid_s1 <= 1'b0;
+      cqerr_valid_s2 <= 1'b0;
+    end else begin
+      cqerr_valid_s1 <= cpl_cqerr_valid;
+      cqerr_valid_s2 <= cqerr_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cqerr_queue_s1 <= cpl_cqerr_queue;
+    cqerr_queue_s2 <= cqerr_queue_s1;
+  end
+
   assign ring_stop = (beat_valid_s1 && beat_err_s1 && beat_queue_s1 == grant_queue_s3) ||
       (dec_valid && dec_err && dec_queue == grant_queue_s3) ||
-      (ferr_valid && ferr_queue == grant_queue_s3);
+      (ferr_valid && ferr_queue == grant_queue_s3) ||
+      (cpl_cqerr_valid && cpl_cqerr_queue == grant_queue_s3) ||
+      (cqerr_valid_s1 && cqerr_queue_s1 == grant_queue_s3) ||
+      (cqerr_valid_s2 && cqerr_queue_s2 == grant_queue_s3);
 
   always @(posedge clk) begin
     queue_s4 <= grant_queue_s3;
