@@ -605,6 +605,11 @@ fetch_error an SQ fetch error while both admission queues hold entries, with
 sq_head     SQ_HEAD read with fetches outstanding, software refilling only the
             entries that SQ_HEAD has passed at memory latencies of 200 to 500
             cycles, and SIZE and SQ_LO refused while a fetch is in flight
+cq_error    a CQ write error on 16 queues that are still being fetched, its
+            ``wr_done`` placed one to eight cycles after a commit of the queue,
+            with RING_ERROR three cycles after ``wr_done``, no read command of
+            the queue from then on and at least one commit in the cycle of
+            ``wr_done``
 =========== =====================================================================
 
 The testbench ``dv/unit/en_host/tb_en_host_cpl.sv`` drives en_host_cpl alone, as the fetch side
@@ -615,7 +620,9 @@ Case         Checks
 ============ =====================================================================
 ring_error   SQ fetch and CQ write errors while earlier entries wait for their B
              response, with the responses swept across the cycles in which the
-             lost entries are dropped, job counts, lost index, restart
+             lost entries are dropped, job counts, lost index, restart. A CQ
+             write error is named with its queue in the cycle of ``wr_done``,
+             and RING_ERROR and the free slot follow exactly three cycles later
 msi_deadline two entries with COAL.count 8, the second one counted from three
              cycles before to three cycles after the deadline of the first, for
              COAL.time of 1, 3, 40 and 100

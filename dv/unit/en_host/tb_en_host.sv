@@ -1,4 +1,4 @@
-// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-023 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019 REQ-HOST-023 REQ-HOST-024 REQ-HOST-025 REQ-HOST-026
+// covers: REQ-IF-005 REQ-IF-010 REQ-IF-011 REQ-IF-012 REQ-IF-022 REQ-IF-023 REQ-IF-030 REQ-IF-031 REQ-IF-032 REQ-IF-033 REQ-IF-034 REQ-IF-035 REQ-IF-036 REQ-IF-070 REQ-CALL-011 REQ-CALL-012 REQ-HOST-001 REQ-HOST-002 REQ-HOST-003 REQ-HOST-004 REQ-HOST-005 REQ-HOST-006 REQ-HOST-007 REQ-HOST-008 REQ-HOST-009 REQ-HOST-010 REQ-HOST-011 REQ-HOST-012 REQ-HOST-013 REQ-HOST-014 REQ-HOST-015 REQ-HOST-016 REQ-HOST-017 REQ-HOST-018 REQ-HOST-019 REQ-HOST-023 REQ-HOST-024 REQ-HOST-025 REQ-HOST-026 REQ-HOST-027
 module tb_en_host;
 
   `include "en_defs.vh"
@@ -662,6 +662,11 @@ module tb_en_host;
   // write client model
   int wr_ready_pct = 70;
   longint wr_err_addr[$];
+  // with an offset set, a failing cq write gives its done that many cycles after a commit of its
+  // queue
+  int wr_err_offset = -1;
+  longint q_commit_at[64];
+  longint q_cqerr_done[64];
   typedef struct {
     longint unsigned addr;
     int len;
@@ -735,6 +740,13 @@ module tb_en_host;
     if (q_cq_next[q] == 0) q_phase[q] = !q_phase[q];
   endtask
 
+  function automatic bit wr_held(wd_t w);
+    int q;
+    q = (w.addr - 64'h0000_0020_0000_0000) / 64'h10_0000;
+    if (!w.err || w.len != 32 || wr_err_offset < 0 || q < 0 || q >= 64) return 0;
+    return cycle + 1 - q_commit_at[q] != wr_err_offset;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_done_valid <= 1'b0;
@@ -743,6 +755,7 @@ module tb_en_host;
       wr_dat_ready  <= 1'b0;
     end else begin
       wr_done_valid <= 1'b0;
+      if (dut.u_fetch.commit) q_commit_at[dut.u_fetch.queue_s4] = cycle;
       if (wr_cmd_valid && wr_cmd_ready) begin
         automatic wc_t c;
         c.addr = wr_cmd_addr;
@@ -774,11 +787,12 @@ module tb_en_host;
         w.data = d;
         wr_pending.push_back(w);
       end
-      if (wr_pending.size() != 0 && wr_pending[0].due <= cycle) begin
+      if (wr_pending.size() != 0 && wr_pending[0].due <= cycle && !wr_held(wr_pending[0])) begin
         automatic wd_t w = wr_pending.pop_front();
         automatic int  q = (w.addr - 64'h0000_0020_0000_0000) / 64'h10_0000;
         wr_done_valid <= 1'b1;
         wr_done_err   <= w.err;
+        if (w.err && w.len == 32 && q >= 0 && q < 64) q_cqerr_done[q] = cycle + 1;
         if (!w.err) for (int b = 0; b < w.len; b++) mem[w.addr+b] = w.data[b*8+:8];
         if (w.len == 32 && !w.err && q >= 0 && q < 64) begin
           q_cq_done[q]++;
@@ -1012,9 +1026,10 @@ module tb_en_host;
     end
   end
 
-  // RING_ERROR of every queue as first seen set, and after an sq fetch error no command of the
-  // queue presented once it is set
+  // RING_ERROR of every queue as first seen set, and after an sq fetch error or a cq write error
+  // no command of the queue presented once it is set
   localparam int RingErrorCycles = 4;
+  localparam int CqErrorCycles = 3;
   longint q_rerr_at[64];
   bit rd_cmd_held;
   always @(posedge clk or negedge rst_n) begin
@@ -1028,7 +1043,8 @@ module tb_en_host;
       end
       if (rd_cmd_valid && !rd_cmd_held) begin
         automatic int q = (rd_cmd_addr - 64'h0000_0010_0000_0000) / 64'h10_0000;
-        if (q >= 0 && q < 64 && q_rerr_at[q] >= 0 && q_err_beat[q] >= 0) begin
+        if (q >= 0 && q < 64 && q_rerr_at[q] >= 0 && (q_err_beat[q] >= 0 || q_cqerr_done[q] >= 0))
+        begin
           $error("sq fetch of queue %0d presented %0d cycles after RING_ERROR was set", q,
                  cycle - q_rerr_at[q]);
           errors++;
@@ -2053,6 +2069,69 @@ module tb_en_host;
     rd_lat_max = 40;
   endtask
 
+  // a cq write error while its queue goes on being fetched, its done placed one to eight cycles
+  // after a commit of the queue
+  // covers: REQ-HOST-016 REQ-HOST-027
+  task automatic case_cq_error();
+    int c;
+    int q;
+    int boundary;
+    int fetched;
+    longint start;
+    bit [31:0] data;
+    boundary = 0;
+    rd_ready_pct = 100;
+    reg_write(EN_R_CTRL, 1);
+    for (int run = 0; run < 16; run++) begin
+      q = 20 + run;
+      setup_queue(q, 6);
+      q_tolerant[q] = 1;
+      wr_err_addr.push_back(cq_base(q) + 32 * 2);
+      for (int n = 0; n < 40; n++) begin
+        c = new_cmd(q, EndTier, $urandom_range(2, 6));
+        put_cmd(c);
+      end
+      wr_err_offset = 1 + run % 8;
+      ring_doorbell(q);
+      start = cycle;
+      while (q_rerr_at[q] < 0 && cycle - start < 3000) @(posedge clk);
+      if (q_cqerr_done[q] < 0 || q_rerr_at[q] < 0) begin
+        $error("cq write error of queue %0d: done at %0d, RING_ERROR at %0d", q, q_cqerr_done[q],
+               q_rerr_at[q]);
+        errors++;
+      end else if (q_rerr_at[q] - q_cqerr_done[q] != CqErrorCycles) begin
+        $error("RING_ERROR of queue %0d set %0d cycles after the failing done, expected %0d", q,
+               q_rerr_at[q] - q_cqerr_done[q], CqErrorCycles);
+        errors++;
+      end
+      wr_err_offset = -1;
+      fetched = q_fetches[q];
+      wait_cycles(100);
+      $display("queue %0d: done placed %0d and last commit %0d cycles before it, %0d fetched", q,
+               1 + run % 8, q_cqerr_done[q] - q_commit_at[q], fetched);
+      if (q_commit_at[q] == q_cqerr_done[q]) boundary++;
+      if (q_fetches[q] != fetched || fetched >= 40) begin
+        $error("queue %0d fetched %0d entries of 40, %0d of them after RING_ERROR was set", q,
+               q_fetches[q], q_fetches[q] - fetched);
+        errors++;
+      end
+
+      // the lost jobs end and free their slots
+      wait_done();
+      reg_read(qreg(q, EN_RQ_STATUS), data);
+      if (data[0] != 1 || data[31:16] != 2 || data[12:8] != 0) begin
+        $error("queue %0d status 0x%h after a cq write error on entry 2", q, data);
+        errors++;
+      end
+      exp_cpl[q].delete();
+    end
+    if (boundary == 0) begin
+      $error("no failing done arrived in the cycle of a commit of its queue");
+      errors++;
+    end
+    rd_ready_pct = 70;
+  endtask
+
   string name;
 
   initial begin
@@ -2071,6 +2150,8 @@ module tb_en_host;
       q_size[q] = 1;
       q_landed[q] = 0;
       q_err_beat[q] = -1;
+      q_cqerr_done[q] = -1;
+      q_commit_at[q] = -1000;
     end
     for (int c = 0; c < MaxCmds; c++) adm_at[c] = -1;
     hfc_busy = 4'b0000;
@@ -2092,6 +2173,7 @@ module tb_en_host;
       "streams": case_streams();
       "fetch_error": case_fetch_error();
       "sq_head": case_sq_head();
+      "cq_error": case_cq_error();
       default: $fatal(1, "unknown case %s", name);
     endcase
     for (int q = 0; q < 64; q++) begin

@@ -1,4 +1,4 @@
-// covers: REQ-HOST-013 REQ-HOST-014 REQ-HOST-016 REQ-HOST-017
+// covers: REQ-HOST-013 REQ-HOST-014 REQ-HOST-016 REQ-HOST-017 REQ-HOST-027
 module tb_en_host_cpl;
 
   `include "en_defs.vh"
@@ -57,6 +57,8 @@ module tb_en_host_cpl;
   logic wr_done_valid;
   logic wr_done_err;
   logic [Queues-1:0] cpl_q_rerr;
+  logic cpl_cqerr_valid;
+  logic [5:0] cpl_cqerr_queue;
   logic [Queues-1:0] cpl_q_room;
   logic [15:0] cpl_slot_free;
   logic [Queues*12-1:0] sts_q_cq_tail;
@@ -152,6 +154,8 @@ module tb_en_host_cpl;
       .wr_done_valid      (wr_done_valid),
       .wr_done_err        (wr_done_err),
       .cpl_q_rerr         (cpl_q_rerr),
+      .cpl_cqerr_valid    (cpl_cqerr_valid),
+      .cpl_cqerr_queue    (cpl_cqerr_queue),
       .cpl_q_room         (cpl_q_room),
       .cpl_slot_free      (cpl_slot_free),
       .sts_q_cq_tail      (sts_q_cq_tail),
@@ -232,11 +236,51 @@ module tb_en_host_cpl;
     end
   end
 
-  // a done of the queue and a dropped entry of the queue in the same cycle
+  // a done of the queue and a dropped entry of the queue in the same cycle, and the slot of a
+  // failed write freed together with either
+  int free_collisions;
+
   always @(posedge clk) begin
     if (rst_n && dut.done_valid_s1 && dut.done_kind_s1 == 1'b0 && dut.wr_drop &&
         dut.done_queue_s1 == dut.wr_queue)
       collisions++;
+    if (rst_n && dut.cqerr_s2 && ((dut.wr_drop && dut.wr_queue == dut.cqerr_queue_s2) ||
+        (dut.done_valid_s1 && dut.done_kind_s1 == 1'b0 && dut.done_queue_s1 == dut.cqerr_queue_s2)))
+      free_collisions++;
+  end
+
+  // a failed cq write names its queue in the cycle of its done and sets RING_ERROR three cycles
+  // later, with the failed entry's slot freed in that cycle
+  int err_queue;
+  longint cqerr_at;
+  int cqerr_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cqerr_at = -1;
+    end else begin
+      if (cpl_cqerr_valid != (wr_done_valid && wr_done_err) ||
+          (cpl_cqerr_valid && cpl_cqerr_queue != err_queue)) begin
+        $error("done %0b err %0b named as a cq write error %0b of queue %0d", wr_done_valid,
+               wr_done_err, cpl_cqerr_valid, cpl_cqerr_queue);
+        errors++;
+      end
+      if (cpl_cqerr_valid && cqerr_at < 0) cqerr_at = cycle;
+      if (cqerr_at >= 0 && cycle - cqerr_at < 3 &&
+          (cpl_q_rerr[err_queue] || !dut.job_live[0])) begin
+        $error("RING_ERROR %0b or the failed slot freed %0d cycles after the cq write error",
+               cpl_q_rerr[err_queue], cycle - cqerr_at);
+        errors++;
+      end
+      if (cqerr_at >= 0 && cycle - cqerr_at == 3) begin
+        if (!cpl_q_rerr[err_queue] || dut.job_live[0]) begin
+          $error("RING_ERROR %0b and the failed slot live %0b three cycles after the error",
+                 cpl_q_rerr[err_queue], dut.job_live[0]);
+          errors++;
+        end
+        cqerr_checked++;
+      end
+    end
   end
 
   task automatic wait_cycles(int n);
@@ -356,6 +400,7 @@ module tb_en_host_cpl;
     int written;
     int lost_index;
     do_reset();
+    err_queue = queue;
     setup_queue(queue, 0);
     total = early + lost;
     done_spacing = spacing;
@@ -461,6 +506,13 @@ module tb_en_host_cpl;
         $error("ring error kind %0d never lined a done up with a drop", kind);
         errors++;
       end
+    end
+    $display("%0d cq write errors timed, %0d cycles freeing a failed write's slot with another",
+             cqerr_checked, free_collisions);
+    if (cqerr_checked != runs / 2 || free_collisions == 0) begin
+      $error("%0d of %0d cq write errors timed, %0d slots freed together", cqerr_checked, runs / 2,
+             free_collisions);
+      errors++;
     end
   endtask
 
