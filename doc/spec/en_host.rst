@@ -641,6 +641,15 @@ table that belong to the queue, and requires that the writer's queue and mark ar
 The context checker requires one reader a cycle, no access before the clearing sweep has ended, no
 read of the word being written and a register read granted within eight cycles.
 
+The top-level testbench follows every beat of read client 0 and every B response of ID 0. It
+requires each B response at ``wr_done`` two cycles later, each R beat at ``rd_dat`` eight cycles
+later plus one cycle for each cycle of a cause listed under Ring errors, a cause for every such
+cycle, and RING_ERROR exactly four cycles after a failing beat at ``rd_dat`` and three after a
+failed CQ write at ``wr_done``. In ``top_err_sq`` the failing beat is read from the buffer as soon
+as it lands, so RING_ERROR follows its R beat by 12 cycles, and in ``top_err_cq`` RING_ERROR follows
+the failing B response by five cycles. Over the SQ beats of ``top_wrr`` and ``top_random_1`` the
+longest wait in the buffer was one and three cycles.
+
 Under ``make coverage`` the unit tests take every line and every branch of ``rtl/en_host`` but one.
 The queue page decode in en_host_regs checks that the queue number is below QUEUES, and with
 QUEUES = 64 and a six-bit queue field that check cannot fail, so its false arm is never taken.

@@ -12,6 +12,8 @@ module tb_top;
   localparam longint MSI_WAIT = 200000;
   localparam logic [31:0] VERSION = 32'h0001_0002;
   localparam int PHASE_A_ID = 9;
+  // AXI ID of en_host's read and write clients
+  localparam int HOST_ID = 0;
 
   // reset and clock
   logic   clk = 1'b0;
@@ -235,6 +237,135 @@ module tb_top;
   function automatic void fail(string text);
     failures++;
     if (failures <= MAX_REPORT) $error("%s", text);
+  endfunction
+
+  // Ring error latency. A beat of read client 0 reaches rd_dat of en_host eight cycles after its
+  // R beat, plus one cycle for every cycle in which it has landed in the read buffer of en_dma and
+  // is not read, and each such cycle needs a cause: a beat read ahead of it, its bank being
+  // written or no credit. Every B response of ID 0 reaches wr_done two cycles later. RING_ERROR
+  // follows a failing beat at rd_dat by four cycles and a failing CQ write at wr_done by three.
+  localparam int RingLog = 4096;
+
+  typedef struct {
+    longint at;
+    bit     err;
+  } arrival_t;
+
+  typedef struct {
+    longint due;
+    longint origin;
+    int     queue;
+    bit     was_set;
+    bit     write;
+  } ring_check_t;
+
+  arrival_t    host_r[$];
+  arrival_t    host_b[$];
+  ring_check_t ring_checks[$];
+  bit    [3:0] drain_log[RingLog];
+  logic [63:0] rerr_prev;
+  longint      host_beats = 0;
+  int          host_wait_max = 0;
+  longint      host_writes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_r.delete();
+      host_b.delete();
+      ring_checks.delete();
+      rerr_prev = '0;
+    end else begin
+      // read buffer, per cycle: client 0 read, another client read, client 0 bank written, no
+      // client 0 credit
+      drain_log[cycle%RingLog] = {
+        !u_dut.u_dma.u_rd_buf.g_client[0].credit_ok,
+        u_dut.u_dma.u_rd_buf.g_client[0].bank_busy,
+        u_dut.u_dma.u_rd_buf.drain && !u_dut.u_dma.u_rd_buf.drain_grant[0],
+        u_dut.u_dma.u_rd_buf.drain_grant[0]
+      };
+
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == HOST_ID)
+        host_r.push_back('{cycle, m_axi_rresp[1]});
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == HOST_ID)
+        host_b.push_back('{cycle, m_axi_bresp[1]});
+
+      if (u_dut.u_host.rd_dat_valid) begin
+        arrival_t r;
+        longint drained;
+        int ahead;
+        int others;
+        int bank;
+        int credit;
+        r = host_r.pop_front();
+        drained = cycle - 5;
+        ahead = 0;
+        others = 0;
+        bank = 0;
+        credit = 0;
+        if (drained < r.at + 3 || drained - r.at > RingLog || !drain_log[drained%RingLog][0]) begin
+          fail($sformatf("host beat of R at %0d reaches rd_dat at %0d", r.at, cycle));
+        end else begin
+          for (longint x = r.at + 3; x < drained; x++) begin
+            if (drain_log[x%RingLog][0]) ahead++;
+            else if (drain_log[x%RingLog][1]) others++;
+            else if (drain_log[x%RingLog][2]) bank++;
+            else if (drain_log[x%RingLog][3]) credit++;
+            else fail($sformatf("host beat of R at %0d not read at %0d for no cause", r.at, x));
+          end
+        end
+        host_beats++;
+        if (cycle - r.at - 8 > host_wait_max) host_wait_max = int'(cycle - r.at - 8);
+        if (r.err != u_dut.u_host.rd_dat_err)
+          fail($sformatf("host beat of R at %0d with error %0b reaches rd_dat with error %0b",
+                         r.at, r.err, u_dut.u_host.rd_dat_err));
+        if (r.err) begin
+          int q;
+          q = int'(u_dut.u_host.u_fetch.order_out_data[9:4]);
+          $display("ring error: SQ entry of queue %0d fails on R at cycle %0d, rd_dat at %0d", q,
+                   r.at, cycle);
+          $display("ring error: read buffer wait %0d client 0, %0d other, %0d bank, %0d credit",
+                   ahead, others, bank, credit);
+          ring_checks.push_back('{cycle + 4, r.at, q, rerr_prev[q], 1'b0});
+        end
+      end
+
+      if (u_dut.u_host.wr_done_valid) begin
+        arrival_t b;
+        b = host_b.pop_front();
+        host_writes++;
+        if (cycle - b.at != 2 || b.err != u_dut.u_host.wr_done_err)
+          fail($sformatf("host B response at %0d with error %0b reaches wr_done at %0d with %0b",
+                         b.at, b.err, cycle, u_dut.u_host.wr_done_err));
+        if (u_dut.u_host.u_cpl.cpl_cqerr_valid) begin
+          int q;
+          q = int'(u_dut.u_host.u_cpl.cpl_cqerr_queue);
+          $display("ring error: CQ write of queue %0d fails on B at cycle %0d, wr_done at %0d", q,
+                   b.at, cycle);
+          ring_checks.push_back('{cycle + 3, b.at, q, rerr_prev[q], 1'b1});
+        end
+      end
+
+      // RING_ERROR rises exactly when due, unless it was set already
+      for (int i = ring_checks.size() - 1; i >= 0; i--) begin
+        ring_check_t c;
+        c = ring_checks[i];
+        if (c.due == cycle) begin
+          if (!c.was_set && (!u_dut.u_host.cpl_q_rerr[c.queue] || rerr_prev[c.queue]))
+            fail($sformatf("RING_ERROR of queue %0d not set exactly at cycle %0d", c.queue, cycle));
+          else if (!c.was_set)
+            $display("ring error: RING_ERROR of queue %0d set %0d cycles after its %s", c.queue,
+                     cycle - c.origin, c.write ? "B response" : "R beat");
+          ring_checks.delete(i);
+        end
+      end
+      rerr_prev = u_dut.u_host.cpl_q_rerr;
+    end
+  end
+
+  function automatic void report_ring_latency();
+    $display("host reads: %0d beats, rd_dat at most %0d cycles past the fixed 8 after R",
+             host_beats, host_wait_max);
+    $display("host writes: %0d B responses, each at wr_done 2 cycles later", host_writes);
   endfunction
 
   // watchdog
@@ -1477,6 +1608,7 @@ module tb_top;
       end
     end
 
+    report_ring_latency();
     $display("finished at cycle %0d", cycle);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", failures);
