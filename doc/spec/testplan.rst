@@ -181,9 +181,11 @@ top_msi follows every write burst to its B response. An MSI is recognised by its
 and its beat must strobe the four bytes at the MSI address and carry MSI_DATA there. The n-th MSI
 of a queue must be issued after the B responses of at least min(n * count, completions) of its CQ
 entries. An MSI that closes a window by time must come no earlier than COAL.time cycles, less 64,
-after the oldest CQ entry it covers landed in memory. Each queue must send exactly the expected
-number of MSI writes, which is the number of completions divided by the count, rounded up, because
-every time window of the case is long enough to cover all of the remaining completions.
+after the oldest CQ entry it covers landed in memory. A queue must send no more MSI writes than
+its completions divided by the count, rounded up. An MSI covers every CQ entry whose B response
+arrived before it was issued, so one closed by count can cover more entries than the count. At the
+end every queue must have that number of writes, or leave fewer than count entries uncovered whose
+time window has not yet closed.
 
 top_pool_return_sets holds all 16 job slots with PUTs to pool 8, whose record writes answer SLVERR
 about 6,000 cycles after their address, so that every job holds its 8 buffers while the store

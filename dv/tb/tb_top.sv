@@ -239,6 +239,7 @@ module tb_top;
     if (failures <= MAX_REPORT) $error("%s", text);
   endfunction
 
+`ifndef TB_NETLIST
   // Ring error latency. A beat of read client 0 reaches rd_dat of en_host eight cycles after its
   // R beat, plus one cycle for every cycle in which it has landed in the read buffer of en_dma and
   // is not read, and each such cycle needs a cause: a beat read ahead of it, its bank being
@@ -367,6 +368,7 @@ module tb_top;
              host_beats, host_wait_max);
     $display("host writes: %0d B responses, each at wr_done 2 cycles later", host_writes);
   endfunction
+`endif
 
   // watchdog
   always @(posedge clk) begin
@@ -435,6 +437,7 @@ module tb_top;
 
   msi_t           msi_expect          [     $];
   int             msi_seen            [QUEUES];
+  longint         msi_covered         [QUEUES];
 
   // completions, collected by phase bit, with the B responses of their writes
   logic   [255:0] cq_seen             [QUEUES] [$];
@@ -697,6 +700,7 @@ module tb_top;
       cq_wait[q].delete();
       cq_acked[q] = 0;
       msi_seen[q] = 0;
+      msi_covered[q] = 0;
       cq_slot[q]  = 0;
       cq_phase[q] = 1'b1;
       cq_polled[q] = -1;
@@ -803,6 +807,7 @@ module tb_top;
     msi_count++;
     msi_seen[q]++;
     number = msi_seen[q];
+    msi_covered[q] = cq_acked[q];
     need   = longint'(number) * m.count;
     if (need > m.total) need = m.total;
     $display("MSI %0d of queue %0d at cycle %0d, %0d CQ entries acknowledged", number, q, cycle,
@@ -884,21 +889,39 @@ module tb_top;
     do begin
       @(posedge clk);
       done = 1;
-      foreach (msi_expect[i]) if (msi_seen[msi_expect[i].queue] < msi_expect[i].writes) done = 0;
+      foreach (msi_expect[i]) if (!msi_settled(msi_expect[i], start + MSI_WAIT)) done = 0;
     end while (!done && cycle - start < MSI_WAIT);
 
     // late extra MSIs would show here
     repeat (2000) @(posedge clk);
     foreach (msi_expect[i]) begin
-      if (msi_seen[msi_expect[i].queue] != msi_expect[i].writes)
+      if (!msi_settled(msi_expect[i], cycle))
         fail($sformatf(
-             "queue %0d: %0d MSI writes seen, %0d expected",
+             "queue %0d: %0d MSI writes seen covering %0d of %0d CQ entries, %0d expected",
              msi_expect[i].queue,
              msi_seen[msi_expect[i].queue],
+             msi_covered[msi_expect[i].queue],
+             msi_expect[i].total,
              msi_expect[i].writes
              ));
     end
   endtask
+
+  // An MSI covers every entry acknowledged before it is issued, so one closed by count can cover
+  // more than COAL.count entries and leave fewer for the next. A queue is settled when it has its
+  // expected writes, or when fewer than COAL.count entries are left uncovered and their time
+  // window does not close before the given cycle.
+  function automatic bit msi_settled(msi_t m, longint limit);
+    longint left;
+    int     q;
+    q = m.queue;
+    if (msi_seen[q] == m.writes) return 1;
+    if (cq_acked[q] < m.total) return 0;
+    left = m.total - msi_covered[q];
+    if (left == 0) return 1;
+    if (left >= m.count || msi_covered[q] >= cq_time[q].size()) return 0;
+    return cq_time[q][msi_covered[q]] + m.time_ > limit;
+  endfunction
 
   // case files
   typedef enum {
@@ -1812,7 +1835,9 @@ module tb_top;
       end
     end
 
+`ifndef TB_NETLIST
     report_ring_latency();
+`endif
     $display("finished at cycle %0d", cycle);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", failures);
