@@ -128,18 +128,24 @@ def check_stripes(obj, shards, crcs, k, m, unit, coef):
 
 def check_columns(shards, coef, k, m):
     """Every byte column of the stored shards satisfies the coefficient matrix, in galois
-    arithmetic: parity row r is the sum of c(r, j) times data byte j."""
+    arithmetic: parity row r is the sum of c(r, j) times data byte j. galois multiplies in plain
+    Python here, one call per byte, so it gives the 256 products of each coefficient once and the
+    columns look them up."""
     field = galois_field()
+    every = field(np.arange(256, dtype=np.uint8))
+    products = {}
     width = len(shards[0])
-    data = [field(np.frombuffer(shard.ljust(width, b"\0"), dtype=np.uint8))
-            for shard in shards[:k]]
+    data = [np.frombuffer(shard.ljust(width, b"\0"), dtype=np.uint8) for shard in shards[:k]]
     for r in range(m):
         if len(shards[k + r]) != width:
             raise AssertionError(f"parity row {r}: {len(shards[k + r])} bytes for {width}")
         acc = field(np.frombuffer(shards[k + r], dtype=np.uint8))
         for j in range(k):
-            if coef[r][j]:
-                acc = acc + field(coef[r][j]) * data[j]
+            c = coef[r][j]
+            if c:
+                if c not in products:
+                    products[c] = np.array(field(c) * every, dtype=np.uint8)
+                acc = acc + field(products[c][data[j]])
         failing = np.flatnonzero(acc)
         if failing.size:
             raise AssertionError(f"parity row {r} does not hold at column {failing[0]}")
