@@ -7,6 +7,8 @@ import sys
 import galois
 import numpy as np
 
+# plain Python for the prime field, which galois would otherwise compile with numba in every run
+galois.GF(2, compile="python-calculate")
 GF = galois.GF(2**8, irreducible_poly=0x11D)
 PROFILES = 8
 ROWS = 4

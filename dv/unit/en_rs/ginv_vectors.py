@@ -9,6 +9,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     options = parser.parse_args()
+    galois.GF(2, compile="python-calculate")
     field = galois.GF(2**8, irreducible_poly=0x11D)
     with open(options.out, "w") as handle:
         handle.write("00\n")

@@ -12,6 +12,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 from enmodel import lrc  # noqa: E402
 
+# plain Python for the prime field, which galois would otherwise compile with numba in every run
+galois.GF(2, compile="python-calculate")
 GF = galois.GF(2**8, irreducible_poly=0x11D)
 UNIT_BYTES = (4096, 8192, 16384)
 
