@@ -999,7 +999,8 @@ after (top_perf_arc_get 18 s and 17 s, top_stripe_edges 16 s and 10 s), with eve
 byte-identical. The model now imports galois only where a case needs a field, reads the product
 table of galois from a cache under ``build/`` (see ``dv/model/README.rst``), compresses a repeated
 block once and keeps a pad at the top of its heap. The unit generators that call galois directly
-(en_stripe, en_rs and the GF vectors, 16 preps) still pay its start-up, about 57 s in all.
+(en_stripe, en_rs and the GF vectors, 18 preps) make its prime field plain Python as the model
+does, and still pay the numba compilation of GF(2^8), about 57 s of CPU in all.
 
 The simulator's cache speeds a second run of the same test far more than a run of another test:
 on one CPU top_rs83_u16k took 36, 24 and 10 s in three runs one after another, but 29 and 29 s
