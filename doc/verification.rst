@@ -496,8 +496,11 @@ control logic, and picked each fault from a fixed operator list. The table
 ``dv/mutants/table.tsv`` was committed before any run, and it lists these deliberate test bugs with
 their old and new text and the tests that run against them. A row leaves the table only when it
 does not build or its line is gone, and later draws only add rows. An edit above a row moves its
-line, and the nearest line with the same text stands for it. A mutant is killed when one of its
-tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no kill.
+line, and the nearest line with the same text stands for it. No prep reads ``rtl/``, so the
+tests of a row link their prep folders from ``build/prep/`` of the tree, which make fills before
+the row starts, instead of preparing their cases again in the copy. A mutant is killed when one of
+its tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no
+kill, and a failed prep fails the row.
 A survivor needs a new test or a proof of equivalence, and at most two may be waived, each with a
 reason in ``dv/mutants/waivers.txt``. ``scripts/mutants.py prove`` runs eqy on the mutated module,
 which matches registers by name. A mutant that only changes a value a register holds while nothing
@@ -936,9 +939,10 @@ keyed by its build and its longest run, so that tb_top's, the longest chain of t
 once). No run starts
 before the setup has ended, because make starts a job whose prerequisites are not ready only after
 it has started every other job it can: in an earlier two-core run, where the runs waited on their
-own prep only, the throughput runs started after 40 minutes. The proofs and mutant rows need no
-setup and fill the CPUs meanwhile where the setup leaves some free. Tests whose prep commands are the same share one prep folder
-(``build/prep/``), which ``make test`` and ``make coverage`` both link into each run folder. The
+own prep only, the throughput runs started after 40 minutes. The proofs need no setup, and a mutant
+row needs only the preps of its tests, so they fill the CPUs meanwhile where the setup leaves some
+free. Tests whose prep commands are the same share one prep folder (``build/prep/``), which
+``make test``, ``make coverage`` and the mutant rows all link into each run folder. The
 run-time library of Verilator is compiled once, by the first testbench that needs it, for all of
 them. Each simulation in the simulator runs on one thread (``tools/sim``), because the simulator
 otherwise starts a thread for every CPU of its mask in every job. ``make -n`` prints the coverage

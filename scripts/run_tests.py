@@ -23,7 +23,8 @@ Tests whose prep commands are the same share one prep folder (build/prep/NAME, n
 first of them), which make test and make coverage both link into each run folder. --run runs one
 test, writes its result file and prints its line; --report sums up the result files and fails
 on a failed test that is not known, or on one that has no result. Given test names or patterns,
-the script runs those tests one after another in this process, as the mutant runs do.
+the script runs those tests one after another in this process, as the mutant runs do, each with
+its own prep, or with --preps linked from the prep folders of another tree.
 """
 import argparse
 import glob
@@ -317,6 +318,8 @@ def main():
     parser.add_argument("--timeout", type=int, help="wall-clock seconds of each step")
     parser.add_argument("--coverage", action="store_true", help="--run and --report under "
                         "Verilator, from the builds of make coverage")
+    parser.add_argument("--preps", metavar="DIR", help="with test names, link each test's prep "
+                        "folder from DIR (another tree's build/prep) instead of running its prep")
     group = parser.add_mutually_exclusive_group()
     group.add_argument("--make", action="store_true", help="print the make rules of the tests")
     group.add_argument("--prep", metavar="NAME", help="run the prep of a test into build/prep")
@@ -395,9 +398,13 @@ def main():
             sys.exit("no tests matched")
         failed = 0
         where = RUNS[options.coverage]
+        owners = prep_folders(tests)
         for test in picked:
             start = time.time()
-            ok, why = run(test, os.path.join(ROOT, where, test["name"]), options.coverage, timeout)
+            shared = os.path.join(options.preps, owners[test["name"]]) if (
+                options.preps and test["name"] in owners) else None
+            ok, why = run(test, os.path.join(ROOT, where, test["name"]), options.coverage, timeout,
+                          shared)
             failed += not ok and "known" not in test
             print(line_of(test, ok, why, time.time() - start, where), flush=True)
         sys.exit(1 if failed else 0)
