@@ -498,8 +498,11 @@ control logic, and picked each fault from a fixed operator list. The table
 ``dv/mutants/table.tsv`` was committed before any run, and it lists these deliberate test bugs with
 their old and new text and the tests that run against them. A row leaves the table only when it
 does not build or its line is gone, and later draws only add rows. An edit above a row moves its
-line, and the nearest line with the same text stands for it. A mutant is killed when one of its
-tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no kill.
+line, and the nearest line with the same text stands for it. No prep reads ``rtl/``, so the
+tests of a row link their prep folders from ``build/prep/`` of the tree, which make fills before
+the row starts, instead of preparing their cases again in the copy. A mutant is killed when one of
+its tests fails through a check, an assertion or the cycle watchdog. A wall-clock time-out is no
+kill, and a failed prep fails the row.
 A survivor needs a new test or a proof of equivalence, and at most two may be waived, each with a
 reason in ``dv/mutants/waivers.txt``. ``scripts/mutants.py prove`` runs eqy on the mutated module,
 which matches registers by name. A mutant that only changes a value a register holds while nothing
@@ -938,9 +941,10 @@ keyed by its build and its longest run, so that tb_top's, the longest chain of t
 once). No run starts
 before the setup has ended, because make starts a job whose prerequisites are not ready only after
 it has started every other job it can: in an earlier two-core run, where the runs waited on their
-own prep only, the throughput runs started after 40 minutes. The proofs and mutant rows need no
-setup and fill the CPUs meanwhile where the setup leaves some free. Tests whose prep commands are the same share one prep folder
-(``build/prep/``), which ``make test`` and ``make coverage`` both link into each run folder. The
+own prep only, the throughput runs started after 40 minutes. The proofs need no setup, and a mutant
+row needs only the preps of its tests, so they fill the CPUs meanwhile where the setup leaves some
+free. Tests whose prep commands are the same share one prep folder (``build/prep/``), which
+``make test``, ``make coverage`` and the mutant rows all link into each run folder. The
 run-time library of Verilator is compiled once, by the first testbench that needs it, for all of
 them. Each simulation in the simulator runs on one thread (``tools/sim``), because the simulator
 otherwise starts a thread for every CPU of its mask in every job. ``make -n`` prints the coverage
@@ -1001,7 +1005,8 @@ after (top_perf_arc_get 18 s and 17 s, top_stripe_edges 16 s and 10 s), with eve
 byte-identical. The model now imports galois only where a case needs a field, reads the product
 table of galois from a cache under ``build/`` (see ``dv/model/README.rst``), compresses a repeated
 block once and keeps a pad at the top of its heap. The unit generators that call galois directly
-(en_stripe, en_rs and the GF vectors, 16 preps) still pay its start-up, about 57 s in all.
+(en_stripe, en_rs and the GF vectors, 18 preps) make its prime field plain Python as the model
+does, and still pay the numba compilation of GF(2^8), about 57 s of CPU in all.
 
 The simulator's cache speeds a second run of the same test far more than a run of another test:
 on one CPU top_rs83_u16k took 36, 24 and 10 s in three runs one after another, but 29 and 29 s
