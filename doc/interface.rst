@@ -185,7 +185,7 @@ Offset Name      Acc  Reset Description
                             a write with any of bits 31:4 set is refused with SLVERR
 0x14   CTRL      RW   0     bit 0 ENABLE, bit 1 DRAIN, bits 15:8 WEIGHT (0 counts as 1)
 0x18   SQ_TAIL   RW   0     SQ tail doorbell (entry index)
-0x1C   SQ_HEAD   RO   0     next SQ entry to fetch
+0x1C   SQ_HEAD   RO   0     next SQ entry whose read has not returned
 0x20   CQ_HEAD   RW   0     CQ head doorbell: software has consumed entries up to this index
 0x24   CQ_TAIL   RO   0     next CQ entry to write
 0x28   MSI_LO    RW   0     MSI address bits 31:0 (4-byte aligned)
@@ -198,12 +198,14 @@ Offset Name      Acc  Reset Description
 ====== ========= ==== ===== ======================================================================
 
 A ring of 2^SIZE entries is empty when head equals tail, and software keeps one entry free, so it
-holds at most 2^SIZE - 1 commands. The block writes CQ entries with the phase bit, which starts at 1
-and flips each time CQ_TAIL wraps to 0.
+holds at most 2^SIZE - 1 commands. The block fetches SQ entries ahead of SQ_HEAD, which advances as
+each fetched entry returns, so an SQ entry behind SQ_HEAD has been read and may be written again.
+The block writes CQ entries with the phase bit, which starts at 1 and flips each time CQ_TAIL wraps
+to 0.
 
 - REQ-IF-030: a queue is fetched only while CTRL.ENABLE and the global ENABLE are set, DRAIN is
-  clear, RING_ERROR is clear, SQ_HEAD differs from SQ_TAIL, a job slot is free, and its CQ has a free
-  entry beyond the entries reserved for its jobs in flight.
+  clear, RING_ERROR is clear, entries before SQ_TAIL have not yet been fetched, a job slot is free,
+  and its CQ has a free entry beyond the entries reserved for its jobs in flight.
 - REQ-IF-031: queues with pending entries are served by weighted round robin: a queue takes up to
   WEIGHT entries in a row, then the next queue in index order with pending entries takes its turn.
   After reset the lowest pending queue takes the first turn.
@@ -211,14 +213,22 @@ and flips each time CQ_TAIL wraps to 0.
   job has its B response.
 - REQ-IF-037: a write to SIZE sets SQ_HEAD, SQ_TAIL, CQ_HEAD and CQ_TAIL to zero and the phase
   back to 1.
-- REQ-IF-033: writing SQ_LO, SQ_HI, CQ_LO, CQ_HI or SIZE while the queue is enabled or has a job in
-  flight is refused with SLVERR.
+- REQ-IF-033: writing SQ_LO, SQ_HI, CQ_LO, CQ_HI or SIZE while the queue is enabled or has a job or
+  an SQ fetch in flight is refused with SLVERR.
 - REQ-IF-034: a doorbell value that is not below 2^SIZE is refused with SLVERR.
 - REQ-IF-035: with DRAIN set, or ENABLE cleared, the queue fetches no more entries, its fetched jobs
   run to their end and complete, and STATUS.DRAINED is set once none is in flight.
 - REQ-IF-036: an MSI write of MSI_DATA to MSI_LO/HI is sent when COAL.count CQ entries have been
   written since the last MSI, or COAL.time cycles after the oldest of them, whichever is first, and
   only after the B response of the last CQ entry it covers.
+- REQ-IF-038: RING_ERROR of a queue is set 5 cycles after the error B response of one of its CQ
+  entry writes is accepted on ``m_axi``. It is set 12 cycles after the error R beat of one of its SQ
+  entries is accepted, plus one cycle for each cycle in which that beat waits in the read buffer of
+  the DMA engine: behind at most one beat of each of the 11 other read clients and any earlier SQ
+  beats, or while a landing beat writes its buffer bank, or while the SQ client has no credit. With
+  no earlier SQ beat waiting and no bank write, that is at most 23 cycles. No fetch of the queue is
+  started from the cycle in which RING_ERROR is set until it is cleared, so an SQ read of the queue
+  seen on ``m_axi`` after that cycle was started before it.
 
 Policy pages
 ~~~~~~~~~~~~

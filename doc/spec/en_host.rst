@@ -308,8 +308,9 @@ through ``tcpl``.
 - REQ-HOST-008: ``job_start`` pulses once for every taken slot, never for a slot in use, and every
   admission carries the entry's len (bits 31:0), ctime, policy, sgl, sglcnt and record address, the
   slot and the queue.
-- REQ-HOST-009: an entry that is malformed as above completes INVALID with its cmd_id, sq_index,
-  queue and len, and produces no admission and no memory access other than its own fetch. A
+- REQ-HOST-009: an entry that is malformed as above completes INVALID with its cmd_id, sq_index
+  and queue, and produces no admission and no memory access other than its own fetch. Its CQ len is
+  not defined. A
   well-formed GET, MIGRATE or SCRUB is admitted on ``gadm`` with the fields of its entry and never
   on ``adm``.
 - REQ-HOST-023: every beat on ``rd_dat`` is taken in the cycle it is presented and its credit

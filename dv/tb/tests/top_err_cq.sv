@@ -1,4 +1,4 @@
-// covers: REQ-CALL-011
+// covers: REQ-CALL-011 REQ-IF-038
 package tb_test;
   localparam longint BUDGET = 1500000;
   localparam int READY_PCT = 10;

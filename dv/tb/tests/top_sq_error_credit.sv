@@ -1,4 +1,4 @@
-// covers: REQ-CALL-011 REQ-HOST-017 REQ-HOST-024 REQ-IF-030
+// covers: REQ-CALL-011 REQ-HOST-017 REQ-HOST-024 REQ-IF-030 REQ-IF-038
 package tb_test;
   localparam longint BUDGET = 500000;
   localparam int READY_PCT = 10;
