@@ -3,6 +3,7 @@ module en_tier_refill_chk #(
     parameter int STORE_DEPTH = 384,
     parameter int PIDX_W      = 4,
     parameter int CNT_W       = 9,
+    parameter int CMDS        = 8,
     parameter int BEATS       = 4
 ) (
     input logic clk,
@@ -27,6 +28,9 @@ module en_tier_refill_chk #(
     input logic [$clog2(BEATS+1)-1:0] beat_count,
     input logic                       rd_credit,
     input logic                       tag_valid,
+    input logic [$clog2(CMDS+1)-1:0] tag_count,
+    input logic                       arrive_valid,
+    input logic [$clog2(CMDS+1)-1:0] arrive_count,
     input logic [                3:0] bt_entries,
     input logic [                3:0] tag_entries,
     input logic                       beat_valid,
@@ -66,14 +70,21 @@ module en_tier_refill_chk #(
 
   a_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bw_lane != 0 |-> beat_valid && !beat_err && {1'b0, bw_lane} < tag_entries)
+      bw_lane != 0 |-> tag_valid && beat_valid && !beat_err && {1'b0, bw_lane} < tag_entries)
   else $error("en_tier_refill: lane %0d past the %0d entries of its beat", bw_lane, tag_entries);
 
-  // beats return in command order, so the oldest tag names the arriving beat
+  // beats return in command order, so the oldest read not yet answered names the arriving beat
   a_beat_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_dat_valid |-> tag_valid && rd_dat_bytes == {bt_entries, 3'd0})
+      rd_dat_valid |-> arrive_valid && rd_dat_bytes == {bt_entries, 3'd0})
   else $error("en_tier_refill: beat of %0d bytes for a read of %0d entries", rd_dat_bytes, bt_entries);
+
+  // the tag fifo holds the reads not yet answered and the beats still buffered
+  a_arrive_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(tag_count) == int'(arrive_count) + int'(beat_count))
+  else $error("en_tier_refill: %0d tags for %0d reads in flight and %0d beats", tag_count,
+              arrive_count, beat_count);
 
   // beats received less credits returned are the beats still buffered
   int beats_in;
@@ -107,6 +118,7 @@ bind en_tier_refill en_tier_refill_chk #(
     .STORE_DEPTH(STORE_DEPTH),
     .PIDX_W     (PIDX_W),
     .CNT_W      (CNT_W),
+    .CMDS       (CMDS),
     .BEATS      (BEATS)
 ) u_chk (
     .clk          (clk),
@@ -130,6 +142,9 @@ bind en_tier_refill en_tier_refill_chk #(
     .beat_count   (beat_count),
     .rd_credit    (rd_credit),
     .tag_valid    (tag_valid),
+    .tag_count    (tag_count),
+    .arrive_valid (arrive_valid),
+    .arrive_count (arrive_count),
     .bt_entries   (bt_entries),
     .tag_entries  (tag_entries),
     .beat_valid   (beat_valid),

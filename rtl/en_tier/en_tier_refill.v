@@ -110,21 +110,25 @@ module en_tier_refill #(
   wire [$clog2(BEATS+1)-1:0] beat_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // beats, each with the tag of its read, which leaves the tag fifo when the beat arrives
+  // beats
   wire beat_valid;
-  wire [TAG_W+512:0] beat_data;
-  // verilator lint_off UNUSEDSIGNAL
-  // a tag is always waiting when a beat arrives, which the bound checker holds
+  wire [512:0] beat_data;
   wire tag_valid;
-  // verilator lint_on UNUSEDSIGNAL
   wire [TAG_W-1:0] tag_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // the arrival fifo holds the same reads as the tag fifo, which the bound checker compares
+  wire arrive_valid;
+  wire arrive_in_ready;
+  wire [$clog2(CMDS+1)-1:0] arrive_count;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [TAG_W-1:0] arrive_data;
   assign bt_arrive = rd_dat_valid;
-  assign bt_pool = tag_data[TAG_W-1:4];
-  assign bt_entries = tag_data[3:0];
-  assign tag_pool = beat_data[TAG_W+512:517];
-  assign tag_entries = beat_data[516:513];
+  assign bt_pool = arrive_data[TAG_W-1:4];
+  assign bt_entries = arrive_data[3:0];
+  assign tag_pool = tag_data[TAG_W-1:4];
+  assign tag_entries = tag_data[3:0];
   reg [2:0] bw_lane;
-  wire bw_ready = beat_valid;
+  wire bw_ready = beat_valid && tag_valid;
   assign bw_drop = bw_ready && beat_data[512];
   wire bw_last = ({1'b0, bw_lane} + 4'd1 == tag_entries);
   wire bw_pop = bw_drop || (bw_write && bw_last);
@@ -214,9 +218,25 @@ module en_tier_refill #(
       .in_ready (tag_in_ready),
       .in_data  ({rf_pool, rf_entries}),
       .out_valid(tag_valid),
-      .out_ready(rd_dat_valid),
+      .out_ready(bw_pop),
       .out_data (tag_data),
       .count    (tag_count)
+  );
+
+  // tags again, popped as each beat arrives, so that CONS moves with the data and not before it
+  en_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(CMDS)
+  ) u_arrive (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rf_reserve),
+      .in_ready (arrive_in_ready),
+      .in_data  ({rf_pool, rf_entries}),
+      .out_valid(arrive_valid),
+      .out_ready(rd_dat_valid),
+      .out_data (arrive_data),
+      .count    (arrive_count)
   );
 
   en_fifo #(
@@ -242,14 +262,14 @@ module en_tier_refill #(
 
   // beats from the free rings, taken without back-pressure because of the credits
   en_fifo #(
-      .WIDTH(TAG_W + 513),
+      .WIDTH(513),
       .DEPTH(BEATS)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rd_dat_valid),
       .in_ready (beat_in_ready),
-      .in_data  ({tag_data, rd_dat_err, rd_dat_data}),
+      .in_data  ({rd_dat_err, rd_dat_data}),
       .out_valid(beat_valid),
       .out_ready(bw_pop),
       .out_data (beat_data),

@@ -1368,8 +1368,7 @@ module tb_en_tier;
     end
   endtask
 
-  // sixteen aborted jobs of one pool hold eight buffers each while its store is full, and other
-  // pools are still served
+  // longest run of cycles in which a waiting admission sees no free set
   int set_waits = 0;
   int set_wait_max = 0;
 
@@ -1379,6 +1378,8 @@ module tb_en_tier;
     if (set_waits > set_wait_max) set_wait_max = set_waits;
   end
 
+  // sixteen aborted jobs of one pool hold eight buffers each while its store is full, and other
+  // pools are still served
   task automatic case_abort_flood();
     bit [31:0] st;
     policy_t v = base_policy;
