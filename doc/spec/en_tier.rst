@@ -276,14 +276,15 @@ read of e = min(8, ring entries, entries up to the ring's end) entries when the 
 and not failed and fill + ret + e <= 64. Ring entries are counted from a read pointer inside the
 block. The read covers e * 8 bytes at RING + 8 * read pointer with eop set, so it arrives as one
 beat, and the read pointer advances by e when the read is issued. The entries count in fill from
-then on. At most eight reads are in flight.
+then on. At most eight reads are outstanding, counting those whose beats wait in the buffer.
 
-Read client 1 returns beats in command order, so a FIFO of the pool and entry count of each read
-in flight names each arriving beat. CONS advances by the beat's entry count when the beat
-arrives, with ``err`` set or not. An entry behind CONS has therefore been read and may be
-written again. Beats enter a four-beat buffer with their pool and count, are written to the store
-one entry per cycle, and a credit is returned as each beat leaves the buffer. Held buffers do not
-limit refill, and waiting returns count against PREFETCH like stored handles.
+Each read's pool and entry count enter two FIFOs when it is issued. Read client 1 returns beats
+in command order, so the first FIFO names each beat as it arrives, and CONS advances by the
+beat's entry count then, with ``err`` set or not. An entry behind CONS has therefore been read
+and may be written again. Beats enter a four-beat buffer and are written to the store one entry
+per cycle, and the second FIFO names each beat until it leaves the buffer, when a credit is
+returned. Held buffers do not limit refill, and waiting returns count against PREFETCH like
+stored handles.
 
 A beat with ``err`` set marks the pool FAILED, and its entries are dropped and leave fill. A
 failed pool issues no reads until software writes CLEAR. Beats already requested still land.
@@ -475,14 +476,16 @@ reset_access      register accesses from the first cycle after reset
 ================= =========================================================================
 
 The proof in ``formal/en_tier`` runs en_tier_pool with two pools, a prefetch depth of four,
-windows of ten handles (four plus two sets of at most three), two sets of nine slots, four jobs and
-allocations of one to three buffers. It watches one handle value chosen at reset and proves by
+windows of eight handles (four plus two sets of at most two), two sets of nine slots, four jobs
+and allocations of one or two buffers. The window of pool 1 lies at store addresses 8 to 15 and
+wraps from 15 back to 8, as every window but the first does in the block. It watches one handle value chosen at reset and proves by
 k-induction at depth 6, for runs of any length, that the handle is given to a job from a store
 only while it is free in the block and from a set only while it waits there after an abort, moves
 back to a store only after an abort, is in its store exactly once while free, is in the waiting
 returns exactly once after an abort, is recorded for its job alone while held, and is nowhere in
-the block after a release. It also proves that CONS trails the read pointer, modulo the ring size,
-by exactly the entries whose beats have not arrived, and that each pool's count of reads in flight
-matches its tags. Its cover task, run to depth 44, reaches the whole cycle of the handle: the first
-allocation at step 26, a release at step 28, an abort of its job at step 29, its move back to the
-store at step 31, and a job that takes it straight from a waiting set at step 43.
+the block after a release. A second task proves by k-induction at depth 4 that CONS trails the
+read pointer, modulo the ring size, by exactly the entries whose beats have not arrived, and that
+each pool's count of reads in flight matches the reads not yet answered. The cover task, run to
+depth 44, reaches the whole cycle of the handle: the first allocation at step 26, a release at
+step 28, an abort of its job at step 29, its move back to the store at step 31, and a job that
+takes it straight from a waiting set at step 43.

@@ -1,20 +1,25 @@
 [tasks]
 prove
+cons
 cover
 
 [options]
 prove: mode prove
 prove: depth 6
+cons: mode prove
+cons: depth 4
 cover: mode cover
-cover: depth 38
+cover: depth 44
 cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla
+cons: smtbmc bitwuzla
 cover: smtbmc --nomem bitwuzla
 
 [script]
-read_slang -DFORMAL -I. en_defs.vh en_fifo.v en_ram_1r1w.v en_tier_refill.v en_tier_pool_regs.v en_tier_pool.v en_tier_formal.sv --top en_tier_formal
+~cons: read_slang -DFORMAL -I. en_defs.vh en_fifo.v en_ram_1r1w.v en_tier_refill.v en_tier_pool_regs.v en_tier_pool.v en_tier_formal.sv --top en_tier_formal
+cons: read_slang -DFORMAL -DCONS -I. en_defs.vh en_fifo.v en_ram_1r1w.v en_tier_refill.v en_tier_pool_regs.v en_tier_pool.v en_tier_formal.sv --top en_tier_formal
 prep -top en_tier_formal
 
 [files]

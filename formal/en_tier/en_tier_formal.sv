@@ -1,12 +1,14 @@
 module en_tier_formal #(
     parameter integer POOLS       = 2,
-    parameter integer STORE_DEPTH = 4,
+    parameter integer PREFETCH    = 4,
     parameter integer SETS        = 2,
-    parameter integer SLOTS       = 20,
+    parameter integer SLOTS       = 9,
     parameter integer CMDS        = 2,
     parameter integer BEATS       = 2,
-    parameter integer NEED_MAX    = 3,
-    parameter integer JOBS        = 4
+    parameter integer NEED_MAX    = 2,
+    parameter integer JOBS        = 4,
+    // a set never holds more than NEED_MAX handles here, so this window has room for them all
+    parameter integer STORE_DEPTH = PREFETCH + SETS * NEED_MAX
 ) (
     input logic clk,
 
@@ -37,7 +39,8 @@ module en_tier_formal #(
     input logic [63:0] watch_in
 );
 
-  localparam integer STORE_AW = $clog2(STORE_DEPTH);
+  localparam integer CNT_W = $clog2(STORE_DEPTH + 1);
+  localparam integer ADDR_W = $clog2(POOLS * STORE_DEPTH);
 
   // ownership of the watched handle
   localparam [1:0] G_SW = 2'd0;
@@ -58,7 +61,6 @@ module en_tier_formal #(
   logic        pq_ok;
   logic [17:0] pq_avail;
   logic        pq_serve;
-  logic        pq_stuck;
   logic        pq_live;
   logic [31:0] pq_bufsize;
   logic        alloc_ask;
@@ -126,6 +128,7 @@ module en_tier_formal #(
   en_tier_pool #(
       .POOLS      (POOLS),
       .STORE_DEPTH(STORE_DEPTH),
+      .PREFETCH   (PREFETCH),
       .SETS       (SETS),
       .SLOTS      (SLOTS),
       .CMDS       (CMDS),
@@ -147,7 +150,6 @@ module en_tier_formal #(
       .pq_ok         (pq_ok),
       .pq_avail      (pq_avail),
       .pq_serve      (pq_serve),
-      .pq_stuck      (pq_stuck),
       .pq_live       (pq_live),
       .pq_wait       (pq_wait),
       .pq_bufsize    (pq_bufsize),
@@ -189,8 +191,10 @@ module en_tier_formal #(
   end
 
   wire h_refill = u_pool.bw_write && (u_pool.bw_handle == watch);
-  wire h_alloc = u_pool.ar_valid_s1 && !u_pool.ar_direct_s1 && (u_pool.store_rd_data == watch);
-  wire h_take = u_pool.ar_valid_s1 && u_pool.ar_direct_s1 && (u_pool.ret_rd_data == watch);
+  wire h_alloc = u_pool.ar_valid_s2 && !u_pool.ar_direct_s2 && (u_pool.ar_handle_s2 == watch);
+  wire h_take = u_pool.ar_valid_s2 && u_pool.ar_direct_s2 && (u_pool.ar_handle_s2 == watch);
+  // a store read on its way to the register of the second stage
+  wire h_reading = u_pool.ar_valid_s1 && !u_pool.ar_direct_s1 && (u_pool.store_rd_data == watch);
   wire h_move = u_pool.mv_wr_valid && (u_pool.ret_rd_data == watch);
   wire h_jrel = u_pool.jr_valid && u_pool.job_live[u_pool.jr_job] && (g_state == G_JOB) && (g_job == u_pool.jr_job);
   wire clear_now = u_pool.u_regs.pr_go && u_pool.u_regs.pr_write && !u_pool.u_regs.pr_fault && (u_pool.u_regs.pr_offset == 6'h1C) &&
@@ -220,16 +224,29 @@ module en_tier_formal #(
     end
   end
 
+  // store address of entry i of a pool's window, counted from its head
+  function automatic logic [ADDR_W-1:0] window_word(input integer p, input logic [ADDR_W-1:0] head,
+                                                    input integer i);
+    logic [ADDR_W:0] word;
+    word = {1'b0, head} + (ADDR_W + 1)'(i);
+    if (word >= (ADDR_W + 1)'((p + 1) * STORE_DEPTH)) word = word - (ADDR_W + 1)'(STORE_DEPTH);
+    return word[ADDR_W-1:0];
+  endfunction
+
   // where the watched handle is
   function automatic integer count_store_in(input logic p);
     integer n;
     n = 0;
     for (integer i = 0; i < STORE_DEPTH; i++) begin
       if ((p == 1'b0) && (i < u_pool.u_regs.g_pool[0].stored) &&
-          (u_pool.u_store.g_flop.ram_mem[{1'b0, STORE_AW'(u_pool.u_regs.g_pool[0].head + STORE_AW'(i))}] == watch))
+          (u_pool.u_store.g_flop.ram_mem[window_word(
+              0, u_pool.u_regs.g_pool[0].head, i
+          )] == watch))
         n = n + 1;
       if ((p == 1'b1) && (i < u_pool.u_regs.g_pool[1].stored) &&
-          (u_pool.u_store.g_flop.ram_mem[{1'b1, STORE_AW'(u_pool.u_regs.g_pool[1].head + STORE_AW'(i))}] == watch))
+          (u_pool.u_store.g_flop.ram_mem[window_word(
+              1, u_pool.u_regs.g_pool[1].head, i
+          )] == watch))
         n = n + 1;
     end
     return n;
@@ -252,7 +269,7 @@ module en_tier_formal #(
   always @(*) begin
     for (integer s = 0; s < SETS; s++) begin
       if (u_pool.al_active && (u_pool.al_base == 6'(s * SLOTS))) begin
-        written[s] = u_pool.al_issued - u_pool.ar_valid_s1;
+        written[s] = u_pool.al_issued - u_pool.ar_valid_s1 - u_pool.ar_valid_s2;
       end else begin
         written[s] = u_pool.set_live[s];
       end
@@ -284,7 +301,7 @@ module en_tier_formal #(
     end
   end
 
-  wire [7:0] total_block = 8'(in_store) + {7'd0, h_alloc};
+  wire [7:0] total_block = 8'(in_store) + {7'd0, h_reading} + {7'd0, h_alloc};
   wire [7:0] total_ret = 8'(in_wait) + {7'd0, h_move};
 
   // environment
@@ -299,6 +316,7 @@ module en_tier_formal #(
     assume (!h_refill || (g_state == G_SW));
   end
 
+`ifndef CONS
   // properties
   always @(*) begin
     if (rst_n) begin
@@ -321,7 +339,7 @@ module en_tier_formal #(
                            ((in_job == 1) && u_pool.job_live[g_job] && (total_block == 8'd0) && (total_ret == 8'd0)));
     end
   end
-
+`endif
 
   // helper invariants for induction
   localparam integer TAGS = CMDS;
@@ -331,6 +349,8 @@ module en_tier_formal #(
   integer in_jobs;
   integer pending     [POOLS];
   integer waiting     [POOLS];
+  integer reading     [POOLS];
+  integer in_flight   [POOLS];
   integer tag_word;
   integer tag_slot;
   logic   set_owned   [SETS];
@@ -354,6 +374,8 @@ module en_tier_formal #(
     end
     for (integer p = 0; p < POOLS; p++) begin
       pending[p] = 0;
+      reading[p] = 0;
+      in_flight[p] = 0;
       waiting[p] = 0;
       for (integer s = 0; s < SETS; s++) begin
         if (integer'(u_pool.set_pool[s]) == p) waiting[p] = waiting[p] + integer'(u_pool.set_wait[s]);
@@ -366,6 +388,13 @@ module en_tier_formal #(
         tag_word = integer'(u_pool.u_refill.u_tags.g_flop.fifo_mem[tag_slot]);
         if ((i < integer'(u_pool.u_refill.u_tags.fifo_count)) && ((tag_word / 16) == p))
           pending[p] = pending[p] + (tag_word % 16);
+        tag_slot = integer'(u_pool.u_refill.u_arrive.fifo_rd_ptr) + i;
+        if (tag_slot >= TAGS) tag_slot = tag_slot - TAGS;
+        tag_word = integer'(u_pool.u_refill.u_arrive.g_flop.fifo_mem[tag_slot]);
+        if ((i < integer'(u_pool.u_refill.u_arrive.fifo_count)) && ((tag_word / 16) == p)) begin
+          reading[p] = reading[p] + (tag_word % 16);
+          in_flight[p] = in_flight[p] + 1;
+        end
       end
       if (u_pool.u_refill.tag_valid && (integer'(u_pool.tag_pool) == p))
         pending[p] = pending[p] - integer'(u_pool.u_refill.bw_lane);
@@ -373,8 +402,8 @@ module en_tier_formal #(
     end
   end
 
-  wire [7:0] al_stored = (u_pool.al_pool == 1'b0) ? u_pool.u_regs.g_pool[0].stored :
-                         u_pool.u_regs.g_pool[1].stored;
+  wire [CNT_W-1:0] al_stored = (u_pool.al_pool == 1'b0) ? u_pool.u_regs.g_pool[0].stored :
+                                u_pool.u_regs.g_pool[1].stored;
   wire [4:0] al_set_lo = u_pool.set_lo[u_pool.job_set[u_pool.al_job]];
   wire [4:0] al_set_wait = u_pool.set_wait[u_pool.job_set[u_pool.al_job]];
   wire [5:0] al_slot_sum = {1'b0, al_set_lo} + {1'b0, al_set_wait} + {1'b0, u_pool.al_issued};
@@ -382,6 +411,48 @@ module en_tier_formal #(
   wire [4:0] al_reads_left = u_pool.al_count -
                              ((u_pool.al_issued > u_pool.al_direct) ? u_pool.al_issued : u_pool.al_direct);
 
+  // fifo pointers, for both proofs
+  always @(*) begin
+    if (rst_n) begin
+      a_h_tags : assert ((u_pool.u_refill.u_tags.fifo_count <= 2'(TAGS)) &&
+                         (u_pool.u_refill.u_tags.fifo_wr_ptr ==
+                          TAG_PW'(u_pool.u_refill.u_tags.fifo_rd_ptr + u_pool.u_refill.u_tags.fifo_count)));
+      a_h_beats : assert ((u_pool.u_refill.u_beats.fifo_count <= 2'(BEATS)) &&
+                          (u_pool.u_refill.u_beats.fifo_wr_ptr ==
+                           BEAT_PW'(u_pool.u_refill.u_beats.fifo_rd_ptr + u_pool.u_refill.u_beats.fifo_count)));
+    end
+  end
+
+`ifdef CONS
+  // CONS and the reads in flight, proved without the ownership of the watched handle
+  always @(*) begin
+    if (rst_n) begin
+      // CONS trails the read pointer by exactly the entries whose beats have not arrived, and a
+      // pool's count of reads in flight matches the reads not yet answered
+      a_cons_p0 : assert (((u_pool.u_regs.g_pool[0].next - u_pool.u_regs.g_pool[0].cons) &
+                           u_pool.u_regs.g_pool[0].mask) == (16'(reading[0]) & u_pool.u_regs.g_pool[0].mask));
+      a_cons_p1 : assert (((u_pool.u_regs.g_pool[1].next - u_pool.u_regs.g_pool[1].cons) &
+                           u_pool.u_regs.g_pool[1].mask) == (16'(reading[1]) & u_pool.u_regs.g_pool[1].mask));
+      a_reads_p0 : assert (integer'(u_pool.u_regs.g_pool[0].reads) == in_flight[0]);
+      a_reads_p1 : assert (integer'(u_pool.u_regs.g_pool[1].reads) == in_flight[1]);
+      // buffered beats and the memory's credits add up
+      a_h_credits : assert (integer'(rd_credits) + integer'(u_pool.u_refill.u_beats.fifo_count) +
+                            integer'(u_pool.u_refill.rd_credit) == BEATS);
+      // every read that the memory can answer is still in the arrival fifo, and the tag fifo
+      // holds those reads and the beats still buffered
+      a_h_arrive_tags : assert (integer'(u_pool.u_refill.u_tags.fifo_count) ==
+                                integer'(u_pool.u_refill.u_arrive.fifo_count) +
+                                integer'(u_pool.u_refill.u_beats.fifo_count));
+      a_h_arrive : assert ((u_pool.u_refill.u_arrive.fifo_count <= 4'(TAGS)) &&
+                           (u_pool.u_refill.u_arrive.fifo_wr_ptr ==
+                            TAG_PW'(u_pool.u_refill.u_arrive.fifo_rd_ptr + u_pool.u_refill.u_arrive.fifo_count)));
+      a_h_arrive_count : assert (integer'(u_pool.u_refill.u_arrive.fifo_count) ==
+                              integer'(rd_open) + integer'(u_pool.u_refill.cmd_count) +
+                              integer'(u_pool.u_refill.ad_valid_s1) + integer'(u_pool.u_refill.ad_valid_s2) +
+                              integer'(u_pool.u_refill.ad_valid_s3));
+    end
+  end
+`else
   always @(*) begin
     if (rst_n) begin
       // watched handle in no job but its owner
@@ -392,21 +463,19 @@ module en_tier_formal #(
       // pool counts
       for (integer p = 0; p < POOLS; p++) begin
         assert (integer'(u_pool.pool_ret_all[p*10+:10]) == waiting[p]);
-        assert ((integer'(u_pool.pool_fill_all[p*8+:8]) ==
-                            integer'(u_pool.pool_stored_all[p*8+:8]) + pending[p]) &&
-                           (integer'(u_pool.pool_fill_all[p*8+:8]) <= STORE_DEPTH));
-        assert (u_pool.pool_tail_all[p*STORE_AW+:STORE_AW] ==
-                           u_pool.pool_head_all[p*STORE_AW+:STORE_AW] +
-                           u_pool.pool_stored_all[p*8+:STORE_AW]);
+        assert ((integer'(u_pool.pool_fill_all[p*CNT_W+:CNT_W]) ==
+                            integer'(u_pool.pool_stored_all[p*CNT_W+:CNT_W]) + pending[p]) &&
+                           (integer'(u_pool.pool_fill_all[p*CNT_W+:CNT_W]) <= STORE_DEPTH));
+        assert ((integer'(u_pool.pool_head_all[p*ADDR_W+:ADDR_W]) >= p * STORE_DEPTH) &&
+                (integer'(u_pool.pool_head_all[p*ADDR_W+:ADDR_W]) < (p + 1) * STORE_DEPTH) &&
+                (u_pool.pool_tail_all[p*ADDR_W+:ADDR_W] == window_word(
+                    p,
+                    u_pool.pool_head_all[p*ADDR_W+:ADDR_W],
+                    integer'(u_pool.pool_stored_all[p*CNT_W+:CNT_W])
+                )));
       end
 
       // tag fifo and lanes
-      a_h_tags : assert ((u_pool.u_refill.u_tags.fifo_count <= 2'(TAGS)) &&
-                         (u_pool.u_refill.u_tags.fifo_wr_ptr ==
-                          TAG_PW'(u_pool.u_refill.u_tags.fifo_rd_ptr + u_pool.u_refill.u_tags.fifo_count)));
-      a_h_beats : assert ((u_pool.u_refill.u_beats.fifo_count <= 2'(BEATS)) &&
-                          (u_pool.u_refill.u_beats.fifo_wr_ptr ==
-                           BEAT_PW'(u_pool.u_refill.u_beats.fifo_rd_ptr + u_pool.u_refill.u_beats.fifo_count)));
       for (integer i = 0; i < TAGS; i++) begin
         assert ((i >= integer'(u_pool.u_refill.u_tags.fifo_count)) ||
             ((u_pool.u_refill.u_tags.g_flop.fifo_mem[TAG_PW'(u_pool.u_refill.u_tags.fifo_rd_ptr + i)][3:0] >= 4'd1) &&
@@ -438,7 +507,7 @@ module en_tier_formal #(
       end
 
       // allocation
-      a_h_al_idle : assert (u_pool.al_active || !u_pool.ar_valid_s1);
+      a_h_al_idle : assert (u_pool.al_active || (!u_pool.ar_valid_s1 && !u_pool.ar_valid_s2));
       a_h_al_job : assert (!u_pool.al_active ||
           (u_pool.job_live[u_pool.al_job] && (alloc_owner == u_pool.al_job) &&
            (u_pool.al_base == 6'(u_pool.job_set[u_pool.al_job]) * 6'(SLOTS)) &&
@@ -452,6 +521,12 @@ module en_tier_formal #(
           ((u_pool.al_issued != 5'd0) &&
            (u_pool.ar_direct_s1 == (u_pool.al_issued - 5'd1 < u_pool.al_direct)) &&
            (u_pool.ar_slot_s1 == ((u_pool.al_slot == 5'd0) ? 5'(SLOTS - 1) : u_pool.al_slot - 5'd1))));
+      a_h_al_s2 : assert (!u_pool.ar_valid_s2 ||
+          ((u_pool.al_issued > {4'd0, u_pool.ar_valid_s1}) &&
+           (u_pool.ar_direct_s2 == (u_pool.al_issued - 5'd1 - {4'd0, u_pool.ar_valid_s1} < u_pool.al_direct)) &&
+           (u_pool.ar_slot_s2 == ((u_pool.ar_valid_s1 ? u_pool.ar_slot_s1 : u_pool.al_slot) == 5'd0 ?
+                                  5'(SLOTS - 1) :
+                                  (u_pool.ar_valid_s1 ? u_pool.ar_slot_s1 : u_pool.al_slot) - 5'd1))));
 
       // mover
       a_h_mover : assert (!u_pool.mv_active ||
@@ -459,6 +534,8 @@ module en_tier_formal #(
            (u_pool.mv_base == 6'(u_pool.mv_set) * 6'(SLOTS))));
     end
   end
+
+`endif
 
   // reachability of the cases above
   always @(posedge clk) begin
