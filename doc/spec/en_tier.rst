@@ -332,8 +332,8 @@ its own job number is free, so at least one set has no live job. No allocation r
 wait, so the mover does not pause, and no handle enters a set. The mover therefore copies at
 most 320 handles and starts at most 31 times (once per set, and once more per abort that adds
 handles to the set it is draining) before that set is empty. With the three cycles in which the
-admission sees the free set and starts, an admission that finds no free set starts its
-allocation within 360 cycles.
+admission sees the free set and starts, an admission that finds no free set has one within 360
+cycles, and starts then if its buffers are on chip.
 
 Pool registers
 ~~~~~~~~~~~~~~
