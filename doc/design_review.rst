@@ -250,11 +250,13 @@ otherwise.
      - The known-issue list said an admission could stall while every return set waits for a full
        store, against REQ-TIER-038.
      - medium
-     - The entry predated the take-over of waiting sets. REQ-TIER-038 holds, and the entry is gone.
-     - tier_setstall: with all 16 sets waiting for a full pool, an admission to another pool
-       completes NO_BUFFER at once. It reads signals added with the take-over, so it was not run
-       on the design before it.
-     - runs: tier_setstall
+     - The entry predated the take-over of waiting sets and was removed. REQ-TIER-038 now bounds
+       the wait for a set (PR-1).
+     - tier_setstall: 16 aborts leave every set with returns, which all reach the store, an
+       admission to another pool is served, and admissions that find no free set take over the set
+       their job has just left. It reads signals added with the take-over, so it was not run on
+       the design before it.
+     - runs: tier_setstall, with the expectations of PR-1
    * - CR-8
      - en_fifo's three-entry output buffer drew a synthesis warning for an index past its end, and
        en_dma's read and write paths repeated one one-hot select.
@@ -606,3 +608,97 @@ is built, and each test named runs in ``make test`` or ``make formal``.
        {0, 1, 6, 7}; the plan unit over all 2,516 patterns.
      - model: lrc_plan_against_galois (2,236 rebuilt, 252 UNRECOVERABLE, 13 SINGULAR, none of
        three erasures); runs: get_plan (the plans of all 2,516 patterns), top_lrc_singular
+
+Review of the ports of release 1.2
+----------------------------------
+
+A reading of the ports of release 1.2 found the faults below. Each was fixed at its cause with a
+test that fails on the old design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 6 26 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - PR-1
+     - Sixteen RS(6,2) PUTs to pool 8 fail on their record writes while the store of pool 8
+       refills to 64 behind them. Their 128 returned buffers wait in all 16 return sets for a store
+       with no room, and three PUTs to pool 0, which holds 30 buffers, complete NO_BUFFER.
+     - high
+     - Each pool's window of the store holds 384 handles (PREFETCH + SETS * SLOTS), so every
+       waiting return has room, while refill still reads ahead only to 64. The pool store grows to
+       6,144 x 64 bits in 48 macros, and both STATUS counts saturate at 127. An admission that
+       finds no free set waits for the mover, at most 360 cycles, or takes over a waiting set of
+       its own pool, and never completes NO_BUFFER for want of a set (REQ-TIER-038).
+     - top_pool_return_sets (the three PUTs to pool 0 completed NO_BUFFER on the old design),
+       tier_abort_flood. tier_abort and tier_setstall keep their stimulus and expect the returns
+       in the store and the admission served.
+     - runs: top_pool_return_sets, tier_abort_flood, tier_abort, tier_setstall; proof en_tier
+   * - PR-2
+     - One pool of four SQ read credits serves both admission queues. A PUT on queue 1 behind six
+       GETs on queue 0, whose shard reads answer 15,000 cycles late, completes 47,398 cycles after
+       its doorbell. An SQ fetch SLVERR of queue 1 while fifteen PUTs hold job slots sets
+       RING_ERROR 14,361 cycles after the error beat, and queue 1 is fetched seven times
+       meanwhile.
+     - high
+     - Every SQ beat is written as it lands into an entry store of one entry per job slot, and the
+       two admission queues hold slot numbers, 16 deep, so neither can fill. The credit of a beat
+       returns in the next cycle, and the PUT and read-path streams share only the job slots
+       (REQ-HOST-023). An error beat sets RING_ERROR 12 cycles after its R beat plus its wait in
+       the read buffer (REQ-HOST-024, REQ-IF-038).
+     - top_sq_streams (a PUT beside six GETs and a GET beside eight PUTs), top_sq_error_credit,
+       en_host_streams, en_host_fetch_error.
+     - runs: top_sq_streams, top_sq_error_credit, top_err_sq, en_host_streams,
+       en_host_fetch_error
+   * - PR-3
+     - CONS advances when a refill read is issued. With reads answered 200 to 600 cycles late,
+       CONS of a ring of 8 reads 7 before the read of entries 0 to 6 has returned. Software writes
+       new handles into entries 7 and 0 to 5, the read returns them in place of the first ones,
+       entries 0 to 5 are read again after PROD wraps, and one buffer goes to two PUTs.
+     - high
+     - A read pointer moves at the reservation and gives the read address, and CONS advances by a
+       read's entry count when its beat arrives (REQ-TIER-061). SIZE, RING_LO and RING_HI writes
+       are refused while refill reads of the pool are in flight (REQ-TIER-062).
+     - top_cons_refill, tier_cons_late; the en_tier proof task cons.
+     - runs: top_cons_refill, tier_cons_late; proof en_tier (cons)
+   * - PR-4
+     - SQ_HEAD advances at the fetch commit. On a ring of four entries whose SQ reads answer 200
+       to 500 cycles late, SQ_HEAD reads 3 with none of three reads answered. Software writes
+       commands 4, 5 and 6 into SQ 3, 0 and 1, the CQ entries of SQ 0 and 1 carry cmd_id 5 and 6,
+       and commands 1 and 2 never run.
+     - high
+     - A fetch pointer per queue moves at the commit and gives the fetch address. SQ_HEAD takes
+       the next index when the entry's beat lands (REQ-HOST-025), and the ring registers are
+       refused while a fetch of the queue is in flight (REQ-HOST-026).
+     - top_sq_head_reuse, en_host_sq_head (SQ_HEAD read with fetches outstanding, SIZE and SQ_LO
+       refused during a fetch).
+     - runs: top_sq_head_reuse, en_host_sq_head
+   * - PR-5
+     - REQ-HOST-020 gave a GET, SCRUB or MIGRATE only latency terms. Fifteen GETs of 90 to 120 KB
+       objects on queues 1 to 3 keep a GET of queue 0 behind them in en_get, and a legal drain of
+       queue 0 takes 73,176 cycles against a bound of 16,000, so en_host_chk stops the test.
+     - medium
+     - Each job in flight adds a term of its own. A read-path job's term grows with the clen and
+       len of its ``gcpl`` by the stated rates of the read-path units, and every admitted job adds
+       one for its list entries (en_host specification, "Drain bound"). en_host_chk learns a
+       read-path term at ``gcpl`` and counts a term not yet known at its cap.
+     - top_drain_get; en_host_drain with GETs, a SCRUB and a MIGRATE on the drained queues.
+     - runs: top_drain_get, en_host_drain, top_disable_inflight
+   * - PR-6
+     - A CQ write error set RING_ERROR two cycles after ``wr_done``, and the fetch saw it only
+       then. With ``wr_done`` five, six and seven cycles after a commit of the queue, the next
+       read command of the queue was presented two, one and zero cycles after RING_ERROR was set.
+     - medium
+     - en_host_cpl names the queue of a failed CQ write to the fetch in the cycle of ``wr_done``,
+       and the commit stage refuses the queue from the next cycle. RING_ERROR is set three cycles
+       after ``wr_done``, five after the B response, and the slot of the failed entry is freed in
+       that cycle (REQ-HOST-027, REQ-IF-038).
+     - en_host_cq_error (16 queues, ``wr_done`` one to eight cycles after a commit),
+       en_host_cpl_ring_error (RING_ERROR and the free slot exactly three cycles after
+       ``wr_done``), top_err_cq.
+     - runs: en_host_cq_error, en_host_cpl_ring_error, top_err_cq
