@@ -135,10 +135,19 @@ Design
 - en_host fetches one SQ entry per read command, at most one every 7 cycles, and writes one CQ entry
   every 5 cycles. A CQ entry already being written when a ring error arrives is still written.
 - The drain bound of REQ-HOST-020 adds the worst rate of every stage of a read-path job, so it lies
-  far above a real drain: top_drain_get drains in 73,176 cycles against a bound of 7,504,332. A
-  read-path job's term is known only from its ``gcpl``, so the checker catches a job that never
-  ends only at the cap of its term, which ``+drain_bytes`` brings down to the test's largest object.
-  Archive headers that the block did not write are outside the bound.
+  far above a real drain: top_drain_get drains in 73,101 cycles against a bound of 7,504,332, about
+  100 times as long. A read-path job's term is known only from its ``gcpl``, when the job completes,
+  and until then the checker counts it at its cap, which ``+drain_bytes`` brings down to the test's
+  largest object. A job that never ends is therefore caught only at that cap or by the test's cycle
+  watchdog. Archive headers that the block did not write are outside the bound.
+- An admission that finds no free return set waits at most 360 cycles for the mover
+  (REQ-TIER-038), which a_set_wait of en_tier_pool_chk asserts. No test comes near the bound: the
+  longest wait for a set in the tests is 0 cycles, so the bound rests on the argument of the en_tier
+  manual (Return sets).
+- RING_ERROR of an SQ fetch error follows its R beat by 12 cycles plus every cycle in which the beat
+  waits in en_dma's read buffer (REQ-IF-038). The wait has no fixed bound, because each cycle in
+  which a landing beat of any client writes the beat's bank adds one, and R beats of other clients
+  can keep landing there. In top_wrr and top_random_1 an SQ beat waited at most three cycles.
 - en_stripe serves one object at a time, and each object costs the last stripe's parity drain and
   about 40 cycles, so a stream of tiny objects runs at about one object per 52 cycles. A MIGRATE's
   ``mdone`` also waits for every open write of earlier PUTs.
@@ -264,7 +273,19 @@ Verification
   ends: the payloads are 1 to 4 bytes, so the bytes behind the bad header of framing went from 30
   to 2, and the rest and the cut archive block of reject from 10 and 20 bytes to 2 and 3. Only the
   abort case still holds a block of more than one word.
-- 80 tests run only under Verilator (the coverage list and 24 short top-level tests), so the
+- The en_tier proof (``formal/en_tier``) runs with allocations of one or two buffers. With one to
+  three its prove task took 340 s on a quiet machine against the 600 s limit of a proof run, and
+  with one or two it takes about 136 s. Two buffers still give a set fewer, as many and more
+  waiting handles than a job needs, and larger allocations are checked in simulation only, by
+  en_tier_pool_chk.
+- The top-level check of the RING_ERROR latency reads the grant, bank and credit state of client 0
+  in en_dma's read buffer and the ``rd_dat`` port of en_host by hierarchical name. It must follow
+  those names when the RTL changes, and it is left out of the gate-level runs (``TB_NETLIST``).
+- The top-level MSI check takes the CQ entries that an MSI covers as those acknowledged when the
+  MSI's AW is accepted. The block counts those acknowledged when it issues the write command, so
+  the check can count one or two entries acknowledged in between, and an MSI issued that much too
+  early would pass it.
+- 81 tests run only under Verilator (the coverage list and 23 short top-level tests), so the
   simulator no longer runs them, and the three testbenches of one test each run a second seed in the
   simulator to keep a test there. en_rs_ginv_seed2 repeats the check of all 256 inputs of a unit
   without state, so it differs from en_rs_ginv only in the simulator that runs it.
@@ -275,5 +296,5 @@ Verification
 - Under Verilator, ``tb_top`` holds the output of the reset synchronizer high until the reset input
   has fallen, because a two-state start gives the flops behind it no reset edge. The top-level
   tests that run under Verilator therefore do not see the synchronizer's first cycles after power-up,
-  which the 41 top-level tests in the simulator and the gate-level runs do. Resets in mid-test are
+  which the 63 top-level tests in the simulator and the gate-level runs do. Resets in mid-test are
   the same in both.
