@@ -32,8 +32,8 @@ mutant rows run in the simulator only.
 ========================= ===== =====================================================================
 Where                     Tests Which
 ========================= ===== =====================================================================
-simulator                 198   every unit test not on the coverage list, the second seeds of the
-                                three testbenches that hold one test, and 59 top-level tests: the
+simulator                 208   every unit test not on the coverage list, the second seeds of the
+                                three testbenches that hold one test, and 63 top-level tests: the
                                 throughput, latency and constrained-random runs, the reset and
                                 gate-level cases, every top-level test that took more than
                                 about 23 s in the simulator, and top_pool_return_sets and
@@ -77,20 +77,24 @@ not read.
 ======================== ======== ================================================================
 Level                    Tests    Contents
 ======================== ======== ================================================================
-common library           13       RAM wrappers (flop and macro builds), FIFO, CRC32C against the
+common library           15       RAM wrappers (flop and macro builds), FIFO, CRC32C against the
                                   crc32c package, all GF(2^8) products against galois, arbiters,
                                   one-hot select, packer, realigner, register slice
-en_host                  13       register map and context RAM, doorbells, WRR, CQ order and
+en_host                  17       register map and context RAM, doorbells, WRR, CQ order and
                                   phase, full rings and job table, drain, MSI and coalescing, MSI
                                   context reads behind fetches, ring errors, INVALID, read-path
-                                  routing
+                                  routing, PUT and read-path streams held apart, SQ fetch and CQ
+                                  write errors while the queue is fetched, SQ_HEAD with fetches
+                                  in flight
 en_dma                   14       random clients against an AXI4 memory with reordering, errors,
                                   interleaving, deep and slow memories, throughput, 64 read slots,
                                   a client that holds its credit, both list walker ports under
                                   contention and with 1-byte and 16-byte entries
-en_tier                  20       tier rule, admission checks, pools, refill, aborts, clock,
-                                  MIGRATE admission, TOO_LARGE on clen, arbitration with PUT, the
-                                  FORMAT bit in plans and MIGRATE results
+en_tier                  22       tier rule, admission checks, pools, refill, aborts into full
+                                  stores, admissions that find no free return set, CONS with
+                                  late refill reads, clock, MIGRATE admission, TOO_LARGE on clen,
+                                  arbitration with PUT, the FORMAT bit in plans and MIGRATE
+                                  results
 en_split, en_merge       11       block cutting against a model, merge order with blocks finishing
                                   out of order (DR-2), backpressure
 en_lzc                   16       corpus, short blocks, runs, DR-10, DR-11, DR-12, bubbles and
@@ -120,19 +124,21 @@ en_get                   34       repair plan over 12,595 cases, control part ag
                                   output part with stand-in engines (parsing, order, faults,
                                   destination alignment and write errors, a slow destination,
                                   rate), en_hfd in its place with objects coded by the model
-en_hfc                   15       fill side against the model (classes, histograms, codes of one,
+en_hfc                   16       fill side against the model (classes, histograms, codes of one,
                                   none and 256 symbols, the 11-bit limit, sort ties), whole unit
                                   against the model with every output block decoded again by the
                                   second decoder and the lz4 library, forms kept and coded, blocks
                                   already archived, bad framing, aborts, MIGRATE objects between
                                   PUTs, a passing block behind a coded one, pass-through and rate
-en_hfd                   12       tables and symbol decoders (codes, kinds 3 to 5, 7 and 8, flush,
+en_hfd                   13       tables and symbol decoders (codes, kinds 3 to 5, 7 and 8, flush,
                                   rate), whole unit against the model: round trips, a block of
                                   every rejection kind, 1,000 random payloads under a valid
                                   header within the cycle bound, mixed objects, framing, aborts
                                   and rate
-top level                92       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
-                                  MIGRATE with errors, resets and the throughput runs,
+top level                98       the cases of ``doc/spec/testplan.rst``: PUT, GET, SCRUB and
+                                  MIGRATE with errors, resets and the throughput runs, SQ
+                                  streams, ring errors and ring reuse at slow memories, return
+                                  sets after aborts, drains behind GETs,
                                   constrained-random traffic over all four calls, the same for
                                   archive tiers (PUT, GET clean, degraded and with CRC failures,
                                   MIGRATE in both directions and between archive tiers, SCRUB,
@@ -156,20 +162,25 @@ Proofs
 
 ``make formal`` runs every proof under ``formal/``, each task of an .sby file as a make job of its
 own (see "CI run time" below), and fails on a proof that ends in anything but PASS or runs past ten
-minutes of wall time. Each proof property is an immediate
-assertion in a formal wrapper and is also written as a concurrent assertion in the unit's bound
+minutes of wall time. Each proof property is an immediate assertion in a formal wrapper and, but
+for those of the en_tier task cons, is also written as a concurrent assertion in the unit's bound
 checker, so it runs in every simulation too. In the en_rs proofs the inverter's singular flag is a
 free input, which over-approximates the design, so the inverter itself is checked only in
 simulation, and the room of the check-result buffer is proved only to the bounded depth.
 
 The en_tier proof is inductive. Its wrapper follows one buffer and also asserts the invariants that
-tie the store pointers and counts, the return counts, the refill tags and lanes, the job and set
-records, the allocation and the mover to each other, and the bound checker holds those of the
-design as concurrent assertions. The wrapper's buffer totals were widened from 3 to 8 bits for this
-proof, because eight copies of the followed buffer counted as none in the earlier bounded runs. Its
-cover run reaches an allocation, a release, an abort, a move back to the store and a take of a
-returned buffer, the last at step 37. A copy in which an abort does not return a job's buffers fails
-the induction.
+tie the window pointers and counts, the return counts, the refill tags, arrivals and lanes, the job
+and set records, both stages of the allocation and the mover to each other, and the bound checker
+holds those of the design as concurrent assertions. The wrapper's buffer totals were widened from 3
+to 8 bits for this proof, because eight copies of the followed buffer counted as none in the earlier
+bounded runs. Allocations are of one or two buffers, which still leave a set fewer, as many and
+more waiting handles than a job needs, and keep the prove task well inside the limit of a proof
+run (see the known issues). The task cons proves by k-induction at depth 4 that CONS trails the
+read pointer by exactly the entries whose beats have not arrived and that each pool's count of
+reads in flight matches the reads not yet answered. In simulation tier_cons_late and
+top_cons_refill check CONS against the reads in flight. The cover run, to depth 44, reaches an
+allocation, a release, an abort, a move back to the store and a take of a returned buffer, the last
+at step 43. A copy in which an abort does not return a job's buffers fails the induction.
 
 The en_hfc and en_hfd proofs keep the RTL of the framing, the queues, the buffer records, the
 sequencing and the drain of en_hfc, and of the framing, the block records, the output order, the
@@ -408,10 +419,11 @@ Proof       Property                                                     Engine 
 =========== ============================================================ ========== =========== ========
 en_merge    every block of every object is delivered once and in order,  smtbmc     13          205 s
             over two objects (8-byte words, three blocks)
-en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     unbounded   99 s
-            it to software, an abort returns all of its buffers (2       (k-ind.)   (induction
-            pools of 4 store entries, 2 sets of 20 slots, 4 jobs of up              depth 6)
-            to 3 buffers, 2 refill commands and beats)
+en_tier     a free buffer is never owned by two jobs, a release gives    smtbmc     unbounded   136 s
+            it to software, an abort returns all of its buffers, CONS    (k-ind.)   (induction
+            trails the reads in flight (2 pools with a prefetch depth of            depths 6
+            4 and windows of 8 handles, 2 sets of 9 slots, 4 jobs of 1              and 4)
+            or 2 buffers, 2 refill commands and beats)
 en_dma      each AXI ID returns its bursts to their owners in order,     smtbmc     unbounded   5 s
             and no tag is lost                                           (k-ind.)   (induction
                                                                                     depth 4)
@@ -440,18 +452,21 @@ en_hfd      the same through en_hfd, in decoded or unchanged form, with  abc bmc
 The times of en_hfc and en_hfd are the CPU seconds of their tasks summed, from runs of their own
 (``python3 scripts/run_formal.py --run en_hfc_coded`` and so on, one task per core) with plain bmc3,
 and not from the run above. The time of en_get_plan is the CPU of its prove task on a core of its
-own, and its cover task took 7 s more. The engine settings of coded, reject and the bounded en_rs
-run have changed since (see "Proof engines"). The cover runs of en_dma, en_merge, en_rs and en_tier
-pass in the ``make formal`` run above. Each proof property has a concurrent assertion of the same
-name or content in the unit's checker:
+own, and its cover task took 7 s more. The time of en_tier is the wall time of its prove task,
+run beside its cover task (75 s) on the shared machine, and its cons task took 2 s. The engine
+settings of coded, reject and the bounded en_rs run have changed since (see "Proof engines"). The
+cover runs of en_dma, en_merge and en_rs pass in the ``make formal`` run above, and that of en_tier
+passes beside its prove task. The concurrent assertions have the same name or content as the proof
+properties:
 
 =========== ===================================================== =================================
 Proof       Properties of the wrapper                             Concurrent assertions
 =========== ===================================================== =================================
 en_tier     a_alloc_free, a_take_returned, a_move_returned,       en_tier_pool_chk: a_alloc_free,
-            a_sw_absent, a_block_once, a_return_once, a_job_once  a_move_returned, a_refill_unowned,
-                                                                  a_block_count, a_ret_count,
-                                                                  a_jrel_all
+            a_sw_absent, a_block_once, a_return_once, a_job_once, a_move_returned, a_refill_unowned,
+            and in the task cons a_cons_p0, a_cons_p1,            a_block_count, a_ret_count,
+            a_reads_p0, a_reads_p1                                a_jrel_all, and none for the
+                                                                  task cons
 en_rs       a_no_overwrite, a_dec_no_overwrite, a_no_extra_read,  en_rs_chk: the same names, and
             a_dec_no_extra_read, a_pair_room, a_dec_pair_room,    a_fill_apart, a_read_drain_bank,
             a_chk_room, a_no_borrow_busy, a_dec_no_borrow_busy,   a_dec_read_drain_bank for the bank
