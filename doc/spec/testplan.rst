@@ -18,7 +18,7 @@ A test proceeds as follows:
 3. The steps are run in order. A write step rings a doorbell or changes a register, a wait step
    reads a register until its masked value matches, a read step reads it once and compares its
    masked value, and a reads step waits until the memory holds a given number of read bursts in
-   flight. A delay step waits a number of cycles, and head and ring steps check SQ_HEAD and
+   flight. An idle step lets a number of cycles pass, and head and ring steps check SQ_HEAD and
    RING_ERROR against the SQ reads seen at the memory port.
 4. CQ entries are collected by their phase bit as they land in memory, until every expected entry
    has arrived. A SIZE write restarts the collection of its queue at slot 0 with phase 1. When the
@@ -125,8 +125,10 @@ top_err_list                      err_list           list fetch SLVERR
 top_err_short                     err_short          a list shorter than len completes DMA_ERROR
 top_err_shard                     err_shard          shard write SLVERR, buffers return
 top_err_record                    err_record         record write DECERR
-top_err_cq                        err_cq             CQ write SLVERR stops the queue, other queues go on
-top_err_sq                        err_sq             SQ fetch DECERR stops the queue
+top_err_cq                        err_cq             CQ write SLVERR stops the queue, RING_ERROR five
+                                                     cycles after the B response, other queues go on
+top_err_sq                        err_sq             SQ fetch DECERR stops the queue, RING_ERROR 12
+                                                     cycles after the R beat
 top_sq_streams                    sq_streams         a PUT beside six GETs held by slow shard
                                                      reads, and a GET beside eight PUTs held by
                                                      slow free-ring reads, each within its bound
@@ -186,6 +188,9 @@ its completions divided by the count, rounded up. An MSI covers every CQ entry w
 arrived before it was issued, so one closed by count can cover more entries than the count. At the
 end every queue must have that number of writes, or leave fewer than count entries uncovered whose
 time window has not yet closed.
+
+In every test tb_top also follows each R beat and B response of AXI ID 0 to en_host and times
+RING_ERROR against them, as the en_host specification (Verification) describes.
 
 top_pool_return_sets holds all 16 job slots with PUTs to pool 8, whose record writes answer SLVERR
 about 6,000 cycles after their address, so that every job holds its 8 buffers while the store
@@ -347,7 +352,9 @@ top_get_mixed            GETs on queues 1 and 2 and two SCRUBs of objects with a
 top_drain_get            fifteen GETs of four objects of 90 to 120 KB of 2:1 data, RS(8,3) at
                          16 KiB, rung together on queues 1 to 3, then a GET on queue 0 200
                          cycles later, whose queue is drained 20 cycles after its fetch while
-                         the GET waits behind the others in en_get, at a latency of 61 cycles
+                         the GET waits behind the others in en_get, at a latency of 61 cycles,
+                         and en_host_chk requires the drain to end within the bound of
+                         REQ-HOST-020
 top_scrub                a clean object, a corrupt parity unit, a corrupt data unit, four
                          failing stripes with room for two report entries, three shards failing
                          their CRC, and RS(8,3) with a corrupt padding byte and parity byte in
