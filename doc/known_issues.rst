@@ -278,6 +278,9 @@ Verification
   with one or two it takes about 136 s. Two buffers still give a set fewer, as many and more
   waiting handles than a job needs, and larger allocations are checked in simulation only, by
   en_tier_pool_chk.
+- The invariants of the en_tier task cons (CONS against the read pointer, reads in flight per pool)
+  have no concurrent assertion in the checkers, so in simulation CONS is checked only where
+  tier_cons_late and top_cons_refill read it.
 - The top-level check of the RING_ERROR latency reads the grant, bank and credit state of client 0
   in en_dma's read buffer and the ``rd_dat`` port of en_host by hierarchical name. It must follow
   those names when the RTL changes, and it is left out of the gate-level runs (``TB_NETLIST``).
