@@ -42,21 +42,20 @@ misses it (see below).
 Checks not met
 --------------
 
-- The full-size synthesis of release 1.2 (``make synth``, 2,274,958 cells) misses 2,083 ps by
-  67 ps by its estimate of the layout, on a path in the parser of the fourth en_lzc from
-  ``parse_cmp_s8`` to ``parse_start``. An earlier run of the same design but for the VERSION
-  constant missed by 128 ps on the same path, and the state of release 1.1 by 42 ps on a path in
-  the parser of the first en_lzd from ``pr_rem_base`` to ``pr_win``, which it gave again when run
-  once more beside it. en_lzc and en_lzd did not change for locally repairable codes, so the
-  estimate of the whole moves by tens of picoseconds with edits elsewhere in the block. Each unit
-  changed for locally repairable codes meets the clock when synthesized alone (``make synth
-  TOP=UNIT TOP_F=rtl/UNIT.f``): en_hfc with 77 ps to spare, en_rs 52, en_get 48, en_tier 18 and
-  en_stripe 5. The log gives only the latest path of the whole, so it shows that no path misses by
-  more than 67 ps, not that none misses. The layout of every unit meets the clock at both corners.
-  Before locally repairable codes, the state with VERSION at 0x00010000 missed by 50 ps on a path
-  in the classifier of en_hfc's encoder from ``slot_cur`` to ``lit_len``, and the state before
-  ARC_BUSY by 89 ps on the en_lzc path above. The classifier missed by 214 ps before its later hops
-  were carried on one-hot cursors.
+- The full-size synthesis (``make synth``, 2,297,259 cells) misses 2,083 ps by 31 ps by its
+  estimate of the layout, on a path in the classifier of en_hfc's encoder from ``slot_cur`` to
+  ``lit_len``, in a unit that did not change since its layout met the clock with 93.9 ps to spare.
+  Release 1.2 before the changes to the SQ fetch and the pool windows missed by 67 ps in the parser
+  of the fourth en_lzc from ``parse_cmp_s8`` to ``parse_start``, a run of that design with VERSION
+  1.1 by 128 ps on the same path, and release 1.1 by 42 ps in the parser of the first en_lzd, so the
+  estimate of the whole moves by tens of picoseconds with edits elsewhere in the block. The log
+  gives only the latest path of the whole, so it shows that no path misses by more than 31 ps, not
+  that none misses. The layout of every unit meets the clock at both corners. The classifier
+  missed by 214 ps before its later hops were carried on one-hot cursors.
+- en_tier synthesized alone (``make synth TOP=en_tier TOP_F=rtl/en_tier.f``) misses 2,083 ps by
+  17 ps by its estimate, on the path of its clock from ``clk_inc`` to ``clk_carry``, which did not
+  change and met the clock by 18 ps before the pool windows grew. Its layout meets setup with
+  96.7 ps to spare at WC. en_host alone meets the clock with 15 ps.
 - Before the archive coders, the full-size synthesis (``make synth``) missed 2,083 ps by 68 ps by
   its estimate of the layout, on a path in en_lzc's parser from ``parse_eq_cur`` to
   ``parse_start``. Two rounds of cuts took the miss from 84 to 34 ps while the ports were timed

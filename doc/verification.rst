@@ -783,31 +783,39 @@ its timing.
 ========== ========= ========= ========= ====== ============
 Unit       Instances Cells     Registers Macros Target name
 ========== ========= ========= ========= ====== ============
-en_host    1         71,073    16,637    4      make synth
-en_dma     1         147,556   38,480    70     make synth
-en_tier    1         42,454    9,541     19     make synth
-en_split   1         23,527    6,388     0      make synth
-en_lzc     4         588,032   123,072   224    make synth
-en_merge   1         7,376     1,375     0      make synth
-en_hfc     1         756,479   118,455   32     make synth
-en_stripe  1         33,928    7,450     8      make synth
-en_rs      1         126,762   20,101    16     make synth
-en_get     1         119,454   25,940    24     make synth
-en_hfd     1         135,395   27,495    16     make synth
-en_lzd     2         222,822   27,530    16     make synth
-en_top     1         100       2         0      make synth
+en_host    1         85,601    19,983    4      make synth
+en_dma     1         147,040   38,199    70     make synth
+en_tier    1         44,821    10,266    59     make synth
+en_split   1         23,547    6,388     0      make synth
+en_lzc     4         593,620   123,072   224    make synth
+en_merge   1         7,425     1,375     0      make synth
+en_hfc     1         756,670   118,455   32     make synth
+en_stripe  1         33,792    7,450     8      make synth
+en_rs      1         127,193   20,101    16     make synth
+en_get     1         119,524   25,934    24     make synth
+en_hfd     1         135,050   27,495    16     make synth
+en_lzd     2         222,874   27,530    16     make synth
+en_top     1         102       2         0      make synth
 ========== ========= ========= ========= ====== ============
 
 The en_lzc and en_lzd rows count all their engines, en_get's row leaves out en_hfd, which sits in
 it, and the en_top row holds the reset synchronizer and the glue between units. In all, en_top has
-2,274,958 cells, 422,466 registers and 429 macros, and the estimate misses the clock by 67 ps
-(3.2%). The latest path runs in the parser of the fourth en_lzc, from ``parse_cmp_s8`` to
-``parse_start``, a unit that locally repairable codes did not change, and the layout of one
-en_lzc meets setup with 130.6 ps to spare at WC. This is the run of the final RTL, with VERSION
-1.2, made with ``taskset -c 2-7 make synth JOBS=3`` beside other work, and its netlist is the one
-that ``make gate`` ran below. A run of the same design with VERSION 1.1 missed by 128 ps (6.2%) on
-the same path, in 316 s of wall time and 343 s of CPU with a peak of 4,752 MB, so the estimate of
-the whole moves by tens of picoseconds with a change far from its latest path.
+2,297,259 cells, 426,250 registers and 469 macros, and the estimate misses the clock by 31 ps
+(1.5%). The latest path runs in the classifier of en_hfc's encoder, from ``slot_cur`` to
+``lit_len``, a unit that did not change, and the layout of en_hfc meets setup with 93.9 ps to spare
+at WC. This is the run of the current RTL, after the changes to en_host's SQ fetch and en_tier's
+pool windows, made with ``make synth JOBS=2`` in 244 s of wall time and 419 s of CPU with a peak of
+4,087 MB beside other work, and its netlist is the one that ``make gate`` ran below. The run of
+release 1.2 before those changes missed by 67 ps (3.2%) in the parser of the fourth en_lzc, from
+``parse_cmp_s8`` to ``parse_start``, and a run of that design with VERSION 1.1 by 128 ps on the
+same path, so the estimate of the whole moves by tens of picoseconds with a change far from its
+latest path.
+
+en_host and en_tier, synthesized alone after their changes, give 87,449 cells with 20,577
+registers and 45,780 cells with 10,263 registers. en_host meets the clock by 15 ps, on the path
+from ``u_fetch.alloc_index`` to the command FIFO of the fetch. en_tier misses it by 17 ps, on the
+path from ``clk_inc`` to ``clk_carry`` of the clock, which did not change and met it by 18 ps
+before. Both layouts meet the clock at both corners, en_tier with 96.7 ps of setup slack at WC.
 
 The state before locally repairable codes, synthesized again beside it, gave its earlier figures:
 2,277,191 cells, 422,120 registers and a miss of 42 ps (2.0%) in the parser of the first en_lzd,
@@ -867,14 +875,16 @@ SQ and CQ bases, MSI address and data,      15,040 RAM   read one queue at a tim
 coalescing time                                          CQ and MSI writer, register access)
 SIZE, ENABLE, DRAIN, WEIGHT, SQ tail, CQ    2,944  flops read for every queue in every cycle
 head, coalescing count                                   (eligibility, arbiter, CQ room, MSI)
-SQ head, CQ tail, phase                     1,600  flops compared for every queue in every cycle
+fetch pointer, SQ head, CQ tail, phase      2,368  flops compared for every queue in every cycle
 unissued and in-flight counts, room,        3,584  flops several queues updated in one cycle,
 coalescing count, deadline                               deadlines compared in every cycle
 ring error and lost index                   1,088  flops written by the error logic while the
                                                          register path owns the RAM write port
 job table, 16 slots                         3,632  flops up to six writers per cycle, every slot
                                                          compared in every cycle
-FIFOs                                       2,572  flops en_fifo, under the wrapper's threshold
+entry store, 16 slots                       4,288  flops read at two ports, by the heads of the
+                                                         two admission queues
+FIFOs                                       756    flops en_fifo, under the wrapper's threshold
 =========================================== ====== ===== ==========================================
 
 en_dma's storage:
@@ -1195,9 +1205,9 @@ include fill and tap cells, and en_rs has parity buffers of 64 words instead of 
 Unit         Cells     Macros Area    Util. Setup   Hold    Recov.  Remov.  Setup   Hold    Recov.  Remov.  DRC Unrouted Time  Memory
                               (um2)   (%)   WC (ps) WC (ps) WC (ps) WC (ps) BC (ps) BC (ps) BC (ps) BC (ps)              (min) (GB)
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
-en_host      226,835   4      15,327  49.7  205.8   50.5    205.8   80.1    277.5   15.1    277.5   26.4    0   0        3     1.5
+en_host      268,625   4      18,083  49.9  211.3   67.0    211.3   86.1    283.0   12.4    283.0   31.9    0   0        3     -
 en_dma       557,734   46     63,167  50.2  215.9   54.6    553.2   126.0   745.5   16.1    881.2   46.2    0   0        14    3.5
-en_tier      152,489   19     14,181  48.2  88.9    50.4    370.1   106.3   297.9   15.1    767.8   36.0    0   0        4     1.2
+en_tier      218,186   59     26,877  45.5  96.7    49.9    353.4   90.4    290.3   13.7    752.8   29.4    0   0        3     -
 en_lzc (one) 716,960   56     84,914  44.2  130.6   27.8    325.6   377.0   659.5   10.5    734.8   198.4   0   0        44    3.6
 en_stripe    112,888   10     9,056   50.1  358.0   36.5    553.6   94.0    796.8   18.0    889.9   31.1    0   0        2     0.9
 en_rs        650,211   16     70,837  45.0  110.8   63.2    374.3   129.6   240.8   18.2    775.8   44.9    0   0        19    4.2
@@ -1209,22 +1219,21 @@ en_split     71,349    0      4,789   56.3  118.4   70.2    948.7   90.7    279.
 en_merge     25,896    0      1,616   55.9  21.5    75.5    964.2   101.6   195.9   18.2    1,079.2 31.9    0   0        2     -
 ============ ========= ====== ======= ===== ======= ======= ======= ======= ======= ======= ======= ======= === ======== ===== ======
 
-Locally repairable codes changed the RTL of en_rs, en_tier, en_hfc, en_stripe and en_get, and
-their rows are from new layouts of the current design. en_host was laid out again for VERSION 1.2
-(0x00010002), which en_host alone reads. The other six rows stand, because the RTL of those units
-did not change. Every time is the wall minutes of ``make pnr`` for the unit, synthesis included,
-and memory is the peak resident size of the largest process of the run, where it was measured.
+The rows of en_host and en_tier are from new layouts after the changes to the SQ fetch and to the
+pool windows, run with ``make pnr UNIT=... PNR_CORES=3`` one after the other on a shared 8-core
+machine beside synthesis and equivalence checks. en_tier now holds 59 macros, 48 of them the pool
+store. Locally repairable codes changed the RTL of en_rs, en_hfc, en_stripe and en_get, and their
+rows are from layouts of that design. The other six rows stand, because the RTL of those units did
+not change. Every time is the wall minutes of ``make pnr`` for the unit, synthesis included, and
+memory is the peak resident size of the largest process of the run, where it was measured.
 
-The six new layouts ran on a shared 8-core machine whose load average stood between 9 and 28, at
-most two at a time. en_hfc ran with ``PNR_CORES=3`` beside en_rs, en_tier and en_stripe in turn,
-and then beside en_get. The others ran with ``PNR_CORES=2``, en_host after en_get. The first run
-of en_hfc stopped when the shared disk filled while the flow copied its routed database, and its
+The layouts for locally repairable codes ran on a shared 8-core machine whose load average stood
+between 9 and 28, at most two at a time. en_hfc ran with ``PNR_CORES=3`` beside en_rs and en_stripe
+in turn, and then beside en_get. The others ran with ``PNR_CORES=2``. The first run of en_hfc
+stopped when the shared disk filled while the flow copied its routed database, and its
 row is from the run after it. en_hfc holds 1,579,041 fill cells of its 2,637,054, and its detailed
 route took 12.2 GB. en_get had 13.6 ps of setup slack at WC before the change and now has 28.1 ps,
-on the path from the input ``list_seg_len[2]`` to ``cut_seg_left[26]`` in ``u_out.u_wr``. The reset
-input ends the worst setup-type path of en_host at both corners (205.8 ps at WC, 277.5 ps at BC),
-through an AND gate to the output ``s_axil_awready``. The worst release of a register of en_host
-has 375.7 ps at WC.
+on the path from the input ``list_seg_len[2]`` to ``cut_seg_left[26]`` in ``u_out.u_wr``.
 
 The other rows ran on the same machine whose load average then stood between 6 and 46, so several
 are longer than those of release 1.0 (en_lzc 32 min). en_dma, en_lzc and en_hfd ran with
@@ -1245,19 +1254,20 @@ both routed netlists again, en_get in its two steps by the make target's default
 
 ``make eqcheck`` proved every routed netlist of the table equal to its RTL, in mode replace with
 the synthesis stages as hints and the macros compared at their pins. Only exit 0 counts as a proof.
-The checks of en_host, en_tier, en_stripe, en_rs, en_get and en_hfc are those of their new
-layouts, run with ``make eqcheck UNIT=...`` and its defaults, with ``JOBS=2`` beside a layout or the check
-of en_hfc, and en_hfc's with ``JOBS=3`` beside the layouts of en_get and en_host. The target took 19 s for
-en_host, 15 s for en_tier, 31 s for en_stripe, 110 s for en_rs, 132 s for en_get and 608 s for
-en_hfc. The other rows are those of the layouts in the table above. Times and memory are the
-checker's own.
+The checks of en_host and en_tier are those of their new layouts, run with ``make eqcheck
+UNIT=... JOBS=2`` beside the layout of en_tier and synthesis, in 30 s and 25 s of the target. The
+checks of en_stripe, en_rs, en_get and en_hfc are those of their layouts for locally repairable
+codes, run with the target's defaults, with ``JOBS=2`` beside a layout or the check of en_hfc, and
+en_hfc's with ``JOBS=3`` beside the layout of en_get. The target took 31 s for en_stripe, 110 s for
+en_rs, 132 s for en_get and 608 s for en_hfc. The other rows are those of the layouts in the table
+above. Times and memory are the checker's own.
 
 ========= ===== ========= ========================= ===========
 Unit      Boxes Check (s) Registers (RTL / netlist) Memory (GB)
 ========= ===== ========= ========================= ===========
-en_host   4     18        17,880 / 17,285           1.4
+en_host   4     24        21,192 / 20,577           1.6
 en_dma    46    80        35,726 / 34,770           2.4
-en_tier   19    14        9,859 / 9,538             1.1
+en_tier   59    24        10,581 / 10,263           1.3
 en_lzc    56    735       31,486 / 30,800           3.5
 en_stripe 10    28        7,680 / 7,459             0.8
 en_rs     16    105       20,084 / 20,073           2.6
@@ -1287,7 +1297,7 @@ check of the certificate. Those two jobs were run by hand in the unit's folder. 
 RTL, ``make eqcheck UNIT=en_hfc JOBS=3`` ran both steps end to end on a less loaded machine, in
 576 s and 28 s with a peak of 13.7 GB, as its row gives.
 
-``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,274,958 cells,
+``make gate`` ran the synthesized en_top of ``make synth`` on the current RTL (2,297,259 cells,
 en_hfc and en_hfd included) from unknown register values with the kit's cell models and without
 cell delays, on three cases. top_gate_put_get stores 6,000 bytes of random data as a raw block in
 an LZ4 tier with RS(4,2) and 4 KiB units, and reads them back with data shard 1 named lost.
@@ -1295,7 +1305,7 @@ top_gate_arc stores 12,000 bytes of log text with the same code in a tier with F
 en_hfc recodes its one block from 6,438 to 4,853 bytes of payload and sets the archive bit of its
 header. Its GET names data shard 0 lost, so the header and descriptor that en_hfd reads inside
 en_get are rebuilt from parity. top_gate_arc also waits for ARC_BUSY to show en_hfc busy during
-the PUT and en_hfd busy during the GET, which it read at cycles 2,030 (0x01) and 5,713 (0x10), and
+the PUT and en_hfd busy during the GET, which it read at cycles 2,021 (0x01) and 5,703 (0x10), and
 reads the register as 0 at the end. top_gate_lrc stores 21,000 bytes of random data as a raw block
 in an LZ4 tier with the LRC(12,2,2) test profile and 4 KiB units, so that data shards 0 to 5 hold
 data and 6 to 11 are empty. Its GET names data shard 2 lost, which local row 0 rebuilds from data
@@ -1308,15 +1318,16 @@ matched, and every control output of both ports was known on every cycle after r
 Test                Passed at    Memory lines  Cycles after reset  Wall (s)
                     cycle                      with known outputs
 =================== ============ ============= =================== ==========
-top_gate_put_get    2,765        325 of 325    2,747               31
-top_gate_arc        7,863        401 of 401    7,845               60
-top_gate_lrc        6,372        923 of 923    6,354               54
+top_gate_put_get    2,757        325 of 325    2,739               33
+top_gate_arc        7,853        401 of 401    7,835               62
+top_gate_lrc        6,362        923 of 923    6,344               50
 =================== ============ ============= =================== ==========
 
 The target fails when any case fails. The first case compiles the netlist and keeps its image,
 from which the others start, so only the first time includes the compile. The whole run took
-145 s (``taskset -c 2-7 make gate``, on CPUs shared with other work). The same cases on the netlist
-of the run with VERSION 1.1 passed at the same cycles in 253 s, with a peak of 4,145 MB. In RTL simulation
+145 s (``make gate``, on CPUs shared with other work). On the netlist of release 1.2 before the
+changes to the SQ fetch and the pool windows the cases had passed at cycles 2,765, 7,863 and 6,372,
+and on that of the run with VERSION 1.1 at the same cycles in 253 s, with a peak of 4,145 MB. In RTL simulation
 (``make test``) top_gate_lrc passes at cycle 6,400 and top_gate_put_get at 2,768. On the netlist
 of the state before locally repairable codes (2,277,191 cells), top_gate_put_get had passed at
 cycle 2,802 and top_gate_arc at 7,873, the whole run in 143 s on six CPUs shared with other work
