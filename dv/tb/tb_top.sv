@@ -276,14 +276,15 @@ module tb_top;
       ring_checks.delete();
       rerr_prev = '0;
     end else begin
-      // read buffer, per cycle: client 0 read, another client read, client 0 bank written, no
-      // client 0 credit
-      drain_log[cycle%RingLog] = {
-        !u_dut.u_dma.u_rd_buf.g_client[0].credit_ok,
-        u_dut.u_dma.u_rd_buf.g_client[0].bank_busy,
-        u_dut.u_dma.u_rd_buf.drain && !u_dut.u_dma.u_rd_buf.drain_grant[0],
-        u_dut.u_dma.u_rd_buf.drain_grant[0]
-      };
+      // read buffer, per cycle while an SQ beat is on its way: client 0 read, another client
+      // read, client 0 bank written, no client 0 credit
+      if (host_r.size() != 0)
+        drain_log[cycle%RingLog] = {
+          !u_dut.u_dma.u_rd_buf.g_client[0].credit_ok,
+          u_dut.u_dma.u_rd_buf.g_client[0].bank_busy,
+          u_dut.u_dma.u_rd_buf.drain && !u_dut.u_dma.u_rd_buf.drain_grant[0],
+          u_dut.u_dma.u_rd_buf.drain_grant[0]
+        };
 
       if (m_axi_rvalid && m_axi_rready && m_axi_rid == HOST_ID)
         host_r.push_back('{cycle, m_axi_rresp[1]});
