@@ -1116,6 +1116,8 @@ Command                                   Commit  Wall          CPU        Resul
 ``taskset -c 2-7 bash .ci/run`` (6 CPUs)  d9d242b 21 min 38 s   6,253 s    passed, release 1.1
 ``taskset -c 0,1 bash .ci/run`` (2 CPUs)  db25945 55 min 8 s    -          passed, release 1.2
 ``taskset -c 2-7 bash .ci/run`` (6 CPUs)  db25945 21 min 37 s   -          passed, release 1.2
+``taskset -c 0,1 bash .ci/run`` (2 CPUs)  d9b4a01 60 min 33 s   -          passed, mends at the ports
+``taskset -c 2-7 bash .ci/run`` (6 CPUs)  d9b4a01 23 min 13 s   -          passed, mends at the ports
 ========================================= ======= ============= ========== ===========================
 
 The two runs of d9d242b ran at the same time, on CPUs 0 and 1 and on CPUs 2 to 7, and so did the
@@ -1127,36 +1129,45 @@ the simulator, 842 s for the 81 runs under Verilator and 920 s for the 22 proof 
 engine settings of three proof tasks saved about 80 s of that against the 1,004 s of 462c652, while
 the proof of the repair plan added 22 s.
 
+The two runs of d9b4a01 started together, on CPUs 0 and 1 and on CPUs 2 to 7. Its test and coverage
+runs summed to 4,240 s and its 23 proof and cover runs to 1,146 s of job time on the two-core run.
+That run took 5 minutes 25 seconds more than the one of db25945, for the six new top-level tests
+and four new unit cases, for the en_tier proof over the larger windows and its new task, and for
+the check of the RING_ERROR latency that tb_top then made in every cycle of every top-level test.
+The savings of the model, the generators and the mutant rows (about 1 to 1.5 minutes) are inside
+that figure. The check now samples the read buffer only while an SQ beat is on its way, which
+took top_perf from 114 s to 97 s with its compile on one CPU, after both runs.
+
 The two-core run of release 1.2 took 8 minutes more than that of release 1.1, mostly for the tests
 of locally repairable codes, and it is within the aim of 75 minutes on this machine. An earlier
 machine ran 56c67aa, a state of the same tests, RTL and proofs as 20d91ab, in 104 minutes 21
 seconds with 12,437 s of CPU, 1.86 times the CPU of 20d91ab here. At that ratio release 1.2 would
-take about 102 minutes there, within the 2-hour limit but over the aim, so the aim holds on this
-machine and not on every machine that CI may use. The six-CPU run took 21 minutes 37 seconds,
+take about 102 minutes there, and d9b4a01 about 113, within the 2-hour limit but over the aim, so
+the aim holds on this machine and not on every machine that CI may use. The six-CPU run took 21 minutes 37 seconds,
 within the aim of 30 minutes for the whole CI run.
 
 What was run for this state
 ---------------------------
 
 The CI command (``make lint test elab coverage formal mutants``) ran through ``.ci/run`` on clean
-clones with an empty HOME, as the table of "Measured runs" gives. The runs of db25945 on two and on
-six CPUs are of the code of release 1.2, and only documents and log excerpts changed after them.
-Both passed: lint, the matrix of 417 requirements with none untested, 277 tests of ``make test``
-(196 in the simulator and 81 under Verilator) of which 275 passed and top_latency_1000 and
-hfc_code_rate16 failed as known issues, elaboration, the 58 tests of the coverage run (lines
-99.2%, branches 99.4%, en_get 96.8% and 99.8%, every unit at 90% or more, 33 points never reached,
-63 of 63 cover points), 22 of 22 proof and cover runs, and 48 mutant rows (43 killed, 3 proved
-equivalent, 2 waived).
+clones with an empty HOME, as the table of "Measured runs" gives. The runs of d9b4a01 on two and on
+six CPUs are of the RTL of this state, and after them only documents, log excerpts and the sampling
+of the read buffer in tb_top changed. Both passed: lint, the matrix of 425 requirements with none
+untested, 289 tests of ``make test`` (208 in the simulator and 81 under Verilator) of which 287
+passed and top_latency_1000 and hfc_code_rate16 failed as known issues, elaboration, the 58 tests of
+the coverage run (lines 99.2%, branches 99.4%, en_get 96.8% and 99.8%, en_host 100% and 99.6%,
+en_tier 100% and 99.5%, every unit at 90% or more, 34 points never reached, 63 of 63 cover points),
+23 of 23 proof and cover runs, and 48 mutant rows (43 killed, 3 proved equivalent, 2 waived).
 
-For locally repairable codes the RTL changed in en_rs, en_get, en_tier, en_hfc, en_stripe and
-en_top, and VERSION 1.2 changed en_host. ``make pnr``, ``make pnr-report`` and ``make eqcheck``
-were run for those six units, and ``make synth`` and ``make gate`` for the whole block on the final
-RTL (see "Layout, equivalence and gate level" and "Synthesis"). Every layout passed every check,
-every equivalence check ended in exit 0, and the three gate-level cases passed and read VERSION as
-0x00010002. The synthesis estimate of the whole misses the clock by 67 ps in en_lzc, and each
-changed unit meets it alone. The other units were neither laid out nor checked again, because their
-RTL did not change. ``make perf`` was not run on its own, because ``make test`` runs the same
-throughput tests and gave the README's figures, which the two-core run gave again.
+The mends at the ports changed the RTL of en_host and en_tier. ``make pnr``, ``make pnr-report``
+and ``make eqcheck`` were run for those two units, and ``make synth`` and ``make gate`` for the
+whole block on the same RTL (see "Layout, equivalence and gate level" and "Synthesis"). Both
+layouts passed every check, both equivalence checks ended in exit 0, and the three gate-level
+cases passed and read VERSION as 0x00010002. The synthesis estimate of the whole misses the clock
+by 31 ps in en_hfc, en_host meets it alone and en_tier misses it alone by 17 ps on its unchanged
+clock path. The other units were neither laid out nor checked again, because their RTL did not
+change. ``make perf`` was not run on its own, because ``make test`` runs the same throughput tests
+and gave the README's figures in the six-CPU run.
 
 Layout, equivalence and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
