@@ -159,8 +159,8 @@ without decompressing it.
 
 The CQ entry of a MIGRATE that completes OK carries the new tier, profile, unit, pool, clen and len,
 k' and m' in bytes 16 and 17 of result, and the erasure set in bits 51:32. For UNCHANGED it carries
-the record's placement and a result of zero. After any other status, bytes 8 to 23 are not
-defined.
+the record's placement and a result of zero. After INVALID, TOO_LARGE, POOL_ERROR or NO_BUFFER,
+bytes 8 to 23 are zero (REQ-IF-071), and after any other status they are not defined.
 
 - REQ-GET-020: when the tier is unchanged, the MIGRATE completes UNCHANGED with no data movement.
 - REQ-GET-021: before any allocation, the verify pass runs, and more than m erasures completes
