@@ -350,10 +350,10 @@ The rules of the interface document apply, with these additions.
 - CLEAR empties the window (head to tail, stored out of fill) and clears FAILED. Refill reads
   in flight and waiting returns still arrive.
 - A CTRL write to the pool of an admission in progress waits until the admission ends, which
-  takes a bounded number of cycles once it has its buffers, unless the admission waits for
-  buffers, when the write is taken at once and a cleared ENABLE completes the admission
-  POOL_ERROR. A CLEAR of that pool while the admission waits for buffers is refused with SLVERR
-  and changes nothing, because the wait relies on the count that the CLEAR would lower.
+  takes a bounded number of cycles once it has its buffers. While the admission waits for
+  buffers, a CTRL write without CLEAR is taken at once, and a cleared ENABLE completes the
+  admission POOL_ERROR. A CTRL write with CLEAR during that wait is refused with SLVERR and
+  changes nothing, because the wait relies on the count that the CLEAR would lower.
 - A pool register write waits while the refill scan is between its check and its reservation,
   which is at most two cycles.
 
