@@ -1118,6 +1118,7 @@ Command                                   Commit  Wall          CPU        Resul
 ``taskset -c 2-7 bash .ci/run`` (6 CPUs)  db25945 21 min 37 s   -          passed, release 1.2
 ``taskset -c 0,1 bash .ci/run`` (2 CPUs)  d9b4a01 60 min 33 s   -          passed, mends at the ports
 ``taskset -c 2-7 bash .ci/run`` (6 CPUs)  d9b4a01 23 min 13 s   -          passed, mends at the ports
+``taskset -c 0-5 .ci/run`` (6 CPUs)       983de2b 21 min 41 s   -          passed, document change
 ========================================= ======= ============= ========== ===========================
 
 The two runs of d9d242b ran at the same time, on CPUs 0 and 1 and on CPUs 2 to 7, and so did the
@@ -1143,8 +1144,9 @@ of locally repairable codes, and it is within the aim of 75 minutes on this mach
 machine ran 56c67aa, a state of the same tests, RTL and proofs as 20d91ab, in 104 minutes 21
 seconds with 12,437 s of CPU, 1.86 times the CPU of 20d91ab here. At that ratio release 1.2 would
 take about 102 minutes there, and d9b4a01 about 113, within the 2-hour limit but over the aim, so
-the aim holds on this machine and not on every machine that CI may use. The six-CPU run took 21 minutes 37 seconds,
-within the aim of 30 minutes for the whole CI run.
+the aim holds on this machine and not on every machine that CI may use. The six-CPU runs of
+release 1.2 and of d9b4a01 took 21 minutes 37 seconds and 23 minutes 13 seconds, within the aim of
+30 minutes for the whole CI run.
 
 What was run for this state
 ---------------------------
